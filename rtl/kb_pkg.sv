@@ -1,0 +1,510 @@
+package kb_pkg;
+
+  // array geometry
+  localparam int unsigned ArrayRows = 16;
+  localparam int unsigned ArrayCols = 32;
+  localparam int unsigned ChanPerGroup = 16;
+  localparam int unsigned AccW = 32;
+  localparam int unsigned TilePixels = 128;
+  localparam int unsigned PixelW = 7;
+  localparam int unsigned BlockBytes = 512;
+  localparam int unsigned ChunkBlocksMax = 32;
+
+  // bus widths
+  localparam int unsigned AxiAddrW = 40;
+  localparam int unsigned AxiDataW = 128;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned AxiReadIds = 16;
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+
+  // activation scratchpad
+  localparam int unsigned ActWordW = 128;
+  localparam int unsigned ActBankWords = 1024;
+  localparam int unsigned ActAddrW = 10;
+  localparam int unsigned ActBanksPerBuf = 4;
+  localparam int unsigned ActBanks = 8;
+  localparam int unsigned ActBankW = 3;
+  localparam int unsigned HalfWidthW = 9;
+  localparam int unsigned PlaneW = 11;
+
+  // weight scratchpad
+  localparam int unsigned WgtWordW = 256;
+  localparam int unsigned WgtBankWords = 512;
+  localparam int unsigned WgtAddrW = 9;
+  localparam int unsigned WgtHalfAddrW = 10;
+
+  // parameter and offset buffers
+  localparam int unsigned ParWords = 16;
+  localparam int unsigned ParAddrW = 4;
+  localparam int unsigned OfsWords = 512;
+  localparam int unsigned OfsAddrW = 9;
+
+  // image coordinates
+  localparam int unsigned DimW = 12;
+  localparam int unsigned PosW = 14;
+  localparam int unsigned GroupW = 8;
+  localparam int unsigned TapW = 6;
+  localparam int unsigned FracW = 6;
+  localparam int unsigned RingIdxW = 12;
+
+  // descriptor ring
+  localparam int unsigned DescBytes = 128;
+  localparam int unsigned DescBeats = DescBytes / (AxiDataW / 8);
+  localparam int unsigned DescW = DescBytes * 8;
+
+  typedef enum logic [3:0] {
+    OpConv   = 4'd0,
+    OpDwConv = 4'd1,
+    OpDeform = 4'd2,
+    OpMatmul = 4'd3
+  } kb_op_e;
+
+  typedef enum logic [1:0] {
+    PoolNone = 2'd0,
+    Pool1x2  = 2'd1,
+    Pool2x1  = 2'd2,
+    Pool2x2  = 2'd3
+  } kb_pool_e;
+
+  typedef enum logic [7:0] {
+    ErrNone         = 8'h00,
+    ErrOpcode       = 8'h01,
+    ErrReserved     = 8'h02,
+    ErrKernel       = 8'h03,
+    ErrStride       = 8'h04,
+    ErrDilation     = 8'h05,
+    ErrSize         = 8'h06,
+    ErrTileShape    = 8'h07,
+    ErrTileFit      = 8'h08,
+    ErrOffsetGroups = 8'h09,
+    ErrAlign        = 8'h0a,
+    ErrDeformLayout = 8'h0b,
+    ErrDeformPad    = 8'h0c,
+    ErrChannels     = 8'h0d,
+    ErrPool         = 8'h0e,
+    ErrClip         = 8'h0f,
+    ErrWeightWidth  = 8'h10,
+    ErrOutputMode   = 8'h11,
+    ErrAxiRead      = 8'h20,
+    ErrAxiWrite     = 8'h21,
+    ErrTailRange    = 8'h30
+  } kb_err_e;
+
+  // register map
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegIntStatus = 12'h00c;
+  localparam logic [ApbAddrW-1:0] RegIntEnable = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegRingBaseLo = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegRingBaseHi = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegRingSize = 12'h01c;
+  localparam logic [ApbAddrW-1:0] RegRingHead = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegRingTail = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegErrCode = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegErrIndex = 12'h02c;
+  localparam logic [ApbAddrW-1:0] RegPerfCycles = 12'h030;
+  localparam logic [ApbAddrW-1:0] RegPerfMac = 12'h034;
+  localparam logic [ApbAddrW-1:0] RegPerfCtrl = 12'h038;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4b42_0100;
+  localparam int unsigned RingSizeLog2Max = 12;
+
+  // interrupt status bits
+  localparam int unsigned IntDone = 0;
+  localparam int unsigned IntError = 1;
+  localparam int unsigned IntAborted = 2;
+  localparam int unsigned IntW = 3;
+
+  // descriptor, one 32-bit word each, listed from word 31 down to word 0
+  typedef struct packed {
+    logic [7:0] reserved;
+    logic [7:0] pad_value;
+    logic       out_offsets;
+    kb_pool_e   pool;
+    logic       relu;
+    logic [1:0] offset_groups_log2;
+    logic       offset_src_mem;
+    logic       mask_en;
+    logic       reserved_bit;
+    logic       fence;
+    logic       irq_en;
+    logic       wgt_int4;
+    kb_op_e     opcode;
+  } kb_desc_ctrl_t;
+
+  typedef struct packed {
+    logic [1:0] reserved;
+    logic [3:0] margin;
+    logic [4:0] pad_left;
+    logic [4:0] pad_top;
+    logic [2:0] dil_w;
+    logic [2:0] dil_h;
+    logic [1:0] stride_w;
+    logic [1:0] stride_h;
+    logic [2:0] kernel_w;
+    logic [2:0] kernel_h;
+  } kb_desc_geom_t;
+
+  typedef struct packed {
+    logic [3:0]      reserved_hi;
+    logic [DimW-1:0] hi;
+    logic [3:0]      reserved_lo;
+    logic [DimW-1:0] lo;
+  } kb_desc_pair_t;
+
+  typedef struct packed {
+    logic [7:0] reserved;
+    logic [7:0] out_zero_point;
+    logic [7:0] tile_h;
+    logic [7:0] tile_w;
+  } kb_desc_tile_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [7:0]  clip_max;
+    logic [7:0]  clip_min;
+  } kb_desc_clip_t;
+
+  typedef struct packed {
+    logic [23:0] reserved;
+    logic [7:0]  hi;
+  } kb_desc_addr_hi_t;
+
+  typedef struct packed {
+    logic [31:0]      reserved_w31;
+    logic [31:0]      reserved_w30;
+    kb_desc_addr_hi_t ofs_par_base_hi;
+    logic [31:0]      ofs_par_base_lo;
+    kb_desc_addr_hi_t ofs_wgt_base_hi;
+    logic [31:0]      ofs_wgt_base_lo;
+    logic [31:0]      ofs_row_stride;
+    logic [31:0]      ofs_pixel_stride;
+    kb_desc_addr_hi_t ofs_base_hi;
+    logic [31:0]      ofs_base_lo;
+    kb_desc_addr_hi_t par_base_hi;
+    logic [31:0]      par_base_lo;
+    kb_desc_addr_hi_t wgt_base_hi;
+    logic [31:0]      wgt_base_lo;
+    logic [31:0]      out_group_stride;
+    logic [31:0]      out_row_stride;
+    logic [31:0]      out_pixel_stride;
+    kb_desc_addr_hi_t out_base_hi;
+    logic [31:0]      out_base_lo;
+    logic [31:0]      in_group_stride;
+    logic [31:0]      in_row_stride;
+    logic [31:0]      in_pixel_stride;
+    kb_desc_addr_hi_t in_base_hi;
+    logic [31:0]      in_base_lo;
+    logic [31:0]      reserved_w7;
+    kb_desc_clip_t    clip;
+    kb_desc_tile_t    tile;
+    kb_desc_pair_t    out_size;
+    kb_desc_pair_t    channels;
+    kb_desc_pair_t    in_size;
+    kb_desc_geom_t    geom;
+    kb_desc_ctrl_t    ctrl;
+  } kb_desc_t;
+
+  // buffer tokens
+  typedef enum logic [1:0] {
+    RoleNone  = 2'd0,
+    RoleWrite = 2'd1,
+    RoleRead  = 2'd2
+  } kb_role_kind_e;
+
+  typedef struct packed {
+    kb_role_kind_e kind;
+    logic          first;
+    logic          last;
+  } kb_role_t;
+
+  typedef enum logic [1:0] {
+    LoadAct = 2'd0,
+    LoadWgt = 2'd1,
+    LoadPof = 2'd2
+  } kb_load_class_e;
+
+  localparam int unsigned LoadClasses = 3;
+
+  typedef enum logic [2:0] {
+    DstAct  = 3'd0,
+    DstWgt  = 3'd1,
+    DstPar  = 3'd2,
+    DstOfs  = 3'd3,
+    DstDesc = 3'd4,
+    DstLine = 3'd5
+  } kb_dst_e;
+
+  // 4-D memory box, dimension 0 fastest
+  typedef struct packed {
+    logic [AxiAddrW-1:0] base;
+    logic [4:0]          elem_bytes;
+    logic [4:0]          elem_last_bytes;
+    logic [1:0]          group_dim;
+    logic [15:0]         count0;
+    logic [15:0]         count1;
+    logic [15:0]         count2;
+    logic [15:0]         count3;
+    logic [31:0]         stride0;
+    logic [31:0]         stride1;
+    logic [31:0]         stride2;
+    logic [31:0]         stride3;
+  } kb_dma_box_t;
+
+  // on-chip side of a load
+  typedef struct packed {
+    kb_dst_e               dst;
+    logic                  buffer;
+    logic [1:0]            x_dim;
+    logic [1:0]            y_dim;
+    logic [HalfWidthW-1:0] half_width;
+    logic [PlaneW-1:0]     plane;
+    logic [10:0]           word_base;
+    logic [10:0]           word_stride1;
+    logic [10:0]           word_stride2;
+    logic [10:0]           word_stride3;
+  } kb_onchip_map_t;
+
+  typedef struct packed {
+    kb_dma_box_t    box;
+    kb_onchip_map_t map;
+  } kb_load_t;
+
+  typedef struct packed {kb_dma_box_t box;} kb_store_t;
+
+  typedef struct packed {
+    kb_op_e                 op;
+    logic                   int4;
+    logic                   deform_phase;
+    logic                   mask_en;
+    logic [1:0]             offset_groups_log2;
+    logic [2:0]             kernel_h;
+    logic [2:0]             kernel_w;
+    logic [1:0]             stride_h;
+    logic [1:0]             stride_w;
+    logic [2:0]             dil_h;
+    logic [2:0]             dil_w;
+    logic [7:0]             tile_w;
+    logic [7:0]             tile_h;
+    logic signed [PosW-1:0] origin_y;
+    logic signed [PosW-1:0] origin_x;
+    logic signed [PosW-1:0] window_y;
+    logic signed [PosW-1:0] window_x;
+    logic [DimW-1:0]        in_h;
+    logic [DimW-1:0]        in_w;
+    logic [HalfWidthW-1:0]  half_width;
+    logic [PlaneW-1:0]      plane;
+    logic [7:0]             pad_value;
+    logic                   a_buffer;
+    logic                   w_buffer;
+    logic                   c_buffer;
+    logic [GroupW-1:0]      first_group;
+    logic [TapW-1:0]        first_tap;
+    logic [5:0]             blocks;
+    logic                   c_first;
+    logic                   c_last;
+    logic                   a_last;
+  } kb_compute_t;
+
+  typedef struct packed {
+    logic       c_buffer;
+    logic       p_buffer;
+    logic [7:0] tile_w;
+    logic [7:0] tile_h;
+    logic [1:0] groups;
+    logic [4:0] last_group_channels;
+    logic       pixel_major;
+    kb_pool_e   pool;
+    logic       relu;
+    logic [7:0] out_zero_point;
+    logic [7:0] clip_min;
+    logic [7:0] clip_max;
+    logic       offsets_mode;
+    logic [1:0] offset_groups_log2;
+    logic [1:0] og_index;
+    logic       o_first;
+    logic       o_last;
+  } kb_post_t;
+
+  // compute pipeline tags
+  typedef struct packed {
+    logic [PixelW-1:0] pixel;
+    logic              c_buffer;
+    logic              pass_start;
+    logic              first_pass;
+    logic              c_done;
+    logic              a_done;
+    logic              a_buffer;
+    logic              instr_last;
+  } kb_step_tag_t;
+
+  // tile sequencer to address generator
+  typedef struct packed {
+    kb_step_tag_t           tag;
+    logic signed [PosW-1:0] pos_y;
+    logic signed [PosW-1:0] pos_x;
+    logic [GroupW-1:0]      group;
+    logic [TapW-1:0]        tap;
+    logic                   int4;
+    logic                   deform;
+    logic                   mask_en;
+    logic signed [PosW-1:0] window_y;
+    logic signed [PosW-1:0] window_x;
+    logic [DimW-1:0]        in_h;
+    logic [DimW-1:0]        in_w;
+    logic [HalfWidthW-1:0]  half_width;
+    logic [PlaneW-1:0]      plane;
+    logic [7:0]             pad_value;
+  } kb_step_t;
+
+  // one scratchpad read lane
+  typedef struct packed {
+    logic                en;
+    logic [1:0]          bank;
+    logic [ActAddrW-1:0] addr;
+  } kb_act_lane_t;
+
+  // address generator to gather queue
+  typedef struct packed {
+    kb_step_tag_t       tag;
+    kb_act_lane_t [3:0] lane;
+    logic [3:0]         corner_valid;
+    logic [FracW-1:0]   frac_y;
+    logic [FracW-1:0]   frac_x;
+    logic [7:0]         mask;
+    logic               mask_en;
+    logic               integer_pos;
+    logic               int4;
+    logic               pad;
+    logic [7:0]         pad_value;
+    logic               hit;
+    logic [4:0]         slot;
+  } kb_sample_t;
+
+  // gather read stage to interpolator
+  typedef struct packed {
+    kb_step_tag_t             tag;
+    logic [3:0][ActWordW-1:0] corner;
+    logic [3:0]               corner_valid;
+    logic [FracW-1:0]         frac_y;
+    logic [FracW-1:0]         frac_x;
+    logic [7:0]               mask;
+    logic                     mask_en;
+    logic                     integer_pos;
+    logic                     int4;
+    logic                     pad;
+    logic [7:0]               pad_value;
+  } kb_blend_in_t;
+
+  // interpolator to MAC array
+  typedef struct packed {
+    kb_step_tag_t          tag;
+    logic                  int4;
+    logic [2*ActWordW-1:0] data;
+  } kb_act_vec_t;
+
+  // MAC array to accumulator
+  typedef struct packed {
+    logic [PixelW-1:0] pixel;
+    logic              c_buffer;
+    logic              first_pass;
+  } kb_acc_read_t;
+
+  typedef struct packed {
+    logic [PixelW-1:0]              pixel;
+    logic                           c_buffer;
+    logic                           first_pass;
+    logic                           c_done;
+    logic [ArrayCols-1:0][AccW-1:0] sum;
+    logic [ArrayCols-1:0][AccW-1:0] carry;
+  } kb_acc_csa_t;
+
+  // DMA on-chip write
+  typedef struct packed {
+    kb_dst_e             dst;
+    logic [ActBankW-1:0] bank;
+    logic [10:0]         addr;
+    logic                wide;
+    logic [WgtWordW-1:0] data;
+  } kb_dma_wr_t;
+
+  // store stream from the post-processor
+  typedef struct packed {
+    logic [ActWordW-1:0] data;
+    logic                last;
+  } kb_store_word_t;
+
+  // token events to the command processor, each a one-cycle pulse
+  typedef struct packed {
+    logic [LoadClasses-1:0] load_done;
+    logic                   a_free;
+    logic                   a_free_buffer;
+    logic                   w_free;
+    logic                   w_free_buffer;
+    logic                   c_ready;
+    logic                   c_ready_buffer;
+    logic                   c_free;
+    logic                   c_free_buffer;
+    logic                   p_free;
+    logic                   p_free_buffer;
+    logic                   o_ready;
+    logic                   o_free;
+    logic                   store_done;
+  } kb_events_t;
+
+  // host interface to command processor
+  typedef struct packed {
+    logic [AxiAddrW-1:7] ring_base;
+    logic [3:0]          ring_size_log2;
+    logic [RingIdxW-1:0] ring_tail;
+    logic                enable;
+  } kb_host_cfg_t;
+
+  typedef struct packed {
+    logic ring_reset;
+    logic abort_request;
+    logic error_clear;
+  } kb_host_cmd_t;
+
+  typedef struct packed {
+    logic [RingIdxW-1:0] head;
+    logic                busy;
+    logic                halted;
+    logic                aborting;
+    logic                done_event;
+    logic                error_event;
+    logic [7:0]          error_code;
+    logic [RingIdxW-1:0] error_index;
+    logic                abort_event;
+  } kb_cmd_status_t;
+
+  typedef struct packed {
+    logic [ActBankW-1:0] bank;
+    logic [ActAddrW-1:0] addr;
+  } kb_act_loc_t;
+
+  // bank {buffer, y[0], x[0] ^ g[0]}, word g * plane + (y >> 1) * half_width + (x >> 1)
+  function automatic kb_act_loc_t kb_act_map(
+      input logic buffer, input logic [HalfWidthW-1:0] x, input logic [HalfWidthW-1:0] y,
+      input logic [GroupW-1:0] g, input logic [HalfWidthW-1:0] half_width,
+      input logic [PlaneW-1:0] plane);
+    kb_act_loc_t loc;
+    logic [ActAddrW-1:0] group_base;
+    logic [ActAddrW-1:0] row_base;
+    logic [ActAddrW-1:0] column;
+    group_base = ActAddrW'(g * plane);
+    row_base = ActAddrW'(y[HalfWidthW-1:1] * half_width);
+    column = ActAddrW'(x[HalfWidthW-1:1]);
+    loc.bank = {buffer, y[0], x[0] ^ g[0]};
+    loc.addr = group_base + row_base + column;
+    return loc;
+  endfunction
+
+  function automatic logic [AxiAddrW-1:0] kb_desc_addr(input logic [31:0] lo, input logic [7:0] hi);
+    return {hi, lo};
+  endfunction
+
+endpackage
