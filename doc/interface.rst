@@ -1,0 +1,771 @@
+Kobe-NPU interface specification
+================================
+
+Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8 or INT4 weights.
+
+This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, and the exact integer arithmetic of every mode. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt bit for bit.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``. The block has one clock domain and one reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 400 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously
+   * - ``apb_psel_i``
+     - in
+     - 1
+     - APB4 select
+   * - ``apb_penable_i``
+     - in
+     - 1
+     - APB4 enable
+   * - ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 write
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - APB4 error response
+   * - ``axi_awid_o``
+     - out
+     - 4
+     - Write address ID, always 0
+   * - ``axi_awaddr_o``
+     - out
+     - 40
+     - Write address
+   * - ``axi_awlen_o``
+     - out
+     - 8
+     - Burst length minus one
+   * - ``axi_awsize_o``
+     - out
+     - 3
+     - Always 3'b100 (16 bytes)
+   * - ``axi_awburst_o``
+     - out
+     - 2
+     - Always 2'b01 (INCR)
+   * - ``axi_awcache_o``
+     - out
+     - 4
+     - Always 4'b0011
+   * - ``axi_awprot_o``
+     - out
+     - 3
+     - Always 3'b000
+   * - ``axi_awvalid_o``, ``axi_awready_i``
+     - out, in
+     - 1
+     - Write address handshake
+   * - ``axi_wdata_o``
+     - out
+     - 128
+     - Write data
+   * - ``axi_wstrb_o``
+     - out
+     - 16
+     - Write strobes
+   * - ``axi_wlast_o``
+     - out
+     - 1
+     - Last beat of a write burst
+   * - ``axi_wvalid_o``, ``axi_wready_i``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``axi_bid_i``
+     - in
+     - 4
+     - Write response ID
+   * - ``axi_bresp_i``
+     - in
+     - 2
+     - Write response
+   * - ``axi_bvalid_i``, ``axi_bready_o``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``axi_arid_o``
+     - out
+     - 4
+     - Read address ID
+   * - ``axi_araddr_o``
+     - out
+     - 40
+     - Read address
+   * - ``axi_arlen_o``
+     - out
+     - 8
+     - Burst length minus one
+   * - ``axi_arsize_o``
+     - out
+     - 3
+     - Always 3'b100 (16 bytes)
+   * - ``axi_arburst_o``
+     - out
+     - 2
+     - Always 2'b01 (INCR)
+   * - ``axi_arcache_o``
+     - out
+     - 4
+     - Always 4'b0011
+   * - ``axi_arprot_o``
+     - out
+     - 3
+     - Always 3'b000
+   * - ``axi_arvalid_o``, ``axi_arready_i``
+     - out, in
+     - 1
+     - Read address handshake
+   * - ``axi_rid_i``
+     - in
+     - 4
+     - Read data ID
+   * - ``axi_rdata_i``
+     - in
+     - 128
+     - Read data
+   * - ``axi_rresp_i``
+     - in
+     - 2
+     - Read response
+   * - ``axi_rlast_i``
+     - in
+     - 1
+     - Last beat of a read burst
+   * - ``axi_rvalid_i``, ``axi_rready_o``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, active high
+
+Reset
+~~~~~
+
+``rst_ni`` low resets the whole block at once. Its release is synchronized inside the block, so the block leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. While the block is in reset, ``apb_pready_o``, ``apb_pslverr_o``, ``irq_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_arvalid_o``, ``axi_rready_o`` and ``axi_bready_o`` are low, so no port accepts or starts a transfer. From the first cycle after the block leaves reset every register holds its reset value and an APB access completes normally.
+
+A reset returns all control state to idle, clears the ring pointers, the error state and the interrupt status, and leaves the contents of the on-chip memories undefined. Nothing that was computed before the reset is kept.
+
+The memory side must be reset together with the block. The block does not track transactions across a reset, so an AXI response to a request issued before the reset must never arrive after it. This is an integration rule: the interconnect and memory behind ``axi_*`` are reset whenever ``rst_ni`` is asserted.
+
+APB4 port
+~~~~~~~~~
+
+The port is an APB4 completer with 32-bit data. Every access completes without wait states: ``apb_pready_o`` is high in every access phase once the block is out of reset. ``apb_pstrb_i`` selects the bytes written, ``apb_pprot_i`` is ignored, and only the low 12 address bits are decoded. Registers are word aligned, and the two low address bits are ignored.
+
+``apb_pslverr_o`` is high in the access phase of an access that is refused. A refused write changes nothing, except that a refused ``RING_TAIL`` write records an error as described below. A refused read returns zero. The refused accesses are:
+
+- any access to an offset that is not in the register map;
+- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``PERF_CYCLES``, ``PERF_MAC``);
+- a write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` while ``STATUS.BUSY`` is set;
+- a write to ``RING_SIZE`` with a value above 12;
+- a write to ``RING_TAIL`` with a value not below the ring's entry count.
+
+AXI4 manager port
+~~~~~~~~~~~~~~~~~
+
+The block is the only manager on its AXI4 port. Every burst is INCR with 16-byte beats, at most 256 beats long, and never crosses a 4 KiB address boundary. Read addresses of a burst start at a 16-byte boundary. Write bursts start at a 16-byte boundary and use ``axi_wstrb_o`` for partial beats. ``axi_awlen_o`` and ``axi_arlen_o`` give the burst length minus one.
+
+Up to 16 reads are outstanding at a time. Every outstanding read has its own ID, and an ID is reused only after the last beat of its burst has been received. Read data of different IDs may return in any order and interleaved beat by beat. Writes all use ID 0, so their responses return in order. Write data may be sent before or after its address.
+
+The block's reads and writes are not ordered with respect to each other, except where the fence flag of a descriptor orders them (see `Descriptor ring`_). The block never reads an address that it writes within the same descriptor, provided the descriptor's tensors do not overlap.
+
+A read response of SLVERR or DECERR, or a write response of SLVERR or DECERR, is an AXI error (see `Errors`_). EXOKAY is never requested and is treated as OKAY.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B420100
+     - Block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - Bit 0 ``ENABLE``, bit 1 ``ABORT``, bit 2 ``ERR_CLR``
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 ``BUSY``, bit 1 ``HALTED``, bit 2 ``ABORTING``
+   * - 0x00C
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - Bit 0 ``DONE``, bit 1 ``ERROR``, bit 2 ``ABORTED``
+   * - 0x010
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Bits 2:0, one enable for each ``INT_STATUS`` bit
+   * - 0x014
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - Bits 31:7 are ring base address bits 31:7, bits 6:0 read as zero
+   * - 0x018
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - Bits 7:0 are ring base address bits 39:32
+   * - 0x01C
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - Bits 3:0 are log2 of the number of ring entries, 0 to 12
+   * - 0x020
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - Bits 11:0, index of the oldest descriptor not yet completed
+   * - 0x024
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - Bits 11:0, index one past the last descriptor written by software
+   * - 0x028
+     - ``ERR_CODE``
+     - RO
+     - 0
+     - Bits 7:0, code of the first error since the last clear
+   * - 0x02C
+     - ``ERR_INDEX``
+     - RO
+     - 0
+     - Bits 11:0, descriptor index of that error
+   * - 0x030
+     - ``PERF_CYCLES``
+     - RO
+     - 0
+     - Cycles with ``STATUS.BUSY`` set, wrapping at 2^32
+   * - 0x034
+     - ``PERF_MAC``
+     - RO
+     - 0
+     - Cycles in which the MAC array took a step, wrapping at 2^32
+   * - 0x038
+     - ``PERF_CTRL``
+     - W
+     - 0
+     - Bit 0 written as 1 clears both counters, reads as zero
+
+Bits not named read as zero and ignore writes.
+
+``CTRL.ENABLE`` lets the command processor start new descriptors. When it is cleared, descriptors that have already started run to completion and no further descriptor starts. ``CTRL.ABORT`` and ``CTRL.ERR_CLR`` act when written as 1 and always read as zero.
+
+``STATUS.BUSY`` is set while a descriptor has started and not completed, while the ring holds a descriptor and ``ENABLE`` is set and ``HALTED`` is clear, and while an abort or an error drain runs. ``STATUS.HALTED`` is set from the moment an error halts the command processor until ``ERR_CLR`` is written. ``STATUS.ABORTING`` is set from an abort request until the abort completes.
+
+``INT_STATUS`` bits are set by events and cleared by writing 1. A bit that is set by an event in the same cycle as it is cleared stays set. ``irq_o`` is high while any bit of ``INT_STATUS`` and the same bit of ``INT_ENABLE`` are both set. It is a registered output.
+
+``ERR_CODE`` and ``ERR_INDEX`` hold the first error recorded since reset or since the last ``ERR_CLR``. A later error while ``ERR_CODE`` is nonzero sets ``INT_STATUS.ERROR`` again but does not change them.
+
+Descriptor ring
+---------------
+
+The ring is an array of 2^``RING_SIZE`` descriptors of 128 bytes at the ring base address, which is 128-byte aligned. Entry ``i`` is at base + 128 x i. Indices count modulo the entry count. The descriptors from ``RING_HEAD`` up to but not including ``RING_TAIL`` are valid, so the ring is empty when the two are equal and holds at most 2^``RING_SIZE`` - 1 descriptors.
+
+Software writes descriptors into memory and then writes ``RING_TAIL``. Each write of ``RING_TAIL`` is a doorbell and may come at any time, also while the block is busy. The block then processes the descriptors from the head to the new tail in ring order. A write of ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` that is accepted sets both ``RING_HEAD`` and ``RING_TAIL`` to 0.
+
+The block fetches descriptors ahead of their execution, but never at or beyond the tail, and each descriptor is fetched once unless an error or abort intervenes. Software must not change a descriptor between the doorbell and its completion.
+
+A descriptor completes when all of its output has been written and every write has received its response. ``RING_HEAD`` then advances past it, and if its ``irq_en`` flag is set, ``INT_STATUS.DONE`` is set. Descriptors complete in ring order.
+
+Without a fence, the next descriptor may start before the current one has completed, so its reads may overlap the current one's writes. Software must then ensure that the two descriptors touch no common memory. A descriptor with the ``fence`` flag set starts only after every earlier descriptor has completed, so its reads see all earlier outputs.
+
+Descriptor encoding
+-------------------
+
+A descriptor is 128 bytes, read as 32 little-endian 32-bit words. Addresses are 40 bits, split into a low word and the low byte of a high word. Strides are unsigned byte counts of 32 bits, and address arithmetic wraps modulo 2^40.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Word
+     - Name
+     - Contents
+   * - 0
+     - ``ctrl``
+     - See below
+   * - 1
+     - ``geom``
+     - See below
+   * - 2
+     - ``in_size``
+     - Bits 11:0 ``in_w``, bits 27:16 ``in_h``
+   * - 3
+     - ``channels``
+     - Bits 11:0 ``in_c``, bits 27:16 ``out_c``
+   * - 4
+     - ``out_size``
+     - Bits 11:0 ``out_w``, bits 27:16 ``out_h``
+   * - 5
+     - ``tile``
+     - Bits 7:0 ``tile_w``, bits 15:8 ``tile_h``, bits 23:16 ``out_zero_point`` (signed)
+   * - 6
+     - ``clip``
+     - Bits 7:0 ``clip_min`` (signed), bits 15:8 ``clip_max`` (signed)
+   * - 7
+     - reserved
+     -
+   * - 8, 9
+     - ``in_base``
+     - Input tensor base address
+   * - 10
+     - ``in_pixel_stride``
+     - Input byte stride between horizontally adjacent pixels
+   * - 11
+     - ``in_row_stride``
+     - Input byte stride between rows
+   * - 12
+     - ``in_group_stride``
+     - Input byte stride between channel groups
+   * - 13, 14
+     - ``out_base``
+     - Output tensor base address
+   * - 15
+     - ``out_pixel_stride``
+     - Output byte stride between pixels
+   * - 16
+     - ``out_row_stride``
+     - Output byte stride between rows
+   * - 17
+     - ``out_group_stride``
+     - Output byte stride between channel groups
+   * - 18, 19
+     - ``wgt_base``
+     - Weight base address
+   * - 20, 21
+     - ``par_base``
+     - Post-processing parameter base address
+   * - 22, 23
+     - ``ofs_base``
+     - Offset and mask tensor base address
+   * - 24
+     - ``ofs_pixel_stride``
+     - Offset tensor byte stride between pixels
+   * - 25
+     - ``ofs_row_stride``
+     - Offset tensor byte stride between rows
+   * - 26, 27
+     - ``ofs_wgt_base``
+     - Weight base address of the fused offset convolution
+   * - 28, 29
+     - ``ofs_par_base``
+     - Parameter base address of the fused offset convolution
+   * - 30, 31
+     - reserved
+     -
+
+In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. In words 2, 3 and 4, bits 15:12 and 31:28 are reserved. Every reserved bit must be zero.
+
+.. list-table:: Word 0, ``ctrl``
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``opcode``
+     - 0 convolution, 1 depthwise convolution, 2 deformable convolution, 3 matrix multiply
+   * - 4
+     - ``wgt_int4``
+     - Weights are INT4 (0: INT8)
+   * - 5
+     - ``irq_en``
+     - Set ``INT_STATUS.DONE`` when the descriptor completes
+   * - 6
+     - ``fence``
+     - Start only after every earlier descriptor has completed
+   * - 7
+     - reserved
+     -
+   * - 8
+     - ``mask_en``
+     - Deformable layer uses modulation masks
+   * - 9
+     - ``offset_src_mem``
+     - Deformable offsets and masks are read from ``ofs_base`` (0: computed by the fused offset convolution)
+   * - 11:10
+     - ``offset_groups_log2``
+     - Offset groups G = 1, 2 or 4 (value 3 is invalid)
+   * - 12
+     - ``relu``
+     - Apply ReLU in requantization
+   * - 14:13
+     - ``pool``
+     - 0 none, 1 max over 1 x 2 (horizontal pairs), 2 max over 2 x 1 (vertical pairs), 3 max over 2 x 2
+   * - 15
+     - ``out_offsets``
+     - Convolution output is written as offsets and masks (see `Offset output`_)
+   * - 23:16
+     - ``pad_value``
+     - Signed value of input positions outside the image in standard, depthwise and matrix layers
+   * - 31:24
+     - reserved
+     -
+
+.. list-table:: Word 1, ``geom``
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``kernel_h``
+     - Kernel height, 1 to 7
+   * - 5:3
+     - ``kernel_w``
+     - Kernel width, 1 to 7
+   * - 7:6
+     - ``stride_h``
+     - Vertical stride, 1 or 2
+   * - 9:8
+     - ``stride_w``
+     - Horizontal stride, 1 or 2
+   * - 12:10
+     - ``dil_h``
+     - Vertical dilation, 1 to 4
+   * - 15:13
+     - ``dil_w``
+     - Horizontal dilation, 1 to 4
+   * - 20:16
+     - ``pad_top``
+     - Rows of padding above the image, 0 to 31
+   * - 25:21
+     - ``pad_left``
+     - Columns of padding left of the image, 0 to 31
+   * - 29:26
+     - ``margin``
+     - Deformable window margin in pixels, 0 to 15
+   * - 31:30
+     - reserved
+     -
+
+The output size is given explicitly, so padding below and right of the image is implied by ``out_w`` and ``out_h``. The tile fields set the size of the output tiles the block computes one at a time (at most 128 pixels). They affect performance and validity but not the result. The margin widens the input window that is held on chip for a deformable layer. It affects performance only.
+
+Validity rules
+~~~~~~~~~~~~~~
+
+A descriptor is checked before it starts. The rules are checked in the order of the table, and the first that fails gives the error code. A descriptor that fails does not start. The error is recorded when the descriptor would start, that is once every earlier descriptor has completed, so ``ERR_INDEX`` equals ``RING_HEAD`` (see `Errors`_).
+
+In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to descriptors of that mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Name
+     - The descriptor fails when
+   * - 0x01
+     - ``ErrOpcode``
+     - ``opcode`` is above 3
+   * - 0x02
+     - ``ErrReserved``
+     - any reserved bit is set
+   * - 0x03
+     - ``ErrKernel``
+     - ``kernel_h`` or ``kernel_w`` is 0, a depthwise kernel is not 3 x 3 or 5 x 5, a deformable kernel is not 3 x 3, or a matrix-multiply kernel is not 1 x 1
+   * - 0x04
+     - ``ErrStride``
+     - a stride is not 1 or 2, or a matrix-multiply stride is not 1
+   * - 0x05
+     - ``ErrDilation``
+     - a dilation is 0 or above 4, or a matrix-multiply dilation is not 1
+   * - 0x06
+     - ``ErrSize``
+     - any of ``in_w``, ``in_h``, ``in_c``, ``out_c``, ``out_w``, ``out_h`` is 0, or a matrix multiply has nonzero padding or ``out_w`` different from ``in_w`` or ``out_h`` different from ``in_h``
+   * - 0x0D
+     - ``ErrChannels``
+     - a depthwise layer has ``out_c`` different from ``in_c``
+   * - 0x10
+     - ``ErrWeightWidth``
+     - a depthwise layer has INT4 weights
+   * - 0x09
+     - ``ErrOffsetGroups``
+     - ``offset_groups_log2`` is 3, a deformable layer has ``in_c`` not a multiple of 16 x G, a layer that is not deformable has ``mask_en`` or ``offset_src_mem`` set, or a layer that is neither deformable nor a convolution with ``out_offsets`` has a nonzero ``offset_groups_log2``
+   * - 0x07
+     - ``ErrTileShape``
+     - ``tile_w`` or ``tile_h`` is 0, ``tile_w`` x ``tile_h`` is above 128, a deformable layer has ``tile_w`` x ``tile_h`` x G above 128, or a pooled direction has an odd tile size
+   * - 0x0E
+     - ``ErrPool``
+     - pooling with an odd ``out_w`` (1 x 2 and 2 x 2) or an odd ``out_h`` (2 x 1 and 2 x 2), or pooling together with ``out_offsets``
+   * - 0x0F
+     - ``ErrClip``
+     - ``clip_min`` is greater than ``clip_max``
+   * - 0x11
+     - ``ErrOutputMode``
+     - ``out_offsets`` is set on a layer that is not a convolution, or ``out_c`` is not 27 x G
+   * - 0x0A
+     - ``ErrAlign``
+     - ``wgt_base`` is not a multiple of 32, ``par_base`` is not a multiple of 16, or a deformable layer with fused offsets has ``ofs_wgt_base`` not a multiple of 32 or ``ofs_par_base`` not a multiple of 16
+   * - 0x0B
+     - ``ErrDeformLayout``
+     - a deformable layer has ``in_pixel_stride`` other than 16, or ``in_base``, ``in_row_stride`` or ``in_group_stride`` not a multiple of 16
+   * - 0x0C
+     - ``ErrDeformPad``
+     - a deformable layer has a nonzero ``pad_value``
+   * - 0x08
+     - ``ErrTileFit``
+     - the tile's input window does not fit one activation buffer (below)
+
+The input window of a tile is ``window_w`` = (``tile_w`` - 1) x ``stride_w`` + (``kernel_w`` - 1) x ``dil_w`` + 1 columns by ``window_h`` rows, defined the same way, plus 2 x ``margin`` in each direction for a deformable layer. The window fits when ceil(``window_h`` / 2) x ceil(``window_w`` / 2) is at most 1024, or at most 512 with INT4 weights.
+
+The deformable rules exist because of how the block samples its input. A deformable input must have a zero input zero point, because a masked or partly outside sample scales the zero point with the mask and the corner weights, and no bias can correct that. The pad value must therefore be 0. Samples near the edge of the on-chip window are read from memory as 32-byte lines of two horizontally adjacent pixels, so the input must be stored with a 16-byte pixel stride and 16-byte alignment.
+
+Memory formats
+--------------
+
+Activation tensors
+~~~~~~~~~~~~~~~~~~
+
+Activations are INT8. A tensor of W x H pixels and C channels is divided into ceil(C / 16) channel groups of 16 channels. The element of pixel (x, y) and group g holds channels 16g to 16g + 15, one byte each in channel order, and starts at byte address base + x x ``pixel_stride`` + y x ``row_stride`` + g x ``group_stride``. The last group holds C - 16 x (ceil(C / 16) - 1) channels, so its element is shorter than 16 bytes when C is not a multiple of 16. Elements may start at any byte address.
+
+With these strides one format covers channel-group planar tensors (pixel stride 16, row stride 16W, group stride 16WH) and interleaved ones (pixel stride C, row stride CW, group stride 16). A matrix of M rows and K columns is a tensor of M x 1 pixels with K channels (pixel stride K, group stride 16).
+
+The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Output elements must not overlap each other or the layer's inputs.
+
+Weights
+~~~~~~~
+
+Weights of convolution, deformable convolution and matrix-multiply layers are stored as blocks of 512 bytes from ``wgt_base``. Output channels are taken in output groups of 32 (og = 0 to ceil(``out_c`` / 32) - 1). Input channels are taken in input blocks of 16 channels with INT8 weights and 32 channels with INT4 weights (ib = 0 to ceil(``in_c`` / 16) - 1, or ceil(``in_c`` / 32) - 1). Taps are numbered t = ky x ``kernel_w`` + kx. The block for (og, ib, t) is at
+
+   ``wgt_base`` + 512 x ((og x IB + ib) x T + t)
+
+where IB is the number of input blocks and T = ``kernel_h`` x ``kernel_w``.
+
+An INT8 block is 16 rows of 32 bytes. Byte 32r + c holds the weight from input channel 16 ib + r to output channel 32 og + c.
+
+An INT4 block is 16 rows of 32 bytes. Byte 32r + c holds two signed 4-bit weights to output channel 32 og + c: the low nibble is the weight from input channel 32 ib + r and the high nibble the weight from input channel 32 ib + 16 + r.
+
+Weights from input channels at or beyond ``in_c`` and weights to output channels at or beyond ``out_c`` must be zero. Results are undefined otherwise.
+
+Depthwise weights are 16 bytes per channel group and tap: the weight of channel 16g + i at tap t is byte (g x T + t) x 16 + i from ``wgt_base``.
+
+The fused offset convolution of a deformable layer has its own weights at ``ofs_wgt_base`` in the same layout, with 27 x G output channels, the layer's ``in_c`` input channels, the layer's weight width and a 3 x 3 kernel.
+
+Post-processing parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each output channel c has 8 bytes at ``par_base`` + 8c: bytes 0 to 3 are the signed 32-bit bias, bytes 4 and 5 the unsigned 16-bit multiplier, byte 6 the shift (0 to 63) and byte 7 is ignored. Parameters exist for ceil(``out_c`` / 32) x 32 channels, and those of channels at or beyond ``out_c`` are read but unused. The fused offset convolution uses parameters at ``ofs_par_base`` in the same format.
+
+Offsets and masks
+~~~~~~~~~~~~~~~~~
+
+Offsets and masks of one output pixel and offset group form a record of 48 bytes. For tap t (0 to 8), bytes 4t and 4t + 1 hold the vertical offset dy and bytes 4t + 2 and 4t + 3 the horizontal offset dx, each a signed 16-bit little-endian value in Q10.6 format (the value in pixels is the integer divided by 64). Byte 36 + t holds the tap's mask, an unsigned value m that stands for m / 256. Bytes 45 to 47 are zero. The record of output pixel (x, y) and group g is at ``ofs_base`` + x x ``ofs_pixel_stride`` + y x ``ofs_row_stride`` + 48g.
+
+Arithmetic
+----------
+
+All arithmetic below is exact integer arithmetic on unbounded integers unless a width is named. Division by a power of two written as >> is an arithmetic shift, that is, rounding toward minus infinity. clamp(v, a, b) is min(max(v, a), b).
+
+Sampling positions
+~~~~~~~~~~~~~~~~~~
+
+Output pixel (ox, oy) and tap (kx, ky) sample the input at
+
+   py = oy x ``stride_h`` - ``pad_top`` + ky x ``dil_h``,  px = ox x ``stride_w`` - ``pad_left`` + kx x ``dil_w``.
+
+A position is inside the image when 0 <= px < ``in_w`` and 0 <= py < ``in_h``.
+
+In convolution, depthwise and matrix-multiply layers the sample of channel c at a position inside the image is the input element's byte for c. At a position outside the image every channel has the value ``pad_value``.
+
+Convolution and matrix multiply
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For output pixel (ox, oy) and output channel n,
+
+   acc = sum over taps t and input channels c of sample(c, t) x w(c, n, t)
+
+where the products of an INT8 sample and an INT8 or INT4 weight are exact and the sum is taken modulo 2^32 as a signed 32-bit value. A matrix multiply is a 1 x 1 convolution.
+
+Depthwise convolution
+~~~~~~~~~~~~~~~~~~~~~
+
+For output channel n, acc = sum over taps t of sample(n, t) x w(n, t), modulo 2^32.
+
+Deformable convolution
+~~~~~~~~~~~~~~~~~~~~~~
+
+The input channels are split into G offset groups of ``in_c`` / G channels. Channel c belongs to group g = c / (``in_c`` / G). For output pixel (ox, oy), tap t = (ky, kx) and group g, the record gives dy, dx and m. The fractional position in units of 1/64 pixel is
+
+   Py = 64 x py + dy,  Px = 64 x px + dx
+
+with py and px as above. Then y0 = Py >> 6, x0 = Px >> 6, fy = Py - 64 y0 and fx = Px - 64 x0 (0 to 63). The four corners are (y0, x0), (y0, x0 + 1), (y0 + 1, x0) and (y0 + 1, x0 + 1), named 00, 01, 10 and 11, with the weights
+
+   w00 = (64 - fx)(64 - fy),  w01 = fx (64 - fy),  w10 = (64 - fx) fy,  w11 = fx fy.
+
+The weight of a corner outside the image is replaced by 0. With the scale s = m when ``mask_en`` is set and s = 256 otherwise, each weight becomes w' = (w x s + 128) >> 8. The sample of channel c is
+
+   sample(c, t) = clamp((sum over corners of value(c, corner) x w' + 2048) >> 12, -128, 127)
+
+where value(c, corner) is the input byte of channel c at the corner (0 for a corner outside the image). The accumulation over taps and channels is the same as in a convolution.
+
+Offsets and masks come from the record in memory when ``offset_src_mem`` is set. Otherwise they are computed by the fused offset convolution: a 3 x 3 convolution over the same input, with the layer's stride, dilation and padding (padding value 0), ``ofs_wgt_base`` and ``ofs_par_base``, whose output channel k = 27g + j gives, for group g, the dy of tap j / 2 when j < 18 is even, the dx of tap (j - 1) / 2 when j < 18 is odd, and the mask of tap j - 18 when j >= 18. Its values are converted as in `Offset output`_.
+
+Requantization
+~~~~~~~~~~~~~~
+
+Each accumulated value acc of output channel n is converted with its channel's bias b, multiplier M and shift s:
+
+   v = (acc + b) modulo 2^32, as a signed 32-bit value
+
+   p = v x M
+
+   r = p when s = 0, otherwise r = (p + 2^(s - 1)) >> s
+
+   q = r + ``out_zero_point``
+
+   low = max(``clip_min``, ``out_zero_point``) when ``relu`` is set, otherwise ``clip_min``
+
+   out = clamp(q, low, ``clip_max``)
+
+The result is a signed byte.
+
+Pooling
+~~~~~~~
+
+With pooling, each pooled output pixel is the maximum of the requantized values of the 2 (1 x 2 or 2 x 1) or 4 (2 x 2) output pixels that it covers, channel by channel. The pooled tensor has ``out_w`` / 2 columns (1 x 2 and 2 x 2) and ``out_h`` / 2 rows (2 x 1 and 2 x 2), and it is written at ``out_base`` with the output strides.
+
+Offset output
+~~~~~~~~~~~~~
+
+A convolution with ``out_offsets`` set, and the fused offset convolution of a deformable layer, convert each output channel's r (computed as in `Requantization`_, without zero point, ReLU or clip) to
+
+   offset = clamp(r, -32768, 32767)
+
+for offset channels, and to mask = sigmoid(clamp(r, -32768, 32767)) for mask channels. A convolution with ``out_offsets`` writes, for every output pixel and group, the 48-byte record at ``ofs_base`` with the offset strides, including its three zero bytes.
+
+sigmoid(x) is a piecewise-linear function over 64 segments of 16 input units (0.25 in Q10.6). With the knots K below,
+
+   sigmoid(x) = 0 when x < -512,  255 when x >= 512,
+
+   otherwise, with i = (x + 512) >> 4 and u = (x + 512) - 16i,  sigmoid(x) = K[i] + (((K[i + 1] - K[i]) x u + 8) >> 4).
+
+K[j] for j = 0 to 64 is min(255, floor(256 / (1 + e^(8 - j / 4)) + 0.5)):
+
+.. code-block:: text
+
+     0   0   0   0   0   0   0   0   1   1   1   1   2   2   3   4
+     5   6   8  10  12  15  19  24  31  38  47  57  69  82  97 112
+   128 144 159 174 187 199 209 218 225 232 237 241 244 246 248 250
+   251 252 253 254 254 255 255 255 255 255 255 255 255 255 255 255
+   255
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Outcome
+   * - Invalid descriptor
+     - Once every earlier descriptor has completed, the error code and the descriptor's index are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the invalid descriptor.
+   * - AXI error on a read or write
+     - The data of the failing response is discarded and the block issues no new request. Every outstanding read is taken and its data discarded, every issued write burst is completed with strobes off for data not yet produced, and every write response is taken. Then all engines, queues and buffers are cleared. Code 0x20 (read) or 0x21 (write) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set. ``RING_HEAD`` stays at that descriptor.
+   * - ``RING_TAIL`` write at or beyond the entry count
+     - The write is refused with ``apb_pslverr_o``, ``RING_TAIL`` keeps its value, code 0x30 is recorded with ``ERR_INDEX`` set to the refused value and ``INT_STATUS.ERROR`` is set. The block does not halt.
+
+Writing 1 to ``CTRL.ERR_CLR`` clears ``STATUS.HALTED``, ``ERR_CODE`` and ``ERR_INDEX``. It does not clear ``INT_STATUS.ERROR``. Processing then resumes at ``RING_HEAD``, so an invalid descriptor is fetched and checked again. Software can instead write ``RING_SIZE`` or the ring base, while the block is not busy, to start a new ring. An ``ERR_CLR`` while not halted only clears ``ERR_CODE`` and ``ERR_INDEX``.
+
+The output memory of a descriptor that did not complete is undefined, within the bytes of its output tensor.
+
+Abort
+-----
+
+Writing 1 to ``CTRL.ABORT`` sets ``STATUS.ABORTING``. The block issues no new request, takes every outstanding read and discards its data, completes every issued write burst with strobes off for data not yet produced, and takes every write response. It then clears all engines, queues and buffers, sets ``RING_TAIL`` equal to ``RING_HEAD``, clears ``STATUS.ABORTING`` and sets ``INT_STATUS.ABORTED``. ``RING_HEAD`` stays at the oldest descriptor that had not completed. Descriptors that completed before the abort are not affected.
+
+An abort while the block is idle completes in a few cycles with the same register effects. An abort during an error drain completes with that drain, and the error stays recorded and the block stays halted. An abort while halted clears nothing of the error state. Further ``ABORT`` writes while ``STATUS.ABORTING`` is set have no effect.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Doorbell while descriptors run
+     - Accepted. The new tail takes effect at once, and descriptors up to it follow in ring order.
+   * - Two doorbells before the first is seen
+     - The later tail value counts.
+   * - Ring base or size write while busy
+     - Refused with ``apb_pslverr_o``, nothing changes.
+   * - ``ENABLE`` cleared while busy
+     - Started descriptors complete, no new one starts. Setting it again resumes at the next descriptor.
+   * - ``INT_STATUS`` clear in the same cycle as an event of the same bit
+     - The bit stays set.
+   * - ``PERF_CTRL`` clear while counting
+     - Both counters read 0 in the next cycle and count on from there.
+   * - Abort during an error drain, or error during an abort drain
+     - One drain. At its end the abort completes and the error, if any, is recorded.
+   * - Reads of one descriptor and writes of the previous one, without fence
+     - Order free. Software must keep their memory apart or set the fence flag.
+   * - Reads and writes of the same descriptor to overlapping memory
+     - Undefined. Inputs and outputs of a descriptor must not overlap.
+
+Performance
+-----------
+
+``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.

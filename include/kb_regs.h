@@ -1,0 +1,167 @@
+#ifndef KB_REGS_H
+#define KB_REGS_H
+
+#include <stdint.h>
+
+/* register offsets */
+#define KB_REG_ID            0x000u
+#define KB_REG_CTRL          0x004u
+#define KB_REG_STATUS        0x008u
+#define KB_REG_INT_STATUS    0x00Cu
+#define KB_REG_INT_ENABLE    0x010u
+#define KB_REG_RING_BASE_LO  0x014u
+#define KB_REG_RING_BASE_HI  0x018u
+#define KB_REG_RING_SIZE     0x01Cu
+#define KB_REG_RING_HEAD     0x020u
+#define KB_REG_RING_TAIL     0x024u
+#define KB_REG_ERR_CODE      0x028u
+#define KB_REG_ERR_INDEX     0x02Cu
+#define KB_REG_PERF_CYCLES   0x030u
+#define KB_REG_PERF_MAC      0x034u
+#define KB_REG_PERF_CTRL     0x038u
+
+#define KB_ID_VALUE          0x4B420100u
+
+/* CTRL */
+#define KB_CTRL_ENABLE       (1u << 0)
+#define KB_CTRL_ABORT        (1u << 1)
+#define KB_CTRL_ERR_CLR      (1u << 2)
+
+/* STATUS */
+#define KB_STATUS_BUSY       (1u << 0)
+#define KB_STATUS_HALTED     (1u << 1)
+#define KB_STATUS_ABORTING   (1u << 2)
+
+/* INT_STATUS and INT_ENABLE */
+#define KB_INT_DONE          (1u << 0)
+#define KB_INT_ERROR         (1u << 1)
+#define KB_INT_ABORTED       (1u << 2)
+
+/* PERF_CTRL */
+#define KB_PERF_CLEAR        (1u << 0)
+
+#define KB_RING_SIZE_LOG2_MAX 12u
+#define KB_RING_BASE_ALIGN    128u
+
+/* error codes */
+#define KB_ERR_NONE           0x00u
+#define KB_ERR_OPCODE         0x01u
+#define KB_ERR_RESERVED       0x02u
+#define KB_ERR_KERNEL         0x03u
+#define KB_ERR_STRIDE         0x04u
+#define KB_ERR_DILATION       0x05u
+#define KB_ERR_SIZE           0x06u
+#define KB_ERR_TILE_SHAPE     0x07u
+#define KB_ERR_TILE_FIT       0x08u
+#define KB_ERR_OFFSET_GROUPS  0x09u
+#define KB_ERR_ALIGN          0x0Au
+#define KB_ERR_DEFORM_LAYOUT  0x0Bu
+#define KB_ERR_DEFORM_PAD     0x0Cu
+#define KB_ERR_CHANNELS       0x0Du
+#define KB_ERR_POOL           0x0Eu
+#define KB_ERR_CLIP           0x0Fu
+#define KB_ERR_WEIGHT_WIDTH   0x10u
+#define KB_ERR_OUTPUT_MODE    0x11u
+#define KB_ERR_AXI_READ       0x20u
+#define KB_ERR_AXI_WRITE      0x21u
+#define KB_ERR_TAIL_RANGE     0x30u
+
+/* descriptor opcodes and pooling modes */
+#define KB_OP_CONV            0u
+#define KB_OP_DWCONV          1u
+#define KB_OP_DEFORM          2u
+#define KB_OP_MATMUL          3u
+
+#define KB_POOL_NONE          0u
+#define KB_POOL_1X2           1u
+#define KB_POOL_2X1           2u
+#define KB_POOL_2X2           3u
+
+/* descriptor word 0 */
+#define KB_CTRL_OPCODE_SHIFT        0u
+#define KB_CTRL_OPCODE_MASK         0xFu
+#define KB_CTRL_WGT_INT4            (1u << 4)
+#define KB_CTRL_IRQ_EN              (1u << 5)
+#define KB_CTRL_FENCE               (1u << 6)
+#define KB_CTRL_MASK_EN             (1u << 8)
+#define KB_CTRL_OFFSET_SRC_MEM      (1u << 9)
+#define KB_CTRL_OFFSET_GROUPS_SHIFT 10u
+#define KB_CTRL_OFFSET_GROUPS_MASK  0x3u
+#define KB_CTRL_RELU                (1u << 12)
+#define KB_CTRL_POOL_SHIFT          13u
+#define KB_CTRL_POOL_MASK           0x3u
+#define KB_CTRL_OUT_OFFSETS         (1u << 15)
+#define KB_CTRL_PAD_VALUE_SHIFT     16u
+#define KB_CTRL_PAD_VALUE_MASK      0xFFu
+
+/* descriptor word 1 */
+#define KB_GEOM_KERNEL_H_SHIFT      0u
+#define KB_GEOM_KERNEL_W_SHIFT      3u
+#define KB_GEOM_KERNEL_MASK         0x7u
+#define KB_GEOM_STRIDE_H_SHIFT      6u
+#define KB_GEOM_STRIDE_W_SHIFT      8u
+#define KB_GEOM_STRIDE_MASK         0x3u
+#define KB_GEOM_DIL_H_SHIFT         10u
+#define KB_GEOM_DIL_W_SHIFT         13u
+#define KB_GEOM_DIL_MASK            0x7u
+#define KB_GEOM_PAD_TOP_SHIFT       16u
+#define KB_GEOM_PAD_LEFT_SHIFT      21u
+#define KB_GEOM_PAD_MASK            0x1Fu
+#define KB_GEOM_MARGIN_SHIFT        26u
+#define KB_GEOM_MARGIN_MASK         0xFu
+
+/* descriptor words 2 to 4: low field bits 11:0, high field bits 27:16 */
+#define KB_PAIR_LO_SHIFT            0u
+#define KB_PAIR_HI_SHIFT            16u
+#define KB_PAIR_MASK                0xFFFu
+
+/* descriptor word 5 */
+#define KB_TILE_W_SHIFT             0u
+#define KB_TILE_H_SHIFT             8u
+#define KB_TILE_ZERO_POINT_SHIFT    16u
+
+/* descriptor word 6 */
+#define KB_CLIP_MIN_SHIFT           0u
+#define KB_CLIP_MAX_SHIFT           8u
+
+#define KB_DESC_BYTES               128u
+#define KB_WEIGHT_BLOCK_BYTES       512u
+#define KB_PARAM_BYTES              8u
+#define KB_OFFSET_RECORD_BYTES      48u
+
+typedef struct {
+  uint32_t ctrl;
+  uint32_t geom;
+  uint32_t in_size;
+  uint32_t channels;
+  uint32_t out_size;
+  uint32_t tile;
+  uint32_t clip;
+  uint32_t reserved7;
+  uint32_t in_base_lo;
+  uint32_t in_base_hi;
+  uint32_t in_pixel_stride;
+  uint32_t in_row_stride;
+  uint32_t in_group_stride;
+  uint32_t out_base_lo;
+  uint32_t out_base_hi;
+  uint32_t out_pixel_stride;
+  uint32_t out_row_stride;
+  uint32_t out_group_stride;
+  uint32_t wgt_base_lo;
+  uint32_t wgt_base_hi;
+  uint32_t par_base_lo;
+  uint32_t par_base_hi;
+  uint32_t ofs_base_lo;
+  uint32_t ofs_base_hi;
+  uint32_t ofs_pixel_stride;
+  uint32_t ofs_row_stride;
+  uint32_t ofs_wgt_base_lo;
+  uint32_t ofs_wgt_base_hi;
+  uint32_t ofs_par_base_lo;
+  uint32_t ofs_par_base_hi;
+  uint32_t reserved30;
+  uint32_t reserved31;
+} kb_desc_t;
+
+#endif
