@@ -1,0 +1,30 @@
+# settings come from the environment, see tools/synth.sh
+set top $::env(KB_SYNTH_TOP)
+set out $::env(KB_SYNTH_OUT)
+
+set_thread_count $::env(KB_SYNTH_THREADS)
+
+# standard cells first, since the first library sets the time unit, then the macros
+read_liberty -dont_use $::env(KB_SYNTH_DONT_USE) {*}$::env(KB_SYNTH_CELL_LIBS)
+read_liberty {*}$::env(KB_SYNTH_MACRO_LIBS)
+
+read_rtl -top $top {*}$::env(KB_SYNTH_FILES)
+
+# keep every module, so that area can be reported by unit
+set_keep_hierarchy -all -across
+set_design_rules -same_polarity
+
+read_sdc $::env(KB_SYNTH_SDC)
+
+synthesize
+write_netlist $out/netlist.v
+
+puts "KB-REPORT-BEGIN cell-usage"
+report_cell_usage
+puts "KB-REPORT-END cell-usage"
+puts "KB-REPORT-BEGIN worst-slack"
+report_worst_slack -max
+puts "KB-REPORT-END worst-slack"
+puts "KB-REPORT-BEGIN checks"
+report_checks -path_count 5
+puts "KB-REPORT-END checks"

@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""Turns the synthesis log and netlist into area.rpt and timing.rpt."""
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+
+
+def section(log, name):
+    match = re.search(r"KB-REPORT-BEGIN %s\n(.*?)KB-REPORT-END %s" % (name, name), log, re.S)
+    if not match:
+        sys.exit("synth_report: the log has no %s report" % name)
+    return match.group(1)
+
+
+def parse_cell_usage(text):
+    """Own cells and submodule counts of each module."""
+    modules = {}
+    for block in re.split(r"^=== ", text, flags=re.M)[1:]:
+        name, _, body = block.partition(" ===")
+        if name == "design hierarchy":
+            continue
+        cells = {}
+        submodules = {}
+        in_submodules = False
+        for line in body.splitlines():
+            fields = line.split()
+            if len(fields) >= 3 and fields[1] == "-" and fields[2] == "submodules":
+                in_submodules = True
+                continue
+            if in_submodules and len(fields) == 3 and fields[1] == "-":
+                submodules[fields[2]] = int(fields[0])
+                continue
+            if len(fields) == 3 and re.fullmatch(r"\d+", fields[0]) and re.fullmatch(r"[\d.]+", fields[1]):
+                if fields[2] != "cells":
+                    cells[fields[2]] = float(fields[1])
+                in_submodules = False
+        modules[name] = (cells, submodules)
+    if not modules:
+        sys.exit("synth_report: no modules in the cell usage report")
+    return modules
+
+
+def is_macro(cell):
+    return cell.startswith("fakeram") or cell.startswith("fakeregfile")
+
+
+def totals(modules, name, cache):
+    if name in cache:
+        return cache[name]
+    cells, submodules = modules[name]
+    standard = sum(area for cell, area in cells.items() if not is_macro(cell))
+    macro = sum(area for cell, area in cells.items() if is_macro(cell))
+    for child, count in submodules.items():
+        child_standard, child_macro = totals(modules, child, cache)
+        standard += count * child_standard
+        macro += count * child_macro
+    cache[name] = (standard, macro)
+    return cache[name]
+
+
+def top_instances(netlist, top, modules):
+    text = open(netlist).read()
+    match = re.search(r"^module %s\b.*?^endmodule" % re.escape(top), text, re.S | re.M)
+    if not match:
+        sys.exit("synth_report: %s is not in the netlist" % top)
+    instances = []
+    for found in re.finditer(r"^\s*(\S+)\s+(\\\S+|\w+)\s*\(", match.group(0), re.M):
+        module, instance = found.groups()
+        if module in modules:
+            instances.append((instance.lstrip("\\"), module))
+    return instances
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--log", required=True)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--area", required=True)
+    parser.add_argument("--timing", required=True)
+    args = parser.parse_args()
+
+    log = open(args.log).read()
+    modules = parse_cell_usage(section(log, "cell-usage"))
+    if args.top not in modules:
+        sys.exit("synth_report: %s has no cell usage" % args.top)
+
+    cache = {}
+    own_cells, _ = modules[args.top]
+    rows = []
+    for instance, module in top_instances(args.netlist, args.top, modules):
+        standard, macro = totals(modules, module, cache)
+        rows.append((instance, re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", module), standard, macro))
+    grouped = defaultdict(lambda: [0.0, 0.0])
+    for instance, module, standard, macro in rows:
+        grouped[(instance, module)][0] += standard
+        grouped[(instance, module)][1] += macro
+    top_standard = sum(a for c, a in own_cells.items() if not is_macro(c))
+    top_macro = sum(a for c, a in own_cells.items() if is_macro(c))
+    total_standard, total_macro = totals(modules, args.top, cache)
+
+    with open(args.area, "w") as report:
+        report.write("%-32s %-24s %14s %14s\n" % ("instance", "module", "std_cell_um2", "macro_um2"))
+        for (instance, module), (standard, macro) in sorted(grouped.items()):
+            report.write("%-32s %-24s %14.1f %14.1f\n" % (instance, module, standard, macro))
+        report.write("%-32s %-24s %14.1f %14.1f\n" % ("(top glue)", args.top, top_standard, top_macro))
+        report.write("%-32s %-24s %14.1f %14.1f\n" % ("total", args.top, total_standard, total_macro))
+
+    slack = re.search(r"(-?[\d.]+(?:e[+-]?\d+)?)", section(log, "worst-slack"))
+    if not slack:
+        sys.exit("synth_report: no worst slack in the log")
+    with open(args.timing, "w") as report:
+        report.write("worst_setup_slack_ps %s\n\n" % slack.group(1))
+        report.write(section(log, "checks"))
+
+    print(open(args.area).read(), end="")
+    print("worst setup slack: %s ps" % slack.group(1))
+
+
+if __name__ == "__main__":
+    main()
