@@ -1,0 +1,75 @@
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD ?= build
+SEED ?= 1
+NPROC := $(shell nproc)
+TEST_JOBS ?= 1
+
+TEST_TARGETS :=
+LINT_TARGETS :=
+MODEL_TARGETS :=
+MUTANT_TARGETS :=
+COVERAGE_TARGETS :=
+FORMAL_TARGETS :=
+
+include tools/tools.mk
+include mk/common.mk
+include $(sort $(wildcard dv/*/*.mk dv/unit/*/*.mk))
+include mk/lint.mk
+include mk/elab.mk
+include mk/synth.mk
+
+.PHONY: help ci lint test elab synth model mutants coverage formal clean
+
+help:
+	@echo "make lint       Verilator and slang on each shipped build"
+	@echo "make test       every unit and top-level test, with a summary line"
+	@echo "make elab       synthesis lint of the design (latches, loops, drivers)"
+	@echo "make mutants    mutant runs against their tests"
+	@echo "make ci         lint, test, elab and mutants, as CI runs them"
+	@echo "make synth      full-design synthesis, area by unit and worst slack"
+	@echo "make model      protocol models"
+	@echo "make coverage   line and branch coverage"
+	@echo "make formal     formal proofs"
+	@echo "make clean      remove $(BUILD)/"
+
+# every stage runs, and the test summary is printed last
+ci:
+	@status=0; \
+	for goal in lint test elab mutants; do \
+	  echo "=== make $$goal"; \
+	  $(MAKE) --no-print-directory $$goal || { echo "=== make $$goal failed"; status=1; }; \
+	done; \
+	if [[ -f $(BUILD)/logs/test-summary.txt ]]; then tail -n 1 $(BUILD)/logs/test-summary.txt; fi; \
+	exit $$status
+
+test:
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(foreach target,$(TEST_TARGETS),$(BUILD)/logs/$(target).log) $(BUILD)/logs/test-summary.txt
+	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(TEST_TARGETS)
+	@python3 mk/summary.py --logs $(BUILD)/logs --known dv/known_failures.txt \
+	  --out $(BUILD)/logs/test-summary.txt $(TEST_TARGETS)
+
+lint: $(LINT_TARGETS)
+
+model:
+	@[[ -n "$(strip $(MODEL_TARGETS))" ]] || { echo "model: no fragment declares MODEL_TARGETS"; false; }
+	@$(MAKE) --no-print-directory $(MODEL_TARGETS)
+
+mutants:
+	@[[ -n "$(strip $(MUTANT_TARGETS))" ]] || { echo "mutants: no fragment declares MUTANT_TARGETS"; false; }
+	@$(MAKE) --no-print-directory $(MUTANT_TARGETS)
+
+coverage:
+	@[[ -n "$(strip $(COVERAGE_TARGETS))" ]] || { echo "coverage: no fragment declares COVERAGE_TARGETS"; false; }
+	@$(MAKE) --no-print-directory $(COVERAGE_TARGETS)
+
+formal:
+	@[[ -n "$(strip $(FORMAL_TARGETS))" ]] || { echo "formal: no fragment declares FORMAL_TARGETS"; false; }
+	@$(MAKE) --no-print-directory $(FORMAL_TARGETS)
+
+clean:
+	rm -rf $(BUILD)

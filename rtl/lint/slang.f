@@ -1,0 +1,1 @@
+# slang options, one a line, each below the reason for it

@@ -1,0 +1,40 @@
+#!/usr/bin/env python3
+"""Share of the sampler units in the standard-cell area of the block."""
+
+import sys
+
+SAMPLER_MODULES = ("kb_agen", "kb_gather", "kb_interp")
+LIMIT = 0.15
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit("usage: area_share.py AREA_REPORT")
+    sampler = 0.0
+    total = None
+    found = set()
+    with open(sys.argv[1]) as report:
+        next(report)
+        for line in report:
+            fields = line.split()
+            if len(fields) < 4:
+                continue
+            instance, module, standard = fields[0], fields[1], float(fields[2])
+            if instance == "total":
+                total = standard
+            elif module in SAMPLER_MODULES:
+                sampler += standard
+                found.add(module)
+    if total is None or total <= 0:
+        sys.exit("area_share: the report has no total")
+    missing = [module for module in SAMPLER_MODULES if module not in found]
+    if missing:
+        sys.exit("area_share: no instance of %s in the report" % ", ".join(missing))
+    share = sampler / total
+    verdict = "within" if share <= LIMIT else "over"
+    print("sampler units: %.1f of %.1f um2 standard-cell area, %.1f%%, %s the %.0f%% target"
+          % (sampler, total, 100 * share, verdict, 100 * LIMIT))
+
+
+if __name__ == "__main__":
+    main()
