@@ -1,0 +1,127 @@
+module kb_gather_chk
+  import kb_pkg::*;
+(
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic               clk_i,
+  input logic               rst_ni,
+  input logic               cmd_all_clear_i,
+  input logic               agen_gather_sample_valid_i,
+  input kb_sample_t         agen_gather_sample_i,
+  input logic               agen_gather_sample_ready_o,
+  input logic               gather_spad_rd_valid_o,
+  input kb_act_lane_t [3:0] gather_spad_rd_lane_o,
+  input logic               gather_interp_valid_o,
+  input kb_blend_in_t       gather_interp_o,
+  input logic               seq_gather_wgt_ready_i,
+  input logic               gather_seq_pass_pop_o,
+  input logic               gather_cmd_a_free_o,
+  input logic               gather_cmd_a_free_buffer_o,
+  input logic               gather_dma_line_valid_o,
+  input logic               pop,
+  input kb_sample_t         head,
+  input logic               head_valid
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned Lanes = 4;
+
+  logic sample_stall;
+  logic prev_pop_q;
+  logic prev_pop_parity_q;
+  logic prev_interp_valid_q;
+  logic prev_interp_parity_q;
+
+  assign sample_stall = agen_gather_sample_valid_i && !agen_gather_sample_ready_o
+      && !cmd_all_clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_pop_q <= 1'b0;
+      prev_pop_parity_q <= 1'b0;
+      prev_interp_valid_q <= 1'b0;
+      prev_interp_parity_q <= 1'b0;
+    end else begin
+      prev_pop_q <= pop && !cmd_all_clear_i;
+      prev_pop_parity_q <= head.tag.pixel[0];
+      prev_interp_valid_q <= gather_interp_valid_o && !cmd_all_clear_i;
+      prev_interp_parity_q <= gather_interp_o.tag.pixel[0];
+    end
+  end
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // sample queue input
+  a_sample_held :
+  assert property (sample_stall |=> agen_gather_sample_valid_i && $stable(agen_gather_sample_i));
+
+  // pop rules
+  a_parity :
+  assert property (gather_interp_valid_o && prev_interp_valid_q
+                   |-> gather_interp_o.tag.pixel[0] != prev_interp_parity_q);
+
+  a_pass_pop_with_weights :
+  assert property (gather_seq_pass_pop_o |-> seq_gather_wgt_ready_i);
+
+  a_pass_pop_is_pass_start :
+  assert property (gather_seq_pass_pop_o == (pop && head.tag.pass_start));
+
+  a_pop_without_cause :
+  assert property (head_valid && !pop && !cmd_all_clear_i
+                   |-> (head.tag.pass_start && !seq_gather_wgt_ready_i)
+                   || (prev_pop_q && (prev_pop_parity_q == head.tag.pixel[0])));
+
+  // read stage
+  a_read_follows_pop :
+  assert property (gather_interp_valid_o == prev_pop_q);
+
+  a_read_lanes :
+  assert property (gather_spad_rd_valid_o |-> pop && !head.pad && gather_spad_rd_lane_o[0].en);
+
+  a_no_read_for_pad :
+  assert property (pop && head.pad |-> !gather_spad_rd_valid_o);
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    a_lane_only_with_read :
+    assert property (gather_spad_rd_lane_o[l].en |-> gather_spad_rd_valid_o);
+
+    for (genvar m = l + 1; m < Lanes; m++) begin : g_other
+      a_lanes_distinct :
+      assert property (gather_spad_rd_lane_o[l].en && gather_spad_rd_lane_o[m].en
+                       |-> gather_spad_rd_lane_o[l].bank != gather_spad_rd_lane_o[m].bank);
+    end
+  end
+
+  a_interp_known :
+  assert property (gather_interp_valid_o |-> !$isunknown(
+      {gather_interp_o.tag, gather_interp_o.pad, gather_interp_o.int4, gather_interp_o.integer_pos}
+  ));
+
+  a_corner_known :
+  assert property (gather_interp_valid_o && !gather_interp_o.pad |-> !$isunknown(
+      gather_interp_o.corner[0]
+  ));
+
+  // A release
+  a_a_free :
+  assert property (gather_cmd_a_free_o == (gather_interp_valid_o && gather_interp_o.tag.a_done));
+
+  a_a_free_buffer :
+  assert property (gather_cmd_a_free_o
+                   |-> gather_cmd_a_free_buffer_o == gather_interp_o.tag.a_buffer);
+
+  a_line_port_idle :
+  assert property (!gather_dma_line_valid_o);
+
+  c_parity_wait :
+  cover property (head_valid && !pop && !head.tag.pass_start);
+
+  c_weight_wait :
+  cover property (head_valid && head.tag.pass_start && !seq_gather_wgt_ready_i);
+
+  c_queue_full :
+  cover property (agen_gather_sample_valid_i && !agen_gather_sample_ready_o);
+
+endmodule

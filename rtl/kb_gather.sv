@@ -1,0 +1,188 @@
+module kb_gather
+  import kb_pkg::*;
+(
+  input  logic                                      clk_i,
+  input  logic                                      rst_ni,
+  input  logic                                      cmd_all_clear_i,
+  input  logic                                      agen_gather_sample_valid_i,
+  input  kb_sample_t                                agen_gather_sample_i,
+  output logic                                      agen_gather_sample_ready_o,
+  output logic                                      gather_spad_rd_valid_o,
+  output logic                                      gather_spad_rd_buffer_o,
+  output kb_act_lane_t [         3:0]               gather_spad_rd_lane_o,
+  input  logic         [         3:0][ActWordW-1:0] spad_gather_rd_data_i,
+  output logic                                      gather_interp_valid_o,
+  output kb_blend_in_t                              gather_interp_o,
+  input  logic                                      seq_gather_wgt_ready_i,
+  output logic                                      gather_seq_pass_pop_o,
+  output logic                                      gather_cmd_a_free_o,
+  output logic                                      gather_cmd_a_free_buffer_o,
+  output logic                                      gather_dma_line_valid_o,
+  output logic         [AxiAddrW-1:0]               gather_dma_line_addr_o,
+  output logic                                      gather_dma_line_beats_o,
+  output logic         [         5:0]               gather_dma_line_tag_o,
+  input  logic                                      gather_dma_line_ready_i,
+  input  logic                                      dma_gather_line_valid_i,
+  input  logic         [         5:0]               dma_gather_line_tag_i,
+  input  logic                                      dma_gather_line_beat_i,
+  input  logic         [ActWordW-1:0]               dma_gather_line_data_i
+);
+
+  // The queue must cover the memory latency that misses will add, so the walker keeps
+  // running ahead of the array while a miss waits.
+  localparam int unsigned SampleQueueDepth = 512;
+  localparam int unsigned SampleCountW = $clog2(SampleQueueDepth + 1);
+
+  typedef struct packed {
+    kb_step_tag_t     tag;
+    logic [3:0]       corner_valid;
+    logic [FracW-1:0] frac_y;
+    logic [FracW-1:0] frac_x;
+    logic [7:0]       mask;
+    logic             mask_en;
+    logic             integer_pos;
+    logic             int4;
+    logic             pad;
+    logic [7:0]       pad_value;
+  } gather_read_t;
+
+  kb_sample_t                      head;
+  logic                            head_valid;
+  logic         [SampleCountW-1:0] queue_count;
+
+  logic                            pop;
+  logic                            parity_ok;
+  logic                            weights_ok;
+  logic                            popped_q;
+  logic                            popped_parity_q;
+
+  logic                            read_valid_q;
+  gather_read_t                    read_q;
+  gather_read_t                    read_d;
+
+  // sample queue
+  kb_fifo #(
+    .T    (kb_sample_t),
+    .Depth(SampleQueueDepth)
+  ) u_sample_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clr_i      (cmd_all_clear_i),
+    .in_valid_i (agen_gather_sample_valid_i),
+    .in_ready_o (agen_gather_sample_ready_o),
+    .in_data_i  (agen_gather_sample_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(pop),
+    .out_data_o (head),
+    .count_o    (queue_count)
+  );
+
+  // Same-parity steps on consecutive cycles would meet on one accumulator bank. Everything
+  // after the pop runs at fixed latency, so this is the last place a bubble can be added.
+  assign parity_ok = !popped_q || (head.tag.pixel[0] != popped_parity_q);
+  assign weights_ok = !head.tag.pass_start || seq_gather_wgt_ready_i;
+  assign pop = head_valid && parity_ok && weights_ok && !cmd_all_clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      popped_q <= 1'b0;
+    end else begin
+      popped_q <= pop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_parity_q <= 1'b0;
+    end else if (pop) begin
+      popped_parity_q <= head.tag.pixel[0];
+    end
+  end
+
+  assign gather_seq_pass_pop_o   = pop && head.tag.pass_start;
+
+  // scratchpad read of the popped sample
+  assign gather_spad_rd_valid_o  = pop && !head.pad;
+  assign gather_spad_rd_buffer_o = head.tag.a_buffer;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 4; l++) begin
+      gather_spad_rd_lane_o[l] = head.lane[l];
+      gather_spad_rd_lane_o[l].en = head.lane[l].en && pop && !head.pad;
+    end
+  end
+
+  always_comb begin
+    read_d.tag = head.tag;
+    read_d.corner_valid = head.corner_valid;
+    read_d.frac_y = head.frac_y;
+    read_d.frac_x = head.frac_x;
+    read_d.mask = head.mask;
+    read_d.mask_en = head.mask_en;
+    read_d.integer_pos = head.integer_pos;
+    read_d.int4 = head.int4;
+    read_d.pad = head.pad;
+    read_d.pad_value = head.pad_value;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      read_q <= read_d;
+    end
+  end
+
+  // The corner words go to the interpolator as the scratchpad returns them, unregistered.
+  assign gather_interp_valid_o = read_valid_q;
+
+  always_comb begin
+    gather_interp_o.tag = read_q.tag;
+    gather_interp_o.corner = spad_gather_rd_data_i;
+    gather_interp_o.corner_valid = read_q.corner_valid;
+    gather_interp_o.frac_y = read_q.frac_y;
+    gather_interp_o.frac_x = read_q.frac_x;
+    gather_interp_o.mask = read_q.mask;
+    gather_interp_o.mask_en = read_q.mask_en;
+    gather_interp_o.integer_pos = read_q.integer_pos;
+    gather_interp_o.int4 = read_q.int4;
+    gather_interp_o.pad = read_q.pad;
+    gather_interp_o.pad_value = read_q.pad_value;
+  end
+
+  // A buffer release
+  assign gather_cmd_a_free_o = read_valid_q && read_q.tag.a_done;
+  assign gather_cmd_a_free_buffer_o = read_q.tag.a_buffer;
+
+  // Misses and their line reads arrive with deformable sampling. Until then every sample is a
+  // hit and the line request port stays idle.
+  assign gather_dma_line_valid_o = 1'b0;
+  assign gather_dma_line_addr_o = '0;
+  assign gather_dma_line_beats_o = 1'b0;
+  assign gather_dma_line_tag_o = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    queue_count,
+    head.hit,
+    head.slot,
+    gather_dma_line_ready_i,
+    dma_gather_line_valid_i,
+    dma_gather_line_tag_i,
+    dma_gather_line_beat_i,
+    dma_gather_line_data_i
+  };
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
