@@ -1,0 +1,40 @@
+module kb_cmd_fetch_chk
+  import kb_pkg::*;
+(
+    // a checker reads only some fields of its wide ports
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                cmd_all_clear_i,
+    input logic                dma_cmd_desc_valid_i,
+    input logic                dma_cmd_desc_last_i,
+    input logic                pending_q,
+    input logic                request_q,
+    input logic                desc_valid_q,
+    input logic [         2:0] beat_q,
+    input logic [AxiAddrW-1:0] cmd_dma_desc_addr_o
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // beats only for the one read in flight, eight of them, into a free slot
+  a_beat_expected :
+  assert property (dma_cmd_desc_valid_i && !cmd_all_clear_i |-> pending_q);
+
+  a_last_is_eighth :
+  assert property (dma_cmd_desc_valid_i && pending_q |-> dma_cmd_desc_last_i == (beat_q == 3'd7));
+
+  a_slot_free :
+  assert property (pending_q |-> !desc_valid_q);
+
+  a_one_read :
+  assert property (!(request_q && pending_q));
+
+  a_address_aligned :
+  assert property (request_q |-> cmd_dma_desc_addr_o[6:0] == '0);
+
+endmodule

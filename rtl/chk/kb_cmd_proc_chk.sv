@@ -1,0 +1,110 @@
+module kb_cmd_proc_chk
+  import kb_pkg::*;
+(
+    // a checker reads only some fields of its wide ports
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          cmd_dma_desc_valid_o,
+    input logic        [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    input logic                          cmd_dma_desc_ready_i,
+    input logic        [LoadClasses-1:0] cmd_dma_load_valid_o,
+    input kb_load_t    [LoadClasses-1:0] cmd_dma_load_o,
+    input logic        [LoadClasses-1:0] cmd_dma_load_ready_i,
+    input logic                          cmd_dma_store_valid_o,
+    input kb_store_t                     cmd_dma_store_o,
+    input logic                          cmd_dma_store_ready_i,
+    input logic                          cmd_seq_compute_valid_o,
+    input kb_compute_t                   cmd_seq_compute_o,
+    input logic                          cmd_seq_compute_ready_i,
+    input logic                          cmd_vpu_post_valid_o,
+    input kb_post_t                      cmd_vpu_post_o,
+    input logic                          cmd_vpu_post_ready_i,
+    input logic                          cmd_all_abort_o,
+    input logic                          cmd_all_clear_o
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // an offered instruction stays, unchanged, until taken or cleared
+  a_desc_held :
+  assert property (cmd_dma_desc_valid_o && !cmd_dma_desc_ready_i && !cmd_all_clear_o
+      |=> cmd_dma_desc_valid_o && $stable(
+      cmd_dma_desc_addr_o
+  ));
+
+  for (genvar k = 0; k < LoadClasses; k++) begin : g_load
+    a_load_held :
+    assert property (cmd_dma_load_valid_o[k] && !cmd_dma_load_ready_i[k] && !cmd_all_clear_o
+        |=> cmd_dma_load_valid_o[k] && $stable(
+        cmd_dma_load_o[k]
+    ));
+
+    a_load_class :
+    assert property (cmd_dma_load_valid_o[k] |-> cmd_dma_load_o[k].map.dst
+        == ((k == LoadAct) ? DstAct : (k == LoadWgt) ? DstWgt : DstPar));
+  end
+
+  a_store_held :
+  assert property (cmd_dma_store_valid_o && !cmd_dma_store_ready_i && !cmd_all_clear_o
+      |=> cmd_dma_store_valid_o && $stable(
+      cmd_dma_store_o
+  ));
+
+  a_compute_held :
+  assert property (cmd_seq_compute_valid_o && !cmd_seq_compute_ready_i && !cmd_all_clear_o
+      |=> cmd_seq_compute_valid_o && $stable(
+      cmd_seq_compute_o
+  ));
+
+  a_post_held :
+  assert property (cmd_vpu_post_valid_o && !cmd_vpu_post_ready_i && !cmd_all_clear_o
+      |=> cmd_vpu_post_valid_o && $stable(
+      cmd_vpu_post_o
+  ));
+
+  // no new instruction is offered while the block drains
+  a_no_new_load_in_abort :
+  assert property (cmd_all_abort_o && !$past(cmd_dma_load_valid_o[0]) |-> !cmd_dma_load_valid_o[0]);
+
+  a_no_new_store_in_abort :
+  assert property (cmd_all_abort_o && !$past(cmd_dma_store_valid_o) |-> !cmd_dma_store_valid_o);
+
+  a_no_new_fetch_in_abort :
+  assert property (cmd_all_abort_o && !$past(cmd_dma_desc_valid_o) |-> !cmd_dma_desc_valid_o);
+
+  // instruction fields within their ranges
+  a_compute_blocks :
+  assert property (cmd_seq_compute_valid_o
+      |-> cmd_seq_compute_o.blocks inside {[1 : ChunkBlocksMax]});
+
+  a_compute_tile :
+  assert property (cmd_seq_compute_valid_o |-> cmd_seq_compute_o.tile_w != '0
+      && cmd_seq_compute_o.tile_h != '0
+      && (cmd_seq_compute_o.tile_w * cmd_seq_compute_o.tile_h) <= 16'(TilePixels));
+
+  a_weight_chunk_size :
+  assert property (cmd_dma_load_valid_o[LoadWgt]
+      |-> cmd_dma_load_o[LoadWgt].box.count0 <= 16'(ChunkBlocksMax * BlockBytes / 16));
+
+  a_post_groups :
+  assert property (cmd_vpu_post_valid_o |-> cmd_vpu_post_o.groups inside {2'd1, 2'd2});
+
+  a_outputs_known :
+  assert property (!$isunknown(
+      {
+        cmd_dma_desc_valid_o,
+        cmd_dma_load_valid_o,
+        cmd_dma_store_valid_o,
+        cmd_seq_compute_valid_o,
+        cmd_vpu_post_valid_o,
+        cmd_all_abort_o,
+        cmd_all_clear_o
+      }
+  ));
+
+endmodule

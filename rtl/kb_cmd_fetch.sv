@@ -1,0 +1,126 @@
+module kb_cmd_fetch
+  import kb_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        cmd_all_clear_i,
+    input  kb_host_cfg_t                host_cmd_cfg_i,
+    input  logic                        host_cmd_ring_reset_i,
+    input  logic                        sched_fetch_run_i,
+    input  logic         [RingIdxW-1:0] sched_fetch_head_i,
+    output logic                        cmd_dma_desc_valid_o,
+    output logic         [AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    input  logic                        cmd_dma_desc_ready_i,
+    input  logic                        dma_cmd_desc_valid_i,
+    input  logic         [AxiDataW-1:0] dma_cmd_desc_data_i,
+    input  logic                        dma_cmd_desc_last_i,
+    output logic                        fetch_decode_valid_o,
+    output kb_desc_t                    fetch_decode_desc_o,
+    input  logic                        decode_fetch_ready_i,
+    output logic                        fetch_busy_o
+);
+
+  localparam int unsigned BeatW = $clog2(DescBeats);
+  localparam int unsigned BaseW = AxiAddrW - 7;
+
+  logic [ RingIdxW-1:0]               index_q;
+  logic [ RingIdxW-1:0]               index_mask;
+  logic                               request_q;
+  logic [ AxiAddrW-1:0]               address_q;
+  logic                               pending_q;
+  logic [    BeatW-1:0]               beat_q;
+  logic [DescBeats-1:0][AxiDataW-1:0] desc_q;
+  logic                               desc_valid_q;
+  logic                               start;
+  logic                               accepted;
+  logic                               beat;
+  logic                               desc_done;
+  logic                               desc_taken;
+
+  assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_cfg_i.ring_size_log2) - 1'b1;
+
+  // one descriptor read at a time, into a free slot
+  assign start = !request_q && !pending_q && !desc_valid_q && sched_fetch_run_i
+      && host_cmd_cfg_i.enable && (index_q != host_cmd_cfg_i.ring_tail);
+  assign accepted = request_q && cmd_dma_desc_ready_i;
+  assign beat = dma_cmd_desc_valid_i && pending_q;
+  assign desc_done = beat && dma_cmd_desc_last_i;
+  assign desc_taken = desc_valid_q && decode_fetch_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+    end else if (host_cmd_ring_reset_i) begin
+      index_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      index_q <= sched_fetch_head_i;
+    end else if (start) begin
+      index_q <= (index_q + 1'b1) & index_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      address_q <= '0;
+    end else if (start) begin
+      address_q <= {BaseW'(host_cmd_cfg_i.ring_base + BaseW'(index_q)), 7'b0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q <= 1'b0;
+    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+      request_q <= 1'b0;
+    end else if (start) begin
+      request_q <= 1'b1;
+    end else if (accepted) begin
+      request_q <= 1'b0;
+    end
+  end
+
+  // beats arrive in address order without backpressure
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      beat_q    <= '0;
+    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+      pending_q <= 1'b0;
+      beat_q    <= '0;
+    end else begin
+      if (accepted) begin
+        pending_q <= 1'b1;
+      end else if (desc_done) begin
+        pending_q <= 1'b0;
+      end
+      if (beat) begin
+        beat_q <= desc_done ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat) begin
+      desc_q[beat_q] <= dma_cmd_desc_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_valid_q <= 1'b0;
+    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+      desc_valid_q <= 1'b0;
+    end else if (desc_done) begin
+      desc_valid_q <= 1'b1;
+    end else if (desc_taken) begin
+      desc_valid_q <= 1'b0;
+    end
+  end
+
+  assign cmd_dma_desc_valid_o = request_q;
+  assign cmd_dma_desc_addr_o  = address_q;
+  assign fetch_decode_valid_o = desc_valid_q;
+  assign fetch_decode_desc_o  = kb_desc_t'(desc_q);
+  assign fetch_busy_o         = request_q || pending_q;
+
+endmodule

@@ -1,0 +1,99 @@
+package kb_cmd_pkg;
+
+  import kb_pkg::*;
+
+  // layer loop bounds
+  localparam int unsigned GroupCountW = 9;
+  localparam int unsigned BlockCountW = 14;
+  localparam int unsigned ChunkW = 6;
+  localparam int unsigned ChunkGroupW = 7;
+  localparam int unsigned OgW = 8;
+  localparam int unsigned DescSlots = 8;
+
+  // scoreboard token states
+  typedef enum logic [1:0] {
+    BufFree      = 2'd0,
+    BufFilling   = 2'd1,
+    BufReady     = 2'd2,
+    BufReleasing = 2'd3
+  } kb_buf_state_e;
+
+  // chunk split of one (output-channel group, slice)
+  typedef struct packed {
+    logic [BlockCountW-1:0] blocks;
+    logic [ChunkW-1:0]      chunk_blocks;
+    logic [TapW-1:0]        chunk_taps;
+    logic [ChunkGroupW-1:0] chunk_groups;
+  } kb_chunk_plan_t;
+
+  // decoded layer, everything the walker needs
+  typedef struct packed {
+    kb_err_e                error;
+    logic                   irq_en;
+    logic                   fence;
+    kb_op_e                 op;
+    logic                   int4;
+    logic [2:0]             kernel_h;
+    logic [2:0]             kernel_w;
+    logic [TapW-1:0]        taps;
+    logic [1:0]             stride_h;
+    logic [1:0]             stride_w;
+    logic [2:0]             dil_h;
+    logic [2:0]             dil_w;
+    logic [4:0]             pad_top;
+    logic [4:0]             pad_left;
+    logic [7:0]             pad_value;
+    logic [DimW-1:0]        in_w;
+    logic [DimW-1:0]        in_h;
+    logic [DimW-1:0]        out_w;
+    logic [DimW-1:0]        out_h;
+    logic [7:0]             tile_w;
+    logic [7:0]             tile_h;
+    logic [5:0]             reach_w;
+    logic [5:0]             reach_h;
+    logic [HalfWidthW-1:0]  half_width;
+    logic [PlaneW-1:0]      plane;
+    logic                   window_group_first;
+    logic                   pixel_major;
+    logic [4:0]             in_last_bytes;
+    logic [4:0]             out_last_bytes;
+    logic                   last_og_single;
+    logic [OgW-1:0]         og_last;
+    logic [GroupCountW-1:0] slice_last;
+    logic [GroupCountW-1:0] slice_groups;
+    logic [GroupCountW-1:0] last_slice_groups;
+    kb_chunk_plan_t         full_plan;
+    kb_chunk_plan_t         last_plan;
+    logic                   pool_x;
+    logic                   pool_y;
+    kb_pool_e               pool;
+    logic                   relu;
+    logic [7:0]             out_zero_point;
+    logic [7:0]             clip_min;
+    logic [7:0]             clip_max;
+    logic [AxiAddrW-1:0]    in_base;
+    logic [31:0]            in_pixel_stride;
+    logic [31:0]            in_row_stride;
+    logic [31:0]            in_group_stride;
+    logic [AxiAddrW-1:0]    out_base;
+    logic [31:0]            out_pixel_stride;
+    logic [31:0]            out_row_stride;
+    logic [31:0]            out_group_stride;
+    logic [AxiAddrW-1:0]    wgt_base;
+    logic [AxiAddrW-1:0]    par_base;
+    logic [AxiAddrW-1:0]    pad_col_offset;
+    logic [AxiAddrW-1:0]    pad_row_offset;
+    logic [AxiAddrW-1:0]    tile_col_step;
+    logic [AxiAddrW-1:0]    tile_row_step;
+    logic [AxiAddrW-1:0]    slice_step;
+    logic [AxiAddrW-1:0]    out_col_step;
+    logic [AxiAddrW-1:0]    out_row_step;
+  } kb_layer_t;
+
+  // store with the end-of-descriptor mark kept by the scheduler
+  typedef struct packed {
+    kb_store_t store;
+    logic      desc_last;
+  } kb_cmd_store_t;
+
+endpackage

@@ -1,0 +1,640 @@
+module kb_cmd_sched
+  import kb_pkg::*;
+  import kb_cmd_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic           [            3:0] host_cmd_ring_size_log2_i,
+    input  kb_host_cmd_t                     host_cmd_pulse_i,
+    output kb_cmd_status_t                   cmd_host_status_o,
+    input  logic                             walk_sched_start_i,
+    input  logic                             walk_sched_irq_en_i,
+    input  logic                             walk_sched_error_i,
+    input  kb_err_e                          walk_sched_error_code_i,
+    input  logic           [LoadClasses-1:0] walk_sched_load_valid_i,
+    input  kb_load_t                         walk_sched_load_i,
+    output logic           [LoadClasses-1:0] sched_walk_load_ready_o,
+    input  logic                             walk_sched_compute_valid_i,
+    input  kb_compute_t                      walk_sched_compute_i,
+    output logic                             sched_walk_compute_ready_o,
+    input  logic                             walk_sched_post_valid_i,
+    input  kb_post_t                         walk_sched_post_i,
+    output logic                             sched_walk_post_ready_o,
+    input  logic                             walk_sched_store_valid_i,
+    input  kb_cmd_store_t                    walk_sched_store_i,
+    output logic                             sched_walk_store_ready_o,
+    output logic                             sched_walk_run_o,
+    output logic                             sched_walk_idle_o,
+    output logic                             sched_walk_room_o,
+    input  logic                             walk_busy_i,
+    output logic           [   RingIdxW-1:0] sched_fetch_head_o,
+    input  logic                             fetch_busy_i,
+    input  logic                             cmd_dma_desc_valid_i,
+    input  logic                             cmd_dma_desc_ready_i,
+    output logic           [LoadClasses-1:0] cmd_dma_load_valid_o,
+    output kb_load_t       [LoadClasses-1:0] cmd_dma_load_o,
+    input  logic           [LoadClasses-1:0] cmd_dma_load_ready_i,
+    output logic                             cmd_dma_store_valid_o,
+    output kb_store_t                        cmd_dma_store_o,
+    input  logic                             cmd_dma_store_ready_i,
+    output logic                             cmd_seq_compute_valid_o,
+    output kb_compute_t                      cmd_seq_compute_o,
+    input  logic                             cmd_seq_compute_ready_i,
+    output logic                             cmd_vpu_post_valid_o,
+    output kb_post_t                         cmd_vpu_post_o,
+    input  logic                             cmd_vpu_post_ready_i,
+    input  kb_events_t                       unit_cmd_events_i,
+    input  logic                             dma_cmd_error_i,
+    input  logic                             dma_cmd_error_write_i,
+    input  logic                             dma_cmd_idle_i,
+    output logic                             cmd_all_abort_o,
+    output logic                             cmd_all_clear_o
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned ExpectDepth = 2;
+  localparam int unsigned StoreExpectDepth = 4;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned ExpectCountW = $clog2(ExpectDepth + 1);
+  localparam int unsigned StoreCountW = $clog2(StoreExpectDepth + 1);
+  localparam int unsigned DescCountW = $clog2(DescSlots + 1);
+
+  typedef enum logic [1:0] {
+    CtlRun,
+    CtlDrain,
+    CtlClear,
+    CtlFinish
+  } ctl_e;
+
+  typedef kb_buf_state_e [1:0] buf_pair_t;
+
+  // recovery control
+  ctl_e                                               ctl_q;
+  logic                                               halted_q;
+  logic                                               abort_pending_q;
+  logic                                               error_pending_q;
+  kb_err_e                                            error_code_q;
+  logic                                               quiet_q;
+  logic                                               stop;
+  logic                                               clear;
+  logic                                               dma_handshake;
+  logic                                               error_seen;
+  kb_err_e                                            error_seen_code;
+
+  // queue outputs
+  logic          [ LoadClasses-1:0]                   load_head_valid;
+  kb_load_t      [ LoadClasses-1:0]                   load_head;
+  logic          [ LoadClasses-1:0]                   load_fire;
+  logic          [ LoadClasses-1:0]                   load_held_q;
+  logic                                               compute_head_valid;
+  kb_compute_t                                        compute_head;
+  logic                                               compute_fire;
+  logic                                               compute_held_q;
+  logic                                               post_head_valid;
+  kb_post_t                                           post_head;
+  logic                                               post_fire;
+  logic                                               post_held_q;
+  logic                                               store_head_valid;
+  kb_cmd_store_t                                      store_head;
+  logic                                               store_fire;
+  logic                                               store_held_q;
+  logic          [ LoadClasses-1:0][ QueueCountW-1:0] load_count;
+  logic          [ QueueCountW-1:0]                   compute_count;
+  logic          [ QueueCountW-1:0]                   post_count;
+  logic          [ QueueCountW-1:0]                   store_count;
+
+  // scoreboard
+  buf_pair_t                                          a_state_q;
+  buf_pair_t                                          w_state_q;
+  buf_pair_t                                          p_state_q;
+  buf_pair_t                                          c_state_q;
+  buf_pair_t                                          a_state_d;
+  buf_pair_t                                          w_state_d;
+  buf_pair_t                                          p_state_d;
+  buf_pair_t                                          c_state_d;
+  logic          [ LoadClasses-1:0]                   load_ok;
+  logic                                               compute_ok;
+  logic                                               post_ok;
+  logic                                               store_ok;
+
+  // expected completion events
+  logic          [ LoadClasses-1:0]                   load_expect_ready;
+  logic          [ LoadClasses-1:0]                   load_expect_valid;
+  logic          [ LoadClasses-1:0]                   load_expect_buffer;
+  logic                                               a_expect_ready;
+  logic                                               a_expect_valid;
+  logic                                               a_expect_buffer;
+  logic                                               w_expect_ready;
+  logic                                               w_expect_valid;
+  logic                                               w_expect_buffer;
+  logic                                               c_ready_expect_ready;
+  logic                                               c_ready_expect_valid;
+  logic                                               c_ready_expect_buffer;
+  logic                                               c_free_expect_ready;
+  logic                                               c_free_expect_valid;
+  logic                                               c_free_expect_buffer;
+  logic                                               p_expect_ready;
+  logic                                               p_expect_valid;
+  logic                                               p_expect_buffer;
+  logic                                               store_expect_ready;
+  logic                                               store_expect_valid;
+  logic                                               store_expect_last;
+  logic          [ LoadClasses-1:0][ExpectCountW-1:0] load_expect_count;
+  logic          [ExpectCountW-1:0]                   a_expect_count;
+  logic          [ExpectCountW-1:0]                   w_expect_count;
+  logic          [ExpectCountW-1:0]                   c_ready_expect_count;
+  logic          [ExpectCountW-1:0]                   c_free_expect_count;
+  logic          [ExpectCountW-1:0]                   p_expect_count;
+  logic          [ StoreCountW-1:0]                   store_expect_count;
+  logic          [ LoadClasses-1:0]                   load_event;
+  logic                                               a_event;
+  logic                                               w_event;
+  logic                                               c_ready_event;
+  logic                                               c_free_event;
+  logic                                               p_event;
+  logic                                               store_event;
+
+  // descriptors in flight
+  logic                                               desc_ready;
+  logic                                               desc_valid;
+  logic                                               desc_irq_en;
+  logic          [  DescCountW-1:0]                   desc_count;
+  logic                                               desc_complete;
+  logic          [    RingIdxW-1:0]                   head_q;
+  logic          [    RingIdxW-1:0]                   index_mask;
+  logic                                               done_event_q;
+
+  assign stop  = (ctl_q != CtlRun);
+  assign clear = (ctl_q == CtlClear);
+
+  // instruction queues, one per engine and load class
+  for (genvar k = 0; k < LoadClasses; k++) begin : g_load_queue
+    kb_fifo #(
+        .T    (kb_load_t),
+        .Depth(QueueDepth)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clr_i      (clear),
+        .in_valid_i (walk_sched_load_valid_i[k]),
+        .in_ready_o (sched_walk_load_ready_o[k]),
+        .in_data_i  (walk_sched_load_i),
+        .out_valid_o(load_head_valid[k]),
+        .out_ready_i(load_fire[k]),
+        .out_data_o (load_head[k]),
+        .count_o    (load_count[k])
+    );
+  end
+
+  kb_fifo #(
+      .T    (kb_compute_t),
+      .Depth(QueueDepth)
+  ) u_compute_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (walk_sched_compute_valid_i),
+      .in_ready_o (sched_walk_compute_ready_o),
+      .in_data_i  (walk_sched_compute_i),
+      .out_valid_o(compute_head_valid),
+      .out_ready_i(compute_fire),
+      .out_data_o (compute_head),
+      .count_o    (compute_count)
+  );
+
+  kb_fifo #(
+      .T    (kb_post_t),
+      .Depth(QueueDepth)
+  ) u_post_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (walk_sched_post_valid_i),
+      .in_ready_o (sched_walk_post_ready_o),
+      .in_data_i  (walk_sched_post_i),
+      .out_valid_o(post_head_valid),
+      .out_ready_i(post_fire),
+      .out_data_o (post_head),
+      .count_o    (post_count)
+  );
+
+  kb_fifo #(
+      .T    (kb_cmd_store_t),
+      .Depth(QueueDepth)
+  ) u_store_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (walk_sched_store_valid_i),
+      .in_ready_o (sched_walk_store_ready_o),
+      .in_data_i  (walk_sched_store_i),
+      .out_valid_o(store_head_valid),
+      .out_ready_i(store_fire),
+      .out_data_o (store_head),
+      .count_o    (store_count)
+  );
+
+  // dispatch rules: a first writer needs FREE, a later writer FILLING, a reader READY
+  always_comb begin
+    for (int k = 0; k < LoadClasses; k++) begin
+      unique case (kb_load_class_e'(k))
+        LoadAct: load_ok[k] = (a_state_q[load_head[k].map.buffer] == BufFree);
+        LoadWgt: load_ok[k] = (w_state_q[load_head[k].map.buffer] == BufFree);
+        default: load_ok[k] = (p_state_q[load_head[k].map.buffer] == BufFree);
+      endcase
+      load_ok[k] = load_ok[k] && load_expect_ready[k];
+    end
+  end
+
+  assign compute_ok = (a_state_q[compute_head.a_buffer] == BufReady)
+      && (w_state_q[compute_head.w_buffer] == BufReady)
+      && (c_state_q[compute_head.c_buffer] == (compute_head.c_first ? BufFree : BufFilling))
+      && w_expect_ready && (a_expect_ready || !compute_head.a_last)
+      && (c_ready_expect_ready || !compute_head.c_last);
+
+  assign post_ok = (c_state_q[post_head.c_buffer] == BufReady)
+      && (p_state_q[post_head.p_buffer] == BufReady) && c_free_expect_ready && p_expect_ready;
+
+  assign store_ok = store_expect_ready;
+
+  // While stopped, only an instruction already offered stays valid until it is taken.
+  assign cmd_dma_load_valid_o = load_head_valid & load_ok & ({LoadClasses{!stop}} | load_held_q);
+  assign cmd_seq_compute_valid_o = compute_head_valid && compute_ok && (!stop || compute_held_q);
+  assign cmd_vpu_post_valid_o = post_head_valid && post_ok && (!stop || post_held_q);
+  assign cmd_dma_store_valid_o = store_head_valid && store_ok && (!stop || store_held_q);
+
+  assign cmd_dma_load_o = load_head;
+  assign cmd_seq_compute_o = compute_head;
+  assign cmd_vpu_post_o = post_head;
+  assign cmd_dma_store_o = store_head.store;
+
+  assign load_fire = cmd_dma_load_valid_o & cmd_dma_load_ready_i;
+  assign compute_fire = cmd_seq_compute_valid_o && cmd_seq_compute_ready_i;
+  assign post_fire = cmd_vpu_post_valid_o && cmd_vpu_post_ready_i;
+  assign store_fire = cmd_dma_store_valid_o && cmd_dma_store_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_held_q    <= '0;
+      compute_held_q <= 1'b0;
+      post_held_q    <= 1'b0;
+      store_held_q   <= 1'b0;
+    end else if (clear) begin
+      load_held_q    <= '0;
+      compute_held_q <= 1'b0;
+      post_held_q    <= 1'b0;
+      store_held_q   <= 1'b0;
+    end else begin
+      load_held_q    <= cmd_dma_load_valid_o & ~cmd_dma_load_ready_i;
+      compute_held_q <= cmd_seq_compute_valid_o && !cmd_seq_compute_ready_i;
+      post_held_q    <= cmd_vpu_post_valid_o && !cmd_vpu_post_ready_i;
+      store_held_q   <= cmd_dma_store_valid_o && !cmd_dma_store_ready_i;
+    end
+  end
+
+  // completion events, matched in order against what was dispatched
+  assign load_event    = unit_cmd_events_i.load_done;
+  assign a_event       = unit_cmd_events_i.a_free;
+  assign w_event       = unit_cmd_events_i.w_free;
+  assign c_ready_event = unit_cmd_events_i.c_ready;
+  assign c_free_event  = unit_cmd_events_i.c_free;
+  assign p_event       = unit_cmd_events_i.p_free;
+  assign store_event   = unit_cmd_events_i.store_done;
+
+  for (genvar k = 0; k < LoadClasses; k++) begin : g_load_expect
+    kb_fifo #(
+        .T    (logic),
+        .Depth(ExpectDepth)
+    ) u_expect (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clr_i      (clear),
+        .in_valid_i (load_fire[k]),
+        .in_ready_o (load_expect_ready[k]),
+        .in_data_i  (load_head[k].map.buffer),
+        .out_valid_o(load_expect_valid[k]),
+        .out_ready_i(load_event[k]),
+        .out_data_o (load_expect_buffer[k]),
+        .count_o    (load_expect_count[k])
+    );
+  end
+
+  kb_fifo #(
+      .T    (logic),
+      .Depth(ExpectDepth)
+  ) u_a_expect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (compute_fire && compute_head.a_last),
+      .in_ready_o (a_expect_ready),
+      .in_data_i  (compute_head.a_buffer),
+      .out_valid_o(a_expect_valid),
+      .out_ready_i(a_event),
+      .out_data_o (a_expect_buffer),
+      .count_o    (a_expect_count)
+  );
+
+  kb_fifo #(
+      .T    (logic),
+      .Depth(ExpectDepth)
+  ) u_w_expect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (compute_fire),
+      .in_ready_o (w_expect_ready),
+      .in_data_i  (compute_head.w_buffer),
+      .out_valid_o(w_expect_valid),
+      .out_ready_i(w_event),
+      .out_data_o (w_expect_buffer),
+      .count_o    (w_expect_count)
+  );
+
+  kb_fifo #(
+      .T    (logic),
+      .Depth(ExpectDepth)
+  ) u_c_ready_expect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (compute_fire && compute_head.c_last),
+      .in_ready_o (c_ready_expect_ready),
+      .in_data_i  (compute_head.c_buffer),
+      .out_valid_o(c_ready_expect_valid),
+      .out_ready_i(c_ready_event),
+      .out_data_o (c_ready_expect_buffer),
+      .count_o    (c_ready_expect_count)
+  );
+
+  kb_fifo #(
+      .T    (logic),
+      .Depth(ExpectDepth)
+  ) u_c_free_expect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (post_fire),
+      .in_ready_o (c_free_expect_ready),
+      .in_data_i  (post_head.c_buffer),
+      .out_valid_o(c_free_expect_valid),
+      .out_ready_i(c_free_event),
+      .out_data_o (c_free_expect_buffer),
+      .count_o    (c_free_expect_count)
+  );
+
+  kb_fifo #(
+      .T    (logic),
+      .Depth(ExpectDepth)
+  ) u_p_expect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (post_fire),
+      .in_ready_o (p_expect_ready),
+      .in_data_i  (post_head.p_buffer),
+      .out_valid_o(p_expect_valid),
+      .out_ready_i(p_event),
+      .out_data_o (p_expect_buffer),
+      .count_o    (p_expect_count)
+  );
+
+  kb_fifo #(
+      .T    (logic),
+      .Depth(StoreExpectDepth)
+  ) u_store_expect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (store_fire),
+      .in_ready_o (store_expect_ready),
+      .in_data_i  (store_head.desc_last),
+      .out_valid_o(store_expect_valid),
+      .out_ready_i(store_event),
+      .out_data_o (store_expect_last),
+      .count_o    (store_expect_count)
+  );
+
+  // token transitions, events first, then the dispatches of this cycle
+  always_comb begin
+    a_state_d = a_state_q;
+    w_state_d = w_state_q;
+    p_state_d = p_state_q;
+    c_state_d = c_state_q;
+
+    if (load_event[LoadAct] && load_expect_valid[LoadAct]) begin
+      a_state_d[load_expect_buffer[LoadAct]] = BufReady;
+    end
+    if (load_event[LoadWgt] && load_expect_valid[LoadWgt]) begin
+      w_state_d[load_expect_buffer[LoadWgt]] = BufReady;
+    end
+    if (load_event[LoadPof] && load_expect_valid[LoadPof]) begin
+      p_state_d[load_expect_buffer[LoadPof]] = BufReady;
+    end
+    if (a_event && a_expect_valid) begin
+      a_state_d[a_expect_buffer] = BufFree;
+    end
+    if (w_event && w_expect_valid) begin
+      w_state_d[w_expect_buffer] = BufFree;
+    end
+    if (c_ready_event && c_ready_expect_valid) begin
+      c_state_d[c_ready_expect_buffer] = BufReady;
+    end
+    if (c_free_event && c_free_expect_valid) begin
+      c_state_d[c_free_expect_buffer] = BufFree;
+    end
+    if (p_event && p_expect_valid) begin
+      p_state_d[p_expect_buffer] = BufFree;
+    end
+
+    if (load_fire[LoadAct]) begin
+      a_state_d[load_head[LoadAct].map.buffer] = BufFilling;
+    end
+    if (load_fire[LoadWgt]) begin
+      w_state_d[load_head[LoadWgt].map.buffer] = BufFilling;
+    end
+    if (load_fire[LoadPof]) begin
+      p_state_d[load_head[LoadPof].map.buffer] = BufFilling;
+    end
+    if (compute_fire) begin
+      w_state_d[compute_head.w_buffer] = BufReleasing;
+      if (compute_head.a_last) begin
+        a_state_d[compute_head.a_buffer] = BufReleasing;
+      end
+      if (compute_head.c_first) begin
+        c_state_d[compute_head.c_buffer] = BufFilling;
+      end
+    end
+    if (post_fire) begin
+      c_state_d[post_head.c_buffer] = BufReleasing;
+      p_state_d[post_head.p_buffer] = BufReleasing;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_state_q <= {BufFree, BufFree};
+      w_state_q <= {BufFree, BufFree};
+      p_state_q <= {BufFree, BufFree};
+      c_state_q <= {BufFree, BufFree};
+    end else if (clear) begin
+      a_state_q <= {BufFree, BufFree};
+      w_state_q <= {BufFree, BufFree};
+      p_state_q <= {BufFree, BufFree};
+      c_state_q <= {BufFree, BufFree};
+    end else begin
+      a_state_q <= a_state_d;
+      w_state_q <= w_state_d;
+      p_state_q <= p_state_d;
+      c_state_q <= c_state_d;
+    end
+  end
+
+  // descriptors in flight, completed in order by their last store
+  assign desc_complete = store_event && store_expect_valid && store_expect_last;
+
+  kb_fifo #(
+      .T    (logic),
+      .Depth(DescSlots)
+  ) u_desc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (walk_sched_start_i),
+      .in_ready_o (desc_ready),
+      .in_data_i  (walk_sched_irq_en_i),
+      .out_valid_o(desc_valid),
+      .out_ready_i(desc_complete),
+      .out_data_o (desc_irq_en),
+      .count_o    (desc_count)
+  );
+
+  assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_ring_size_log2_i) - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (host_cmd_pulse_i.ring_reset) begin
+      head_q <= '0;
+    end else if (desc_complete && desc_valid) begin
+      head_q <= (head_q + 1'b1) & index_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_event_q <= 1'b0;
+    end else begin
+      done_event_q <= desc_complete && desc_valid && desc_irq_en;
+    end
+  end
+
+  // errors and abort: stop, let the DMA drain, clear everything, then report
+  assign dma_handshake = (cmd_dma_desc_valid_i && cmd_dma_desc_ready_i) || (|load_fire)
+      || store_fire;
+
+  always_comb begin
+    error_seen = 1'b0;
+    error_seen_code = ErrNone;
+    if (dma_cmd_error_i) begin
+      error_seen = 1'b1;
+      error_seen_code = dma_cmd_error_write_i ? ErrAxiWrite : ErrAxiRead;
+    end else if (walk_sched_error_i) begin
+      error_seen = 1'b1;
+      error_seen_code = walk_sched_error_code_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q           <= CtlRun;
+      halted_q        <= 1'b0;
+      abort_pending_q <= 1'b0;
+      error_pending_q <= 1'b0;
+      error_code_q    <= ErrNone;
+      quiet_q         <= 1'b0;
+    end else begin
+      quiet_q <= dma_cmd_idle_i && !dma_handshake;
+      if (error_seen && !error_pending_q && (ctl_q inside {CtlRun, CtlDrain})) begin
+        error_pending_q <= 1'b1;
+        error_code_q    <= error_seen_code;
+      end
+      if (host_cmd_pulse_i.abort_request) begin
+        abort_pending_q <= 1'b1;
+      end
+      unique case (ctl_q)
+        CtlRun: begin
+          if (error_seen || host_cmd_pulse_i.abort_request) begin
+            ctl_q <= CtlDrain;
+          end
+          if (host_cmd_pulse_i.error_clear) begin
+            halted_q <= 1'b0;
+          end
+        end
+        CtlDrain: begin
+          // two quiet cycles in a row, so an instruction taken just before is seen
+          if (quiet_q && dma_cmd_idle_i && !dma_handshake) begin
+            ctl_q <= CtlClear;
+          end
+        end
+        CtlClear: ctl_q <= CtlFinish;
+        default: begin
+          // an abort requested in this very cycle runs a drain of its own
+          ctl_q           <= host_cmd_pulse_i.abort_request ? CtlDrain : CtlRun;
+          abort_pending_q <= host_cmd_pulse_i.abort_request;
+          error_pending_q <= 1'b0;
+          if (error_pending_q) begin
+            halted_q <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign cmd_all_abort_o = (ctl_q == CtlDrain) || (ctl_q == CtlClear);
+  assign cmd_all_clear_o = clear;
+
+  // walker and fetch control
+  assign sched_walk_run_o   = (ctl_q == CtlRun) && !halted_q && !dma_cmd_error_i
+      && !host_cmd_pulse_i.abort_request;
+  assign sched_walk_idle_o = !desc_valid;
+  assign sched_walk_room_o = desc_ready;
+  assign sched_fetch_head_o = head_q;
+
+  // status
+  assign cmd_host_status_o.head = head_q;
+  assign cmd_host_status_o.busy = (ctl_q != CtlRun) || desc_valid || walk_busy_i || fetch_busy_i;
+  assign cmd_host_status_o.halted = halted_q;
+  assign cmd_host_status_o.aborting = abort_pending_q;
+  assign cmd_host_status_o.done_event = done_event_q;
+  assign cmd_host_status_o.error_event = (ctl_q == CtlFinish) && error_pending_q;
+  assign cmd_host_status_o.error_code = error_code_q;
+  assign cmd_host_status_o.error_index = head_q;
+  assign cmd_host_status_o.abort_event = (ctl_q == CtlFinish) && abort_pending_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_counts;
+  assign unused_counts = ^{
+    load_count,
+    compute_count,
+    post_count,
+    store_count,
+    desc_count,
+    load_expect_count,
+    a_expect_count,
+    w_expect_count,
+    c_ready_expect_count,
+    c_free_expect_count,
+    p_expect_count,
+    store_expect_count,
+    unit_cmd_events_i.a_free_buffer,
+    unit_cmd_events_i.w_free_buffer,
+    unit_cmd_events_i.c_ready_buffer,
+    unit_cmd_events_i.c_free_buffer,
+    unit_cmd_events_i.p_free_buffer,
+    unit_cmd_events_i.o_ready,
+    unit_cmd_events_i.o_free
+  };
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

@@ -1,0 +1,384 @@
+module kb_host_if
+  import kb_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          apb_psel_i,
+    input  logic                          apb_penable_i,
+    input  logic                          apb_pwrite_i,
+    input  logic           [ApbAddrW-1:0] apb_paddr_i,
+    input  logic           [ApbDataW-1:0] apb_pwdata_i,
+    input  logic           [         3:0] apb_pstrb_i,
+    input  logic           [         2:0] apb_pprot_i,
+    output logic           [ApbDataW-1:0] apb_prdata_o,
+    output logic                          apb_pready_o,
+    output logic                          apb_pslverr_o,
+    output kb_host_cfg_t                  host_cmd_cfg_o,
+    output kb_host_cmd_t                  host_cmd_pulse_o,
+    input  kb_cmd_status_t                cmd_host_status_i,
+    input  logic                          mac_host_fire_i,
+    output logic                          irq_o
+);
+
+  localparam int unsigned BaseLoW = AxiAddrW - 8 - 7;
+  localparam int unsigned BaseHiW = 8;
+  localparam int unsigned SizeW = 4;
+  localparam int unsigned EntriesW = RingIdxW + 1;
+
+  typedef enum logic [3:0] {
+    SelNone,
+    SelId,
+    SelCtrl,
+    SelStatus,
+    SelIntStatus,
+    SelIntEnable,
+    SelRingBaseLo,
+    SelRingBaseHi,
+    SelRingSize,
+    SelRingHead,
+    SelRingTail,
+    SelErrCode,
+    SelErrIndex,
+    SelPerfCycles,
+    SelPerfMac,
+    SelPerfCtrl
+  } reg_sel_e;
+
+  // access phases
+  logic                    setup;
+  logic                    access;
+  logic                    write_commit;
+  logic                    tail_refused;
+  reg_sel_e                sel;
+  logic     [ApbDataW-1:0] byte_mask;
+  logic     [ApbDataW-1:0] read_value;
+  logic                    read_only;
+  logic                    ring_write;
+  logic                    access_error;
+
+  // response registers
+  logic                    ready_q;
+  logic                    slverr_q;
+  logic     [ApbDataW-1:0] rdata_q;
+  logic                    tail_range_q;
+
+  // register state
+  logic                    enable_q;
+  logic     [    IntW-1:0] int_status_q;
+  logic     [    IntW-1:0] int_status_d;
+  logic     [    IntW-1:0] int_enable_q;
+  logic     [    IntW-1:0] int_enable_d;
+  logic     [ BaseLoW-1:0] base_lo_q;
+  logic     [ BaseHiW-1:0] base_hi_q;
+  logic     [   SizeW-1:0] size_q;
+  logic     [RingIdxW-1:0] tail_q;
+  logic     [         7:0] err_code_q;
+  logic     [RingIdxW-1:0] err_index_q;
+  logic     [ApbDataW-1:0] perf_cycles_q;
+  logic     [ApbDataW-1:0] perf_mac_q;
+  logic                    irq_q;
+
+  // values after byte strobes
+  logic     [ApbDataW-1:0] base_lo_word;
+  logic     [ApbDataW-1:0] base_hi_word;
+  logic     [ApbDataW-1:0] size_word;
+  logic     [ApbDataW-1:0] tail_word;
+  logic     [ BaseLoW-1:0] base_lo_merged;
+  logic     [ApbDataW-1:0] size_merged;
+  logic     [ApbDataW-1:0] tail_merged;
+  logic     [EntriesW-1:0] entries;
+  logic                    busy;
+
+  // register commits
+  logic                    ctrl_we;
+  logic                    int_status_we;
+  logic                    int_enable_we;
+  logic                    base_lo_we;
+  logic                    base_hi_we;
+  logic                    size_we;
+  logic                    tail_we;
+  logic                    perf_clear;
+  logic                    abort_request;
+  logic                    error_clear;
+  logic                    error_event;
+  logic     [         7:0] error_code;
+  logic     [RingIdxW-1:0] error_index;
+
+  // word address decode, the two low address bits are ignored
+  always_comb begin
+    unique case ({
+      apb_paddr_i[ApbAddrW-1:2], 2'b00
+    })
+      RegId:         sel = SelId;
+      RegCtrl:       sel = SelCtrl;
+      RegStatus:     sel = SelStatus;
+      RegIntStatus:  sel = SelIntStatus;
+      RegIntEnable:  sel = SelIntEnable;
+      RegRingBaseLo: sel = SelRingBaseLo;
+      RegRingBaseHi: sel = SelRingBaseHi;
+      RegRingSize:   sel = SelRingSize;
+      RegRingHead:   sel = SelRingHead;
+      RegRingTail:   sel = SelRingTail;
+      RegErrCode:    sel = SelErrCode;
+      RegErrIndex:   sel = SelErrIndex;
+      RegPerfCycles: sel = SelPerfCycles;
+      RegPerfMac:    sel = SelPerfMac;
+      RegPerfCtrl:   sel = SelPerfCtrl;
+      default:       sel = SelNone;
+    endcase
+  end
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[8*b+:8] = {8{apb_pstrb_i[b]}};
+    end
+  end
+
+  // current register words
+  assign busy = cmd_host_status_i.busy
+      || (enable_q && !cmd_host_status_i.halted && (tail_q != cmd_host_status_i.head));
+  assign base_lo_word = {base_lo_q, 7'b0};
+  assign base_hi_word = {{(ApbDataW - BaseHiW) {1'b0}}, base_hi_q};
+  assign size_word = {{(ApbDataW - SizeW) {1'b0}}, size_q};
+  assign tail_word = {{(ApbDataW - RingIdxW) {1'b0}}, tail_q};
+  assign base_lo_merged = (base_lo_q & ~byte_mask[ApbDataW-1:7])
+      | (apb_pwdata_i[ApbDataW-1:7] & byte_mask[ApbDataW-1:7]);
+  assign size_merged = (size_word & ~byte_mask) | (apb_pwdata_i & byte_mask);
+  assign tail_merged = (tail_word & ~byte_mask) | (apb_pwdata_i & byte_mask);
+  assign entries = EntriesW'(1) << size_q;
+
+  always_comb begin
+    read_value = '0;
+    unique case (sel)
+      SelId:         read_value = IdValue;
+      SelCtrl:       read_value[0] = enable_q;
+      SelStatus: begin
+        read_value[0] = busy;
+        read_value[1] = cmd_host_status_i.halted;
+        read_value[2] = cmd_host_status_i.aborting;
+      end
+      SelIntStatus:  read_value[IntW-1:0] = int_status_q;
+      SelIntEnable:  read_value[IntW-1:0] = int_enable_q;
+      SelRingBaseLo: read_value = base_lo_word;
+      SelRingBaseHi: read_value = base_hi_word;
+      SelRingSize:   read_value = size_word;
+      SelRingHead:   read_value[RingIdxW-1:0] = cmd_host_status_i.head;
+      SelRingTail:   read_value = tail_word;
+      SelErrCode:    read_value[7:0] = err_code_q;
+      SelErrIndex:   read_value[RingIdxW-1:0] = err_index_q;
+      SelPerfCycles: read_value = perf_cycles_q;
+      SelPerfMac:    read_value = perf_mac_q;
+      default:       read_value = '0;
+    endcase
+  end
+
+  // access checks
+  assign read_only = (sel == SelId) || (sel == SelStatus) || (sel == SelRingHead)
+      || (sel == SelErrCode) || (sel == SelErrIndex) || (sel == SelPerfCycles)
+      || (sel == SelPerfMac);
+  assign ring_write = (sel == SelRingBaseLo) || (sel == SelRingBaseHi) || (sel == SelRingSize);
+  assign tail_refused = (sel == SelRingTail) && (tail_merged >= ApbDataW'(entries));
+
+  always_comb begin
+    access_error = (sel == SelNone);
+    if (apb_pwrite_i) begin
+      if (read_only || tail_refused) begin
+        access_error = 1'b1;
+      end
+      if (ring_write && busy) begin
+        access_error = 1'b1;
+      end
+      if ((sel == SelRingSize) && (size_merged > ApbDataW'(RingSizeLog2Max))) begin
+        access_error = 1'b1;
+      end
+    end
+  end
+
+  // The response is prepared in the setup phase, so the access phase has no wait state and
+  // prdata and pslverr leave from flops.
+  assign setup = apb_psel_i && !(apb_penable_i && ready_q);
+  assign access = apb_psel_i && apb_penable_i && ready_q;
+  assign write_commit = access && apb_pwrite_i && !slverr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= setup;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slverr_q     <= 1'b0;
+      rdata_q      <= '0;
+      tail_range_q <= 1'b0;
+    end else if (setup) begin
+      slverr_q     <= access_error;
+      rdata_q      <= apb_pwrite_i ? '0 : read_value;
+      tail_range_q <= apb_pwrite_i && tail_refused;
+    end
+  end
+
+  assign apb_pready_o = ready_q;
+  assign apb_pslverr_o = ready_q && slverr_q;
+  assign apb_prdata_o = rdata_q;
+
+  // write strobes
+  assign ctrl_we = write_commit && (sel == SelCtrl) && apb_pstrb_i[0];
+  assign int_status_we = write_commit && (sel == SelIntStatus) && apb_pstrb_i[0];
+  assign int_enable_we = write_commit && (sel == SelIntEnable) && apb_pstrb_i[0];
+  assign base_lo_we = write_commit && (sel == SelRingBaseLo);
+  assign base_hi_we = write_commit && (sel == SelRingBaseHi);
+  assign size_we = write_commit && (sel == SelRingSize);
+  assign tail_we = write_commit && (sel == SelRingTail);
+  assign perf_clear = write_commit && (sel == SelPerfCtrl) && apb_pstrb_i[0] && apb_pwdata_i[0];
+  assign abort_request = ctrl_we && apb_pwdata_i[1];
+  assign error_clear = ctrl_we && apb_pwdata_i[2];
+
+  // pulses to the command processor, taken in the access cycle itself
+  assign host_cmd_pulse_o.ring_reset = write_commit && ring_write;
+  assign host_cmd_pulse_o.abort_request = abort_request;
+  assign host_cmd_pulse_o.error_clear = error_clear;
+
+  // control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else if (ctrl_we) begin
+      enable_q <= apb_pwdata_i[0];
+    end
+  end
+
+  // ring configuration
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_lo_q <= '0;
+    end else if (base_lo_we) begin
+      base_lo_q <= base_lo_merged;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_hi_q <= '0;
+    end else if (base_hi_we && apb_pstrb_i[0]) begin
+      base_hi_q <= apb_pwdata_i[BaseHiW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      size_q <= '0;
+    end else if (size_we) begin
+      size_q <= size_merged[SizeW-1:0];
+    end
+  end
+
+  // An abort ends with the tail pulled back to the head. It takes priority over a tail
+  // write in the same cycle, because the ring must come out of an abort empty.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else if (cmd_host_status_i.abort_event) begin
+      tail_q <= cmd_host_status_i.head;
+    end else if (host_cmd_pulse_o.ring_reset) begin
+      tail_q <= '0;
+    end else if (tail_we) begin
+      tail_q <= tail_merged[RingIdxW-1:0];
+    end
+  end
+
+  // first error since the last clear
+  always_comb begin
+    error_event = 1'b0;
+    error_code  = cmd_host_status_i.error_code;
+    error_index = cmd_host_status_i.error_index;
+    if (cmd_host_status_i.error_event) begin
+      error_event = 1'b1;
+    end else if (access && tail_range_q) begin
+      error_event = 1'b1;
+      error_code  = ErrTailRange;
+      error_index = apb_pwdata_i[RingIdxW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_code_q  <= '0;
+      err_index_q <= '0;
+    end else if (error_event && (error_clear || (err_code_q == ErrNone))) begin
+      err_code_q  <= error_code;
+      err_index_q <= error_index;
+    end else if (error_clear) begin
+      err_code_q  <= '0;
+      err_index_q <= '0;
+    end
+  end
+
+  // interrupts, a new event wins over a clear in the same cycle
+  always_comb begin
+    int_status_d = int_status_q;
+    if (int_status_we) begin
+      int_status_d = int_status_d & ~apb_pwdata_i[IntW-1:0];
+    end
+    if (cmd_host_status_i.done_event) begin
+      int_status_d[IntDone] = 1'b1;
+    end
+    if (error_event) begin
+      int_status_d[IntError] = 1'b1;
+    end
+    if (cmd_host_status_i.abort_event) begin
+      int_status_d[IntAborted] = 1'b1;
+    end
+  end
+
+  assign int_enable_d = int_enable_we ? apb_pwdata_i[IntW-1:0] : int_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_status_q <= '0;
+      int_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      int_status_q <= int_status_d;
+      int_enable_q <= int_enable_d;
+      irq_q        <= |(int_status_d & int_enable_d);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // performance counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_cycles_q <= '0;
+    end else if (perf_clear) begin
+      perf_cycles_q <= '0;
+    end else if (busy) begin
+      perf_cycles_q <= perf_cycles_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_mac_q <= '0;
+    end else if (perf_clear) begin
+      perf_mac_q <= '0;
+    end else if (mac_host_fire_i) begin
+      perf_mac_q <= perf_mac_q + 1'b1;
+    end
+  end
+
+  // configuration to the command processor
+  assign host_cmd_cfg_o.ring_base      = {base_hi_q, base_lo_q};
+  assign host_cmd_cfg_o.ring_size_log2 = size_q;
+  assign host_cmd_cfg_o.ring_tail      = tail_q;
+  assign host_cmd_cfg_o.enable         = enable_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0]};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
