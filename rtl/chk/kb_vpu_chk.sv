@@ -1,0 +1,142 @@
+module kb_vpu_chk
+  import kb_pkg::*;
+(
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic                        clk_i,
+  input logic                        rst_ni,
+  input logic                        cmd_all_clear_i,
+  input logic                        cmd_vpu_post_valid_i,
+  input kb_post_t                    cmd_vpu_post_i,
+  input logic                        cmd_vpu_post_ready_o,
+  input logic                        dma_spad_wr_valid_i,
+  input kb_dma_wr_t                  dma_spad_wr_i,
+  input logic                        vpu_acc_rd_valid_o,
+  input logic                        vpu_acc_rd_buffer_o,
+  input logic           [PixelW-1:0] vpu_acc_rd_pixel_o,
+  input logic                        vpu_dma_store_valid_o,
+  input kb_store_word_t              vpu_dma_store_o,
+  input logic                        vpu_dma_store_ready_i,
+  input logic                        vpu_cmd_c_free_o,
+  input logic                        vpu_cmd_c_free_buffer_o,
+  input logic                        vpu_cmd_p_free_o,
+  input logic                        vpu_cmd_p_free_buffer_o,
+  input logic                        vpu_cmd_o_ready_o,
+  input logic                        busy_q,
+  input kb_post_t                    post_q,
+  input logic                        store_push,
+  input logic                        store_ready
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic       accept;
+  logic [1:0] param_busy_q;
+  int         posts_open_q;
+
+  assign accept = cmd_vpu_post_valid_i && cmd_vpu_post_ready_o;
+
+  // P buffers between acceptance and release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      param_busy_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      param_busy_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (accept && (cmd_vpu_post_i.p_buffer == 1'(b))) begin
+          param_busy_q[b] <= 1'b1;
+        end else if (vpu_cmd_p_free_o && (vpu_cmd_p_free_buffer_o == 1'(b))) begin
+          param_busy_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // POSTs accepted and not yet released
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posts_open_q <= 0;
+    end else if (cmd_all_clear_i) begin
+      posts_open_q <= 0;
+    end else begin
+      posts_open_q <= posts_open_q + int'(accept) - int'(vpu_cmd_p_free_o);
+    end
+  end
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // known controls
+  a_controls_known :
+  assert property (!$isunknown(
+      {
+        cmd_all_clear_i,
+        cmd_vpu_post_valid_i,
+        cmd_vpu_post_ready_o,
+        dma_spad_wr_valid_i,
+        vpu_acc_rd_valid_o,
+        vpu_dma_store_valid_o,
+        vpu_dma_store_ready_i,
+        vpu_cmd_c_free_o,
+        vpu_cmd_p_free_o,
+        vpu_cmd_o_ready_o
+      }
+  ));
+
+  a_post_known :
+  assert property (cmd_vpu_post_valid_i |-> !$isunknown(cmd_vpu_post_i));
+
+  a_read_known :
+  assert property (vpu_acc_rd_valid_o |-> !$isunknown({vpu_acc_rd_buffer_o, vpu_acc_rd_pixel_o}));
+
+  a_store_known :
+  assert property (vpu_dma_store_valid_o |-> !$isunknown(vpu_dma_store_o));
+
+  // POST handshake, held by the command processor
+  a_post_held :
+  assert property (cmd_vpu_post_valid_i && !cmd_vpu_post_ready_o && !cmd_all_clear_i
+      |=> cmd_vpu_post_valid_i && $stable(
+      cmd_vpu_post_i
+  ));
+
+  a_post_shape :
+  assert property (cmd_vpu_post_valid_i |-> cmd_vpu_post_i.tile_w != '0
+      && cmd_vpu_post_i.tile_h != '0 && int'(cmd_vpu_post_i.tile_w) * int'(cmd_vpu_post_i.tile_h)
+      <= TilePixels && (cmd_vpu_post_i.groups == 2'd1 || cmd_vpu_post_i.groups == 2'd2));
+
+  // store handshake towards the DMA
+  a_store_held :
+  assert property (vpu_dma_store_valid_o && !vpu_dma_store_ready_i && !cmd_all_clear_i
+      |=> vpu_dma_store_valid_o && $stable(
+      vpu_dma_store_o
+  ));
+
+  a_store_room :
+  assert property (store_push |-> store_ready);
+
+  // reads stay inside the tile of the current POST
+  a_read_in_tile :
+  assert property (vpu_acc_rd_valid_o |-> busy_q && vpu_acc_rd_buffer_o == post_q.c_buffer
+      && int'(vpu_acc_rd_pixel_o) < int'(post_q.tile_w) * int'(post_q.tile_h));
+
+  // parameters are not written under a POST that reads them
+  a_param_write_free :
+  assert property (dma_spad_wr_valid_i && dma_spad_wr_i.dst == DstPar
+      |-> !param_busy_q[dma_spad_wr_i.bank[0]]);
+
+  // every POST is released once
+  a_release_order :
+  assert property (posts_open_q >= 0 && posts_open_q <= 2);
+
+  a_c_free_buffer :
+  assert property (vpu_cmd_c_free_o |-> $past(
+      busy_q
+  ) && vpu_cmd_c_free_buffer_o == $past(
+      post_q.c_buffer
+  ));
+
+  a_no_offset_ready :
+  assert property (!vpu_cmd_o_ready_o);
+
+endmodule

@@ -1,0 +1,459 @@
+module kb_vpu
+  import kb_pkg::*;
+(
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  input  logic                                     cmd_all_clear_i,
+  input  logic                                     cmd_vpu_post_valid_i,
+  input  kb_post_t                                 cmd_vpu_post_i,
+  output logic                                     cmd_vpu_post_ready_o,
+  input  logic                                     dma_spad_wr_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  kb_dma_wr_t                               dma_spad_wr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                                     vpu_acc_rd_valid_o,
+  output logic                                     vpu_acc_rd_buffer_o,
+  output logic           [   PixelW-1:0]           vpu_acc_rd_pixel_o,
+  input  logic           [ArrayCols-1:0][AccW-1:0] acc_vpu_rd_data_i,
+  output logic                                     vpu_dma_store_valid_o,
+  output kb_store_word_t                           vpu_dma_store_o,
+  input  logic                                     vpu_dma_store_ready_i,
+  output logic                                     vpu_cmd_c_free_o,
+  output logic                                     vpu_cmd_c_free_buffer_o,
+  output logic                                     vpu_cmd_p_free_o,
+  output logic                                     vpu_cmd_p_free_buffer_o,
+  output logic                                     vpu_cmd_o_ready_o
+);
+
+  localparam int unsigned Lanes = ChanPerGroup;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned MultW = 16;
+  localparam int unsigned MultHalfW = MultW / 2;
+  localparam int unsigned HalfProductW = AccW + MultHalfW;
+  localparam int unsigned ProductW = AccW + MultW;
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned SatW = 12;
+  localparam int unsigned ClipW = SatW + 1;
+  localparam int unsigned DimCountW = 8;
+  localparam int unsigned BaseW = PixelW + 1;
+
+  // Eight words cover the reads in flight between the read request and the push, so the
+  // drain runs at one word per cycle while the store side keeps up.
+  localparam int unsigned StoreDepth = 8;
+  localparam int unsigned StoreCountW = $clog2(StoreDepth + 1);
+
+  localparam logic signed [SatW-1:0] SatMax = {1'b0, {(SatW - 1) {1'b1}}};
+  localparam logic signed [SatW-1:0] SatMin = {1'b1, {(SatW - 1) {1'b0}}};
+
+  // one output channel's parameters, bytes 0-7 of its half word
+  typedef struct packed {
+    logic [7:0]       reserved;
+    logic [7:0]       shift;
+    logic [MultW-1:0] mult;
+    logic [AccW-1:0]  bias;
+  } param_t;
+
+  typedef param_t [ArrayCols-1:0] param_buffer_t;
+
+  typedef struct packed {
+    logic       group;
+    logic       p_buffer;
+    logic       window_first;
+    logic       window_last;
+    logic       post_last;
+    logic       relu;
+    logic [7:0] zero_point;
+    logic [7:0] clip_min;
+    logic [7:0] clip_max;
+  } meta_t;
+
+  // instruction and walker
+  logic                             busy_q;
+
+  // The offset-mode fields wait for the offset path, and the DMA drops the bytes of a
+  // short last group, so the post-processor reads neither.
+  /* verilator lint_off UNUSEDSIGNAL */
+  kb_post_t                         post_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             accept;
+  logic                             pool_x;
+  logic                             pool_y;
+  logic           [  DimCountW-1:0] out_last_x;
+  logic           [  DimCountW-1:0] out_last_y;
+  logic           [      BaseW-1:0] row_step;
+  logic                             window_x_q;
+  logic                             window_y_q;
+  logic           [  DimCountW-1:0] out_x_q;
+  logic           [  DimCountW-1:0] out_y_q;
+  logic                             group_q;
+  logic           [      BaseW-1:0] window_base_q;
+  logic           [      BaseW-1:0] row_base_q;
+  logic                             window_x_last;
+  logic                             window_y_last;
+  logic                             window_last;
+  logic                             out_x_last;
+  logic                             out_y_last;
+  logic                             group_last;
+  logic                             final_read;
+  logic                             issue;
+  logic           [     PixelW-1:0] pixel_d0;
+  meta_t                            meta_d0;
+
+  // store credits
+  logic           [StoreCountW-1:0] store_reserved_q;
+  logic                             credit_ok;
+  logic                             store_push;
+  logic                             store_pop;
+  kb_store_word_t                   store_word;
+
+  // read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             store_ready;
+  logic           [StoreCountW-1:0] store_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // parameter buffers
+  param_buffer_t                    param_q          [    2];
+  logic                             param_write;
+
+  // requantization pipeline
+  logic           [            6:1] valid_q;
+  meta_t                            meta_q           [  6:1];
+  logic signed    [       AccW-1:0] biased_q2        [Lanes];
+  logic signed    [ HalfProductW:0] product_low_q3   [Lanes];
+  logic signed    [ HalfProductW:0] product_high_q3  [Lanes];
+  logic signed    [   ProductW-1:0] product_q4       [Lanes];
+  logic signed    [       SatW-1:0] shifted_q5       [Lanes];
+  logic           [      Lanes-1:0] shift_zero_q5;
+  logic           [ByteW*Lanes-1:0] out_q6;
+  logic           [ByteW*Lanes-1:0] pool_q7;
+  logic           [ByteW*Lanes-1:0] pooled_d6;
+
+  // events
+  logic                             c_free_q;
+  logic                             c_free_buffer_q;
+  logic                             p_free_q;
+  logic                             p_free_buffer_q;
+
+  // instruction register
+  assign cmd_vpu_post_ready_o = !busy_q || (issue && final_read);
+  assign accept = cmd_vpu_post_valid_i && cmd_vpu_post_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      busy_q <= 1'b0;
+    end else if (accept) begin
+      busy_q <= 1'b1;
+    end else if (issue && final_read) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_q <= '0;
+    end else if (accept) begin
+      post_q <= cmd_vpu_post_i;
+    end
+  end
+
+  // window and tile shape
+  assign pool_x = (post_q.pool == Pool1x2) || (post_q.pool == Pool2x2);
+  assign pool_y = (post_q.pool == Pool2x1) || (post_q.pool == Pool2x2);
+  assign out_last_x = (post_q.tile_w >> pool_x) - 1'b1;
+  assign out_last_y = (post_q.tile_h >> pool_y) - 1'b1;
+  assign row_step = pool_y ? BaseW'({post_q.tile_w, 1'b0}) : BaseW'(post_q.tile_w);
+
+  assign window_x_last = window_x_q || !pool_x;
+  assign window_y_last = window_y_q || !pool_y;
+  assign window_last = window_x_last && window_y_last;
+  assign out_x_last = (out_x_q == out_last_x);
+  assign out_y_last = (out_y_q == out_last_y);
+  assign group_last = group_q || (post_q.groups != 2'd2);
+  assign final_read = window_last && out_x_last && out_y_last && group_last;
+
+  // A window's earlier reads need no credit, because only its last read pushes a word.
+  assign credit_ok = (store_reserved_q != StoreCountW'(StoreDepth));
+  assign issue = busy_q && (!window_last || credit_ok);
+
+  // read walker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_x_q <= 1'b0;
+      window_y_q <= 1'b0;
+      out_x_q <= '0;
+      out_y_q <= '0;
+      group_q <= 1'b0;
+      window_base_q <= '0;
+      row_base_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      window_x_q <= 1'b0;
+      window_y_q <= 1'b0;
+      out_x_q <= '0;
+      out_y_q <= '0;
+      group_q <= 1'b0;
+      window_base_q <= '0;
+      row_base_q <= '0;
+    end else if (issue) begin
+      if (!window_x_last) begin
+        window_x_q <= 1'b1;
+      end else if (!window_y_last) begin
+        window_x_q <= 1'b0;
+        window_y_q <= 1'b1;
+      end else begin
+        window_x_q <= 1'b0;
+        window_y_q <= 1'b0;
+        if (post_q.pixel_major && !group_last) begin
+          group_q <= 1'b1;
+        end else begin
+          if (post_q.pixel_major) begin
+            group_q <= 1'b0;
+          end
+          if (!out_x_last) begin
+            out_x_q <= out_x_q + 1'b1;
+            window_base_q <= window_base_q + (pool_x ? BaseW'(2) : BaseW'(1));
+          end else if (!out_y_last) begin
+            out_x_q <= '0;
+            out_y_q <= out_y_q + 1'b1;
+            window_base_q <= row_base_q + row_step;
+            row_base_q <= row_base_q + row_step;
+          end else begin
+            out_x_q <= '0;
+            out_y_q <= '0;
+            window_base_q <= '0;
+            row_base_q <= '0;
+            if (!post_q.pixel_major) begin
+              group_q <= !group_last;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign pixel_d0 = PixelW'(window_base_q + (window_y_q ? BaseW'(post_q.tile_w) : '0)
+      + BaseW'(window_x_q));
+
+  assign vpu_acc_rd_valid_o = issue;
+  assign vpu_acc_rd_buffer_o = post_q.c_buffer;
+  assign vpu_acc_rd_pixel_o = pixel_d0;
+
+  always_comb begin
+    meta_d0.group = group_q;
+    meta_d0.p_buffer = post_q.p_buffer;
+    meta_d0.window_first = !window_x_q && !window_y_q;
+    meta_d0.window_last = window_last;
+    meta_d0.post_last = final_read;
+    meta_d0.relu = post_q.relu;
+    meta_d0.zero_point = post_q.out_zero_point;
+    meta_d0.clip_min = post_q.clip_min;
+    meta_d0.clip_max = post_q.clip_max;
+  end
+
+  // parameter buffers, two channels to a word
+  assign param_write = dma_spad_wr_valid_i && (dma_spad_wr_i.dst == DstPar);
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < ParWords; w++) begin
+        if (param_write && (dma_spad_wr_i.bank[0] == 1'(b))
+            && (dma_spad_wr_i.addr[ParAddrW-1:0] == ParAddrW'(w))) begin
+          param_q[b][2*w+:2] <= dma_spad_wr_i.data[ActWordW-1:0];
+        end
+      end
+    end
+  end
+
+  // pipeline valids and tags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[5:1], issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      meta_q[1] <= meta_d0;
+    end
+    for (int s = 2; s <= 6; s++) begin
+      if (valid_q[s-1]) begin
+        meta_q[s] <= meta_q[s-1];
+      end
+    end
+  end
+
+  // bias
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      for (int l = 0; l < Lanes; l++) begin
+        biased_q2[l] <= acc_vpu_rd_data_i[Lanes*meta_q[1].group+l]
+            + param_q[meta_q[1].p_buffer][Lanes*meta_q[1].group+l].bias;
+      end
+    end
+  end
+
+  // 32x16 multiply, two halves of the multiplier
+  always_ff @(posedge clk_i) begin
+    logic [MultW-1:0] mult;
+    logic signed [HalfProductW:0] biased;
+    if (valid_q[2]) begin
+      for (int l = 0; l < Lanes; l++) begin
+        mult   = param_q[meta_q[2].p_buffer][Lanes*meta_q[2].group+l].mult;
+        biased = (HalfProductW + 1)'(biased_q2[l]);
+        product_low_q3[l]  <= biased * signed'((HalfProductW + 1)'(mult[MultHalfW-1:0]));
+        product_high_q3[l] <= biased * signed'((HalfProductW + 1)'(mult[MultW-1:MultHalfW]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      for (int l = 0; l < Lanes; l++) begin
+        product_q4[l] <= ProductW'(product_low_q3[l]) + (ProductW'(product_high_q3[l]) <<< MultHalfW);
+      end
+    end
+  end
+
+  // Rounding shift as (floor(p / 2^(s-1)) + 1) / 2, which equals the rounded quotient. The
+  // partial result saturates to 12 bits, because any value beyond that clips the same way.
+  always_ff @(posedge clk_i) begin
+    logic [ShiftW-1:0] amount;
+    logic signed [ProductW-1:0] shifted;
+    if (valid_q[4]) begin
+      for (int l = 0; l < Lanes; l++) begin
+        amount = param_q[meta_q[4].p_buffer][Lanes*meta_q[4].group+l].shift[ShiftW-1:0];
+        shift_zero_q5[l] <= (amount == '0);
+        shifted = product_q4[l] >>> ((amount == '0) ? amount : amount - 1'b1);
+        if (shifted > ProductW'(SatMax)) begin
+          shifted_q5[l] <= SatMax;
+        end else if (shifted < ProductW'(SatMin)) begin
+          shifted_q5[l] <= SatMin;
+        end else begin
+          shifted_q5[l] <= shifted[SatW-1:0];
+        end
+      end
+    end
+  end
+
+  // round, zero point, ReLU and clip
+  always_ff @(posedge clk_i) begin
+    logic signed [ClipW-1:0] rounded;
+    logic signed [ClipW-1:0] biased;
+    logic signed [ClipW-1:0] low;
+    logic signed [ClipW-1:0] high;
+    logic signed [ClipW-1:0] zero_point;
+    logic signed [ClipW-1:0] result;
+    if (valid_q[5]) begin
+      zero_point = ClipW'(signed'(meta_q[5].zero_point));
+      low = ClipW'(signed'(meta_q[5].clip_min));
+      high = ClipW'(signed'(meta_q[5].clip_max));
+      if (meta_q[5].relu && (zero_point > low)) begin
+        low = zero_point;
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        rounded = shift_zero_q5[l] ? ClipW'(shifted_q5[l])
+            : (ClipW'(shifted_q5[l]) + ClipW'(1)) >>> 1;
+        biased = rounded + zero_point;
+        result = (biased < low) ? low : biased;
+        result = (result > high) ? high : result;
+        out_q6[ByteW*l+:ByteW] <= result[ByteW-1:0];
+      end
+    end
+  end
+
+  // pooling, max over the window in arrival order
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (meta_q[6].window_first
+          || (signed'(out_q6[ByteW*l+:ByteW]) > signed'(pool_q7[ByteW*l+:ByteW]))) begin
+        pooled_d6[ByteW*l+:ByteW] = out_q6[ByteW*l+:ByteW];
+      end else begin
+        pooled_d6[ByteW*l+:ByteW] = pool_q7[ByteW*l+:ByteW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[6]) begin
+      pool_q7 <= pooled_d6;
+    end
+  end
+
+  // store queue
+  assign store_push = valid_q[6] && meta_q[6].window_last;
+  assign store_word.data = pooled_d6;
+  assign store_word.last = meta_q[6].post_last;
+
+  kb_fifo #(
+    .T    (kb_store_word_t),
+    .Depth(StoreDepth)
+  ) u_store_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clr_i      (cmd_all_clear_i),
+    .in_valid_i (store_push),
+    .in_ready_o (store_ready),
+    .in_data_i  (store_word),
+    .out_valid_o(vpu_dma_store_valid_o),
+    .out_ready_i(vpu_dma_store_ready_i),
+    .out_data_o (vpu_dma_store_o),
+    .count_o    (store_count)
+  );
+
+  assign store_pop = vpu_dma_store_valid_o && vpu_dma_store_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_reserved_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      store_reserved_q <= '0;
+    end else if ((issue && window_last) != store_pop) begin
+      store_reserved_q <= store_pop ? store_reserved_q - 1'b1 : store_reserved_q + 1'b1;
+    end
+  end
+
+  // buffer release events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_free_q <= 1'b0;
+      p_free_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      c_free_q <= 1'b0;
+      p_free_q <= 1'b0;
+    end else begin
+      c_free_q <= issue && final_read;
+      p_free_q <= valid_q[4] && meta_q[4].post_last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_free_buffer_q <= 1'b0;
+    end else if (issue && final_read) begin
+      c_free_buffer_q <= post_q.c_buffer;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_free_buffer_q <= 1'b0;
+    end else if (valid_q[4] && meta_q[4].post_last) begin
+      p_free_buffer_q <= meta_q[4].p_buffer;
+    end
+  end
+
+  assign vpu_cmd_c_free_o = c_free_q;
+  assign vpu_cmd_c_free_buffer_o = c_free_buffer_q;
+  assign vpu_cmd_p_free_o = p_free_q;
+  assign vpu_cmd_p_free_buffer_o = p_free_buffer_q;
+
+  // offset mode is not built yet, so the offset buffer is never reported ready
+  assign vpu_cmd_o_ready_o = 1'b0;
+
+endmodule
