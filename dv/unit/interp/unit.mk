@@ -1,0 +1,8 @@
+INTERP_TB_SOURCES := dv/unit/back/kb_back_tb.vlt rtl/kb_pkg.sv rtl/kb_interp.sv rtl/chk/kb_interp_chk.sv \
+  dv/unit/back/kb_interp_bind.sv dv/unit/interp/tb_kb_interp.sv dv/unit/interp/kb_interp_model.cpp
+
+$(eval $(call kb_verilator_test,test-interp,tb_kb_interp,,$(INTERP_TB_SOURCES),,+seed=$(SEED)))
+
+INTERP_SIM_SOURCES := $(filter-out %.vlt,$(INTERP_TB_SOURCES))
+
+$(eval $(call kb_sim_sv_test,test-interp-sim,tb_kb_interp,,$(INTERP_SIM_SOURCES),,+seed=$(SEED)))
