@@ -7,3 +7,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 // The synchronizer output is the asynchronous reset of the block, and checkers read it in
 // disable iff, so the same warning names the synchronizer flops.
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/kb_reset_sync.sv"
+
+// The package carries the constants of the offset buffer and the descriptor image for the
+// deformable units and the testbench, which a partial build does not reference.
+lint_off -rule UNUSEDPARAM -file "*rtl/kb_pkg.sv"

@@ -1,0 +1,16 @@
+-f rtl/kb_lib_sim.f
+rtl/chk/kb_host_if_chk.sv
+rtl/chk/kb_cmd_fetch_chk.sv
+rtl/chk/kb_cmd_walker_chk.sv
+rtl/chk/kb_cmd_sched_chk.sv
+rtl/chk/kb_cmd_proc_chk.sv
+rtl/chk/kb_act_spad_chk.sv
+rtl/chk/kb_wgt_spad_chk.sv
+rtl/chk/kb_tile_seq_chk.sv
+rtl/chk/kb_agen_chk.sv
+rtl/chk/kb_gather_chk.sv
+rtl/chk/kb_interp_chk.sv
+rtl/chk/kb_mac_array_chk.sv
+rtl/chk/kb_accum_chk.sv
+rtl/chk/kb_vpu_chk.sv
+rtl/chk/kb_binds.sv
