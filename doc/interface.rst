@@ -86,6 +86,10 @@ All ports are synchronous to ``clk_i``. The block has one clock domain and one r
      - out
      - 2
      - Always 2'b01 (INCR)
+   * - ``axi_awlock_o``
+     - out
+     - 1
+     - Always 0 (normal access)
    * - ``axi_awcache_o``
      - out
      - 4
@@ -146,6 +150,10 @@ All ports are synchronous to ``clk_i``. The block has one clock domain and one r
      - out
      - 2
      - Always 2'b01 (INCR)
+   * - ``axi_arlock_o``
+     - out
+     - 1
+     - Always 0 (normal access)
    * - ``axi_arcache_o``
      - out
      - 4
@@ -195,7 +203,7 @@ The memory side must be reset together with the block. The block does not track 
 APB4 port
 ~~~~~~~~~
 
-The port is an APB4 completer with 32-bit data. Every access completes without wait states: ``apb_pready_o`` is high in every access phase once the block is out of reset. ``apb_pstrb_i`` selects the bytes written, ``apb_pprot_i`` is ignored, and only the low 12 address bits are decoded. Registers are word aligned, and the two low address bits are ignored.
+The port is an APB4 completer with 32-bit data. Every access completes without wait states: ``apb_pready_o`` is high in every access phase once the block is out of reset. A transfer whose setup phase falls in the last cycle of reset gets one wait state. A write takes effect at the end of its access phase, so the next transfer sees it. ``apb_pstrb_i`` selects the bytes written, ``apb_pprot_i`` is ignored, and only the low 12 address bits are decoded. Registers are word aligned, and the two low address bits are ignored.
 
 ``apb_pslverr_o`` is high in the access phase of an access that is refused. A refused write changes nothing, except that a refused ``RING_TAIL`` write records an error as described below. A refused read returns zero. The refused accesses are:
 
@@ -204,6 +212,8 @@ The port is an APB4 completer with 32-bit data. Every access completes without w
 - a write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` while ``STATUS.BUSY`` is set;
 - a write to ``RING_SIZE`` with a value above 12;
 - a write to ``RING_TAIL`` with a value not below the ring's entry count.
+
+The range checks of ``RING_SIZE`` and ``RING_TAIL`` apply to the value after the strobes are applied, that is the written bytes merged with the register's current bytes.
 
 AXI4 manager port
 ~~~~~~~~~~~~~~~~~
@@ -308,7 +318,7 @@ Bits not named read as zero and ignore writes.
 
 ``CTRL.ENABLE`` lets the command processor start new descriptors. When it is cleared, descriptors that have already started run to completion and no further descriptor starts. ``CTRL.ABORT`` and ``CTRL.ERR_CLR`` act when written as 1 and always read as zero.
 
-``STATUS.BUSY`` is set while a descriptor has started and not completed, while the ring holds a descriptor and ``ENABLE`` is set and ``HALTED`` is clear, and while an abort or an error drain runs. ``STATUS.HALTED`` is set from the moment an error halts the command processor until ``ERR_CLR`` is written. ``STATUS.ABORTING`` is set from an abort request until the abort completes.
+``STATUS.BUSY`` is set while a descriptor has started and not completed, while a descriptor fetch is outstanding, while the ring holds a descriptor and ``ENABLE`` is set and ``HALTED`` is clear, and while an abort or an error drain runs. A halted block is not busy, so software can set up a new ring. ``STATUS.HALTED`` is set from the moment an error halts the command processor until ``ERR_CLR`` is written. ``STATUS.ABORTING`` is set from an abort request until the abort completes.
 
 ``INT_STATUS`` bits are set by events and cleared by writing 1. A bit that is set by an event in the same cycle as it is cleared stays set. ``irq_o`` is high while any bit of ``INT_STATUS`` and the same bit of ``INT_ENABLE`` are both set. It is a registered output.
 
@@ -412,7 +422,7 @@ A descriptor is 128 bytes, read as 32 little-endian 32-bit words. Addresses are 
      - reserved
      -
 
-In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. In words 2, 3 and 4, bits 15:12 and 31:28 are reserved. Every reserved bit must be zero.
+In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. Every bit of words 0 to 6 that no field names is reserved, as are words 7, 30 and 31. Every reserved bit must be zero.
 
 .. list-table:: Word 0, ``ctrl``
    :header-rows: 1
@@ -504,7 +514,7 @@ The output size is given explicitly, so padding below and right of the image is 
 Validity rules
 ~~~~~~~~~~~~~~
 
-A descriptor is checked before it starts. The rules are checked in the order of the table, and the first that fails gives the error code. A descriptor that fails does not start. The error is recorded when the descriptor would start, that is once every earlier descriptor has completed, so ``ERR_INDEX`` equals ``RING_HEAD`` (see `Errors`_).
+A descriptor is checked before it starts. The rules are checked in the order of the table, and the first that fails gives the error code. A descriptor that fails does not start. The error is recorded when the descriptor would start, that is while ``ENABLE`` is set and once every earlier descriptor has completed, so ``ERR_INDEX`` equals ``RING_HEAD`` (see `Errors`_).
 
 In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to descriptors of that mode.
 
@@ -760,6 +770,14 @@ Concurrent requests
      - Both counters read 0 in the next cycle and count on from there.
    * - Abort during an error drain, or error during an abort drain
      - One drain. At its end the abort completes and the error, if any, is recorded.
+   * - An abort completing in the same cycle as a ``RING_TAIL`` write
+     - The abort wins, and ``RING_TAIL`` is set equal to ``RING_HEAD``.
+   * - A new error in the same cycle as an ``ERR_CLR`` write
+     - The error is recorded.
+   * - ``ABORT`` and ``ERR_CLR`` written together while halted
+     - Both act. The error state clears and the abort runs.
+   * - An abort request in the cycle a drain finishes
+     - A second drain runs, and the abort completes at its end.
    * - Reads of one descriptor and writes of the previous one, without fence
      - Order free. Software must keep their memory apart or set the fence flag.
    * - Reads and writes of the same descriptor to overlapping memory

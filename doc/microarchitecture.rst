@@ -1,0 +1,138 @@
+Kobe-NPU microarchitecture
+==========================
+
+Kobe-NPU runs every layer through one compute pipeline built around a 16 x 32 weight-stationary MAC array. A command processor turns each descriptor into a stream of instructions for four engines that run concurrently: the DMA read side (LOAD), the tile sequencer with the compute pipeline behind it (COMPUTE), the vector post-processor (POST) and the DMA write side (STORE). The engines share on-chip buffers, and the command processor orders them with a token per buffer.
+
+.. code-block:: text
+
+   APB ──► kb_host_if ──► kb_cmd_proc ─────────── LOAD, STORE ───────────────┐
+               ▲  irq        │ COMPUTE           │ POST                       ▼
+               │             ▼                   ▼                  AXI ◄──► kb_dma
+               │        kb_tile_seq ──► kb_agen ──► kb_gather ◄── line reads ─┤
+               │             │ weights                │ reads                 │ writes
+               │             ▼                        ▼                       ▼
+               │        kb_wgt_spad ──► kb_mac_array ◄── kb_interp    kb_act_spad, kb_wgt_spad,
+               │                          │                            parameters, offsets
+               │                          ▼
+               │                       kb_accum ──► kb_vpu ──► store stream
+               └──────────── status, errors, completion ◄─────────────────────
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Function
+   * - ``kb_host_if``
+     - APB4 registers, ring pointers, interrupt status and performance counters
+   * - ``kb_cmd_proc``
+     - Descriptor fetch and decode, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery
+   * - ``kb_dma``
+     - AXI4 manager: descriptor fetch, 4-D box loads into the on-chip buffers, gather line reads, 4-D box stores from the store stream
+   * - ``kb_act_spad``
+     - Activation scratchpad, 128 KiB in eight single-port banks of 1024 x 128 bits, two buffers of four banks
+   * - ``kb_wgt_spad``
+     - Weight scratchpad, 32 KiB in two single-port banks of 512 x 256 bits
+   * - ``kb_tile_seq``
+     - Loop walker that emits one step per cycle, and the weight feeder that loads the array's shadow registers
+   * - ``kb_agen``
+     - Sample position, in-image test, scratchpad addresses through the mapping function, window hit test and the offset buffer
+   * - ``kb_gather``
+     - In-order sample queue of 512 entries, accumulator parity rule, scratchpad read stage, miss slots and line table
+   * - ``kb_interp``
+     - Two-stage bilinear interpolator, 16 channels per cycle, with a 256-bit bypass for integer samples
+   * - ``kb_mac_array``
+     - 16 x 32 array of 8 x 8 multipliers built from 8 x 4 halves, active and shadow weights, carry-save reduction
+   * - ``kb_accum``
+     - 32 KiB accumulator, two buffers of two parity banks, read-modify-write of one pixel per cycle
+   * - ``kb_vpu``
+     - Requantization in 16 lanes, pooling, sigmoid and offset conversion, the two parameter buffers
+
+Instructions and tokens
+-----------------------
+
+The walker in the command processor splits a layer into output tiles of at most 128 pixels and emits, for each tile and output-channel group of 32 channels, a LOAD of the group's parameters, a LOAD of each input-channel slice's window, a LOAD of each weight chunk followed by a COMPUTE, and finally a POST and a STORE. A slice is as many 16-channel input groups as fit one 64 KiB activation buffer. Usually one slice covers all input channels, and then the window is loaded once per tile and shared by all output-channel groups. The weight blocks of one output-channel group and slice are split into ceil(n / 32) chunks of equal size, so that every chunk computes long enough to hide the load of the next one.
+
+Every instruction is self-contained, so no engine reads the descriptor. LOADs go to three in-order queues by destination (activations, weights, parameters and offsets), which keeps a load that waits for its buffer from blocking a load of another class. COMPUTE, POST and STORE have one in-order queue each.
+
+The buffers A0, A1 (activation), W0, W1 (weights), P0, P1 (parameters), C0, C1 (accumulator) and O (offsets) each carry a token that is FREE, FILLING or READY. Each instruction names the role it plays for every buffer it touches: first writer, writer, last writer, reader or last reader. A queue head is dispatched only when its buffers allow it. A first writer needs FREE and sets FILLING, a later writer needs FILLING, and a reader needs READY. The last writer's completion sets READY and the last reader's completion sets FREE.
+
+Completion is reported by the unit that touches the buffer last, as a pulse in instruction order. A LOAD completes when its last data has been written on chip, not when its last request was issued. A COMPUTE frees its A buffer when its last step has read the scratchpad, its W buffer when the feeder has read its last weight row, and sets its C buffer READY when its last step has been written to the accumulator. A POST frees its C and P buffers after its last reads.
+
+Compute pipeline
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Stage
+     - Unit
+     - Operation
+   * - Walk
+     - ``kb_tile_seq``
+     - For each weight block (tap first, then input block), one pass over the tile's pixels in raster order, one step per cycle, with pass-start, first-pass and completion tags
+   * - Address
+     - ``kb_agen``
+     - Position, in-image test, window coordinates, bank and word of each corner
+   * - Queue
+     - ``kb_gather``
+     - 512-entry in-order queue, so the walker can run ahead of the array by more than a memory latency
+   * - Pop
+     - ``kb_gather``
+     - Parity rule and weight readiness, then fixed latency to the array
+   * - Read
+     - ``kb_gather``, ``kb_act_spad``
+     - One, two or four scratchpad words in one cycle from distinct banks
+   * - Blend
+     - ``kb_interp``
+     - Two stages, or the bypass of equal latency
+   * - Multiply
+     - ``kb_mac_array``
+     - Stage 1: products and carry-save reduction per column
+   * - Accumulate
+     - ``kb_mac_array``, ``kb_accum``
+     - Stage 2: 3:2 merge with the old sum and one 32-bit add, written back
+   * - Drain
+     - ``kb_vpu``
+     - Requantization of the other accumulator buffer, 16 channels per cycle
+
+The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and when that step enters the array the shadow block becomes active and the feeder receives a swap credit. Only then does it load the next block, one 256-bit row per cycle, so passes of 16 or more pixels never wait for weights.
+
+The accumulator reads pixel p in cycle c and writes it in cycle c + 1, while the next step reads the other parity bank. A step whose pixel has the parity of the step that entered the array in the previous cycle therefore waits one cycle at the queue's output. The check sits after the queue because an idle cycle inserted before it would be absorbed by the queue.
+
+Activation scratchpad mapping
+-----------------------------
+
+Pixel (x, y) of channel group g, in window coordinates, is held in bank {buffer, y[0], x[0] xor g[0]} at word g x plane + (y >> 1) x half_width + (x >> 1), where half_width = ceil(window width / 2) and plane = ceil(window height / 2) x half_width for the layer. The four corners of any sample fall into four different banks, and the two groups that an INT4 step reads fall into two different banks. The mapping is the function ``kb_act_map`` of ``kb_pkg``, which both the DMA and the address generator call.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Storage
+     - Size
+     - Organization
+   * - Activation scratchpad
+     - 128 KiB
+     - 8 single-port banks of 1024 x 128 bits
+   * - Weight scratchpad
+     - 32 KiB
+     - 2 single-port banks of 512 x 256 bits
+   * - Accumulator
+     - 32 KiB
+     - 2 buffers x 2 parity banks of 64 x 1024 bits
+   * - Offset buffer
+     - 8 KiB
+     - 512 x 128 bits
+   * - Sample queue
+     - 7 KiB
+     - 512 entries in a 1R1W memory
+
+Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops.
