@@ -1,0 +1,668 @@
+module tb_kb_gather_miss;
+  import kb_pkg::*;
+  import kb_gather_pkg::*;
+
+  localparam int QueueDepth = 64;
+  localparam longint StallLimit = 4000;
+  localparam longint AddrMask = (64'd1 << LineAddrW) - 1;
+
+  typedef struct {
+    int       id;
+    bit       hit;
+    int       y0;
+    int       x0;
+    int       group;
+    bit [3:0] in_image;
+    bit [3:0] corner_valid;
+    longint   base;
+    longint   row;
+    longint   grp;
+  } sample_info_t;
+
+  typedef struct {
+    int     tag;
+    bit     beat;
+    longint addr;
+    longint due;
+  } bus_beat_t;
+
+  // layer geometry of a stream
+  typedef struct {
+    int     in_w;
+    int     in_h;
+    int     groups;
+    longint base;
+    longint row;
+    longint grp;
+  } layer_t;
+
+  logic                                                     clk;
+  logic                                                     rst_n;
+  logic                                                     clear;
+
+  logic                                                     in_valid;
+  kb_sample_t                                               in_sample;
+  kb_gather_line_t                                          in_line;
+  logic                                                     in_ready;
+  logic                                                     out_valid;
+  kb_sample_t                                               out_sample;
+  logic                                                     queue_ready;
+  logic                                                     head_valid;
+  kb_sample_t                                               head;
+  logic                                                     head_ready;
+  logic                                                     pop;
+  logic                                                     pop_enable;
+  logic            [                     3:0][ActWordW-1:0] rd_data;
+  logic            [$clog2(QueueDepth+1)-1:0]               queue_count;
+
+  logic                                                     req_valid;
+  logic            [            AxiAddrW-1:0]               req_addr;
+  logic                                                     req_beats;
+  logic            [            LineTagW-1:0]               req_tag;
+  logic                                                     req_ready;
+  logic                                                     beat_valid;
+  logic            [            LineTagW-1:0]               beat_tag;
+  logic                                                     beat_beat;
+  logic            [            ActWordW-1:0]               beat_data;
+
+  // testbench state
+  sample_info_t                                             pending       [                    $];
+  sample_info_t                                             in_flight     [                    $];
+  sample_info_t                                             in_queue      [                    $];
+  bus_beat_t                                                bus           [                    $];
+  int                                                       live_count    [string];
+  int                                                       expect_request[string];
+  bit                                                       tag_on_bus    [LinePools*PoolEntries];
+  bit                                                       check_read_q;
+  sample_info_t                                             read_info_q;
+  longint                                                   cycle;
+  longint                                                   last_progress;
+  int                                                       errors;
+  int                                                       requests;
+  int                                                       misses_out;
+  int                                                       next_id;
+  int                                                       input_percent;
+  int                                                       pop_percent;
+  int                                                       ready_percent;
+  int                                                       latency_min;
+  int                                                       latency_max;
+  bit                                                       dma_stop;
+  bit                                                       dma_discard;
+  int                                                       passed;
+  int                                                       failed;
+
+  kb_gather_miss u_dut (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .cmd_all_clear_i           (clear),
+      .agen_gather_sample_valid_i(in_valid),
+      .agen_gather_sample_i      (in_sample),
+      .agen_gather_line_i        (in_line),
+      .agen_gather_sample_ready_o(in_ready),
+      .miss_queue_sample_valid_o (out_valid),
+      .miss_queue_sample_o       (out_sample),
+      .miss_queue_sample_ready_i (queue_ready),
+      .queue_miss_head_hit_i     (head.hit),
+      .queue_miss_head_slot_i    (head.slot),
+      .miss_queue_head_ready_o   (head_ready),
+      .queue_miss_pop_i          (pop),
+      .miss_gather_rd_data_o     (rd_data),
+      .gather_dma_line_valid_o   (req_valid),
+      .gather_dma_line_addr_o    (req_addr),
+      .gather_dma_line_beats_o   (req_beats),
+      .gather_dma_line_tag_o     (req_tag),
+      .gather_dma_line_ready_i   (req_ready),
+      .dma_gather_line_valid_i   (beat_valid),
+      .dma_gather_line_tag_i     (beat_tag),
+      .dma_gather_line_beat_i    (beat_beat),
+      .dma_gather_line_data_i    (beat_data)
+  );
+
+  // sample queue in front of the read stage
+  kb_fifo #(
+      .T    (kb_sample_t),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .clr_i      (clear),
+      .in_valid_i (out_valid),
+      .in_ready_o (queue_ready),
+      .in_data_i  (out_sample),
+      .out_valid_o(head_valid),
+      .out_ready_i(pop),
+      .out_data_o (head),
+      .count_o    (queue_count)
+  );
+
+  assign pop = head_valid && head_ready && pop_enable && !clear;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // memory image: one 128-bit word per 16-byte address
+  function automatic logic [ActWordW-1:0] memory_word(longint addr);
+    logic [63:0] a;
+    logic [63:0] h0;
+    logic [63:0] h1;
+    a  = 64'(addr & AddrMask);
+    h0 = a * 64'h9e37_79b9_7f4a_7c15;
+    h1 = (a ^ 64'h5bd1_e995) * 64'hc2b2_ae3d_27d4_eb4f;
+    return {h0 ^ (h0 >> 29), h1 ^ (h1 >> 31)};
+  endfunction
+
+  function automatic longint pixel_addr(sample_info_t s, int y, int x);
+    return (s.base + longint'(y) * s.row + longint'(s.group) * s.grp + longint'(x)) & AddrMask;
+  endfunction
+
+  function automatic string line_key(longint addr, bit [1:0] extent);
+    return $sformatf("%0h/%0d", addr, extent);
+  endfunction
+
+  function automatic bit row_needed(sample_info_t s, int r);
+    return !s.hit && (s.corner_valid[2*r] || s.corner_valid[2*r+1]);
+  endfunction
+
+  function automatic string row_key(sample_info_t s, int r);
+    return line_key(pixel_addr(s, s.y0 + r, s.x0), s.in_image[2*r+:2]);
+  endfunction
+
+  function automatic void fail(string message);
+    if (errors < 20) begin
+      $display("  error at cycle %0d: %s", cycle, message);
+    end
+    errors++;
+  endfunction
+
+  // a sample at (y0, x0) of a layer; the window decides hit, corners by the fractions
+  function automatic sample_info_t make_sample(layer_t layer, int y0, int x0, int group, bit hit,
+                                               bit fx_zero, bit fy_zero);
+    sample_info_t s;
+    bit [3:0] weight_nonzero;
+    s.id = next_id++;
+    s.y0 = y0;
+    s.x0 = x0;
+    s.group = group;
+    s.base = layer.base;
+    s.row = layer.row;
+    s.grp = layer.grp;
+    for (int r = 0; r < 2; r++) begin
+      for (int c = 0; c < 2; c++) begin
+        s.in_image[2*r+c] = (y0 + r >= 0) && (y0 + r < layer.in_h) && (x0 + c >= 0)
+            && (x0 + c < layer.in_w);
+      end
+    end
+    weight_nonzero = {!fx_zero && !fy_zero, !fy_zero, !fx_zero, 1'b1};
+    s.corner_valid = s.in_image & weight_nonzero;
+    s.hit = hit || (s.corner_valid == '0);
+    return s;
+  endfunction
+
+  function automatic void drive_sample(sample_info_t s);
+    in_sample <= '0;
+    in_line <= '0;
+    in_valid <= 1'b1;
+    in_sample.lane[0].addr <= ActAddrW'(s.id);
+    in_sample.lane[1].addr <= ActAddrW'(s.id >> ActAddrW);
+    in_sample.lane[2].addr <= ActAddrW'(s.id >> (2 * ActAddrW));
+    in_sample.corner_valid <= s.corner_valid;
+    in_sample.hit <= s.hit;
+    in_sample.tag.pixel <= PixelW'(s.id);
+    in_line.y0 <= CoordW'(s.y0);
+    in_line.x0 <= CoordW'(s.x0);
+    in_line.group <= GroupW'(s.group);
+    in_line.in_image <= s.in_image;
+    in_line.in_base <= LineAddrW'(s.base);
+    in_line.row_stride <= StrideW'(s.row);
+    in_line.group_stride <= StrideW'(s.grp);
+  endfunction
+
+  function automatic int sample_id(kb_sample_t s);
+    return int'({s.lane[2].addr, s.lane[1].addr, s.lane[0].addr});
+  endfunction
+
+  function automatic void forget_all();
+    pending.delete();
+    in_flight.delete();
+    in_queue.delete();
+    bus.delete();
+    live_count.delete();
+    expect_request.delete();
+    foreach (tag_on_bus[t]) tag_on_bus[t] = 1'b0;
+    check_read_q = 1'b0;
+  endfunction
+
+  // environment, one step per rising edge
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n || clear) begin
+      in_valid   <= 1'b0;
+      req_ready  <= 1'b0;
+      beat_valid <= 1'b0;
+      pop_enable <= 1'b0;
+    end else begin
+      // input side
+      if (in_valid && in_ready) begin
+        in_flight.push_back(pending.pop_front());
+        last_progress = cycle;
+      end
+      if (!in_valid || in_ready) begin
+        if (pending.size() > 0 && ($urandom_range(99) < input_percent)) begin
+          drive_sample(pending[0]);
+        end else begin
+          in_valid <= 1'b0;
+        end
+      end
+
+      // data of the miss popped in the previous cycle
+      if (check_read_q) begin
+        for (int r = 0; r < 2; r++) begin
+          for (int c = 0; c < 2; c++) begin
+            if (read_info_q.corner_valid[2*r+c] && (rd_data[2*r+c] !== memory_word(
+                    pixel_addr(read_info_q, read_info_q.y0 + r, read_info_q.x0 + c)
+                ))) begin
+              fail($sformatf("sample %0d corner %0d%0d data wrong", read_info_q.id, r, c));
+            end
+          end
+        end
+      end
+      check_read_q = 1'b0;
+
+      // samples into the queue: a line allocates exactly when no sample in the queue holds it
+      if (out_valid && queue_ready) begin
+        automatic sample_info_t s;
+        if (in_flight.size() == 0) begin
+          fail("sample out that never went in");
+        end else begin
+          s = in_flight.pop_front();
+          if (sample_id(out_sample) != s.id || out_sample.hit != s.hit) begin
+            fail($sformatf("sample %0d left the pipeline, %0d expected", sample_id(out_sample), s.id
+                 ));
+          end
+          for (int r = 0; r < 2; r++) begin
+            if (row_needed(s, r)) begin
+              automatic string key;
+              key = row_key(s, r);
+              if (!live_count.exists(key)) live_count[key] = 0;
+              if (!expect_request.exists(key)) expect_request[key] = 0;
+              if (live_count[key] == 0) expect_request[key]++;
+            end
+          end
+          for (int r = 0; r < 2; r++) begin
+            if (row_needed(s, r)) live_count[row_key(s, r)]++;
+          end
+          in_queue.push_back(s);
+          if (!s.hit) misses_out++;
+        end
+      end
+
+      // release
+      if (pop) begin
+        automatic sample_info_t s;
+        last_progress = cycle;
+        if (in_queue.size() == 0) begin
+          fail("pop from an empty queue");
+        end else begin
+          s = in_queue.pop_front();
+          if (sample_id(head) != s.id) begin
+            fail($sformatf("sample %0d released, %0d expected", sample_id(head), s.id));
+          end
+          for (int r = 0; r < 2; r++) begin
+            if (row_needed(s, r)) live_count[row_key(s, r)]--;
+          end
+          if (!s.hit) begin
+            check_read_q = 1'b1;
+            read_info_q  = s;
+          end
+        end
+      end
+      pop_enable <= ($urandom_range(99) < pop_percent);
+
+      // line requests
+      if (req_valid && req_ready) begin
+        automatic string key;
+        automatic longint addr;
+        automatic int tag;
+        addr = longint'(req_addr) >> LineAlignW;
+        tag  = int'(req_tag);
+        requests++;
+        if (req_addr[LineAlignW-1:0] != '0) fail("line address not aligned");
+        if (tag_on_bus[tag]) fail($sformatf("tag %0d reused while on the bus", tag));
+        tag_on_bus[tag] = 1'b1;
+        if (req_beats) begin
+          key = line_key(addr, 2'b11);
+        end else if (expect_request.exists(
+                line_key(addr, 2'b01)
+            ) && expect_request[line_key(
+                addr, 2'b01
+            )] > 0) begin
+          key = line_key(addr, 2'b01);
+        end else begin
+          key = line_key((addr - 1) & AddrMask, 2'b10);
+        end
+        if (!expect_request.exists(key) || expect_request[key] <= 0) begin
+          fail($sformatf("line %s requested while held or never needed", key));
+        end else begin
+          expect_request[key]--;
+        end
+        for (int b = 0; b <= int'(req_beats); b++) begin
+          automatic bus_beat_t beat;
+          beat.tag  = tag;
+          beat.beat = b[0];
+          beat.addr = (addr + longint'(b)) & AddrMask;
+          beat.due  = cycle + longint'($urandom_range(latency_max, latency_min));
+          bus.push_back(beat);
+        end
+      end
+      req_ready  <= !dma_stop && ($urandom_range(99) < ready_percent);
+
+      // responses, any order, one beat a cycle
+      beat_valid <= 1'b0;
+      if (!dma_discard) begin
+        automatic int due[$];
+        foreach (bus[i]) if (bus[i].due <= cycle) due.push_back(i);
+        if (due.size() > 0) begin
+          automatic int pick;
+          automatic bus_beat_t beat;
+          automatic bit last;
+          pick = due[$urandom_range(due.size()-1)];
+          beat = bus[pick];
+          bus.delete(pick);
+          beat_valid <= 1'b1;
+          beat_tag   <= LineTagW'(beat.tag);
+          beat_beat  <= beat.beat;
+          beat_data  <= memory_word(beat.addr);
+          last = 1'b1;
+          foreach (bus[i]) if (bus[i].tag == beat.tag) last = 1'b0;
+          if (last) tag_on_bus[beat.tag] = 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic reset_block();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    forget_all();
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic clear_block();
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    forget_all();
+  endtask
+
+  task automatic set_traffic(int input_p, int pop_p, int ready_p, int lat_min, int lat_max);
+    input_percent = input_p;
+    pop_percent   = pop_p;
+    ready_percent = ready_p;
+    latency_min   = lat_min;
+    latency_max   = lat_max;
+  endtask
+
+  // run until every sample has left and every line has returned
+  task automatic drain(string name);
+    last_progress = cycle;
+    while ((pending.size() + in_flight.size() + in_queue.size() + bus.size() > 0)
+           && (cycle - last_progress < StallLimit)) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (pending.size() + in_flight.size() + in_queue.size() > 0) begin
+      fail($sformatf(
+           "%s stalled with %0d samples left",
+           name,
+           pending.size() + in_flight.size() + in_queue.size()
+           ));
+    end
+    foreach (expect_request[key]) begin
+      if (expect_request[key] != 0) begin
+        fail($sformatf("line %s: %0d requests missing", key, expect_request[key]));
+      end
+    end
+    if (req_valid) fail("line request left after the stream");
+  endtask
+
+  task automatic finish_test(string name, string detail);
+    if (errors == 0) begin
+      $display("PASS %s (%s)", name, detail);
+      passed++;
+    end else begin
+      $display("FAIL %s (%0d errors)", name, errors);
+      failed++;
+    end
+    errors = 0;
+  endtask
+
+  function automatic layer_t make_layer(int in_w, int in_h, int groups, longint base);
+    layer_t layer;
+    layer.in_w = in_w;
+    layer.in_h = in_h;
+    layer.groups = groups;
+    layer.base = base & AddrMask;
+    layer.row = longint'(in_w) + longint'($urandom_range(3));
+    layer.grp = layer.row * (longint'(in_h) + longint'($urandom_range(2)));
+    return layer;
+  endfunction
+
+  // random samples over a small image, so lines repeat often
+  task automatic queue_random(layer_t layer, int count, int hit_percent);
+    for (int n = 0; n < count; n++) begin
+      pending.push_back(make_sample(
+                        layer,
+                        $urandom_range(
+                            layer.in_h, 0
+                        ) - 1,
+                        $urandom_range(
+                            layer.in_w, 0
+                        ) - 1,
+                        $urandom_range(
+                            layer.groups - 1
+                        ),
+                        $urandom_range(
+                            99
+                        ) < hit_percent,
+                        $urandom_range(
+                            3
+                        ) == 0,
+                        $urandom_range(
+                            3) == 0
+                        ));
+    end
+  endtask
+
+  task automatic test_random_mixed();
+    layer_t first;
+    layer_t second;
+    int start_reads;
+    set_traffic(90, 80, 70, 4, 60);
+    first = make_layer(12, 8, 2, 64'h00_1234_5670);
+    second = make_layer(9, 7, 1, 64'hff_ffff_ff00);
+    start_reads = requests;
+    for (int k = 0; k < 8; k++) begin
+      queue_random((k % 2 == 0) ? first : second, 400, 50);
+    end
+    drain("random_mixed");
+    finish_test("gather.random_mixed", $sformatf(
+                "3200 samples, %0d line reads", requests - start_reads));
+  endtask
+
+  task automatic test_random_misses();
+    layer_t layer;
+    int start_reads;
+    set_traffic(100, 95, 90, 1, 30);
+    layer = make_layer(20, 10, 4, 64'h3_0000_0000);
+    start_reads = requests;
+    queue_random(layer, 4000, 0);
+    drain("random_misses");
+    finish_test("gather.random_misses", $sformatf(
+                "4000 misses, %0d line reads", requests - start_reads));
+  endtask
+
+  task automatic test_long_latency();
+    layer_t layer;
+    set_traffic(100, 100, 100, 20, 400);
+    layer = make_layer(64, 32, 2, 64'h10_0000_0000);
+    queue_random(layer, 1500, 80);
+    drain("long_latency");
+    finish_test("gather.long_latency", "1500 samples, latency 20 to 400");
+  endtask
+
+  // a 3 x 3 kernel over an 8 x 4 tile: every tap of pixel 13 misses, its neighbours hit
+  task automatic test_nine_taps();
+    layer_t layer;
+    int start_reads;
+    set_traffic(100, 100, 100, 30, 200);
+    layer = make_layer(16, 10, 1, 64'h0_8000_0000);
+    start_reads = requests;
+    for (int tap = 0; tap < 9; tap++) begin
+      for (int p = 0; p < 32; p++) begin
+        int py = p / 8;
+        int px = p % 8;
+        int y0 = (p == 13) ? 3 + 2 * (tap / 3) : py + tap / 3;
+        int x0 = (p == 13) ? 1 + 2 * (tap % 3) : px + tap % 3;
+        pending.push_back(make_sample(layer, y0, x0, 0, p != 13, 1'b0, 1'b0));
+      end
+    end
+    drain("nine_taps");
+    if (requests - start_reads != 18)
+      fail($sformatf("%0d line reads, 18 expected", requests - start_reads));
+    finish_test("gather.nine_taps_miss", "9 misses between 279 hits");
+  endtask
+
+  // the same miss twice in a row, then with a hit between: one read per line
+  task automatic test_duplicates();
+    layer_t layer;
+    sample_info_t s;
+    int start_reads;
+    set_traffic(100, 100, 100, 40, 80);
+    layer = make_layer(10, 10, 1, 64'h2_0000_0010);
+    start_reads = requests;
+    for (int k = 0; k < 6; k++) begin
+      s = make_sample(layer, k, k, 0, 1'b0, 1'b0, 1'b0);
+      pending.push_back(s);
+      s.id = next_id++;
+      pending.push_back(s);
+      if (k % 2 == 1) pending.push_back(make_sample(layer, 0, 0, 0, 1'b1, 1'b0, 1'b0));
+      s.id = next_id++;
+      pending.push_back(s);
+    end
+    drain("duplicates");
+    if (requests - start_reads != 12)
+      fail($sformatf("%0d line reads, 12 expected", requests - start_reads));
+    finish_test("gather.duplicate_lines", "6 line pairs shared by 3 samples each");
+  endtask
+
+  // corners across every edge: one-beat lines and lines that are not fetched
+  task automatic test_image_edge();
+    layer_t layer;
+    int start_reads;
+    int ys[3];
+    int xs[3];
+    set_traffic(100, 90, 80, 5, 50);
+    layer = make_layer(6, 5, 1, 64'h0_0000_0100);
+    ys = '{-1, 0, 4};
+    xs = '{-1, 2, 5};
+    start_reads = requests;
+    for (int k = 0; k < 3; k++) begin
+      for (int j = 0; j < 3; j++) begin
+        for (int f = 0; f < 4; f++) begin
+          pending.push_back(make_sample(layer, ys[k], xs[j], 0, 1'b0, f[0], f[1]));
+        end
+      end
+    end
+    pending.push_back(make_sample(layer, -1, 5, 0, 1'b0, 1'b0, 1'b0));
+    pending.push_back(make_sample(layer, 4, -1, 0, 1'b0, 1'b0, 1'b0));
+    drain("image_edge");
+    finish_test("gather.image_edge", $sformatf("38 samples, %0d line reads", requests - start_reads
+                ));
+  endtask
+
+  // abort with reads on the bus: the DMA drains, then the clear, then a new stream
+  task automatic test_abort();
+    layer_t layer;
+    int outstanding;
+    set_traffic(100, 100, 100, 100, 300);
+    layer = make_layer(16, 8, 2, 64'h7_0000_0000);
+    queue_random(layer, 600, 30);
+    repeat (250) @(posedge clk);
+    outstanding = bus.size();
+    if (outstanding < 16) fail($sformatf("only %0d beats outstanding at the abort", outstanding));
+    input_percent = 0;
+    dma_stop = 1'b1;
+    dma_discard = 1'b1;
+    repeat (320) @(posedge clk);
+    bus.delete();
+    clear_block();
+    dma_stop = 1'b0;
+    dma_discard = 1'b0;
+    repeat (2) @(posedge clk);
+    if (req_valid || out_valid || head_valid) fail("state left after the clear");
+    layer = make_layer(16, 8, 2, 64'h7_0000_0000);
+    set_traffic(100, 90, 90, 10, 100);
+    queue_random(layer, 800, 30);
+    drain("abort");
+    finish_test("gather.abort_outstanding", $sformatf(
+                "%0d beats dropped, then 800 samples", outstanding));
+  endtask
+
+  // reset in mid-traffic, with the memory side reset too, then an access right after
+  task automatic test_reset();
+    layer_t layer;
+    set_traffic(100, 80, 80, 20, 120);
+    layer = make_layer(14, 9, 2, 64'h0_4000_0000);
+    queue_random(layer, 400, 40);
+    repeat (150) @(posedge clk);
+    reset_block();
+    queue_random(layer, 500, 40);
+    drain("reset");
+    finish_test("gather.reset_mid_traffic", "500 samples after the reset");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("gather: seed %0d", seed);
+    cycle = 0;
+    errors = 0;
+    requests = 0;
+    misses_out = 0;
+    next_id = 1;
+    passed = 0;
+    failed = 0;
+    dma_stop = 1'b0;
+    dma_discard = 1'b0;
+    clear = 1'b0;
+    in_valid = 1'b0;
+    req_ready = 1'b0;
+    beat_valid = 1'b0;
+    pop_enable = 1'b0;
+    set_traffic(100, 100, 100, 1, 10);
+    forget_all();
+    reset_block();
+
+    test_random_mixed();
+    test_random_misses();
+    test_nine_taps();
+    test_duplicates();
+    test_image_edge();
+    test_long_latency();
+    test_abort();
+    test_reset();
+
+    $display("gather: %0d misses released, %0d line reads", misses_out, requests);
+    $display("gather: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

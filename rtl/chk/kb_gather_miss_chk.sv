@@ -1,0 +1,271 @@
+module kb_gather_miss_chk
+  import kb_pkg::*;
+  import kb_gather_pkg::*;
+(
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic                                                      clk_i,
+  input logic                                                      rst_ni,
+  input logic                                                      cmd_all_clear_i,
+  input logic                                                      agen_gather_sample_valid_i,
+  input kb_sample_t                                                agen_gather_sample_i,
+  input logic                                                      agen_gather_sample_ready_o,
+  input logic                                                      miss_queue_sample_valid_o,
+  input kb_sample_t                                                miss_queue_sample_o,
+  input logic                                                      miss_queue_sample_ready_i,
+  input logic                                                      queue_miss_head_hit_i,
+  input logic          [    SlotW-1:0]                             queue_miss_head_slot_i,
+  input logic                                                      miss_queue_head_ready_o,
+  input logic                                                      queue_miss_pop_i,
+  input logic                                                      gather_dma_line_valid_o,
+  input logic          [ AxiAddrW-1:0]                             gather_dma_line_addr_o,
+  input logic                                                      gather_dma_line_beats_o,
+  input logic          [ LineTagW-1:0]                             gather_dma_line_tag_o,
+  input logic                                                      gather_dma_line_ready_i,
+  input logic                                                      dma_gather_line_valid_i,
+  input logic          [ LineTagW-1:0]                             dma_gather_line_tag_i,
+  input logic                                                      dma_gather_line_beat_i,
+  input kb_line_key_t  [LinePools-1:0][PoolEntries-1:0]            key_q,
+  input logic          [LinePools-1:0][PoolEntries-1:0][UserW-1:0] users_q,
+  input logic          [LinePools-1:0][PoolEntries-1:0]            held,
+  input logic          [LinePools-1:0]                             line_alloc,
+  input logic          [LinePools-1:0]                             line_merge,
+  input logic          [LinePools-1:0]                             line_release,
+  input logic          [LinePools-1:0][     EntryW-1:0]            free_entry,
+  input logic          [LinePools-1:0]                             bypass,
+  input logic          [LinePools-1:0]                             entry_live,
+  input logic          [LinePools-1:0]                             alloc_matched,
+  input logic          [LinePools-1:0][     EntryW-1:0]            alloc_match,
+  input logic                                                      alloc_fire,
+  input logic                                                      alloc_miss,
+  input logic                                                      free_slot_any,
+  input logic          [LinePools-1:0]                             free_entry_any,
+  input logic          [LinePools-1:0]                             new_line,
+  input logic                                                      valid_q2,
+  input logic                                                      valid_q3,
+  input logic                                                      free_q3,
+  input logic          [MissSlots-1:0]                             slot_valid_q,
+  input kb_miss_slot_t [MissSlots-1:0]                             slot_q,
+  input kb_miss_slot_t                                             head_slot
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned Tags = LinePools * PoolEntries;
+  localparam int unsigned OrderDepth = 1024;
+  localparam int unsigned OrderW = $clog2(OrderDepth);
+
+  typedef struct packed {
+    logic             hit;
+    logic [SlotW-1:0] slot;
+  } order_t;
+
+  logic                     request_fire;
+  logic   [  Tags-1:0]      requested_q;
+  logic   [  Tags-1:0]      on_bus_q;
+  logic   [  Tags-1:0][1:0] beats_due_q;
+  logic   [  EntryW:0]      request_index;
+  logic   [  EntryW:0]      beat_index;
+  logic                     duplicate_line;
+  logic                     users_wrong;
+  logic                     slot_entry_dead;
+
+  order_t                   order_q         [OrderDepth];
+  logic   [  OrderW:0]      order_count_q;
+  logic   [OrderW-1:0]      order_wr_q;
+  logic   [OrderW-1:0]      order_rd_q;
+  order_t                   order_head;
+
+  assign request_fire = gather_dma_line_valid_o && gather_dma_line_ready_i;
+  assign request_index = gather_dma_line_tag_o;
+  assign beat_index = dma_gather_line_tag_i;
+
+  // requests and beats per tag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requested_q <= '0;
+      on_bus_q <= '0;
+      beats_due_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      requested_q <= '0;
+      on_bus_q <= '0;
+      beats_due_q <= '0;
+    end else begin
+      for (int p = 0; p < LinePools; p++) begin
+        if (line_alloc[p]) begin
+          requested_q[p*PoolEntries+int'(free_entry[p])] <= 1'b0;
+        end
+      end
+      if (request_fire) begin
+        requested_q[request_index] <= 1'b1;
+        on_bus_q[request_index] <= 1'b1;
+        beats_due_q[request_index] <= gather_dma_line_beats_o ? 2'b11 : 2'b01;
+      end
+      if (dma_gather_line_valid_i) begin
+        beats_due_q[beat_index][dma_gather_line_beat_i] <= 1'b0;
+        if ((beats_due_q[beat_index] & ~(2'b01 << dma_gather_line_beat_i)) == 2'b00) begin
+          on_bus_q[beat_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // table consistency
+  always_comb begin
+    duplicate_line = 1'b0;
+    users_wrong = 1'b0;
+    slot_entry_dead = 1'b0;
+    for (int p = 0; p < LinePools; p++) begin
+      for (int i = 0; i < PoolEntries; i++) begin
+        int unsigned count;
+        for (int j = i + 1; j < PoolEntries; j++) begin
+          if ((users_q[p][i] != '0) && (users_q[p][j] != '0) && (key_q[p][i] == key_q[p][j])) begin
+            duplicate_line = 1'b1;
+          end
+        end
+        count = 0;
+        for (int s = 0; s < MissSlots; s++) begin
+          if (slot_valid_q[s] && slot_q[s].need[p] && (slot_q[s].entry[p] == EntryW'(i))) begin
+            count++;
+          end
+        end
+        if (count != int'(users_q[p][i])) begin
+          users_wrong = 1'b1;
+        end
+      end
+      for (int s = 0; s < MissSlots; s++) begin
+        if (slot_valid_q[s] && slot_q[s].need[p] && (users_q[p][slot_q[s].entry[p]] == '0)) begin
+          slot_entry_dead = 1'b1;
+        end
+      end
+    end
+  end
+
+  // order of samples into the queue and out of it
+  assign order_head = order_q[order_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_count_q <= '0;
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      order_count_q <= '0;
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+    end else begin
+      if (alloc_fire) begin
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (queue_miss_pop_i) begin
+        order_rd_q <= order_rd_q + 1'b1;
+      end
+      order_count_q <= order_count_q + (OrderW + 1)'(alloc_fire) - (OrderW + 1)'(queue_miss_pop_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      order_q[order_wr_q] <= '{hit: !alloc_miss, slot: miss_queue_sample_o.slot};
+    end
+  end
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // line request port
+  a_request_held :
+  assert property (gather_dma_line_valid_o && !gather_dma_line_ready_i && !cmd_all_clear_i
+                   |=> gather_dma_line_valid_o && $stable(
+      {gather_dma_line_addr_o, gather_dma_line_beats_o, gather_dma_line_tag_o}
+  ));
+
+  a_request_for_live_entry :
+  assert property (request_fire
+                   |-> users_q[request_index[EntryW]][request_index[EntryW-1:0]] != '0);
+
+  a_request_once :
+  assert property (request_fire |-> !requested_q[request_index]);
+
+  a_no_tag_reuse_on_bus :
+  assert property (request_fire |-> !on_bus_q[request_index]);
+
+  a_request_known :
+  assert property (gather_dma_line_valid_o |-> !$isunknown(
+      {gather_dma_line_addr_o, gather_dma_line_beats_o, gather_dma_line_tag_o}
+  ));
+
+  // responses
+  a_response_on_bus :
+  assert property (dma_gather_line_valid_i |-> on_bus_q[beat_index]);
+
+  a_response_once :
+  assert property (dma_gather_line_valid_i |-> beats_due_q[beat_index][dma_gather_line_beat_i]);
+
+  a_alloc_without_beats :
+  assert property (dma_gather_line_valid_i
+                   |-> !line_alloc[beat_index[EntryW]]
+                   || (free_entry[beat_index[EntryW]] != beat_index[EntryW-1:0]));
+
+  // line table
+  a_one_entry_per_line :
+  assert property (!duplicate_line);
+
+  a_users_equal_slots :
+  assert property (!users_wrong);
+
+  a_slot_lines_live :
+  assert property (!slot_entry_dead);
+
+  for (genvar p = 0; p < LinePools; p++) begin : g_pool
+    a_alloc_free_entry :
+    assert property (line_alloc[p] |-> users_q[p][free_entry[p]] == '0);
+
+    a_merge_or_alloc :
+    assert property (!(line_alloc[p] && line_merge[p]));
+  end
+
+  // release
+  a_pop_when_ready :
+  assert property (queue_miss_pop_i |-> miss_queue_head_ready_o);
+
+  a_pop_slot_valid :
+  assert property (queue_miss_pop_i && !queue_miss_head_hit_i |-> slot_valid_q[queue_miss_head_slot_i]);
+
+  a_release_held :
+  assert property (queue_miss_pop_i && !queue_miss_head_hit_i
+                   |-> (!head_slot.need[0] || held[0][head_slot.entry[0]])
+                   && (!head_slot.need[1] || held[1][head_slot.entry[1]]));
+
+  a_pop_in_order :
+  assert property (queue_miss_pop_i |-> order_count_q != '0 && order_head.hit == queue_miss_head_hit_i
+                   && (order_head.hit || order_head.slot == queue_miss_head_slot_i));
+
+  a_slot_taken_free :
+  assert property (alloc_fire && alloc_miss |-> !slot_valid_q[miss_queue_sample_o.slot]);
+
+  a_sample_held :
+  assert property (agen_gather_sample_valid_i && !agen_gather_sample_ready_o && !cmd_all_clear_i
+                   |=> agen_gather_sample_valid_i && $stable(
+      agen_gather_sample_i
+  ));
+
+  // cases from the protocol models
+  c_bypass :
+  cover property (valid_q2 && free_q3 && |bypass);
+
+  c_freed_match_dropped :
+  cover property (valid_q3 && alloc_miss && |(new_line & alloc_matched));
+
+  for (genvar p = 0; p < LinePools; p++) begin : g_cover
+    c_merge_with_release :
+    cover property (line_merge[p] && line_release[p] && (alloc_match[p] == head_slot.entry[p]));
+  end
+
+  c_slots_full :
+  cover property (valid_q3 && alloc_miss && !free_slot_any);
+
+  c_entries_full :
+  cover property (valid_q3 && alloc_miss && |(new_line & ~free_entry_any));
+
+endmodule

@@ -1,0 +1,451 @@
+module kb_agen_deform
+  import kb_pkg::*;
+  import kb_gather_pkg::*;
+(
+  input  logic            clk_i,
+  input  logic            rst_ni,
+  input  logic            cmd_all_clear_i,
+  input  logic            seq_agen_step_valid_i,
+  input  kb_step_t        seq_agen_step_i,
+  input  kb_deform_step_t seq_agen_deform_i,
+  output logic            seq_agen_step_ready_o,
+  output logic            agen_gather_sample_valid_o,
+  output kb_sample_t      agen_gather_sample_o,
+  output kb_gather_line_t agen_gather_line_o,
+  input  logic            agen_gather_sample_ready_i,
+  input  logic            dma_spad_wr_valid_i,
+  input  kb_dma_wr_t      dma_spad_wr_i,
+  input  logic            vpu_agen_ofs_wr_valid_i,
+  input  kb_ofs_wr_t      vpu_agen_ofs_wr_i,
+  output logic            agen_cmd_o_free_o
+);
+
+  localparam int unsigned Corners = 4;
+  localparam int unsigned TapSlotW = 32;
+  localparam int unsigned MaskByte = 4;
+  localparam int unsigned FracPosW = PosW + FracW + 1;
+  localparam int unsigned WindowW = CoordW + 1;
+  localparam int unsigned OffsetWordsA = 2 * OfsRecords;
+  localparam int unsigned OffsetAddrAW = OfsRecordW + 1;
+  localparam logic [TapW-1:0] LastTap = TapW'(8);
+  localparam logic [1:0] WordMask = 2'd2;
+
+  typedef struct packed {
+    kb_step_tag_t           tag;
+    logic signed [PosW-1:0] pos_y;
+    logic signed [PosW-1:0] pos_x;
+    logic [GroupW-1:0]      group;
+    logic [TapW-1:0]        tap;
+    logic                   mask_en;
+    logic signed [PosW-1:0] window_y;
+    logic signed [PosW-1:0] window_x;
+    logic [DimW-1:0]        in_h;
+    logic [DimW-1:0]        in_w;
+    logic [HalfWidthW-1:0]  half_width;
+    logic [PlaneW-1:0]      plane;
+    logic [7:0]             pad_value;
+    kb_deform_step_t        deform;
+  } read_t;
+
+  typedef struct packed {
+    read_t                    step;
+    logic signed [CoordW-1:0] y0;
+    logic signed [CoordW-1:0] x0;
+    logic [FracW-1:0]         frac_y;
+    logic [FracW-1:0]         frac_x;
+    logic [MaskW-1:0]         mask;
+  } position_t;
+
+  typedef struct packed {
+    read_t                    step;
+    logic signed [CoordW-1:0] y0;
+    logic signed [CoordW-1:0] x0;
+    logic [FracW-1:0]         frac_y;
+    logic [FracW-1:0]         frac_x;
+    logic [MaskW-1:0]         mask;
+    logic [Corners-1:0]       in_image;
+    logic [Corners-1:0]       corner_valid;
+    logic                     hit;
+    logic [HalfWidthW-1:0]    window_row;
+    logic [HalfWidthW-1:0]    window_column;
+  } corner_t;
+
+  // offset buffer
+  logic                               dma_write;
+  logic                               ofs_write;
+  logic            [    OfsAddrW-1:0] ofs_write_addr;
+  logic            [    OfsWordW-1:0] ofs_write_data;
+  logic                               ram_a_req;
+  logic                               ram_a_write;
+  logic            [OffsetAddrAW-1:0] ram_a_addr;
+  logic            [    OfsWordW-1:0] ram_a_rd_data;
+  logic                               ram_b_req;
+  logic                               ram_b_write;
+  logic            [  OfsRecordW-1:0] ram_b_addr;
+  logic            [    OfsWordW-1:0] ram_b_rd_data;
+  logic            [  OfsRecordW-1:0] read_record;
+
+  // pipeline
+  logic                               accept;
+  logic                               valid_q1;
+  read_t                              read_q1;
+  read_t                              read_d1;
+  logic                               fresh_q1;
+  logic            [    OfsWordW-1:0] word_a_q1;
+  logic            [    OfsWordW-1:0] word_b_q1;
+  logic            [    OfsWordW-1:0] word_a;
+  logic            [    OfsWordW-1:0] word_b;
+  logic signed     [     OffsetW-1:0] offset_y;
+  logic signed     [     OffsetW-1:0] offset_x;
+  logic signed     [    FracPosW-1:0] frac_pos_y;
+  logic signed     [    FracPosW-1:0] frac_pos_x;
+  logic                               valid_q2;
+  position_t                          position_q2;
+  position_t                          position_d2;
+  logic                               valid_q3;
+  corner_t                            corner_q3;
+  corner_t                            corner_d3;
+  logic                               valid_q4;
+  kb_sample_t                         sample_q4;
+  kb_sample_t                         sample_d4;
+  kb_gather_line_t                    line_q4;
+  kb_gather_line_t                    line_d4;
+  logic                               free_q1;
+  logic                               free_q2;
+  logic                               free_q3;
+  logic                               free_q4;
+  logic                               o_free_q;
+
+  logic signed     [     WindowW-1:0] window_y0;
+  logic signed     [     WindowW-1:0] window_x0;
+  logic            [             1:0] row_in_image;
+  logic            [             1:0] column_in_image;
+  logic            [             1:0] row_in_window;
+  logic            [             1:0] column_in_window;
+  logic            [     Corners-1:0] weight_nonzero;
+  logic            [     Corners-1:0] in_window;
+  kb_act_loc_t     [     Corners-1:0] corner_loc;
+
+  // offset buffer writes: word 4r + k of record r, k = 0 and 1 in RAM A, k = 2 in RAM B
+  assign dma_write = dma_spad_wr_valid_i && (dma_spad_wr_i.dst == DstOfs);
+  assign ofs_write = dma_write || vpu_agen_ofs_wr_valid_i;
+  assign ofs_write_addr = dma_write ? dma_spad_wr_i.addr[OfsAddrW-1:0] : vpu_agen_ofs_wr_i.addr;
+  assign ofs_write_data = dma_write ? dma_spad_wr_i.data[OfsWordW-1:0] : vpu_agen_ofs_wr_i.data;
+
+  // read of a step: record pixel * G + group
+  always_comb begin
+    unique case (seq_agen_deform_i.offset_groups_log2)
+      2'd1:
+      read_record = {seq_agen_step_i.tag.pixel[OfsRecordW-2:0], seq_agen_deform_i.ofs_group[0]};
+      2'd2: read_record = {seq_agen_step_i.tag.pixel[OfsRecordW-3:0], seq_agen_deform_i.ofs_group};
+      default: read_record = seq_agen_step_i.tag.pixel;
+    endcase
+  end
+
+  // A write takes the buffer's port, so no step is accepted in that cycle.
+  assign accept = seq_agen_step_valid_i && free_q1 && !ofs_write;
+  assign seq_agen_step_ready_o = free_q1 && !ofs_write;
+
+  assign ram_a_write = ofs_write && !ofs_write_addr[1];
+  assign ram_b_write = ofs_write && (ofs_write_addr[1:0] == WordMask);
+  assign ram_a_req = ram_a_write || accept;
+  assign ram_b_req = ram_b_write || accept;
+  assign ram_a_addr = ofs_write ? {ofs_write_addr[OfsAddrW-1:2], ofs_write_addr[0]} :
+      {read_record, seq_agen_step_i.tap[2]};
+  assign ram_b_addr = ofs_write ? ofs_write_addr[OfsAddrW-1:2] : read_record;
+
+  kb_ram_sp #(
+      .Depth(OffsetWordsA),
+      .Width(OfsWordW)
+  ) u_offset_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_a_req),
+      .we_i   (ram_a_write),
+      .addr_i (ram_a_addr),
+      .wdata_i(ofs_write_data),
+      .rdata_o(ram_a_rd_data)
+  );
+
+  kb_ram_sp #(
+      .Depth(OfsRecords),
+      .Width(OfsWordW)
+  ) u_mask_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_b_req),
+      .we_i   (ram_b_write),
+      .addr_i (ram_b_addr),
+      .wdata_i(ofs_write_data),
+      .rdata_o(ram_b_rd_data)
+  );
+
+  // read stage
+  always_comb begin
+    read_d1.tag = seq_agen_step_i.tag;
+    read_d1.pos_y = seq_agen_step_i.pos_y;
+    read_d1.pos_x = seq_agen_step_i.pos_x;
+    read_d1.group = seq_agen_step_i.group;
+    read_d1.tap = seq_agen_step_i.tap;
+    read_d1.mask_en = seq_agen_step_i.mask_en;
+    read_d1.window_y = seq_agen_step_i.window_y;
+    read_d1.window_x = seq_agen_step_i.window_x;
+    read_d1.in_h = seq_agen_step_i.in_h;
+    read_d1.in_w = seq_agen_step_i.in_w;
+    read_d1.half_width = seq_agen_step_i.half_width;
+    read_d1.plane = seq_agen_step_i.plane;
+    read_d1.pad_value = seq_agen_step_i.pad_value;
+    read_d1.deform = seq_agen_deform_i;
+  end
+
+  assign free_q1 = !valid_q1 || free_q2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q1 <= 1'b0;
+      fresh_q1 <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      valid_q1 <= 1'b0;
+      fresh_q1 <= 1'b0;
+    end else begin
+      if (free_q1) begin
+        valid_q1 <= accept;
+      end
+      fresh_q1 <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      read_q1 <= read_d1;
+    end
+  end
+
+  // The RAM word is valid only in the cycle after the read, so it is kept while the step waits.
+  always_ff @(posedge clk_i) begin
+    if (fresh_q1) begin
+      word_a_q1 <= ram_a_rd_data;
+      word_b_q1 <= ram_b_rd_data;
+    end
+  end
+
+  assign word_a = fresh_q1 ? ram_a_rd_data : word_a_q1;
+  assign word_b = fresh_q1 ? ram_b_rd_data : word_b_q1;
+
+  // position stage: Q10.6 offsets added to the integer position
+  always_comb begin
+    if (read_q1.tap == LastTap) begin
+      offset_y = word_b[0+:OffsetW];
+      offset_x = word_b[OffsetW+:OffsetW];
+    end else begin
+      offset_y = word_a[TapSlotW*read_q1.tap[1:0]+:OffsetW];
+      offset_x = word_a[TapSlotW*read_q1.tap[1:0]+OffsetW+:OffsetW];
+    end
+  end
+
+  assign frac_pos_y = $signed({read_q1.pos_y, {FracW{1'b0}}}) + FracPosW'(offset_y);
+  assign frac_pos_x = $signed({read_q1.pos_x, {FracW{1'b0}}}) + FracPosW'(offset_x);
+
+  always_comb begin
+    position_d2.step = read_q1;
+    position_d2.y0 = frac_pos_y[FracPosW-1:FracW];
+    position_d2.x0 = frac_pos_x[FracPosW-1:FracW];
+    position_d2.frac_y = frac_pos_y[FracW-1:0];
+    position_d2.frac_x = frac_pos_x[FracW-1:0];
+    position_d2.mask = '0;
+    for (int t = 0; t <= int'(LastTap); t++) begin
+      if (read_q1.tap == TapW'(t)) begin
+        position_d2.mask = word_b[MaskW*(MaskByte+t)+:MaskW];
+      end
+    end
+  end
+
+  assign free_q2 = !valid_q2 || free_q3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q2 <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      valid_q2 <= 1'b0;
+    end else if (free_q2) begin
+      valid_q2 <= valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (free_q2 && valid_q1) begin
+      position_q2 <= position_d2;
+    end
+  end
+
+  // corner stage: image and window tests, weights that can be nonzero
+  assign window_y0 = WindowW'($signed(
+      position_q2.y0
+  )) - WindowW'($signed(
+      position_q2.step.window_y
+  ));
+  assign window_x0 = WindowW'($signed(
+      position_q2.x0
+  )) - WindowW'($signed(
+      position_q2.step.window_x
+  ));
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      logic signed [WindowW-1:0] row;
+      logic signed [WindowW-1:0] column;
+      logic signed [WindowW-1:0] window_row;
+      logic signed [WindowW-1:0] window_column;
+      row = WindowW'($signed(position_q2.y0)) + WindowW'(d);
+      column = WindowW'($signed(position_q2.x0)) + WindowW'(d);
+      window_row = window_y0 + WindowW'(d);
+      window_column = window_x0 + WindowW'(d);
+      row_in_image[d] = (row >= 0) && (row < WindowW'(position_q2.step.in_h));
+      column_in_image[d] = (column >= 0) && (column < WindowW'(position_q2.step.in_w));
+      row_in_window[d] = (window_row >= 0)
+          && (window_row < WindowW'(position_q2.step.deform.window_h));
+      column_in_window[d] = (window_column >= 0)
+          && (window_column < WindowW'(position_q2.step.deform.window_w));
+    end
+  end
+
+  assign weight_nonzero = {
+    (position_q2.frac_x != '0) && (position_q2.frac_y != '0),
+    position_q2.frac_y != '0,
+    position_q2.frac_x != '0,
+    1'b1
+  };
+
+  always_comb begin
+    corner_d3.step = position_q2.step;
+    corner_d3.y0 = position_q2.y0;
+    corner_d3.x0 = position_q2.x0;
+    corner_d3.frac_y = position_q2.frac_y;
+    corner_d3.frac_x = position_q2.frac_x;
+    corner_d3.mask = position_q2.mask;
+    for (int c = 0; c < Corners; c++) begin
+      corner_d3.in_image[c] = row_in_image[c/2] && column_in_image[c%2];
+      in_window[c] = row_in_window[c/2] && column_in_window[c%2];
+    end
+    corner_d3.corner_valid = corner_d3.in_image & weight_nonzero;
+    corner_d3.hit = &(~corner_d3.corner_valid | in_window);
+    corner_d3.window_row = window_y0[HalfWidthW-1:0];
+    corner_d3.window_column = window_x0[HalfWidthW-1:0];
+  end
+
+  assign free_q3 = !valid_q3 || free_q4;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q3 <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      valid_q3 <= 1'b0;
+    end else if (free_q3) begin
+      valid_q3 <= valid_q2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (free_q3 && valid_q2) begin
+      corner_q3 <= corner_d3;
+    end
+  end
+
+  // bank stage: the four corners through the scratchpad mapping
+  always_comb begin
+    for (int c = 0; c < Corners; c++) begin
+      corner_loc[c] = kb_act_map(
+        corner_q3.step.tag.a_buffer,
+        corner_q3.window_column + HalfWidthW'(c % 2),
+        corner_q3.window_row + HalfWidthW'(c / 2),
+        corner_q3.step.group,
+        corner_q3.step.half_width,
+        corner_q3.step.plane
+      );
+    end
+  end
+
+  always_comb begin
+    logic pad;
+    pad = (corner_q3.corner_valid == '0);
+    sample_d4 = '0;
+    sample_d4.tag = corner_q3.step.tag;
+    for (int c = 0; c < Corners; c++) begin
+      sample_d4.lane[c].en   = corner_q3.hit && corner_q3.corner_valid[c];
+      sample_d4.lane[c].bank = corner_loc[c].bank[1:0];
+      sample_d4.lane[c].addr = corner_loc[c].addr;
+    end
+    sample_d4.corner_valid = corner_q3.corner_valid;
+    sample_d4.frac_y = corner_q3.frac_y;
+    sample_d4.frac_x = corner_q3.frac_x;
+    sample_d4.mask = corner_q3.mask;
+    sample_d4.mask_en = corner_q3.step.mask_en;
+    sample_d4.integer_pos = (corner_q3.frac_y == '0) && (corner_q3.frac_x == '0);
+    sample_d4.pad = pad;
+    sample_d4.pad_value = corner_q3.step.pad_value;
+    sample_d4.hit = corner_q3.hit || pad;
+  end
+
+  always_comb begin
+    line_d4.y0 = corner_q3.y0;
+    line_d4.x0 = corner_q3.x0;
+    line_d4.group = corner_q3.step.group;
+    line_d4.in_image = corner_q3.in_image;
+    line_d4.in_base = corner_q3.step.deform.in_base;
+    line_d4.row_stride = corner_q3.step.deform.in_row_stride;
+    line_d4.group_stride = corner_q3.step.deform.in_group_stride;
+  end
+
+  assign free_q4 = !valid_q4 || agen_gather_sample_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q4 <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      valid_q4 <= 1'b0;
+    end else if (free_q4) begin
+      valid_q4 <= valid_q3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (free_q4 && valid_q3) begin
+      sample_q4 <= sample_d4;
+      line_q4   <= line_d4;
+    end
+  end
+
+  assign agen_gather_sample_valid_o = valid_q4;
+  assign agen_gather_sample_o = sample_q4;
+  assign agen_gather_line_o = line_q4;
+
+  // O release: the last offset read of the buffer's last reader
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      o_free_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      o_free_q <= 1'b0;
+    end else begin
+      o_free_q <= accept && seq_agen_deform_i.o_done;
+    end
+  end
+
+  assign agen_cmd_o_free_o = o_free_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_signals;
+  assign unused_signals = ^{
+    dma_spad_wr_i.bank,
+    dma_spad_wr_i.addr[10:OfsAddrW],
+    dma_spad_wr_i.wide,
+    dma_spad_wr_i.data[WgtWordW-1:OfsWordW],
+    seq_agen_step_i.int4,
+    seq_agen_step_i.deform,
+    window_y0[WindowW-1:HalfWidthW],
+    window_x0[WindowW-1:HalfWidthW],
+    corner_loc[0].bank[2],
+    corner_loc[1].bank[2],
+    corner_loc[2].bank[2],
+    corner_loc[3].bank[2]
+  };
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
