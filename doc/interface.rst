@@ -203,7 +203,7 @@ The memory side must be reset together with the block. The block does not track 
 APB4 port
 ~~~~~~~~~
 
-The port is an APB4 completer with 32-bit data. Every access completes without wait states: ``apb_pready_o`` is high in every access phase once the block is out of reset. A transfer whose setup phase falls in the last cycle of reset gets one wait state. A write takes effect at the end of its access phase, so the next transfer sees it. ``apb_pstrb_i`` selects the bytes written, ``apb_pprot_i`` is ignored, and only the low 12 address bits are decoded. Registers are word aligned, and the two low address bits are ignored.
+The port is an APB4 completer with 32-bit data. Every access completes without wait states: ``apb_pready_o`` is high in every access phase once the block is out of reset. A transfer whose setup phase falls in reset, so that its access phase is under way when the block leaves reset, gets one wait state: ``apb_pready_o`` rises in the second cycle after the block leaves reset. A transfer whose setup phase is in the first cycle after the block leaves reset has no wait state. A write takes effect at the end of its access phase, so the next transfer sees it. ``apb_pstrb_i`` selects the bytes written, ``apb_pprot_i`` is ignored, and only the low 12 address bits are decoded. Registers are word aligned, and the two low address bits are ignored.
 
 ``apb_pslverr_o`` is high in the access phase of an access that is refused. A refused write changes nothing, except that a refused ``RING_TAIL`` write records an error as described below. A refused read returns zero. The refused accesses are:
 
