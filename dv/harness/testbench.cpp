@@ -1,0 +1,277 @@
+#include "testbench.h"
+
+#include <cinttypes>
+#include <cstdio>
+
+#include "Vkb_top.h"
+#include "verilated.h"
+#if VM_TRACE_FST
+#include "verilated_fst_c.h"
+#endif
+
+namespace kb {
+
+namespace {
+
+void unpack(AxiBeat& beat, const VlWide<4>& wide) {
+  for (unsigned word = 0; word < 4; ++word)
+    for (unsigned byte = 0; byte < 4; ++byte)
+      beat[word * 4 + byte] = static_cast<uint8_t>(wide[word] >> (8 * byte));
+}
+
+void pack(VlWide<4>& wide, const AxiBeat& beat) {
+  for (unsigned word = 0; word < 4; ++word) {
+    uint32_t value = 0;
+    for (unsigned byte = 0; byte < 4; ++byte) value |= uint32_t{beat[word * 4 + byte]} << (8 * byte);
+    wide[word] = value;
+  }
+}
+
+}  // namespace
+
+Testbench::Testbench(const TestOptions& options, Log& log_in)
+    : log(log_in),
+      axi(memory, log_in, options.seed ^ 0x41584931ull),
+      apb(log_in),
+      context_(std::make_unique<VerilatedContext>()) {
+  log.attach_clock(&cycle_);
+  context_->fatalOnError(false);
+  std::vector<std::string> arguments{"kb_top_tb"};
+  for (const auto& plusarg : options.plusargs) arguments.push_back(plusarg);
+  std::vector<const char*> pointers;
+  for (const auto& argument : arguments) pointers.push_back(argument.c_str());
+  context_->commandArgs(static_cast<int>(pointers.size()), pointers.data());
+  context_->randReset(options.random_init ? 2 : 0);
+  context_->randSeed(static_cast<int>(options.seed & 0x7fffffff));
+#if VM_TRACE_FST
+  if (!options.trace_file.empty()) context_->traceEverOn(true);
+#endif
+  top_ = std::make_unique<Vkb_top>(context_.get(), "kb_top");
+#if VM_TRACE_FST
+  if (!options.trace_file.empty()) {
+    trace_ = new VerilatedFstC;
+    top_->trace(trace_, 99);
+    trace_->open(options.trace_file.c_str());
+  }
+#endif
+
+  // an edge on rst_ni, as the flops start from random state and react to edges only
+  top_->clk_i = 0;
+  top_->rst_ni = 1;
+  drive();
+  top_->eval();
+  top_->rst_ni = 0;
+  top_->eval();
+  axi.reset();
+  apb.reset();
+}
+
+Testbench::~Testbench() {
+#if VM_TRACE_FST
+  if (trace_ != nullptr) {
+    trace_->close();
+    delete trace_;
+  }
+#endif
+  top_->final();
+}
+
+bool Testbench::in_reset() const { return top_->rst_ni == 0; }
+
+bool Testbench::irq() const { return top_->irq_o != 0; }
+
+void Testbench::drive() {
+  const AxiSubordinatePins& axi_pins = axi.outputs();
+  top_->axi_awready_i = axi_pins.awready;
+  top_->axi_wready_i = axi_pins.wready;
+  top_->axi_bvalid_i = axi_pins.bvalid;
+  top_->axi_bid_i = axi_pins.bid;
+  top_->axi_bresp_i = axi_pins.bresp;
+  top_->axi_arready_i = axi_pins.arready;
+  top_->axi_rvalid_i = axi_pins.rvalid;
+  top_->axi_rid_i = axi_pins.rid;
+  pack(top_->axi_rdata_i, axi_pins.rdata);
+  top_->axi_rresp_i = axi_pins.rresp;
+  top_->axi_rlast_i = axi_pins.rlast;
+
+  const ApbManagerPins apb_pins = apb.outputs(in_reset());
+  top_->apb_psel_i = apb_pins.psel;
+  top_->apb_penable_i = apb_pins.penable;
+  top_->apb_pwrite_i = apb_pins.pwrite;
+  top_->apb_paddr_i = apb_pins.paddr;
+  top_->apb_pwdata_i = apb_pins.pwdata;
+  top_->apb_pstrb_i = apb_pins.pstrb;
+  top_->apb_pprot_i = apb_pins.pprot;
+}
+
+void Testbench::sample(AxiManagerPins& axi_pins, ApbSubordinatePins& apb_pins) const {
+  axi_pins.awvalid = top_->axi_awvalid_o;
+  axi_pins.awid = top_->axi_awid_o;
+  axi_pins.awaddr = top_->axi_awaddr_o;
+  axi_pins.awlen = top_->axi_awlen_o;
+  axi_pins.awsize = top_->axi_awsize_o;
+  axi_pins.awburst = top_->axi_awburst_o;
+  axi_pins.awlock = top_->axi_awlock_o;
+  axi_pins.awcache = top_->axi_awcache_o;
+  axi_pins.awprot = top_->axi_awprot_o;
+  axi_pins.wvalid = top_->axi_wvalid_o;
+  unpack(axi_pins.wdata, top_->axi_wdata_o);
+  axi_pins.wstrb = top_->axi_wstrb_o;
+  axi_pins.wlast = top_->axi_wlast_o;
+  axi_pins.bready = top_->axi_bready_o;
+  axi_pins.arvalid = top_->axi_arvalid_o;
+  axi_pins.arid = top_->axi_arid_o;
+  axi_pins.araddr = top_->axi_araddr_o;
+  axi_pins.arlen = top_->axi_arlen_o;
+  axi_pins.arsize = top_->axi_arsize_o;
+  axi_pins.arburst = top_->axi_arburst_o;
+  axi_pins.arlock = top_->axi_arlock_o;
+  axi_pins.arcache = top_->axi_arcache_o;
+  axi_pins.arprot = top_->axi_arprot_o;
+  axi_pins.rready = top_->axi_rready_o;
+
+  apb_pins.prdata = top_->apb_prdata_o;
+  apb_pins.pready = top_->apb_pready_o;
+  apb_pins.pslverr = top_->apb_pslverr_o;
+}
+
+void Testbench::dump() {
+#if VM_TRACE_FST
+  if (trace_ != nullptr) trace_->dump(time_);
+#endif
+}
+
+void Testbench::step(uint64_t cycles) {
+  for (uint64_t count = 0; count < cycles && !halted_; ++count) {
+    // inputs change in the low phase, outputs settle before the edge
+    drive();
+    top_->clk_i = 0;
+    top_->eval();
+    dump();
+    time_ += 5;
+    context_->time(time_);
+
+    AxiManagerPins axi_pins;
+    ApbSubordinatePins apb_pins;
+    sample(axi_pins, apb_pins);
+    const bool resetting = in_reset();
+    check_reset_rules(apb_pins, resetting);
+    const AxiSubordinatePins axi_out = axi.outputs();
+    const bool handshake = (axi_pins.arvalid && axi_out.arready) ||
+                           (axi_pins.awvalid && axi_out.awready) ||
+                           (axi_pins.wvalid && axi_out.wready) ||
+                           (axi_out.rvalid && axi_pins.rready) ||
+                           (axi_out.bvalid && axi_pins.bready);
+
+    top_->clk_i = 1;
+    top_->eval();
+    dump();
+    time_ += 5;
+    context_->time(time_);
+
+    // flops that start random react to the power-on reset only at the first clock edge
+    if (resetting && !reset_seen_) {
+      axi.reset();
+      apb.reset();
+    } else {
+      axi.clock(axi_pins, resetting, cycle_);
+      apb.clock(apb_pins, resetting, cycle_);
+    }
+    if (resetting) reset_seen_ = true;
+    const bool irq_now = irq();
+    if (irq_now && !irq_previous_) irq_rise_cycle_ = cycle_;
+    // only the block's own traffic counts, so register polling cannot hide a hang
+    if (handshake || irq_now != irq_previous_ || resetting)
+      watchdog.progress(cycle_);
+    irq_previous_ = irq_now;
+
+    if (watchdog.expired(cycle_)) {
+      log.error("watchdog: no progress for %" PRIu64 " cycles (reads in flight %u, writes %u)",
+                watchdog.limit(), axi.reads_in_flight(), axi.writes_in_flight());
+      halted_ = true;
+    }
+    if (context_->gotError() || context_->gotFinish()) {
+      log.error("simulation stopped by an RTL assertion or $finish");
+      halted_ = true;
+    }
+    ++cycle_;
+  }
+}
+
+void Testbench::check_reset_rules(const ApbSubordinatePins& apb_pins, bool resetting) {
+  // the block leaves reset on the second rising edge after rst_ni rises; an access phase
+  // already under way then waits one more cycle, every later one completes at once
+  const bool block_in_reset = resetting || cycle_ < release_cycle_ + 2;
+  const ApbManagerPins request = apb.outputs(resetting);
+  const bool access = request.psel && request.penable;
+  if (block_in_reset) {
+    if (!reset_seen_) return;
+    if (apb_pins.pready || apb_pins.pslverr || irq())
+      log.error("reset: pready %d pslverr %d irq %d while the block is in reset", apb_pins.pready,
+                apb_pins.pslverr, irq());
+  } else if (access && cycle_ == release_cycle_ + 2 && apb_pins.pready) {
+    log.error("apb: no wait state for a transfer set up in reset");
+  } else if (access && cycle_ > release_cycle_ + 2 && !apb_pins.pready) {
+    log.error("apb: wait state in an access phase %llu cycles after the reset release",
+              static_cast<unsigned long long>(cycle_ - release_cycle_));
+  }
+}
+
+void Testbench::assert_reset() {
+  reset_seen_ = top_->rst_ni != 0 || reset_seen_;
+  top_->rst_ni = 0;
+  top_->eval();
+  axi.reset();
+  apb.reset();
+}
+
+void Testbench::release_reset() {
+  top_->rst_ni = 1;
+  top_->eval();
+  release_cycle_ = cycle_;
+}
+
+void Testbench::reset(unsigned cycles) {
+  assert_reset();
+  step(cycles);
+  release_reset();
+}
+
+uint64_t Testbench::issue_read(uint16_t address) {
+  return apb.issue(false, address, 0, 0, cycle_);
+}
+
+uint64_t Testbench::issue_write(uint16_t address, uint32_t data, uint8_t strobe) {
+  return apb.issue(true, address, data, strobe, cycle_);
+}
+
+uint32_t Testbench::read(uint16_t address, bool* slverr) {
+  const uint64_t ticket = issue_read(address);
+  wait_until([&] { return apb.done(ticket); }, 1000, "APB read");
+  if (!apb.done(ticket)) return 0;
+  const ApbTransfer& transfer = apb.result(ticket);
+  if (slverr != nullptr) *slverr = transfer.slverr;
+  return transfer.read_data;
+}
+
+void Testbench::write(uint16_t address, uint32_t data, uint8_t strobe, bool* slverr) {
+  const uint64_t ticket = issue_write(address, data, strobe);
+  wait_until([&] { return apb.done(ticket); }, 1000, "APB write");
+  if (slverr != nullptr && apb.done(ticket)) *slverr = apb.result(ticket).slverr;
+}
+
+bool Testbench::wait_until(const std::function<bool()>& condition, uint64_t limit,
+                           const char* what) {
+  const uint64_t start = cycle_;
+  while (!condition()) {
+    if (halted_) return false;
+    if (cycle_ - start >= limit) {
+      log.error("timeout after %" PRIu64 " cycles waiting for %s", limit, what);
+      return false;
+    }
+    step();
+  }
+  return true;
+}
+
+}  // namespace kb

@@ -1,0 +1,84 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "apb_driver.h"
+#include "axi_memory.h"
+#include "log.h"
+#include "memory.h"
+
+class VerilatedContext;
+class Vkb_top;
+class VerilatedFstC;
+
+namespace kb {
+
+struct TestOptions {
+  std::string name;
+  uint64_t seed = 1;
+  bool random_init = true;
+  std::string trace_file;
+  std::vector<std::string> plusargs;
+};
+
+// kb_top driven from C++: clock, reset, the APB driver and the AXI memory
+class Testbench {
+ public:
+  Testbench(const TestOptions& options, Log& log);
+  ~Testbench();
+  Testbench(const Testbench&) = delete;
+  Testbench& operator=(const Testbench&) = delete;
+
+  void step(uint64_t cycles = 1);
+
+  // asynchronous assertion between clock edges, release before the next edge
+  void assert_reset();
+  void release_reset();
+  void reset(unsigned cycles = 8);
+  bool in_reset() const;
+
+  uint32_t read(uint16_t address, bool* slverr = nullptr);
+  void write(uint16_t address, uint32_t data, uint8_t strobe = 0xf, bool* slverr = nullptr);
+  uint64_t issue_read(uint16_t address);
+  uint64_t issue_write(uint16_t address, uint32_t data, uint8_t strobe = 0xf);
+  bool apb_done(uint64_t ticket) const { return apb.done(ticket); }
+  const ApbTransfer& apb_result(uint64_t ticket) const { return apb.result(ticket); }
+
+  // steps until condition holds; false and an error after limit cycles
+  bool wait_until(const std::function<bool()>& condition, uint64_t limit, const char* what);
+
+  bool irq() const;
+  uint64_t cycle() const { return cycle_; }
+  uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
+  // a watchdog or RTL assertion stopped the run; the test should return
+  bool halted() const { return halted_; }
+
+  Log& log;
+  Memory memory;
+  AxiMemory axi;
+  ApbDriver apb;
+  Watchdog watchdog;
+
+ private:
+  void sample(AxiManagerPins& axi_pins, ApbSubordinatePins& apb_pins) const;
+  void drive();
+  void check_reset_rules(const ApbSubordinatePins& apb_pins, bool resetting);
+  void dump();
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vkb_top> top_;
+  VerilatedFstC* trace_ = nullptr;
+  uint64_t cycle_ = 0;
+  uint64_t time_ = 0;
+  uint64_t irq_rise_cycle_ = 0;
+  uint64_t release_cycle_ = 0;
+  bool irq_previous_ = false;
+  bool halted_ = false;
+  bool reset_seen_ = false;
+};
+
+}  // namespace kb

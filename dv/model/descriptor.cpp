@@ -1,0 +1,231 @@
+#include "descriptor.h"
+
+namespace kb {
+
+namespace {
+
+uint32_t field(uint32_t word, unsigned shift, unsigned width) {
+  return (word >> shift) & ((1u << width) - 1);
+}
+
+int signed8(uint32_t value) { return static_cast<int8_t>(static_cast<uint8_t>(value)); }
+
+uint64_t address(const DescriptorWords& words, unsigned low) {
+  return uint64_t{words[low]} | (uint64_t{words[low + 1] & 0xff} << 32);
+}
+
+void put_address(DescriptorWords& words, unsigned low, uint64_t value) {
+  words[low] = static_cast<uint32_t>(value);
+  words[low + 1] = static_cast<uint32_t>(value >> 32) & 0xff;
+}
+
+uint32_t pair(unsigned low, unsigned high) { return (low & 0xfff) | ((high & 0xfff) << 16); }
+
+unsigned half_up(unsigned value) { return (value + 1) / 2; }
+
+}  // namespace
+
+DescriptorWords encode(const Descriptor& d) {
+  DescriptorWords words{};
+  words[0] = (d.opcode & 0xf) | (uint32_t{d.wgt_int4} << 4) | (uint32_t{d.irq_en} << 5) |
+             (uint32_t{d.fence} << 6) | (uint32_t{d.mask_en} << 8) |
+             (uint32_t{d.offset_src_mem} << 9) | ((d.offset_groups_log2 & 3) << 10) |
+             (uint32_t{d.relu} << 12) | ((d.pool & 3) << 13) | (uint32_t{d.out_offsets} << 15) |
+             ((static_cast<uint32_t>(d.pad_value) & 0xff) << 16);
+  words[1] = (d.kernel_h & 7) | ((d.kernel_w & 7) << 3) | ((d.stride_h & 3) << 6) |
+             ((d.stride_w & 3) << 8) | ((d.dil_h & 7) << 10) | ((d.dil_w & 7) << 13) |
+             ((d.pad_top & 31) << 16) | ((d.pad_left & 31) << 21) | ((d.margin & 15) << 26);
+  words[2] = pair(d.in_w, d.in_h);
+  words[3] = pair(d.in_c, d.out_c);
+  words[4] = pair(d.out_w, d.out_h);
+  words[5] = (d.tile_w & 0xff) | ((d.tile_h & 0xff) << 8) |
+             ((static_cast<uint32_t>(d.out_zero_point) & 0xff) << 16);
+  words[6] = (static_cast<uint32_t>(d.clip_min) & 0xff) |
+             ((static_cast<uint32_t>(d.clip_max) & 0xff) << 8);
+  put_address(words, 8, d.in_base);
+  words[10] = d.in_pixel_stride;
+  words[11] = d.in_row_stride;
+  words[12] = d.in_group_stride;
+  put_address(words, 13, d.out_base);
+  words[15] = d.out_pixel_stride;
+  words[16] = d.out_row_stride;
+  words[17] = d.out_group_stride;
+  put_address(words, 18, d.wgt_base);
+  put_address(words, 20, d.par_base);
+  put_address(words, 22, d.ofs_base);
+  words[24] = d.ofs_pixel_stride;
+  words[25] = d.ofs_row_stride;
+  put_address(words, 26, d.ofs_wgt_base);
+  put_address(words, 28, d.ofs_par_base);
+  return words;
+}
+
+Descriptor decode(const DescriptorWords& words) {
+  Descriptor d;
+  const uint32_t ctrl = words[0];
+  d.opcode = field(ctrl, 0, 4);
+  d.wgt_int4 = field(ctrl, 4, 1);
+  d.irq_en = field(ctrl, 5, 1);
+  d.fence = field(ctrl, 6, 1);
+  d.mask_en = field(ctrl, 8, 1);
+  d.offset_src_mem = field(ctrl, 9, 1);
+  d.offset_groups_log2 = field(ctrl, 10, 2);
+  d.relu = field(ctrl, 12, 1);
+  d.pool = field(ctrl, 13, 2);
+  d.out_offsets = field(ctrl, 15, 1);
+  d.pad_value = signed8(field(ctrl, 16, 8));
+
+  const uint32_t geom = words[1];
+  d.kernel_h = field(geom, 0, 3);
+  d.kernel_w = field(geom, 3, 3);
+  d.stride_h = field(geom, 6, 2);
+  d.stride_w = field(geom, 8, 2);
+  d.dil_h = field(geom, 10, 3);
+  d.dil_w = field(geom, 13, 3);
+  d.pad_top = field(geom, 16, 5);
+  d.pad_left = field(geom, 21, 5);
+  d.margin = field(geom, 26, 4);
+
+  d.in_w = field(words[2], 0, 12);
+  d.in_h = field(words[2], 16, 12);
+  d.in_c = field(words[3], 0, 12);
+  d.out_c = field(words[3], 16, 12);
+  d.out_w = field(words[4], 0, 12);
+  d.out_h = field(words[4], 16, 12);
+  d.tile_w = field(words[5], 0, 8);
+  d.tile_h = field(words[5], 8, 8);
+  d.out_zero_point = signed8(field(words[5], 16, 8));
+  d.clip_min = signed8(field(words[6], 0, 8));
+  d.clip_max = signed8(field(words[6], 8, 8));
+
+  d.in_base = address(words, 8);
+  d.in_pixel_stride = words[10];
+  d.in_row_stride = words[11];
+  d.in_group_stride = words[12];
+  d.out_base = address(words, 13);
+  d.out_pixel_stride = words[15];
+  d.out_row_stride = words[16];
+  d.out_group_stride = words[17];
+  d.wgt_base = address(words, 18);
+  d.par_base = address(words, 20);
+  d.ofs_base = address(words, 22);
+  d.ofs_pixel_stride = words[24];
+  d.ofs_row_stride = words[25];
+  d.ofs_wgt_base = address(words, 26);
+  d.ofs_par_base = address(words, 28);
+  return d;
+}
+
+void tile_window(const Descriptor& d, unsigned* width, unsigned* height) {
+  const unsigned extra = d.mode() == Opcode::kDeformable ? 2 * d.margin : 0;
+  *width = (d.tile_w - 1) * d.stride_w + (d.kernel_w - 1) * d.dil_w + 1 + extra;
+  *height = (d.tile_h - 1) * d.stride_h + (d.kernel_h - 1) * d.dil_h + 1 + extra;
+}
+
+ErrorCode validate(const DescriptorWords& words) {
+  const Descriptor d = decode(words);
+  const Opcode mode = d.mode();
+  const bool conv = mode == Opcode::kConv;
+  const bool depthwise = mode == Opcode::kDepthwise;
+  const bool deformable = mode == Opcode::kDeformable;
+  const bool matmul = mode == Opcode::kMatmul;
+  const unsigned groups = d.groups();
+
+  if (d.opcode > 3) return kErrOpcode;
+
+  // word 5 bits 31:24 and word 6 bits 31:16 name no field, so they count as reserved
+  static const uint32_t kReserved[kDescriptorWords] = {
+      0xff000080, 0xc0000000, 0xf000f000, 0xf000f000, 0xf000f000, 0xff000000, 0xffff0000,
+      0xffffffff, 0,          0xffffff00, 0,          0,          0,          0,
+      0xffffff00, 0,          0,          0,          0,          0xffffff00, 0,
+      0xffffff00, 0,          0xffffff00, 0,          0,          0,          0xffffff00,
+      0,          0xffffff00, 0xffffffff, 0xffffffff};
+  for (unsigned index = 0; index < kDescriptorWords; ++index)
+    if (words[index] & kReserved[index]) return kErrReserved;
+
+  if (d.kernel_h == 0 || d.kernel_w == 0) return kErrKernel;
+  if (depthwise && !((d.kernel_h == 3 && d.kernel_w == 3) || (d.kernel_h == 5 && d.kernel_w == 5)))
+    return kErrKernel;
+  if (deformable && !(d.kernel_h == 3 && d.kernel_w == 3)) return kErrKernel;
+  if (matmul && !(d.kernel_h == 1 && d.kernel_w == 1)) return kErrKernel;
+
+  if (d.stride_h == 0 || d.stride_h > 2 || d.stride_w == 0 || d.stride_w > 2) return kErrStride;
+  if (matmul && (d.stride_h != 1 || d.stride_w != 1)) return kErrStride;
+
+  if (d.dil_h == 0 || d.dil_h > 4 || d.dil_w == 0 || d.dil_w > 4) return kErrDilation;
+  if (matmul && (d.dil_h != 1 || d.dil_w != 1)) return kErrDilation;
+
+  if (d.in_w == 0 || d.in_h == 0 || d.in_c == 0 || d.out_c == 0 || d.out_w == 0 || d.out_h == 0)
+    return kErrSize;
+  if (matmul && (d.pad_top != 0 || d.pad_left != 0 || d.out_w != d.in_w || d.out_h != d.in_h))
+    return kErrSize;
+
+  if (depthwise && d.out_c != d.in_c) return kErrChannels;
+  if (depthwise && d.wgt_int4) return kErrWeightWidth;
+
+  if (d.offset_groups_log2 == 3) return kErrOffsetGroups;
+  if (deformable && d.in_c % (16 * groups) != 0) return kErrOffsetGroups;
+  if (!deformable && (d.mask_en || d.offset_src_mem)) return kErrOffsetGroups;
+  if (!deformable && !(conv && d.out_offsets) && d.offset_groups_log2 != 0)
+    return kErrOffsetGroups;
+
+  if (d.tile_w == 0 || d.tile_h == 0 || d.tile_w * d.tile_h > 128) return kErrTileShape;
+  if (deformable && d.tile_w * d.tile_h * groups > 128) return kErrTileShape;
+  const bool pool_x = d.pool == kPool1x2 || d.pool == kPool2x2;
+  const bool pool_y = d.pool == kPool2x1 || d.pool == kPool2x2;
+  if ((pool_x && d.tile_w % 2) || (pool_y && d.tile_h % 2)) return kErrTileShape;
+
+  if ((pool_x && d.out_w % 2) || (pool_y && d.out_h % 2)) return kErrPool;
+  if (d.pool != kPoolNone && d.out_offsets) return kErrPool;
+
+  if (d.clip_min > d.clip_max) return kErrClip;
+
+  if (d.out_offsets && (!conv || d.out_c != 27 * groups)) return kErrOutputMode;
+
+  if (d.wgt_base % 32 || d.par_base % 16) return kErrAlign;
+  if (deformable && !d.offset_src_mem && (d.ofs_wgt_base % 32 || d.ofs_par_base % 16))
+    return kErrAlign;
+
+  if (deformable && (d.in_pixel_stride != 16 || d.in_base % 16 || d.in_row_stride % 16 ||
+                     d.in_group_stride % 16))
+    return kErrDeformLayout;
+
+  if (deformable && d.pad_value != 0) return kErrDeformPad;
+
+  unsigned width = 0;
+  unsigned height = 0;
+  tile_window(d, &width, &height);
+  const unsigned limit = d.wgt_int4 ? 512 : 1024;
+  if (half_up(height) * half_up(width) > limit) return kErrTileFit;
+
+  return kErrNone;
+}
+
+const char* error_name(unsigned code) {
+  switch (code) {
+    case kErrNone: return "none";
+    case kErrOpcode: return "ErrOpcode";
+    case kErrReserved: return "ErrReserved";
+    case kErrKernel: return "ErrKernel";
+    case kErrStride: return "ErrStride";
+    case kErrDilation: return "ErrDilation";
+    case kErrSize: return "ErrSize";
+    case kErrTileShape: return "ErrTileShape";
+    case kErrTileFit: return "ErrTileFit";
+    case kErrOffsetGroups: return "ErrOffsetGroups";
+    case kErrAlign: return "ErrAlign";
+    case kErrDeformLayout: return "ErrDeformLayout";
+    case kErrDeformPad: return "ErrDeformPad";
+    case kErrChannels: return "ErrChannels";
+    case kErrPool: return "ErrPool";
+    case kErrClip: return "ErrClip";
+    case kErrWeightWidth: return "ErrWeightWidth";
+    case kErrOutputMode: return "ErrOutputMode";
+    case kErrAxiRead: return "ErrAxiRead";
+    case kErrAxiWrite: return "ErrAxiWrite";
+    case kErrTailRange: return "ErrTailRange";
+    default: return "unknown";
+  }
+}
+
+}  // namespace kb

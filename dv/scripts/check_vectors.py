@@ -1,0 +1,40 @@
+#!/usr/bin/env python3
+"""Runs the onnxruntime and sampler checks on one folder of model vectors."""
+
+import argparse
+import os
+import sys
+
+# the checks are imported from beside this file, and no bytecode is left in the source tree
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import check_sampler  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder")
+    arguments = parser.parse_args()
+
+    passed = failed = 0
+    try:
+        import check_onnx
+    except ImportError as error:
+        print("FAIL onnx: cannot import %s" % error.name)
+        failed += 1
+    else:
+        onnx_passed, onnx_failed = check_onnx.check_folder(arguments.folder)
+        passed += onnx_passed
+        failed += onnx_failed
+
+    if check_sampler.check_table(os.path.join(arguments.folder, "samples.npy")):
+        passed += 1
+    else:
+        failed += 1
+    print("refmodel: %d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,26 @@
+TOP_TB_LISTS := rtl/kb_top.f rtl/kb_sim.f
+TOP_TB_SOURCES := $(sort $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp)) dv/tb/tb_main.cpp
+TOP_TB_OPTIONS := -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -I$(CURDIR)/dv/model \
+  -CFLAGS -I$(CURDIR)/dv/tests -MAKEFLAGS OPT_FAST=-O2
+TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases
+
+# CI set on both simulators, the long set on Verilator only
+$(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top)))
+$(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt)))
+$(eval $(call kb_verilator_harness_test,test-top-long,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@long $(call TOP_TB_ARGUMENTS,test-top-long)))
+TEST_TARGETS := $(filter-out test-top-long,$(TEST_TARGETS))
+
+# reference model against onnxruntime and double-precision sampling
+TOP_VECTORS := $(BUILD)/test-refmodel
+TEST_TARGETS += test-refmodel
+.PHONY: test-refmodel
+test-refmodel:
+	@mkdir -p $(BUILD)/logs $(TOP_VECTORS)/vectors
+	@rm -f $(BUILD)/logs/test-refmodel.log
+	@echo "c++ test-refmodel"
+	@$(CXX) -std=c++17 -O2 -Wall -Idv/harness -Idv/model -Idv/tests -o $(TOP_VECTORS)/vectors_main \
+	  dv/tb/vectors_main.cpp $(wildcard dv/model/*.cpp) dv/harness/memory.cpp dv/tests/stimulus.cpp
+	@{ $(TOP_VECTORS)/vectors_main $(TOP_VECTORS)/vectors $(SEED) && \
+	  python3 dv/scripts/check_vectors.py $(TOP_VECTORS)/vectors; } 2>&1 \
+	  | tee $(BUILD)/logs/test-refmodel.log
+	@python3 mk/summary.py --check $(BUILD)/logs/test-refmodel.log

@@ -1,0 +1,262 @@
+#include "stimulus.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace kb {
+
+namespace {
+
+double uniform(Random& random) { return static_cast<double>(random.next() >> 11) / 9007199254740992.0; }
+
+unsigned output_size(unsigned input, unsigned pad, unsigned kernel, unsigned dilation, unsigned stride) {
+  const int span = static_cast<int>(input + 2 * pad) - static_cast<int>(dilation * (kernel - 1)) - 1;
+  return span < 0 ? 1 : static_cast<unsigned>(span) / stride + 1;
+}
+
+}  // namespace
+
+void Stimulus::poke(uint64_t address, const void* data, uint64_t bytes) {
+  for (Memory* image : images_) image->write(address, data, bytes);
+}
+
+uint64_t Stimulus::allocate(uint64_t bytes, uint64_t align, uint64_t offset) {
+  const uint64_t address = (next_address_ + align - 1) / align * align;
+  next_address_ = address + offset + bytes + 64 + 16 * random_.below(8);
+  return address + offset;
+}
+
+void Stimulus::uniform_parameters(uint64_t base, unsigned out_c, int32_t bias, uint16_t multiplier,
+                                  uint8_t shift) {
+  for (unsigned n = 0; n < (out_c + 31) / 32 * 32; ++n) {
+    const uint8_t bytes[kParameterBytes] = {
+        static_cast<uint8_t>(bias),       static_cast<uint8_t>(bias >> 8),
+        static_cast<uint8_t>(bias >> 16), static_cast<uint8_t>(bias >> 24),
+        static_cast<uint8_t>(multiplier), static_cast<uint8_t>(multiplier >> 8),
+        shift,                            0};
+    poke(base + uint64_t{kParameterBytes} * n, bytes, kParameterBytes);
+  }
+}
+
+void Stimulus::strides(Layout layout, unsigned width, unsigned height, unsigned channels,
+                      bool unaligned, uint32_t* pixel, uint32_t* row, uint32_t* group,
+                      uint64_t* bytes) {
+  const unsigned groups = (channels + 15) / 16;
+  switch (layout) {
+    case Layout::kPlanar:
+      *pixel = 16;
+      *row = 16 * width + (unaligned ? 16 * random_.below(3) : 0);
+      *group = *row * height + (unaligned ? 16 * random_.below(3) : 0);
+      break;
+    case Layout::kInterleaved:
+      *pixel = channels;
+      *row = channels * width;
+      *group = 16;
+      break;
+    case Layout::kPadded:
+      *pixel = 16 * groups + 1 + random_.below(7);
+      *row = *pixel * width + 3 + random_.below(21);
+      *group = 16;
+      break;
+  }
+  *bytes = uint64_t{width - 1} * *pixel + uint64_t{height - 1} * *row + uint64_t{groups - 1} * *group + 16;
+}
+
+void Stimulus::fill_tensor(uint64_t base, unsigned width, unsigned height, unsigned channels,
+                          uint32_t pixel_stride, uint32_t row_stride, uint32_t group_stride) {
+  uint8_t element[16];
+  for (unsigned y = 0; y < height; ++y)
+    for (unsigned x = 0; x < width; ++x)
+      for (unsigned g = 0; g < (channels + 15) / 16; ++g) {
+        const unsigned count = std::min(16u, channels - 16 * g);
+        for (unsigned lane = 0; lane < count; ++lane) element[lane] = random_.byte();
+        poke(base + uint64_t{x} * pixel_stride + uint64_t{y} * row_stride + uint64_t{g} * group_stride,
+             element, count);
+      }
+}
+
+void Stimulus::write_weights(uint64_t base, const Descriptor& d, unsigned out_c, double* weight_rms) {
+  const unsigned taps = d.taps();
+  double sum = 0;
+  uint64_t count = 0;
+  auto draw = [&]() {
+    const int value = d.wgt_int4 ? static_cast<int>(random_.range(-8, 7)) : static_cast<int8_t>(random_.byte());
+    sum += double(value) * value;
+    ++count;
+    return value;
+  };
+  if (d.mode() == Opcode::kDepthwise) {
+    const unsigned groups = (d.in_c + 15) / 16;
+    std::vector<uint8_t> bytes(16ull * groups * taps, 0);
+    for (unsigned g = 0; g < groups; ++g)
+      for (unsigned t = 0; t < taps; ++t)
+        for (unsigned lane = 0; lane < 16; ++lane)
+          if (16 * g + lane < d.in_c) bytes[(g * taps + t) * 16 + lane] = static_cast<uint8_t>(draw());
+    poke(base, bytes.data(), bytes.size());
+  } else {
+    const unsigned output_groups = (out_c + 31) / 32;
+    const unsigned input_blocks = d.input_blocks();
+    std::vector<uint8_t> bytes(uint64_t{kWeightBlockBytes} * output_groups * input_blocks * taps, 0);
+    for (unsigned og = 0; og < output_groups; ++og)
+      for (unsigned ib = 0; ib < input_blocks; ++ib)
+        for (unsigned t = 0; t < taps; ++t) {
+          uint8_t* block = &bytes[kWeightBlockBytes * ((uint64_t{og} * input_blocks + ib) * taps + t)];
+          for (unsigned row = 0; row < 16; ++row)
+            for (unsigned column = 0; column < 32; ++column) {
+              if (32 * og + column >= out_c) continue;
+              if (d.wgt_int4) {
+                const int low = 32 * ib + row < d.in_c ? draw() : 0;
+                const int high = 32 * ib + 16 + row < d.in_c ? draw() : 0;
+                block[32 * row + column] = static_cast<uint8_t>((low & 0xf) | ((high & 0xf) << 4));
+              } else if (16 * ib + row < d.in_c) {
+                block[32 * row + column] = static_cast<uint8_t>(draw());
+              }
+            }
+        }
+    poke(base, bytes.data(), bytes.size());
+  }
+  *weight_rms = count ? std::sqrt(sum / count) : 1.0;
+}
+
+void Stimulus::write_parameters(uint64_t base, unsigned out_c, double accumulator_rms, double spread,
+                               bool small_bias) {
+  const unsigned channels = (out_c + 31) / 32 * 32;
+  const double ratio = spread / std::max(accumulator_rms, 1.0);
+  for (unsigned n = 0; n < channels; ++n) {
+    const double jitter = 0.7 + 0.6 * uniform(random_);
+    unsigned shift = 0;
+    while (shift < 63 && ratio * jitter * std::ldexp(1.0, static_cast<int>(shift) + 1) < 65535.0) ++shift;
+    const double scaled = ratio * jitter * std::ldexp(1.0, static_cast<int>(shift));
+    const uint16_t multiplier = static_cast<uint16_t>(std::min(65535.0, std::floor(scaled + 0.5)));
+    const double bias_range = small_bias ? accumulator_rms / 8 : accumulator_rms / 2;
+    const int32_t bias = static_cast<int32_t>(random_.range(-static_cast<int64_t>(bias_range),
+                                                           static_cast<int64_t>(bias_range)));
+    uint8_t bytes[kParameterBytes];
+    for (unsigned byte = 0; byte < 4; ++byte) bytes[byte] = static_cast<uint8_t>(static_cast<uint32_t>(bias) >> (8 * byte));
+    bytes[4] = static_cast<uint8_t>(multiplier);
+    bytes[5] = static_cast<uint8_t>(multiplier >> 8);
+    bytes[6] = static_cast<uint8_t>(shift);
+    bytes[7] = random_.byte();
+    poke(base + uint64_t{kParameterBytes} * n, bytes, kParameterBytes);
+  }
+}
+
+Descriptor Stimulus::build(const LayerShape& shape) {
+  Descriptor d;
+  d.opcode = static_cast<unsigned>(shape.mode);
+  d.wgt_int4 = shape.int4;
+  d.irq_en = shape.irq_en;
+  d.fence = shape.fence;
+  d.mask_en = shape.mask_en;
+  d.offset_src_mem = shape.offset_src_mem;
+  d.offset_groups_log2 = shape.groups_log2;
+  d.relu = shape.relu;
+  d.pool = shape.pool;
+  d.out_offsets = shape.out_offsets;
+  d.pad_value = shape.pad_value;
+  d.kernel_h = shape.kernel_h;
+  d.kernel_w = shape.kernel_w;
+  d.stride_h = shape.stride_h;
+  d.stride_w = shape.stride_w;
+  d.dil_h = shape.dil_h;
+  d.dil_w = shape.dil_w;
+  d.pad_top = shape.pad_top;
+  d.pad_left = shape.pad_left;
+  d.margin = shape.margin;
+  d.in_w = shape.in_w;
+  d.in_h = shape.in_h;
+  d.in_c = shape.in_c;
+  d.out_c = shape.out_c;
+  const bool pool_x = shape.pool == kPool1x2 || shape.pool == kPool2x2;
+  const bool pool_y = shape.pool == kPool2x1 || shape.pool == kPool2x2;
+  d.out_w = shape.out_w ? shape.out_w : output_size(shape.in_w, shape.pad_left, shape.kernel_w, shape.dil_w, shape.stride_w);
+  d.out_h = shape.out_h ? shape.out_h : output_size(shape.in_h, shape.pad_top, shape.kernel_h, shape.dil_h, shape.stride_h);
+  if (shape.mode == Opcode::kMatmul && !shape.out_w) {
+    d.out_w = shape.in_w;
+    d.out_h = shape.in_h;
+  }
+  if (!shape.out_w && pool_x && d.out_w % 2) d.out_w += d.out_w > 1 ? -1 : 1;
+  if (!shape.out_h && pool_y && d.out_h % 2) d.out_h += d.out_h > 1 ? -1 : 1;
+  d.tile_w = shape.tile_w;
+  d.tile_h = shape.tile_h;
+  d.out_zero_point = shape.zero_point;
+  d.clip_min = shape.clip_min;
+  d.clip_max = shape.clip_max;
+
+  // input
+  const bool deformable = shape.mode == Opcode::kDeformable;
+  uint64_t bytes = 0;
+  strides(deformable ? Layout::kPlanar : shape.in_layout, d.in_w, d.in_h, d.in_c, shape.unaligned,
+          &d.in_pixel_stride, &d.in_row_stride, &d.in_group_stride, &bytes);
+  d.in_base = allocate(bytes, 16, shape.unaligned && !deformable ? 1 + random_.below(15) : 0);
+  fill_tensor(d.in_base, d.in_w, d.in_h, d.in_c, d.in_pixel_stride, d.in_row_stride, d.in_group_stride);
+
+  // output, or offset records
+  if (shape.out_offsets) {
+    d.ofs_pixel_stride = kOffsetRecordBytes * d.groups() + (shape.unaligned ? 2 * random_.below(8) : 0);
+    d.ofs_row_stride = d.ofs_pixel_stride * d.out_w + (shape.unaligned ? random_.below(40) : 0);
+    d.ofs_base = allocate(uint64_t{d.ofs_row_stride} * d.out_h, 16, shape.unaligned ? random_.below(16) : 0);
+  } else {
+    const unsigned width = pool_x ? d.out_w / 2 : d.out_w;
+    const unsigned height = pool_y ? d.out_h / 2 : d.out_h;
+    strides(shape.out_layout, width, height, d.out_c, shape.unaligned, &d.out_pixel_stride,
+            &d.out_row_stride, &d.out_group_stride, &bytes);
+    d.out_base = allocate(bytes, 16, shape.unaligned ? 1 + random_.below(15) : 0);
+  }
+
+  // weights and parameters
+  const unsigned taps = d.taps();
+  const uint64_t weight_bytes = shape.mode == Opcode::kDepthwise
+                                    ? 16ull * ((d.in_c + 15) / 16) * taps
+                                    : uint64_t{kWeightBlockBytes} * d.output_groups() * d.input_blocks() * taps;
+  d.wgt_base = allocate(weight_bytes, 32, 32 * random_.below(4));
+  double weight_rms = 1;
+  write_weights(d.wgt_base, d, d.out_c, &weight_rms);
+  const double input_rms = 74.0;
+  const double terms = shape.mode == Opcode::kDepthwise ? taps : double(taps) * d.in_c;
+  double accumulator_rms = input_rms * weight_rms * std::sqrt(terms);
+  if (deformable) accumulator_rms *= 0.8;
+  const double spread = shape.out_offsets ? 120.0 : shape.output_spread;
+  d.par_base = allocate(uint64_t{kParameterBytes} * 32 * d.output_groups(), 16, 16 * random_.below(4));
+  write_parameters(d.par_base, d.out_c, accumulator_rms, spread, false);
+
+  if (deformable && shape.offset_src_mem) {
+    d.ofs_pixel_stride = kOffsetRecordBytes * d.groups() + 16 * random_.below(2);
+    d.ofs_row_stride = d.ofs_pixel_stride * d.out_w + 16 * random_.below(3);
+    d.ofs_base = allocate(uint64_t{d.ofs_row_stride} * d.out_h, 16);
+    const int limit = 64 * static_cast<int>(shape.offset_pixels);
+    for (unsigned y = 0; y < d.out_h; ++y)
+      for (unsigned x = 0; x < d.out_w; ++x)
+        for (unsigned g = 0; g < d.groups(); ++g) {
+          uint8_t record[kOffsetRecordBytes] = {};
+          for (unsigned t = 0; t < 9; ++t) {
+            const int dy = static_cast<int>(random_.range(-limit, limit));
+            const int dx = static_cast<int>(random_.range(-limit, limit));
+            record[4 * t] = static_cast<uint8_t>(dy);
+            record[4 * t + 1] = static_cast<uint8_t>(dy >> 8);
+            record[4 * t + 2] = static_cast<uint8_t>(dx);
+            record[4 * t + 3] = static_cast<uint8_t>(dx >> 8);
+            record[36 + t] = random_.byte();
+          }
+          poke(d.ofs_base + uint64_t{x} * d.ofs_pixel_stride + uint64_t{y} * d.ofs_row_stride +
+                   kOffsetRecordBytes * g,
+               record, kOffsetRecordBytes);
+        }
+  } else if (deformable) {
+    Descriptor offset = d;
+    offset.opcode = static_cast<unsigned>(Opcode::kConv);
+    offset.out_c = 27 * d.groups();
+    const uint64_t offset_weight_bytes =
+        uint64_t{kWeightBlockBytes} * offset.output_groups() * offset.input_blocks() * 9;
+    d.ofs_wgt_base = allocate(offset_weight_bytes, 32);
+    double offset_weight_rms = 1;
+    write_weights(d.ofs_wgt_base, offset, offset.out_c, &offset_weight_rms);
+    const double offset_accumulator_rms = input_rms * offset_weight_rms * std::sqrt(9.0 * d.in_c);
+    d.ofs_par_base = allocate(uint64_t{kParameterBytes} * 32 * offset.output_groups(), 16);
+    write_parameters(d.ofs_par_base, offset.out_c, offset_accumulator_rms,
+                     32.0 * shape.offset_pixels, true);
+  }
+  return d;
+}
+
+}  // namespace kb
