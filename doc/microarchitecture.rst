@@ -100,7 +100,9 @@ Compute pipeline
      - ``kb_vpu``
      - Requantization of the other accumulator buffer, 16 channels per cycle
 
-The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and when that step enters the array the shadow block becomes active and the feeder receives a swap credit. Only then does it load the next block, one 256-bit row per cycle, so passes of 16 or more pixels never wait for weights.
+The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and three cycles later, when that step enters the array, the shadow block becomes active. The pop-to-copy latency is fixed, so the feeder starts reading the next block one cycle before the copy, one 256-bit row per cycle, and writes each row after the copy has taken the old one. It reports the shadow ready while its last two rows are still being read, because they land before a step popped then reaches the array. Passes of 16 or more pixels therefore never wait for weights. The sequencer's checker asserts the swap latency, so a change of the pipeline depth between the queue and the array is caught.
+
+Depthwise layers keep 16 weights per channel group and tap, two such vectors to a 256-bit weight word. The feeder reads the word for each row and writes a diagonal row: row r holds the weight of channel r in column r + 16 (g mod 2) and zeros elsewhere, so the pass adds zero to the other half of the 32 accumulator channels and the array does 16 MACs per cycle. One window load brings the output-channel group's two input groups.
 
 The accumulator reads pixel p in cycle c and writes it in cycle c + 1, while the next step reads the other parity bank. A step whose pixel has the parity of the step that entered the array in the previous cycle therefore waits one cycle at the queue's output. The check sits after the queue because an idle cycle inserted before it would be absorbed by the queue.
 

@@ -22,6 +22,7 @@ module kb_agen
     logic [HalfWidthW-1:0] x;
     logic [GroupW-1:0]     group;
     logic                  int4;
+    logic                  second_absent;
     logic [HalfWidthW-1:0] half_width;
     logic [PlaneW-1:0]     plane;
     logic [7:0]            pad_value;
@@ -62,6 +63,7 @@ module kb_agen
     pos_d.x = window_x[HalfWidthW-1:0];
     pos_d.group = seq_agen_step_i.group;
     pos_d.int4 = seq_agen_step_i.int4;
+    pos_d.second_absent = seq_agen_step_i.second_absent;
     pos_d.half_width = seq_agen_step_i.half_width;
     pos_d.plane = seq_agen_step_i.plane;
     pos_d.pad_value = seq_agen_step_i.pad_value;
@@ -101,10 +103,10 @@ module kb_agen
     sample_d.lane[0].en = pos_q.in_image;
     sample_d.lane[0].bank = first_loc.bank[1:0];
     sample_d.lane[0].addr = first_loc.addr;
-    sample_d.lane[1].en = pos_q.in_image && pos_q.int4;
+    sample_d.lane[1].en = pos_q.in_image && pos_q.int4 && !pos_q.second_absent;
     sample_d.lane[1].bank = second_loc.bank[1:0];
     sample_d.lane[1].addr = second_loc.addr;
-    sample_d.corner_valid = {3'b000, pos_q.in_image};
+    sample_d.corner_valid = {2'b00, sample_d.lane[1].en, pos_q.in_image};
     sample_d.integer_pos = 1'b1;
     sample_d.int4 = pos_q.int4;
     sample_d.pad = !pos_q.in_image;

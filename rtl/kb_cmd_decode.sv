@@ -127,6 +127,7 @@ module kb_cmd_decode
   logic                        arith_step;
   logic      [GroupCountW-1:0] groups_fit;
   logic      [GroupCountW-1:0] groups_per_slice;
+  logic      [GroupCountW-1:0] dw_slice_groups;
   logic      [GroupCountW-1:0] blocks_full_inputs;
   logic      [GroupCountW-1:0] blocks_last_inputs;
   logic      [BlockCountW-1:0] chunks_full;
@@ -426,6 +427,12 @@ module kb_cmd_decode
     groups_per_slice = (arith_quotient > OperandW'(groups_q)) ? groups_q : groups_fit;
   end
 
+  // A depthwise slice holds the groups of one output-channel group, or one of them when
+  // the window is too large for two.
+  always_comb begin
+    dw_slice_groups = (groups_per_slice > GroupCountW'(2)) ? GroupCountW'(2) : groups_per_slice;
+  end
+
   // descriptor fields and window
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
@@ -433,7 +440,7 @@ module kb_cmd_decode
       half_w_q <= (span_w + 1'b1) >> 1;
       half_h_q <= (span_h + 1'b1) >> 1;
       groups_q <= in_groups;
-      unsupported_q <= is_dw || is_deform || desc.ctrl.out_offsets;
+      unsupported_q <= is_deform || desc.ctrl.out_offsets;
       unsupported_code_q <= desc.ctrl.out_offsets ? ErrOutputMode : ErrOpcode;
       layer_q.irq_en <= desc.ctrl.irq_en;
       layer_q.fence <= desc.ctrl.fence;
@@ -508,9 +515,14 @@ module kb_cmd_decode
           plane_q       <= (2 * SpanW)'(arith_product);
           layer_q.plane <= PlaneW'(arith_product);
         end
-        StGroups:     layer_q.slice_groups <= groups_per_slice;
+        StGroups: begin
+          layer_q.slice_groups <= (layer_q.op == OpDwConv) ? dw_slice_groups : groups_per_slice;
+        end
         StSlices: begin
-          if (arith_remainder == '0) begin
+          if (layer_q.op == OpDwConv) begin
+            layer_q.slice_last        <= '0;
+            layer_q.last_slice_groups <= GroupCountW'(1);
+          end else if (arith_remainder == '0) begin
             layer_q.slice_last        <= GroupCountW'(arith_quotient - 1'b1);
             layer_q.last_slice_groups <= layer_q.slice_groups;
           end else begin

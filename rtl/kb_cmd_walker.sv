@@ -35,6 +35,7 @@ module kb_cmd_walker
   localparam int unsigned ElemBytes = 16;
   localparam int unsigned ParBytes = 256;
   localparam int unsigned BlockShift = 9;
+  localparam int unsigned DwBlockShift = 4;
   localparam int unsigned BlockElemShift = 5;
 
   typedef enum logic [3:0] {
@@ -93,6 +94,7 @@ module kb_cmd_walker
   logic                             chunk_first_q;
   logic                             chunk_last_q;
   logic           [     ChunkW-1:0] chunk_size_q;
+  logic                             chunk_odd_q;
 
   // buffer tokens
   logic                             a_next_q;
@@ -104,7 +106,12 @@ module kb_cmd_walker
   logic                             c_next_q;
 
   // derived per step
+  logic                             is_dw;
+  logic                             dw_og_single;
+  logic                             dw_slice_final;
+  logic           [       ChunkW:0] dw_units;
   logic                             slice_final;
+  logic                             a_release;
   logic                             og_final;
   logic                             act_needed;
   kb_chunk_plan_t                   plan;
@@ -134,11 +141,27 @@ module kb_cmd_walker
   logic                             post_taken;
   logic                             store_taken;
 
-  assign slice_final = (slice_q == layer_q.slice_last);
   assign og_final = (og_q == layer_q.og_last);
-  assign act_needed = (layer_q.slice_last != '0) || (og_q == '0);
-  assign plan = slice_final ? layer_q.last_plan : layer_q.full_plan;
-  assign slice_groups = slice_final ? layer_q.last_slice_groups : layer_q.slice_groups;
+  assign act_needed = is_dw || (layer_q.slice_last != '0) || (og_q == '0);
+
+  // A depthwise output-channel group reads only its own two input groups, so every group
+  // loads its own window, as one slice or as one slice per input group.
+  assign is_dw = (layer_q.op == OpDwConv);
+  assign dw_og_single = og_final && layer_q.last_og_single;
+  assign dw_slice_final = dw_og_single || (layer_q.slice_groups != GroupCountW'(1)) || slice_q[0];
+  assign slice_final = is_dw ? dw_slice_final : (slice_q == layer_q.slice_last);
+  assign a_release = chunk_last_q && (is_dw || (layer_q.slice_last != '0) || og_final);
+
+  always_comb begin
+    if (is_dw) begin
+      plan = dw_og_single ? layer_q.last_plan : layer_q.full_plan;
+      slice_groups = dw_og_single ? layer_q.last_slice_groups : layer_q.slice_groups;
+    end else begin
+      plan = slice_final ? layer_q.last_plan : layer_q.full_plan;
+      slice_groups = slice_final ? layer_q.last_slice_groups : layer_q.slice_groups;
+    end
+  end
+
   assign og_groups = (og_final && layer_q.last_og_single) ? 2'd1 : 2'd2;
   assign og_last_bytes = og_final ? layer_q.out_last_bytes : 5'(ElemBytes);
   assign store_w = tile_w_q >> layer_q.pool_x;
@@ -149,6 +172,7 @@ module kb_cmd_walker
   assign chunk_size = chunk_last ? ChunkW'(blocks_left_q) : plan.chunk_blocks;
   assign tap_sum = {1'b0, chunk_tap_q} + {1'b0, plan.chunk_taps};
   assign tap_wrap = (tap_sum >= {1'b0, layer_q.taps});
+  assign dw_units = {1'b0, chunk_size_q} + (ChunkW + 1)'(wgt_addr_q[DwBlockShift]);
 
   // tile edges
   assign out_left_w = layer_q.out_w - ox0_q;
@@ -333,16 +357,24 @@ module kb_cmd_walker
       store_base_q <= store_base_q + AxiAddrW'({layer_q.out_group_stride, 1'b0});
       par_addr_q   <= par_addr_q + AxiAddrW'(ParBytes);
     end else if (wgt_taken) begin
-      wgt_addr_q <= wgt_addr_q + (AxiAddrW'(chunk_size_q) << BlockShift);
+      wgt_addr_q <= wgt_addr_q + (AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wgt_taken) begin
+      chunk_odd_q <= is_dw && wgt_addr_q[DwBlockShift];
     end
   end
 
   // slices, then chunks of each slice
   always_ff @(posedge clk_i) begin
     if (par_taken) begin
-      slice_q    <= '0;
-      act_base_q <= tile_in_base_q;
-    end else if (compute_taken && chunk_last_q && !slice_final) begin
+      slice_q <= '0;
+      if (!is_dw || (og_q == '0)) begin
+        act_base_q <= tile_in_base_q;
+      end
+    end else if (compute_taken && chunk_last_q && (is_dw || !slice_final)) begin
       slice_q    <= slice_q + 1'b1;
       act_base_q <= act_base_q + layer_q.slice_step;
     end
@@ -434,7 +466,8 @@ module kb_cmd_walker
         walk_sched_load_valid_o[LoadAct] = 1'b1;
         walk_sched_load_o.box.base = act_base_q;
         walk_sched_load_o.box.elem_bytes = 5'(ElemBytes);
-        walk_sched_load_o.box.elem_last_bytes = slice_final ? layer_q.in_last_bytes : 5'(ElemBytes);
+        walk_sched_load_o.box.elem_last_bytes = (slice_final && (!is_dw || og_final)) ?
+            layer_q.in_last_bytes : 5'(ElemBytes);
         walk_sched_load_o.box.count3 = 16'd1;
         walk_sched_load_o.map.dst = DstAct;
         walk_sched_load_o.map.buffer = a_next_q;
@@ -475,6 +508,13 @@ module kb_cmd_walker
         walk_sched_load_o.box.stride0         = 32'(ElemBytes);
         walk_sched_load_o.map.dst             = DstWgt;
         walk_sched_load_o.map.buffer          = w_next_q;
+        // Depthwise vectors of 16 bytes are read in aligned pairs, because the DMA writes
+        // the weight bank in whole 32-byte words. A chunk of one group therefore reads one
+        // vector of its neighbour, which for the last group of the layer lies past the weights.
+        if (is_dw) begin
+          walk_sched_load_o.box.base   = {wgt_addr_q[AxiAddrW-1:DwBlockShift+1], 5'd0};
+          walk_sched_load_o.box.count0 = 16'(dw_units + ChunkW'(dw_units[0]));
+        end
       end
       default: ;
     endcase
@@ -511,7 +551,9 @@ module kb_cmd_walker
     walk_sched_compute_o.blocks      = chunk_size_q;
     walk_sched_compute_o.c_first     = (slice_q == '0) && chunk_first_q;
     walk_sched_compute_o.c_last      = slice_final && chunk_last_q;
-    walk_sched_compute_o.a_last      = chunk_last_q && ((layer_q.slice_last != '0) || og_final);
+    walk_sched_compute_o.a_last      = a_release;
+    walk_sched_compute_o.group_odd   = chunk_odd_q;
+    walk_sched_compute_o.group_last  = GroupW'(slice_groups - 1'b1);
   end
 
   // post-processing of one output-channel group

@@ -91,8 +91,7 @@ module kb_interp
   // leaves unread lanes undefined.
   assign bypass_d1 = gather_interp_i.integer_pos && !gather_interp_i.mask_en;
   assign corner_keep[0] = gather_interp_i.corner_valid[0];
-  assign corner_keep[1] = bypass_d1 ? gather_interp_i.corner_valid[0] :
-      gather_interp_i.corner_valid[1];
+  assign corner_keep[1] = gather_interp_i.corner_valid[1];
   assign corner_keep[2] = gather_interp_i.corner_valid[2] && !bypass_d1;
   assign corner_keep[3] = gather_interp_i.corner_valid[3] && !bypass_d1;
 

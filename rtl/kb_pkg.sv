@@ -307,6 +307,8 @@ package kb_pkg;
     logic                   c_first;
     logic                   c_last;
     logic                   a_last;
+    logic                   group_odd;
+    logic [GroupW-1:0]      group_last;
   } kb_compute_t;
 
   typedef struct packed {
@@ -358,6 +360,7 @@ package kb_pkg;
     logic [HalfWidthW-1:0]  half_width;
     logic [PlaneW-1:0]      plane;
     logic [7:0]             pad_value;
+    logic                   second_absent;
   } kb_step_t;
 
   // one scratchpad read lane

@@ -1,12 +1,18 @@
 module kb_tile_seq_feed
   import kb_pkg::*;
-(
+#(
+    parameter int unsigned PopToCopy = 3
+) (
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic                cmd_all_clear_i,
   input  logic                cmd_feed_valid_i,
   input  logic                cmd_feed_w_buffer_i,
   input  logic [         5:0] cmd_feed_blocks_i,
+  input  logic                cmd_feed_depthwise_i,
+  input  logic                cmd_feed_group_odd_i,
+  input  logic [         2:0] cmd_feed_kernel_h_i,
+  input  logic [         2:0] cmd_feed_kernel_w_i,
   output logic                feed_cmd_ready_o,
   output logic                seq_wspad_rd_valid_o,
   output logic                seq_wspad_rd_buffer_o,
@@ -28,66 +34,112 @@ module kb_tile_seq_feed
   localparam int unsigned RowW = 4;
   localparam int unsigned BlockW = WgtAddrW - RowW;
   localparam int unsigned BlocksW = 6;
+  localparam int unsigned HalfW = WgtWordW / 2;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned WaitW = $clog2(PopToCopy);
+
+  // The array copies the shadow block PopToCopy cycles after the pass-start pop, the fixed
+  // latency of the gather read stage and the interpolator, which the checker ties to the swap
+  // pulse. Reads of the next block start one cycle before the copy, because a row lands a
+  // cycle after its read and a row landing in the copy cycle is not copied. A block counts as
+  // ready once its row 15 would land before the copy caused by a pop in this cycle.
+  localparam logic [WaitW-1:0] CopyWait = WaitW'(PopToCopy - 2);
+  localparam logic [RowW-1:0] ReadyRow = RowW'(ArrayRows + 1 - PopToCopy);
 
   typedef struct packed {
     logic               w_buffer;
     logic [BlocksW-1:0] blocks;
+    logic               depthwise;
+    logic               group_odd;
+    logic [TapW-1:0]    last_tap;
   } feed_cmd_t;
 
-  typedef enum logic [1:0] {
-    ShadowFree,
-    ShadowLoading,
-    ShadowFull,
-    ShadowClaimed
-  } shadow_e;
+  typedef struct packed {
+    logic [RowW-1:0] row;
+    logic            depthwise;
+    logic            upper;
+    logic            half;
+  } feed_write_t;
 
-  feed_cmd_t                   queue_in;
-  feed_cmd_t                   queue_head;
-  logic                        queue_valid;
-  logic                        queue_pop;
-  logic      [QueueCountW-1:0] queue_count;
+  feed_cmd_t                     queue_in;
+  feed_cmd_t                     queue_head;
+  logic                          queue_valid;
+  logic                          queue_pop;
+  logic        [QueueCountW-1:0] queue_count;
 
-  shadow_e                     shadow_q;
-  shadow_e                     shadow_d;
-  logic                        load_start;
+  logic                          pending_q;
+  logic        [      WaitW-1:0] copy_wait_q;
+  logic                          load_start;
 
-  logic                        rd_issue;
-  logic                        rd_busy_q;
-  logic      [       RowW-1:0] rd_row_q;
-  logic      [     BlockW-1:0] rd_block_q;
-  logic                        rd_last_row;
-  logic                        rd_last_block;
+  logic                          rd_issue;
+  logic                          rd_busy_q;
+  logic        [       RowW-1:0] rd_row_q;
+  logic        [     BlockW-1:0] rd_block_q;
+  logic                          rd_last_row;
+  logic                          rd_last_block;
+  logic        [    BlocksW-1:0] dw_unit;
+  logic        [       TapW-1:0] dw_tap_q;
+  logic                          dw_second_q;
 
-  logic                        wr_valid_q;
-  logic      [       RowW-1:0] wr_row_q;
-  logic                        wr_last;
+  logic                          wr_valid_q;
+  feed_write_t                   wr_d;
+  feed_write_t                   wr_q;
+  logic        [      HalfW-1:0] wr_vector;
+  logic        [   WgtWordW-1:0] wr_diagonal;
 
-  logic                        free_q;
-  logic                        free_buffer_q;
+  logic                          free_q;
+  logic                          free_buffer_q;
 
   // accepted computes
-  assign queue_in.w_buffer = cmd_feed_w_buffer_i;
-  assign queue_in.blocks   = cmd_feed_blocks_i;
+  assign queue_in.w_buffer  = cmd_feed_w_buffer_i;
+  assign queue_in.blocks    = cmd_feed_blocks_i;
+  assign queue_in.depthwise = cmd_feed_depthwise_i;
+  assign queue_in.group_odd = cmd_feed_group_odd_i;
+  assign queue_in.last_tap  = TapW'(cmd_feed_kernel_h_i * cmd_feed_kernel_w_i) - 1'b1;
 
   kb_fifo #(
-    .T    (feed_cmd_t),
-    .Depth(QueueDepth)
+      .T    (feed_cmd_t),
+      .Depth(QueueDepth)
   ) u_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clr_i      (cmd_all_clear_i),
-    .in_valid_i (cmd_feed_valid_i),
-    .in_ready_o (feed_cmd_ready_o),
-    .in_data_i  (queue_in),
-    .out_valid_o(queue_valid),
-    .out_ready_i(queue_pop),
-    .out_data_o (queue_head),
-    .count_o    (queue_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (cmd_all_clear_i),
+      .in_valid_i (cmd_feed_valid_i),
+      .in_ready_o (feed_cmd_ready_o),
+      .in_data_i  (queue_in),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      .count_o    (queue_count)
   );
 
+  // shadow ownership
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      pending_q <= 1'b0;
+    end else if (load_start || gather_seq_pass_pop_i) begin
+      pending_q <= load_start;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_wait_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      copy_wait_q <= '0;
+    end else if (gather_seq_pass_pop_i) begin
+      copy_wait_q <= CopyWait;
+    end else if (copy_wait_q != '0) begin
+      copy_wait_q <= copy_wait_q - 1'b1;
+    end
+  end
+
+  assign seq_gather_wgt_ready_o = pending_q && (!rd_issue || (rd_row_q >= ReadyRow));
+
   // weight bank reads, one row per cycle
-  assign load_start = queue_valid
-      && ((shadow_q == ShadowFree) || ((shadow_q == ShadowClaimed) && mac_seq_swap_i));
+  assign load_start = queue_valid && !pending_q && (copy_wait_q == '0);
   assign rd_issue = load_start || rd_busy_q;
   assign rd_last_row = (rd_row_q == '1);
   assign rd_last_block = ({1'b0, rd_block_q} == queue_head.blocks - 1'b1);
@@ -123,11 +175,41 @@ module kb_tile_seq_feed
     end
   end
 
-  assign seq_wspad_rd_valid_o  = rd_issue;
+  // Depthwise vectors sit two to a word in block order, the first one in the high half when
+  // the compute starts with an odd group. The group turns over with the tap count.
+  assign dw_unit = BlocksW'(rd_block_q) + BlocksW'(queue_head.group_odd);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dw_tap_q    <= '0;
+      dw_second_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      dw_tap_q    <= '0;
+      dw_second_q <= 1'b0;
+    end else if (rd_issue && rd_last_row) begin
+      if (rd_last_block) begin
+        dw_tap_q    <= '0;
+        dw_second_q <= 1'b0;
+      end else if (dw_tap_q == queue_head.last_tap) begin
+        dw_tap_q    <= '0;
+        dw_second_q <= !dw_second_q;
+      end else begin
+        dw_tap_q <= dw_tap_q + 1'b1;
+      end
+    end
+  end
+
+  assign seq_wspad_rd_valid_o = rd_issue;
   assign seq_wspad_rd_buffer_o = queue_head.w_buffer;
-  assign seq_wspad_rd_addr_o   = {rd_block_q, rd_row_q};
+  assign seq_wspad_rd_addr_o   = queue_head.depthwise ?
+      WgtAddrW'(dw_unit[BlocksW-1:1]) : {rd_block_q, rd_row_q};
 
   // shadow writes, straight from the bank output
+  assign wr_d.row = rd_row_q;
+  assign wr_d.depthwise = queue_head.depthwise;
+  assign wr_d.upper = dw_unit[0];
+  assign wr_d.half = queue_head.group_odd ^ dw_second_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_valid_q <= 1'b0;
@@ -140,60 +222,29 @@ module kb_tile_seq_feed
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_row_q <= '0;
+      wr_q <= '0;
     end else if (rd_issue) begin
-      wr_row_q <= rd_row_q;
+      wr_q <= wr_d;
     end
   end
 
-  assign wr_last = wr_valid_q && (wr_row_q == '1);
+  // diagonal row: weight of channel r in column r of its accumulator half, zeros elsewhere
+  assign wr_vector = wr_q.upper ? wspad_seq_rd_data_i[WgtWordW-1:HalfW] :
+      wspad_seq_rd_data_i[HalfW-1:0];
 
-  assign seq_mac_shadow_we_o = wr_valid_q;
-  assign seq_mac_shadow_row_o = wr_row_q;
-  assign seq_mac_shadow_data_o = wspad_seq_rd_data_i;
-
-  // shadow block ownership
   always_comb begin
-    shadow_d = shadow_q;
-    unique case (shadow_q)
-      ShadowFree: begin
-        if (load_start) begin
-          shadow_d = ShadowLoading;
-        end
+    for (int unsigned c = 0; c < ArrayCols; c++) begin
+      if ((RowW'(c) == wr_q.row) && ((c >= ChanPerGroup) == wr_q.half)) begin
+        wr_diagonal[ByteW*c+:ByteW] = wr_vector[ByteW*RowW'(c)+:ByteW];
+      end else begin
+        wr_diagonal[ByteW*c+:ByteW] = '0;
       end
-      ShadowLoading: begin
-        if (wr_last) begin
-          shadow_d = gather_seq_pass_pop_i ? ShadowClaimed : ShadowFull;
-        end
-      end
-      ShadowFull: begin
-        if (gather_seq_pass_pop_i) begin
-          shadow_d = ShadowClaimed;
-        end
-      end
-      ShadowClaimed: begin
-        if (mac_seq_swap_i) begin
-          shadow_d = load_start ? ShadowLoading : ShadowFree;
-        end
-      end
-      default: shadow_d = ShadowFree;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q <= ShadowFree;
-    end else if (cmd_all_clear_i) begin
-      shadow_q <= ShadowFree;
-    end else begin
-      shadow_q <= shadow_d;
     end
   end
 
-  // Ready is raised in the cycle of the last row write. A pass start popped in that cycle
-  // reaches the array at least two cycles later, after the row has landed.
-  assign seq_gather_wgt_ready_o = (shadow_q == ShadowFull)
-      || ((shadow_q == ShadowLoading) && wr_last);
+  assign seq_mac_shadow_we_o   = wr_valid_q;
+  assign seq_mac_shadow_row_o  = wr_q.row;
+  assign seq_mac_shadow_data_o = wr_q.depthwise ? wr_diagonal : wspad_seq_rd_data_i;
 
   // W buffer release after its last read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,10 +268,10 @@ module kb_tile_seq_feed
   assign seq_cmd_w_free_o = free_q;
   assign seq_cmd_w_free_buffer_o = free_buffer_q;
 
-  // occupancy is not needed
+  // The copy time is known from the pop, so the swap pulse is only checked, not used.
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_count;
-  assign unused_count = ^queue_count;
+  logic unused_inputs;
+  assign unused_inputs = ^{queue_count, mac_seq_swap_i};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -43,6 +43,7 @@ module kb_tile_seq_walk
     logic                   c_first;
     logic                   c_last;
     logic                   a_last;
+    logic [GroupW-1:0]      group_last;
   } walk_cmd_t;
 
   typedef struct packed {
@@ -146,6 +147,7 @@ module kb_tile_seq_walk
     next_d.cmd.c_first = cmd_walk_i.c_first;
     next_d.cmd.c_last = cmd_walk_i.c_last;
     next_d.cmd.a_last = cmd_walk_i.a_last;
+    next_d.cmd.group_last = cmd_walk_i.group_last;
     next_d.first_group = cmd_walk_i.first_group;
     next_d.first_tap = cmd_walk_i.first_tap;
     next_d.blocks = cmd_walk_i.blocks;
@@ -300,12 +302,17 @@ module kb_tile_seq_walk
     seq_agen_step_o.half_width = walk_cmd_q.half_width;
     seq_agen_step_o.plane = walk_cmd_q.plane;
     seq_agen_step_o.pad_value = walk_cmd_q.pad_value;
+    seq_agen_step_o.second_absent = walk_cmd_q.int4 && (walk_q.group == walk_cmd_q.group_last);
   end
 
   // the feeder takes the weight fields
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{cmd_walk_i.offset_groups_log2, cmd_walk_i.w_buffer};
+  assign unused_inputs = ^{
+    cmd_walk_i.offset_groups_log2,
+    cmd_walk_i.w_buffer,
+    cmd_walk_i.group_odd
+  };
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -81,11 +81,11 @@ module kb_agen_chk
   a_pad_without_lanes :
   assert property (agen_gather_sample_valid_o
                    |-> sample.pad == !sample.lane[0].en
-                   && sample.corner_valid == {3'b000, !sample.pad});
+                   && sample.corner_valid == {2'b00, sample.lane[1].en, !sample.pad});
 
   a_int4_second_lane :
   assert property (agen_gather_sample_valid_o
-                   |-> sample.lane[1].en == (sample.int4 && sample.lane[0].en)
+                   |-> (!sample.lane[1].en || (sample.int4 && sample.lane[0].en))
                    && !sample.lane[2].en && !sample.lane[3].en);
 
   a_integer_hit :

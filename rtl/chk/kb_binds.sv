@@ -104,7 +104,9 @@ bind kb_cmd_sched kb_cmd_sched_chk u_kb_cmd_sched_chk (
   .cmd_all_clear_o      (cmd_all_clear_o)
 );
 
-bind kb_tile_seq kb_tile_seq_chk u_kb_tile_seq_chk (
+bind kb_tile_seq kb_tile_seq_chk #(
+  .PopToCopy(PopToCopy)
+) u_kb_tile_seq_chk (
   .clk_i                  (clk_i),
   .rst_ni                 (rst_ni),
   .cmd_all_clear_i        (cmd_all_clear_i),
@@ -117,8 +119,10 @@ bind kb_tile_seq kb_tile_seq_chk u_kb_tile_seq_chk (
   .seq_wspad_rd_valid_o   (seq_wspad_rd_valid_o),
   .seq_wspad_rd_buffer_o  (seq_wspad_rd_buffer_o),
   .seq_wspad_rd_addr_o    (seq_wspad_rd_addr_o),
+  .wspad_seq_rd_data_i    (wspad_seq_rd_data_i),
   .seq_mac_shadow_we_o    (seq_mac_shadow_we_o),
   .seq_mac_shadow_row_o   (seq_mac_shadow_row_o),
+  .seq_mac_shadow_data_o  (seq_mac_shadow_data_o),
   .mac_seq_swap_i         (mac_seq_swap_i),
   .seq_gather_wgt_ready_o (seq_gather_wgt_ready_o),
   .gather_seq_pass_pop_i  (gather_seq_pass_pop_i),

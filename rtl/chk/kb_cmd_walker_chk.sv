@@ -54,6 +54,17 @@ module kb_cmd_walker_chk
   assert property (walk_sched_compute_valid_o |-> walk_sched_compute_o.first_tap
       < (walk_sched_compute_o.kernel_h * walk_sched_compute_o.kernel_w));
 
+  // a depthwise chunk is one or both groups of its slice, from tap 0
+  a_depthwise_chunk :
+  assert property (walk_sched_compute_valid_o && (walk_sched_compute_o.op == OpDwConv)
+      |-> (walk_sched_compute_o.first_tap == '0) && !walk_sched_compute_o.int4
+      && ((8'(walk_sched_compute_o.blocks)
+      == 8'(walk_sched_compute_o.kernel_h) * 8'(walk_sched_compute_o.kernel_w))
+      || ((8'(walk_sched_compute_o.blocks)
+      == 8'd2 * 8'(walk_sched_compute_o.kernel_h) * 8'(walk_sched_compute_o.kernel_w))
+      && (walk_sched_compute_o.first_group == '0)))
+      && (walk_sched_compute_o.first_group <= walk_sched_compute_o.group_last));
+
   c_fence_wait :
   cover property (decode_walk_layer_i.fence && !sched_walk_idle_i && sched_walk_run_i);
 

@@ -56,9 +56,11 @@ module kb_mac_array_chk
       interp_mac_i.tag.pixel[0]
   ));
 
-  // The shadow block must be complete when a pass-start step takes it.
-  a_no_write_on_swap :
-  assert property (interp_mac_valid_i && interp_mac_i.tag.pass_start |-> !seq_mac_shadow_we_i);
+  // A row written in the cycle a pass-start step takes the shadow block lands after the copy,
+  // so the feeder may start the next block there. Completeness of each block is checked at
+  // the feeder, which knows the block boundaries.
+  c_write_on_swap :
+  cover property (interp_mac_valid_i && interp_mac_i.tag.pass_start && seq_mac_shadow_we_i);
 
   a_swap_pulse :
   assert property (!$past(

@@ -1,6 +1,8 @@
 module kb_tile_seq_chk
   import kb_pkg::*;
-(
+#(
+    parameter int unsigned PopToCopy = 3
+) (
   /* verilator lint_off UNUSEDSIGNAL */
   input logic                       clk_i,
   input logic                       rst_ni,
@@ -14,8 +16,10 @@ module kb_tile_seq_chk
   input logic                       seq_wspad_rd_valid_o,
   input logic                       seq_wspad_rd_buffer_o,
   input logic        [WgtAddrW-1:0] seq_wspad_rd_addr_o,
+  input logic        [WgtWordW-1:0] wspad_seq_rd_data_i,
   input logic                       seq_mac_shadow_we_o,
   input logic        [         3:0] seq_mac_shadow_row_o,
+  input logic        [WgtWordW-1:0] seq_mac_shadow_data_o,
   input logic                       mac_seq_swap_i,
   input logic                       seq_gather_wgt_ready_o,
   input logic                       gather_seq_pass_pop_i,
@@ -30,45 +34,109 @@ module kb_tile_seq_chk
   localparam int unsigned PassPtrW = $clog2(PassSlots);
   localparam int unsigned SeqW = 8;
   localparam int unsigned BlockW = 5;
+  localparam int unsigned RowW = 4;
   localparam int unsigned ComputeSlots = 1 << SeqW;
+  localparam int unsigned HalfW = WgtWordW / 2;
+  localparam int unsigned ByteW = 8;
 
   typedef struct packed {
     logic [SeqW-1:0]   compute;
     logic [BlockW-1:0] block;
   } pass_id_t;
 
-  logic                    compute_accept;
-  logic                    compute_stall;
-  logic                    step_stall;
-  logic                    prev_rd_valid_q;
-  logic                    prev_rd_buffer_q;
-  logic     [WgtAddrW-1:0] prev_rd_addr_q;
-  logic                    step_fire;
-  logic                    load_start;
+  typedef struct packed {
+    logic       w_buffer;
+    logic [5:0] blocks;
+    logic       depthwise;
+    logic       group_odd;
+    logic [6:0] taps;
+  } feed_ref_t;
 
-  logic     [    SeqW-1:0] accept_seq_q;
-  logic                    accept_w_buffer_q  [ComputeSlots];
-  logic     [         5:0] accept_blocks_q    [ComputeSlots];
+  typedef struct packed {
+    logic [RowW-1:0] row;
+    logic            depthwise;
+    logic            upper;
+    logic            half;
+  } write_ref_t;
 
-  logic     [    SeqW-1:0] walk_seq_q;
-  logic     [  BlockW-1:0] walk_block_q;
-  logic                    walk_new_compute_q;
-  pass_id_t                walk_pass;
+  logic                      compute_accept;
+  logic                      compute_stall;
+  logic                      step_stall;
+  logic                      step_fire;
+  logic                      load_start;
+  feed_ref_t                 accept_q           [ComputeSlots];
+  feed_ref_t                 read_cmd;
+  logic       [    SeqW-1:0] accept_seq_q;
 
-  pass_id_t                pass_q             [   PassSlots];
-  logic     [  PassPtrW:0] pass_wr_q;
-  logic     [  PassPtrW:0] pass_rd_q;
+  logic       [    SeqW-1:0] walk_seq_q;
+  logic       [  BlockW-1:0] walk_block_q;
+  logic                      walk_new_compute_q;
+  pass_id_t                  walk_pass;
 
-  logic     [  PixelW-1:0] last_pixel_q;
-  logic     [    SeqW-1:0] free_seq_q;
-  pass_id_t                loaded_q;
-  logic                    claimed_q;
+  pass_id_t                  pass_q             [   PassSlots];
+  logic       [  PassPtrW:0] pass_wr_q;
+  logic       [  PassPtrW:0] pass_rd_q;
+  logic       [  PixelW-1:0] last_pixel_q;
+
+  // read order model
+  logic       [    SeqW-1:0] read_seq_q;
+  logic       [  BlockW-1:0] read_block_q;
+  logic       [    RowW-1:0] read_row_q;
+  logic       [         6:0] read_tap_q;
+  logic                      read_second_q;
+  logic       [         5:0] read_unit;
+  logic       [WgtAddrW-1:0] read_addr;
+  logic                      read_last_row;
+  logic                      read_last_block;
+  logic                      read_final;
+  logic                      prev_read_q;
+  logic                      prev_final_q;
+  write_ref_t                write_ref;
+  write_ref_t                write_q;
+  logic       [    SeqW-1:0] free_seq_q;
+
+  // shadow model
+  logic       [WgtWordW-1:0] write_expect;
+  logic       [   HalfW-1:0] write_vector;
+  logic       [      RowW:0] shadow_rows_q;
+  pass_id_t                  loaded_q;
+  logic                      loaded_pending_q;
+  logic       [ PopToCopy:0] pop_age_q;
+  logic                      copy_now;
 
   assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o;
   assign step_fire = seq_agen_step_valid_o && seq_agen_step_ready_i;
   assign compute_stall = cmd_seq_compute_valid_i && !cmd_seq_compute_ready_o && !cmd_all_clear_i;
   assign step_stall = seq_agen_step_valid_o && !seq_agen_step_ready_i && !cmd_all_clear_i;
-  assign load_start = seq_wspad_rd_valid_o && (seq_wspad_rd_addr_o[3:0] == '0);
+
+  // expected read of the compute in the feeder
+  assign read_cmd = accept_q[read_seq_q];
+  assign read_unit = 6'(read_block_q) + 6'(read_cmd.group_odd);
+  assign read_addr = read_cmd.depthwise ? WgtAddrW'(read_unit[5:1]) : {read_block_q, read_row_q};
+  assign read_last_row = (read_row_q == '1);
+  assign read_last_block = (6'(read_block_q) + 1'b1 == read_cmd.blocks);
+  assign read_final = seq_wspad_rd_valid_o && read_last_row && read_last_block;
+  assign load_start = seq_wspad_rd_valid_o && (read_row_q == '0);
+
+  assign write_ref.row = read_row_q;
+  assign write_ref.depthwise = read_cmd.depthwise;
+  assign write_ref.upper = read_unit[0];
+  assign write_ref.half = read_cmd.group_odd ^ read_second_q;
+
+  assign write_vector = write_q.upper ? wspad_seq_rd_data_i[WgtWordW-1:HalfW] :
+      wspad_seq_rd_data_i[HalfW-1:0];
+
+  always_comb begin
+    write_expect = wspad_seq_rd_data_i;
+    if (write_q.depthwise) begin
+      write_expect = '0;
+      write_expect[ByteW*(16*int'(write_q.half)+int'(write_q.row))+:ByteW] =
+          write_vector[ByteW*int'(write_q.row)+:ByteW];
+    end
+  end
+
+  // the array copies the claimed block PopToCopy cycles after the pop
+  assign copy_now = pop_age_q[PopToCopy-1];
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -102,6 +170,19 @@ module kb_tile_seq_chk
                    |-> 8'(cmd_seq_compute_i.first_tap)
                    < 8'(cmd_seq_compute_i.kernel_h) * 8'(cmd_seq_compute_i.kernel_w));
 
+  // A depthwise chunk starts at tap 0 of one of the two groups of its slice, so its first
+  // weight vector and its first accumulator half share the group parity.
+  a_compute_depthwise :
+  assert property (cmd_seq_compute_valid_i && (cmd_seq_compute_i.op == OpDwConv)
+                   |-> !cmd_seq_compute_i.int4 && (cmd_seq_compute_i.first_tap == '0)
+                   && (cmd_seq_compute_i.first_group <= GroupW'(1))
+                   && (cmd_seq_compute_i.kernel_h == cmd_seq_compute_i.kernel_w)
+                   && (cmd_seq_compute_i.kernel_h inside {3'd3, 3'd5}));
+
+  a_compute_group_odd :
+  assert property (cmd_seq_compute_valid_i && (cmd_seq_compute_i.op != OpDwConv)
+                   |-> !cmd_seq_compute_i.group_odd);
+
   // step output handshake
   a_step_held :
   assert property (step_stall |=> seq_agen_step_valid_o && $stable(seq_agen_step_o));
@@ -117,33 +198,47 @@ module kb_tile_seq_chk
   assert property (step_fire && !seq_agen_step_o.tag.pass_start
                    |-> seq_agen_step_o.tag.pixel == last_pixel_q + 1'b1);
 
-  // weight reads and shadow writes
+  a_step_second_absent :
+  assert property (seq_agen_step_valid_o && seq_agen_step_o.second_absent |-> seq_agen_step_o.int4);
+
+  // weight reads in block and row order, depthwise blocks two to a word
+  a_read_order :
+  assert property (seq_wspad_rd_valid_o
+                   |-> read_seq_q != accept_seq_q && seq_wspad_rd_addr_o == read_addr
+                   && seq_wspad_rd_buffer_o == read_cmd.w_buffer);
+
   a_read_rows_consecutive :
-  assert property (prev_rd_valid_q && (prev_rd_addr_q[3:0] != '1)
-                   |-> seq_wspad_rd_valid_o && (seq_wspad_rd_addr_o == prev_rd_addr_q + 1'b1)
-                   && (seq_wspad_rd_buffer_o == prev_rd_buffer_q));
+  assert property (read_row_q != '0 && !cmd_all_clear_i |-> seq_wspad_rd_valid_o);
 
   a_shadow_write_follows_read :
-  assert property (seq_mac_shadow_we_o == prev_rd_valid_q);
+  assert property (seq_mac_shadow_we_o == prev_read_q);
 
   a_shadow_row :
-  assert property (seq_mac_shadow_we_o |-> seq_mac_shadow_row_o == prev_rd_addr_q[3:0]);
+  assert property (seq_mac_shadow_we_o |-> seq_mac_shadow_row_o == write_q.row);
 
-  a_no_write_to_claimed_shadow :
-  assert property (seq_mac_shadow_we_o |-> !claimed_q);
+  a_shadow_data :
+  assert property (seq_mac_shadow_we_o |-> seq_mac_shadow_data_o == write_expect);
 
-  // shadow ownership
+  // shadow ownership: a new block is written only after the array copied the claimed one,
+  // and a claimed block is complete before its copy
+  a_load_after_claim :
+  assert property (load_start |-> !loaded_pending_q);
+
+  a_load_after_copy :
+  assert property (seq_mac_shadow_we_o && (write_q.row == '0)
+                   |-> !gather_seq_pass_pop_i && !(|pop_age_q[PopToCopy-2:0]));
+
+  a_copy_complete :
+  assert property (copy_now |-> shadow_rows_q == (RowW + 1)'(ArrayRows));
+
   a_claim_with_ready :
-  assert property (gather_seq_pass_pop_i |-> seq_gather_wgt_ready_o);
+  assert property (gather_seq_pass_pop_i |-> seq_gather_wgt_ready_o && loaded_pending_q);
 
   a_ready_drops_on_claim :
   assert property (gather_seq_pass_pop_i && !cmd_all_clear_i |=> !seq_gather_wgt_ready_o);
 
-  a_swap_after_claim :
-  assert property (mac_seq_swap_i |-> claimed_q);
-
-  a_load_after_swap :
-  assert property (load_start |-> !claimed_q || mac_seq_swap_i);
+  a_swap_latency :
+  assert property (mac_seq_swap_i == pop_age_q[PopToCopy]);
 
   // Each claim takes the block of the oldest unclaimed pass, so the block swapped in is the
   // pass's own.
@@ -154,47 +249,43 @@ module kb_tile_seq_chk
   a_pass_slots :
   assert property ((pass_wr_q - pass_rd_q) <= (PassPtrW + 1)'(PassSlots));
 
-  // buffer of each weight read and release
-  a_read_buffer :
-  assert property (seq_wspad_rd_valid_o |-> seq_wspad_rd_buffer_o == accept_w_buffer_q[free_seq_q]);
-
-  a_read_block :
-  assert property (seq_wspad_rd_valid_o
-                   |-> 6'(seq_wspad_rd_addr_o[WgtAddrW-1:4]) < accept_blocks_q[free_seq_q]);
+  // buffer release
+  a_free_after_last_read :
+  assert property (seq_cmd_w_free_o == prev_final_q);
 
   a_free_buffer :
   assert property (seq_cmd_w_free_o
-                   |-> seq_cmd_w_free_buffer_o == accept_w_buffer_q[free_seq_q]
+                   |-> seq_cmd_w_free_buffer_o == accept_q[free_seq_q].w_buffer
                    && free_seq_q != accept_seq_q);
 
-  a_free_after_last_read :
-  assert property (seq_cmd_w_free_o
-                   |-> prev_rd_valid_q && (prev_rd_addr_q[3:0] == '1)
-                   && (6'(prev_rd_addr_q[WgtAddrW-1:4]) + 1'b1 == accept_blocks_q[free_seq_q]));
+  c_claim_before_last_write :
+  cover property (gather_seq_pass_pop_i && seq_wspad_rd_valid_o);
 
-  c_claim_in_last_write :
-  cover property (gather_seq_pass_pop_i && seq_mac_shadow_we_o);
+  c_load_at_copy :
+  cover property (copy_now && load_start);
 
-  c_swap_and_load :
-  cover property (mac_seq_swap_i && load_start);
+  c_depthwise_odd :
+  cover property (load_start && read_cmd.depthwise && read_cmd.group_odd);
 
-  // previous weight read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_rd_valid_q  <= 1'b0;
-      prev_rd_buffer_q <= 1'b0;
-      prev_rd_addr_q   <= '0;
-    end else begin
-      prev_rd_valid_q  <= seq_wspad_rd_valid_o && !cmd_all_clear_i;
-      prev_rd_buffer_q <= seq_wspad_rd_buffer_o;
-      prev_rd_addr_q   <= seq_wspad_rd_addr_o;
-    end
-  end
+  c_depthwise_second :
+  cover property (load_start && read_cmd.depthwise && read_second_q);
 
-  // reference model of passes and loads
+  // reference model of computes, passes and reads
   always_comb begin
     walk_pass.compute = walk_new_compute_q ? walk_seq_q + 1'b1 : walk_seq_q;
     walk_pass.block   = walk_new_compute_q ? '0 : walk_block_q + 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (compute_accept) begin
+      accept_q[accept_seq_q] <= '{
+          w_buffer: cmd_seq_compute_i.w_buffer,
+          blocks: cmd_seq_compute_i.blocks,
+          depthwise: cmd_seq_compute_i.op == OpDwConv,
+          group_odd: cmd_seq_compute_i.group_odd,
+          taps: 7'(cmd_seq_compute_i.kernel_h) * 7'(cmd_seq_compute_i.kernel_w)
+      };
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,9 +296,6 @@ module kb_tile_seq_chk
       walk_new_compute_q <= 1'b1;
       pass_wr_q <= '0;
       pass_rd_q <= '0;
-      free_seq_q <= '0;
-      loaded_q <= '0;
-      claimed_q <= 1'b0;
       last_pixel_q <= '0;
     end else if (cmd_all_clear_i) begin
       accept_seq_q <= '0;
@@ -216,17 +304,11 @@ module kb_tile_seq_chk
       walk_new_compute_q <= 1'b1;
       pass_wr_q <= '0;
       pass_rd_q <= '0;
-      free_seq_q <= '0;
-      loaded_q <= '0;
-      claimed_q <= 1'b0;
       last_pixel_q <= '0;
     end else begin
       if (compute_accept) begin
-        accept_w_buffer_q[accept_seq_q] <= cmd_seq_compute_i.w_buffer;
-        accept_blocks_q[accept_seq_q] <= cmd_seq_compute_i.blocks;
         accept_seq_q <= accept_seq_q + 1'b1;
       end
-
       if (step_fire) begin
         last_pixel_q <= seq_agen_step_o.tag.pixel;
       end
@@ -240,20 +322,84 @@ module kb_tile_seq_chk
       if (step_fire && seq_agen_step_o.tag.instr_last) begin
         walk_new_compute_q <= 1'b1;
       end
+      if (gather_seq_pass_pop_i) begin
+        pass_rd_q <= pass_rd_q + 1'b1;
+      end
+    end
+  end
 
-      if (load_start) begin
-        loaded_q.compute <= free_seq_q;
-        loaded_q.block   <= seq_wspad_rd_addr_o[WgtAddrW-1:4];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_seq_q <= '0;
+      read_block_q <= '0;
+      read_row_q <= '0;
+      read_tap_q <= '0;
+      read_second_q <= 1'b0;
+      prev_read_q <= 1'b0;
+      prev_final_q <= 1'b0;
+      write_q <= '0;
+      free_seq_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      read_seq_q <= '0;
+      read_block_q <= '0;
+      read_row_q <= '0;
+      read_tap_q <= '0;
+      read_second_q <= 1'b0;
+      prev_read_q <= 1'b0;
+      prev_final_q <= 1'b0;
+      free_seq_q <= '0;
+    end else begin
+      prev_read_q  <= seq_wspad_rd_valid_o;
+      prev_final_q <= read_final;
+      if (seq_wspad_rd_valid_o) begin
+        write_q <= write_ref;
+        read_row_q <= read_row_q + 1'b1;
+        if (read_last_row) begin
+          read_block_q <= read_last_block ? '0 : read_block_q + 1'b1;
+          if (read_last_block || (read_tap_q + 1'b1 == read_cmd.taps)) begin
+            read_tap_q <= '0;
+          end else begin
+            read_tap_q <= read_tap_q + 1'b1;
+          end
+          if (read_last_block) begin
+            read_second_q <= 1'b0;
+          end else if (read_tap_q + 1'b1 == read_cmd.taps) begin
+            read_second_q <= !read_second_q;
+          end
+        end
+        if (read_final) begin
+          read_seq_q <= read_seq_q + 1'b1;
+        end
       end
       if (seq_cmd_w_free_o) begin
         free_seq_q <= free_seq_q + 1'b1;
       end
+    end
+  end
 
-      if (gather_seq_pass_pop_i) begin
-        pass_rd_q <= pass_rd_q + 1'b1;
-        claimed_q <= 1'b1;
-      end else if (mac_seq_swap_i) begin
-        claimed_q <= 1'b0;
+  // shadow contents and claims
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_rows_q <= '0;
+      loaded_q <= '0;
+      loaded_pending_q <= 1'b0;
+      pop_age_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      shadow_rows_q <= '0;
+      loaded_q <= '0;
+      loaded_pending_q <= 1'b0;
+      pop_age_q <= '0;
+    end else begin
+      pop_age_q <= {pop_age_q[PopToCopy-1:0], gather_seq_pass_pop_i};
+      if (seq_mac_shadow_we_o) begin
+        shadow_rows_q <= (write_q.row == '0) ? (RowW + 1)'(1) : shadow_rows_q + 1'b1;
+      end
+      if (load_start) begin
+        loaded_q.compute <= read_seq_q;
+        loaded_q.block   <= read_block_q;
+        loaded_pending_q <= 1'b1;
+      end else if (gather_seq_pass_pop_i) begin
+        loaded_pending_q <= 1'b0;
       end
     end
   end

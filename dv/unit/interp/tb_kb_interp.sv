@@ -154,9 +154,9 @@ module tb_kb_interp;
       end else if (bypass) begin
         if (sample.corner_valid[0]) begin
           item.data[8*ch+:8] = corner_byte[0];
-          if (sample.int4) begin
-            item.data[ActWordW+8*ch+:8] = corner_byte[1];
-          end
+        end
+        if (sample.int4 && sample.corner_valid[1]) begin
+          item.data[ActWordW+8*ch+:8] = corner_byte[1];
         end
       end else begin
         value = 8'(kb_interp_model_int(
