@@ -563,7 +563,7 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
      - ``clip_min`` is greater than ``clip_max``
    * - 0x11
      - ``ErrOutputMode``
-     - ``out_offsets`` is set on a layer that is not a convolution, or ``out_c`` is not 27 x G
+     - ``out_offsets`` is set on a layer that is not a convolution, or ``out_offsets`` is set and ``out_c`` is not 27 x G
    * - 0x0A
      - ``ErrAlign``
      - ``wgt_base`` is not a multiple of 32, ``par_base`` is not a multiple of 16, or a deformable layer with fused offsets has ``ofs_wgt_base`` not a multiple of 32 or ``ofs_par_base`` not a multiple of 16
@@ -702,7 +702,7 @@ A convolution with ``out_offsets`` set, and the fused offset convolution of a de
 
    offset = clamp(r, -32768, 32767)
 
-for offset channels, and to mask = sigmoid(clamp(r, -32768, 32767)) for mask channels. A convolution with ``out_offsets`` writes, for every output pixel and group, the 48-byte record at ``ofs_base`` with the offset strides, including its three zero bytes.
+for offset channels, and to mask = sigmoid(clamp(r, -32768, 32767)) for mask channels. A convolution with ``out_offsets`` writes, for every output pixel and group, the 48-byte record at ``ofs_base`` with the offset strides, including its three zero bytes. It writes nothing at ``out_base``.
 
 sigmoid(x) is a piecewise-linear function over 64 segments of 16 input units (0.25 in Q10.6). With the knots K below,
 
