@@ -13,4 +13,5 @@ rtl/chk/kb_interp_chk.sv
 rtl/chk/kb_mac_array_chk.sv
 rtl/chk/kb_accum_chk.sv
 rtl/chk/kb_vpu_chk.sv
+rtl/chk/kb_dma_chk.sv
 rtl/chk/kb_binds.sv

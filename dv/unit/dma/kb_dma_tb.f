@@ -1,0 +1,14 @@
+rtl/kb_pkg.sv
+-f rtl/lib/kb_lib.f
+rtl/kb_dma_pkg.sv
+rtl/kb_dma_walk.sv
+rtl/kb_dma_rd_gen.sv
+rtl/kb_dma_rd_arb.sv
+rtl/kb_dma_rd_ctx.sv
+rtl/kb_dma_rd_out.sv
+rtl/kb_dma_wr_pack.sv
+rtl/kb_dma_wr.sv
+rtl/kb_dma.sv
+dv/unit/dma/kb_dma_ref_pkg.sv
+rtl/chk/kb_dma_chk.sv
+dv/unit/dma/kb_dma_binds.sv
