@@ -1,19 +1,19 @@
 module kb_accum
   import kb_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
-  input  logic                                   cmd_all_clear_i,
-  input  logic                                   mac_acc_read_valid_i,
-  input  kb_acc_read_t                           mac_acc_read_i,
-  input  logic                                   mac_acc_csa_valid_i,
-  input  kb_acc_csa_t                            mac_acc_csa_i,
-  input  logic                                   vpu_acc_rd_valid_i,
-  input  logic                                   vpu_acc_rd_buffer_i,
-  input  logic         [   PixelW-1:0]           vpu_acc_rd_pixel_i,
-  output logic         [ArrayCols-1:0][AccW-1:0] acc_vpu_rd_data_o,
-  output logic                                   acc_cmd_c_ready_o,
-  output logic                                   acc_cmd_c_ready_buffer_o
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   cmd_all_clear_i,
+    input  logic                                   mac_acc_read_valid_i,
+    input  kb_acc_read_t                           mac_acc_read_i,
+    input  logic                                   mac_acc_csa_valid_i,
+    input  kb_acc_csa_t                            mac_acc_csa_i,
+    input  logic                                   vpu_acc_rd_valid_i,
+    input  logic                                   vpu_acc_rd_buffer_i,
+    input  logic         [   PixelW-1:0]           vpu_acc_rd_pixel_i,
+    output logic         [ArrayCols-1:0][AccW-1:0] acc_vpu_rd_data_o,
+    output logic                                   acc_cmd_c_ready_o,
+    output logic                                   acc_cmd_c_ready_buffer_o
 );
 
   localparam int unsigned Banks = 4;
@@ -90,15 +90,15 @@ module kb_accum
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     kb_ram_sp #(
-      .Depth(WordsPerBank),
-      .Width(WordW)
+        .Depth(WordsPerBank),
+        .Width(WordW)
     ) u_bank (
-      .clk_i  (clk_i),
-      .req_i  (bank_req[b]),
-      .we_i   (bank_we[b]),
-      .addr_i (bank_addr[b]),
-      .wdata_i(new_sum),
-      .rdata_o(bank_rdata[b])
+        .clk_i  (clk_i),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(new_sum),
+        .rdata_o(bank_rdata[b])
     );
   end
 

@@ -1,14 +1,14 @@
 module kb_act_spad
   import kb_pkg::*;
 (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  logic                             dma_spad_wr_valid_i,
-  input  kb_dma_wr_t                       dma_spad_wr_i,
-  input  logic                             gather_spad_rd_valid_i,
-  input  logic                             gather_spad_rd_buffer_i,
-  input  kb_act_lane_t [3:0]               gather_spad_rd_lane_i,
-  output logic         [3:0][ActWordW-1:0] spad_gather_rd_data_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             dma_spad_wr_valid_i,
+    input  kb_dma_wr_t                       dma_spad_wr_i,
+    input  logic                             gather_spad_rd_valid_i,
+    input  logic                             gather_spad_rd_buffer_i,
+    input  kb_act_lane_t [3:0]               gather_spad_rd_lane_i,
+    output logic         [3:0][ActWordW-1:0] spad_gather_rd_data_o
 );
 
   localparam int unsigned Lanes = 4;
@@ -44,15 +44,15 @@ module kb_act_spad
 
   for (genvar b = 0; b < ActBanks; b++) begin : g_bank
     kb_ram_sp #(
-      .Depth(ActBankWords),
-      .Width(ActWordW)
+        .Depth(ActBankWords),
+        .Width(ActWordW)
     ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (bank_write[b] || bank_read[b]),
-      .we_i   (bank_write[b]),
-      .addr_i (bank_addr[b]),
-      .wdata_i(dma_spad_wr_i.data[ActWordW-1:0]),
-      .rdata_o(bank_rdata[b])
+        .clk_i  (clk_i),
+        .req_i  (bank_write[b] || bank_read[b]),
+        .we_i   (bank_write[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(dma_spad_wr_i.data[ActWordW-1:0]),
+        .rdata_o(bank_rdata[b])
     );
   end
 

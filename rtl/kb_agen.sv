@@ -1,18 +1,18 @@
 module kb_agen
   import kb_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  logic       cmd_all_clear_i,
-  input  logic       seq_agen_step_valid_i,
-  input  kb_step_t   seq_agen_step_i,
-  output logic       seq_agen_step_ready_o,
-  output logic       agen_gather_sample_valid_o,
-  output kb_sample_t agen_gather_sample_o,
-  input  logic       agen_gather_sample_ready_i,
-  input  logic       dma_spad_wr_valid_i,
-  input  kb_dma_wr_t dma_spad_wr_i,
-  output logic       agen_cmd_o_free_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       cmd_all_clear_i,
+    input  logic       seq_agen_step_valid_i,
+    input  kb_step_t   seq_agen_step_i,
+    output logic       seq_agen_step_ready_o,
+    output logic       agen_gather_sample_valid_o,
+    output kb_sample_t agen_gather_sample_o,
+    input  logic       agen_gather_sample_ready_i,
+    input  logic       dma_spad_wr_valid_i,
+    input  kb_dma_wr_t dma_spad_wr_i,
+    output logic       agen_cmd_o_free_o
 );
 
   typedef struct packed {

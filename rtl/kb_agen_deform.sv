@@ -2,22 +2,22 @@ module kb_agen_deform
   import kb_pkg::*;
   import kb_gather_pkg::*;
 (
-  input  logic            clk_i,
-  input  logic            rst_ni,
-  input  logic            cmd_all_clear_i,
-  input  logic            seq_agen_step_valid_i,
-  input  kb_step_t        seq_agen_step_i,
-  input  kb_deform_step_t seq_agen_deform_i,
-  output logic            seq_agen_step_ready_o,
-  output logic            agen_gather_sample_valid_o,
-  output kb_sample_t      agen_gather_sample_o,
-  output kb_gather_line_t agen_gather_line_o,
-  input  logic            agen_gather_sample_ready_i,
-  input  logic            dma_spad_wr_valid_i,
-  input  kb_dma_wr_t      dma_spad_wr_i,
-  input  logic            vpu_agen_ofs_wr_valid_i,
-  input  kb_ofs_wr_t      vpu_agen_ofs_wr_i,
-  output logic            agen_cmd_o_free_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            cmd_all_clear_i,
+    input  logic            seq_agen_step_valid_i,
+    input  kb_step_t        seq_agen_step_i,
+    input  kb_deform_step_t seq_agen_deform_i,
+    output logic            seq_agen_step_ready_o,
+    output logic            agen_gather_sample_valid_o,
+    output kb_sample_t      agen_gather_sample_o,
+    output kb_gather_line_t agen_gather_line_o,
+    input  logic            agen_gather_sample_ready_i,
+    input  logic            dma_spad_wr_valid_i,
+    input  kb_dma_wr_t      dma_spad_wr_i,
+    input  logic            vpu_agen_ofs_wr_valid_i,
+    input  kb_ofs_wr_t      vpu_agen_ofs_wr_i,
+    output logic            agen_cmd_o_free_o
 );
 
   localparam int unsigned Corners = 4;
@@ -439,6 +439,7 @@ module kb_agen_deform
     dma_spad_wr_i.data[WgtWordW-1:OfsWordW],
     seq_agen_step_i.int4,
     seq_agen_step_i.deform,
+    seq_agen_step_i.second_absent,
     window_y0[WindowW-1:HalfWidthW],
     window_x0[WindowW-1:HalfWidthW],
     corner_loc[0].bank[2],

@@ -1,31 +1,31 @@
 module kb_gather
   import kb_pkg::*;
 (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
-  input  logic                                      cmd_all_clear_i,
-  input  logic                                      agen_gather_sample_valid_i,
-  input  kb_sample_t                                agen_gather_sample_i,
-  output logic                                      agen_gather_sample_ready_o,
-  output logic                                      gather_spad_rd_valid_o,
-  output logic                                      gather_spad_rd_buffer_o,
-  output kb_act_lane_t [         3:0]               gather_spad_rd_lane_o,
-  input  logic         [         3:0][ActWordW-1:0] spad_gather_rd_data_i,
-  output logic                                      gather_interp_valid_o,
-  output kb_blend_in_t                              gather_interp_o,
-  input  logic                                      seq_gather_wgt_ready_i,
-  output logic                                      gather_seq_pass_pop_o,
-  output logic                                      gather_cmd_a_free_o,
-  output logic                                      gather_cmd_a_free_buffer_o,
-  output logic                                      gather_dma_line_valid_o,
-  output logic         [AxiAddrW-1:0]               gather_dma_line_addr_o,
-  output logic                                      gather_dma_line_beats_o,
-  output logic         [         5:0]               gather_dma_line_tag_o,
-  input  logic                                      gather_dma_line_ready_i,
-  input  logic                                      dma_gather_line_valid_i,
-  input  logic         [         5:0]               dma_gather_line_tag_i,
-  input  logic                                      dma_gather_line_beat_i,
-  input  logic         [ActWordW-1:0]               dma_gather_line_data_i
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      cmd_all_clear_i,
+    input  logic                                      agen_gather_sample_valid_i,
+    input  kb_sample_t                                agen_gather_sample_i,
+    output logic                                      agen_gather_sample_ready_o,
+    output logic                                      gather_spad_rd_valid_o,
+    output logic                                      gather_spad_rd_buffer_o,
+    output kb_act_lane_t [         3:0]               gather_spad_rd_lane_o,
+    input  logic         [         3:0][ActWordW-1:0] spad_gather_rd_data_i,
+    output logic                                      gather_interp_valid_o,
+    output kb_blend_in_t                              gather_interp_o,
+    input  logic                                      seq_gather_wgt_ready_i,
+    output logic                                      gather_seq_pass_pop_o,
+    output logic                                      gather_cmd_a_free_o,
+    output logic                                      gather_cmd_a_free_buffer_o,
+    output logic                                      gather_dma_line_valid_o,
+    output logic         [AxiAddrW-1:0]               gather_dma_line_addr_o,
+    output logic                                      gather_dma_line_beats_o,
+    output logic         [         5:0]               gather_dma_line_tag_o,
+    input  logic                                      gather_dma_line_ready_i,
+    input  logic                                      dma_gather_line_valid_i,
+    input  logic         [         5:0]               dma_gather_line_tag_i,
+    input  logic                                      dma_gather_line_beat_i,
+    input  logic         [ActWordW-1:0]               dma_gather_line_data_i
 );
 
   // The queue must cover the memory latency that misses will add, so the walker keeps
@@ -62,19 +62,19 @@ module kb_gather
 
   // sample queue
   kb_fifo #(
-    .T    (kb_sample_t),
-    .Depth(SampleQueueDepth)
+      .T    (kb_sample_t),
+      .Depth(SampleQueueDepth)
   ) u_sample_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clr_i      (cmd_all_clear_i),
-    .in_valid_i (agen_gather_sample_valid_i),
-    .in_ready_o (agen_gather_sample_ready_o),
-    .in_data_i  (agen_gather_sample_i),
-    .out_valid_o(head_valid),
-    .out_ready_i(pop),
-    .out_data_o (head),
-    .count_o    (queue_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (cmd_all_clear_i),
+      .in_valid_i (agen_gather_sample_valid_i),
+      .in_ready_o (agen_gather_sample_ready_o),
+      .in_data_i  (agen_gather_sample_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(pop),
+      .out_data_o (head),
+      .count_o    (queue_count)
   );
 
   // Same-parity steps on consecutive cycles would meet on one accumulator bank. Everything

@@ -1,13 +1,13 @@
 module kb_interp
   import kb_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic         cmd_all_clear_i,
-  input  logic         gather_interp_valid_i,
-  input  kb_blend_in_t gather_interp_i,
-  output logic         interp_mac_valid_o,
-  output kb_act_vec_t  interp_mac_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         cmd_all_clear_i,
+    input  logic         gather_interp_valid_i,
+    input  kb_blend_in_t gather_interp_i,
+    output logic         interp_mac_valid_o,
+    output kb_act_vec_t  interp_mac_o
 );
 
   localparam int unsigned Corners = 4;

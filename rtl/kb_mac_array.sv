@@ -1,20 +1,20 @@
 module kb_mac_array
   import kb_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic                        cmd_all_clear_i,
-  input  logic                        interp_mac_valid_i,
-  input  kb_act_vec_t                 interp_mac_i,
-  input  logic                        seq_mac_shadow_we_i,
-  input  logic         [         3:0] seq_mac_shadow_row_i,
-  input  logic         [WgtWordW-1:0] seq_mac_shadow_data_i,
-  output logic                        mac_seq_swap_o,
-  output logic                        mac_acc_read_valid_o,
-  output kb_acc_read_t                mac_acc_read_o,
-  output logic                        mac_acc_csa_valid_o,
-  output kb_acc_csa_t                 mac_acc_csa_o,
-  output logic                        mac_host_fire_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        cmd_all_clear_i,
+    input  logic                        interp_mac_valid_i,
+    input  kb_act_vec_t                 interp_mac_i,
+    input  logic                        seq_mac_shadow_we_i,
+    input  logic         [         3:0] seq_mac_shadow_row_i,
+    input  logic         [WgtWordW-1:0] seq_mac_shadow_data_i,
+    output logic                        mac_seq_swap_o,
+    output logic                        mac_acc_read_valid_o,
+    output kb_acc_read_t                mac_acc_read_o,
+    output logic                        mac_acc_csa_valid_o,
+    output kb_acc_csa_t                 mac_acc_csa_o,
+    output logic                        mac_host_fire_o
 );
 
   localparam int unsigned ByteW = 8;
@@ -109,11 +109,11 @@ module kb_mac_array
 
   for (genvar c = 0; c < ArrayCols; c++) begin : g_column
     kb_mac_column u_column (
-      .int4_i  (int4_q1),
-      .act_i   (act_q1),
-      .weight_i(column_weight_s1[c]),
-      .sum_o   (sum_d2[c]),
-      .carry_o (carry_d2[c])
+        .int4_i  (int4_q1),
+        .act_i   (act_q1),
+        .weight_i(column_weight_s1[c]),
+        .sum_o   (sum_d2[c]),
+        .carry_o (carry_d2[c])
     );
   end
 

@@ -1,11 +1,11 @@
 module kb_mac_column
   import kb_pkg::*;
 (
-  input  logic                       int4_i,
-  input  logic [2*ActWordW-1:0]      act_i,
-  input  logic [ ArrayRows-1:0][7:0] weight_i,
-  output logic [      AccW-1:0]      sum_o,
-  output logic [      AccW-1:0]      carry_o
+    input  logic                       int4_i,
+    input  logic [2*ActWordW-1:0]      act_i,
+    input  logic [ ArrayRows-1:0][7:0] weight_i,
+    output logic [      AccW-1:0]      sum_o,
+    output logic [      AccW-1:0]      carry_o
 );
 
   localparam int unsigned ByteW = 8;

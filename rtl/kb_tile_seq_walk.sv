@@ -1,15 +1,15 @@
 module kb_tile_seq_walk
   import kb_pkg::*;
 (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic        cmd_all_clear_i,
-  input  logic        cmd_walk_valid_i,
-  input  kb_compute_t cmd_walk_i,
-  output logic        walk_cmd_ready_o,
-  output logic        seq_agen_step_valid_o,
-  output kb_step_t    seq_agen_step_o,
-  input  logic        seq_agen_step_ready_i
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        cmd_all_clear_i,
+    input  logic        cmd_walk_valid_i,
+    input  kb_compute_t cmd_walk_i,
+    output logic        walk_cmd_ready_o,
+    output logic        seq_agen_step_valid_o,
+    output kb_step_t    seq_agen_step_o,
+    input  logic        seq_agen_step_ready_i
 );
 
   localparam int unsigned KernelMax = 7;

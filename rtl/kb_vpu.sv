@@ -1,28 +1,28 @@
 module kb_vpu
   import kb_pkg::*;
 (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  input  logic                                     cmd_all_clear_i,
-  input  logic                                     cmd_vpu_post_valid_i,
-  input  kb_post_t                                 cmd_vpu_post_i,
-  output logic                                     cmd_vpu_post_ready_o,
-  input  logic                                     dma_spad_wr_valid_i,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  kb_dma_wr_t                               dma_spad_wr_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                                     vpu_acc_rd_valid_o,
-  output logic                                     vpu_acc_rd_buffer_o,
-  output logic           [   PixelW-1:0]           vpu_acc_rd_pixel_o,
-  input  logic           [ArrayCols-1:0][AccW-1:0] acc_vpu_rd_data_i,
-  output logic                                     vpu_dma_store_valid_o,
-  output kb_store_word_t                           vpu_dma_store_o,
-  input  logic                                     vpu_dma_store_ready_i,
-  output logic                                     vpu_cmd_c_free_o,
-  output logic                                     vpu_cmd_c_free_buffer_o,
-  output logic                                     vpu_cmd_p_free_o,
-  output logic                                     vpu_cmd_p_free_buffer_o,
-  output logic                                     vpu_cmd_o_ready_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     cmd_all_clear_i,
+    input  logic                                     cmd_vpu_post_valid_i,
+    input  kb_post_t                                 cmd_vpu_post_i,
+    output logic                                     cmd_vpu_post_ready_o,
+    input  logic                                     dma_spad_wr_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kb_dma_wr_t                               dma_spad_wr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                     vpu_acc_rd_valid_o,
+    output logic                                     vpu_acc_rd_buffer_o,
+    output logic           [   PixelW-1:0]           vpu_acc_rd_pixel_o,
+    input  logic           [ArrayCols-1:0][AccW-1:0] acc_vpu_rd_data_i,
+    output logic                                     vpu_dma_store_valid_o,
+    output kb_store_word_t                           vpu_dma_store_o,
+    input  logic                                     vpu_dma_store_ready_i,
+    output logic                                     vpu_cmd_c_free_o,
+    output logic                                     vpu_cmd_c_free_buffer_o,
+    output logic                                     vpu_cmd_p_free_o,
+    output logic                                     vpu_cmd_p_free_buffer_o,
+    output logic                                     vpu_cmd_o_ready_o
 );
 
   localparam int unsigned Lanes = ChanPerGroup;
@@ -391,19 +391,19 @@ module kb_vpu
   assign store_word.last = meta_q[6].post_last;
 
   kb_fifo #(
-    .T    (kb_store_word_t),
-    .Depth(StoreDepth)
+      .T    (kb_store_word_t),
+      .Depth(StoreDepth)
   ) u_store_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clr_i      (cmd_all_clear_i),
-    .in_valid_i (store_push),
-    .in_ready_o (store_ready),
-    .in_data_i  (store_word),
-    .out_valid_o(vpu_dma_store_valid_o),
-    .out_ready_i(vpu_dma_store_ready_i),
-    .out_data_o (vpu_dma_store_o),
-    .count_o    (store_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (cmd_all_clear_i),
+      .in_valid_i (store_push),
+      .in_ready_o (store_ready),
+      .in_data_i  (store_word),
+      .out_valid_o(vpu_dma_store_valid_o),
+      .out_ready_i(vpu_dma_store_ready_i),
+      .out_data_o (vpu_dma_store_o),
+      .count_o    (store_count)
   );
 
   assign store_pop = vpu_dma_store_valid_o && vpu_dma_store_ready_i;

@@ -1,14 +1,14 @@
 module kb_wgt_spad
   import kb_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic                      dma_spad_wr_valid_i,
-  input  kb_dma_wr_t                dma_spad_wr_i,
-  input  logic                      seq_wspad_rd_valid_i,
-  input  logic                      seq_wspad_rd_buffer_i,
-  input  logic       [WgtAddrW-1:0] seq_wspad_rd_addr_i,
-  output logic       [WgtWordW-1:0] wspad_seq_rd_data_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      dma_spad_wr_valid_i,
+    input  kb_dma_wr_t                dma_spad_wr_i,
+    input  logic                      seq_wspad_rd_valid_i,
+    input  logic                      seq_wspad_rd_buffer_i,
+    input  logic       [WgtAddrW-1:0] seq_wspad_rd_addr_i,
+    output logic       [WgtWordW-1:0] wspad_seq_rd_data_o
 );
 
   localparam int unsigned WgtBanks = 2;
@@ -31,15 +31,15 @@ module kb_wgt_spad
 
   for (genvar b = 0; b < WgtBanks; b++) begin : g_bank
     kb_ram_sp #(
-      .Depth(WgtBankWords),
-      .Width(WgtWordW)
+        .Depth(WgtBankWords),
+        .Width(WgtWordW)
     ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (bank_write[b] || bank_read[b]),
-      .we_i   (bank_write[b]),
-      .addr_i (bank_addr[b]),
-      .wdata_i(dma_spad_wr_i.data),
-      .rdata_o(bank_rdata[b])
+        .clk_i  (clk_i),
+        .req_i  (bank_write[b] || bank_read[b]),
+        .we_i   (bank_write[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(dma_spad_wr_i.data),
+        .rdata_o(bank_rdata[b])
     );
   end
 

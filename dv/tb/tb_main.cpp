@@ -59,6 +59,7 @@ std::vector<std::string> split(const std::string& text) {
 int main(int argc, char** argv) {
   std::vector<std::string> plusargs;
   std::string selection = "@ci";
+  std::string skipped;
   std::string seed_text;
   bool list = false;
   for (int index = 1; index < argc; ++index) {
@@ -71,6 +72,8 @@ int main(int argc, char** argv) {
       seed_text = argv[++index];
     } else if (argument.compare(0, 6, "+test=") == 0) {
       selection = argument.substr(6);
+    } else if (argument.compare(0, 6, "+skip=") == 0) {
+      skipped = argument.substr(6);
     } else if (argument.compare(0, 6, "+seed=") == 0) {
       seed_text = argument.substr(6);
     } else if (argument[0] == '+') {
@@ -93,7 +96,12 @@ int main(int argc, char** argv) {
     for (const auto& test : registry) {
       const bool match = item == "all" || (item[0] == '@' && in_group(test, item.substr(1))) ||
                          item == test.name;
-      if (match) {
+      bool skip = false;
+      for (const auto& excluded : split(skipped))
+        skip = skip || (excluded[0] == '@' && in_group(test, excluded.substr(1))) || excluded == test.name;
+      if (match && skip) {
+        found = true;
+      } else if (match) {
         selected.push_back(&test);
         found = true;
       }

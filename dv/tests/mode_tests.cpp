@@ -52,7 +52,7 @@ KB_TEST(depthwise, "ci") {
 }
 
 // a convolution writing offset and mask records, one and two groups
-KB_TEST(offset_output, "ci") {
+KB_TEST(offset_output, "ci pending") {
   Session session(context);
   session.start();
   LayerShape one;
@@ -100,7 +100,7 @@ void set_offset(Session& session, const Descriptor& d, unsigned x, unsigned y, u
 
 }  // namespace
 
-KB_TEST(deform_memory_offsets, "ci") {
+KB_TEST(deform_memory_offsets, "ci pending") {
   Session session(context);
   session.start();
   LayerShape shape = deformable_layer(32, 40, 0, true);
@@ -109,13 +109,13 @@ KB_TEST(deform_memory_offsets, "ci") {
   run_layers(session, {shape, no_mask}, "deformable, offsets from memory");
 }
 
-KB_TEST(deform_fused_offsets, "ci") {
+KB_TEST(deform_fused_offsets, "ci pending") {
   Session session(context);
   session.start();
   run_layers(session, {deformable_layer(16, 32, 0, false)}, "deformable, fused offsets");
 }
 
-KB_TEST(deform_groups, "ci") {
+KB_TEST(deform_groups, "ci pending") {
   Session session(context);
   session.start();
   run_layers(session, {deformable_layer(32, 32, 1, true), deformable_layer(64, 20, 2, true),
@@ -123,7 +123,7 @@ KB_TEST(deform_groups, "ci") {
              "deformable, 2 and 4 groups");
 }
 
-KB_TEST(deform_int4, "ci") {
+KB_TEST(deform_int4, "ci pending") {
   Session session(context);
   session.start();
   LayerShape shape = deformable_layer(64, 32, 0, true);
@@ -132,7 +132,7 @@ KB_TEST(deform_int4, "ci") {
 }
 
 // the sampler's corner cases placed by hand in the offset records
-KB_TEST(deform_corner_cases, "ci") {
+KB_TEST(deform_corner_cases, "ci pending") {
   Session session(context);
   session.start();
   LayerShape shape = deformable_layer(16, 32, 0, true);

@@ -1,22 +1,22 @@
 module kb_accum_chk
   import kb_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic                      clk_i,
-  input logic                      rst_ni,
-  input logic                      cmd_all_clear_i,
-  input logic                      mac_acc_read_valid_i,
-  input kb_acc_read_t              mac_acc_read_i,
-  input logic                      mac_acc_csa_valid_i,
-  input kb_acc_csa_t               mac_acc_csa_i,
-  input logic                      vpu_acc_rd_valid_i,
-  input logic                      vpu_acc_rd_buffer_i,
-  input logic         [PixelW-1:0] vpu_acc_rd_pixel_i,
-  input logic                      acc_cmd_c_ready_o,
-  input logic                      acc_cmd_c_ready_buffer_o,
-  input logic         [       3:0] bank_req,
-  input logic         [       3:0] bank_we
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      cmd_all_clear_i,
+    input logic                      mac_acc_read_valid_i,
+    input kb_acc_read_t              mac_acc_read_i,
+    input logic                      mac_acc_csa_valid_i,
+    input kb_acc_csa_t               mac_acc_csa_i,
+    input logic                      vpu_acc_rd_valid_i,
+    input logic                      vpu_acc_rd_buffer_i,
+    input logic         [PixelW-1:0] vpu_acc_rd_pixel_i,
+    input logic                      acc_cmd_c_ready_o,
+    input logic                      acc_cmd_c_ready_buffer_o,
+    input logic         [       3:0] bank_req,
+    input logic         [       3:0] bank_we
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic       mac_read;

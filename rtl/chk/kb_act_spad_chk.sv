@@ -1,15 +1,15 @@
 module kb_act_spad_chk
   import kb_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic               clk_i,
-  input logic               rst_ni,
-  input logic               dma_spad_wr_valid_i,
-  input kb_dma_wr_t         dma_spad_wr_i,
-  input logic               gather_spad_rd_valid_i,
-  input logic               gather_spad_rd_buffer_i,
-  input kb_act_lane_t [3:0] gather_spad_rd_lane_i
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               dma_spad_wr_valid_i,
+    input kb_dma_wr_t         dma_spad_wr_i,
+    input logic               gather_spad_rd_valid_i,
+    input logic               gather_spad_rd_buffer_i,
+    input kb_act_lane_t [3:0] gather_spad_rd_lane_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Lanes = 4;

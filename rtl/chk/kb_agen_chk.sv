@@ -1,22 +1,22 @@
 module kb_agen_chk
   import kb_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic                   clk_i,
-  input logic                   rst_ni,
-  input logic                   cmd_all_clear_i,
-  input logic                   seq_agen_step_valid_i,
-  input kb_step_t               seq_agen_step_i,
-  input logic                   seq_agen_step_ready_o,
-  input logic                   agen_gather_sample_valid_o,
-  input kb_sample_t             agen_gather_sample_o,
-  input logic                   agen_gather_sample_ready_i,
-  input logic                   agen_cmd_o_free_o,
-  input logic                   inside_y,
-  input logic                   inside_x,
-  input logic signed [PosW-1:0] window_y,
-  input logic signed [PosW-1:0] window_x
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   cmd_all_clear_i,
+    input logic                   seq_agen_step_valid_i,
+    input kb_step_t               seq_agen_step_i,
+    input logic                   seq_agen_step_ready_o,
+    input logic                   agen_gather_sample_valid_o,
+    input kb_sample_t             agen_gather_sample_o,
+    input logic                   agen_gather_sample_ready_i,
+    input logic                   agen_cmd_o_free_o,
+    input logic                   inside_y,
+    input logic                   inside_x,
+    input logic signed [PosW-1:0] window_y,
+    input logic signed [PosW-1:0] window_x
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Lanes = 4;

@@ -2,22 +2,22 @@ module kb_agen_deform_chk
   import kb_pkg::*;
   import kb_gather_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic            clk_i,
-  input logic            rst_ni,
-  input logic            cmd_all_clear_i,
-  input logic            seq_agen_step_valid_i,
-  input logic            seq_agen_step_ready_o,
-  input logic            agen_gather_sample_valid_o,
-  input kb_sample_t      agen_gather_sample_o,
-  input kb_gather_line_t agen_gather_line_o,
-  input logic            agen_gather_sample_ready_i,
-  input logic            dma_spad_wr_valid_i,
-  input kb_dma_wr_t      dma_spad_wr_i,
-  input logic            vpu_agen_ofs_wr_valid_i,
-  input logic            accept,
-  input logic            ofs_write
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            cmd_all_clear_i,
+    input logic            seq_agen_step_valid_i,
+    input logic            seq_agen_step_ready_o,
+    input logic            agen_gather_sample_valid_o,
+    input kb_sample_t      agen_gather_sample_o,
+    input kb_gather_line_t agen_gather_line_o,
+    input logic            agen_gather_sample_ready_i,
+    input logic            dma_spad_wr_valid_i,
+    input kb_dma_wr_t      dma_spad_wr_i,
+    input logic            vpu_agen_ofs_wr_valid_i,
+    input logic            accept,
+    input logic            ofs_write
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Corners = 4;

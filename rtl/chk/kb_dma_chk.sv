@@ -136,11 +136,13 @@ module kb_dma_chk
   default clocking cb @(posedge clk_i);
   endclocking
 
-  // quiet in reset and in the first cycle after it
+  // Quiet in the first cycle after reset. The pins in reset are checked by the testbench at
+  // the ports, because a simulation started from random state only resets these flops at the
+  // first clock edge.
   a_reset_quiet :
-  assert property (@(posedge clk_i) disable iff (1'b0) (!rst_ni || $rose(
+  assert property (@(posedge clk_i) disable iff (1'b0) $rose(
       rst_ni
-  )) |-> !axi_arvalid_o && !axi_awvalid_o && !axi_wvalid_o && !axi_rready_o && !axi_bready_o);
+  ) |-> !axi_arvalid_o && !axi_awvalid_o && !axi_wvalid_o && !axi_rready_o && !axi_bready_o);
 
   default disable iff (!rst_ni);
 

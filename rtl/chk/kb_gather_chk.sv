@@ -1,26 +1,26 @@
 module kb_gather_chk
   import kb_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic               clk_i,
-  input logic               rst_ni,
-  input logic               cmd_all_clear_i,
-  input logic               agen_gather_sample_valid_i,
-  input kb_sample_t         agen_gather_sample_i,
-  input logic               agen_gather_sample_ready_o,
-  input logic               gather_spad_rd_valid_o,
-  input kb_act_lane_t [3:0] gather_spad_rd_lane_o,
-  input logic               gather_interp_valid_o,
-  input kb_blend_in_t       gather_interp_o,
-  input logic               seq_gather_wgt_ready_i,
-  input logic               gather_seq_pass_pop_o,
-  input logic               gather_cmd_a_free_o,
-  input logic               gather_cmd_a_free_buffer_o,
-  input logic               gather_dma_line_valid_o,
-  input logic               pop,
-  input kb_sample_t         head,
-  input logic               head_valid
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               cmd_all_clear_i,
+    input logic               agen_gather_sample_valid_i,
+    input kb_sample_t         agen_gather_sample_i,
+    input logic               agen_gather_sample_ready_o,
+    input logic               gather_spad_rd_valid_o,
+    input kb_act_lane_t [3:0] gather_spad_rd_lane_o,
+    input logic               gather_interp_valid_o,
+    input kb_blend_in_t       gather_interp_o,
+    input logic               seq_gather_wgt_ready_i,
+    input logic               gather_seq_pass_pop_o,
+    input logic               gather_cmd_a_free_o,
+    input logic               gather_cmd_a_free_buffer_o,
+    input logic               gather_dma_line_valid_o,
+    input logic               pop,
+    input kb_sample_t         head,
+    input logic               head_valid
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Lanes = 4;

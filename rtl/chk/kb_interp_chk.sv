@@ -1,15 +1,15 @@
 module kb_interp_chk
   import kb_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic         clk_i,
-  input logic         rst_ni,
-  input logic         cmd_all_clear_i,
-  input logic         gather_interp_valid_i,
-  input kb_blend_in_t gather_interp_i,
-  input logic         interp_mac_valid_o,
-  input kb_act_vec_t  interp_mac_o
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         cmd_all_clear_i,
+    input logic         gather_interp_valid_i,
+    input kb_blend_in_t gather_interp_i,
+    input logic         interp_mac_valid_o,
+    input kb_act_vec_t  interp_mac_o
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Latency = 2;

@@ -1,21 +1,21 @@
 module kb_mac_array_chk
   import kb_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic               clk_i,
-  input logic               rst_ni,
-  input logic               cmd_all_clear_i,
-  input logic               interp_mac_valid_i,
-  input kb_act_vec_t        interp_mac_i,
-  input logic               seq_mac_shadow_we_i,
-  input logic         [3:0] seq_mac_shadow_row_i,
-  input logic               mac_seq_swap_o,
-  input logic               mac_acc_read_valid_o,
-  input kb_acc_read_t       mac_acc_read_o,
-  input logic               mac_acc_csa_valid_o,
-  input kb_acc_csa_t        mac_acc_csa_o,
-  input logic               mac_host_fire_o
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               cmd_all_clear_i,
+    input logic               interp_mac_valid_i,
+    input kb_act_vec_t        interp_mac_i,
+    input logic               seq_mac_shadow_we_i,
+    input logic         [3:0] seq_mac_shadow_row_i,
+    input logic               mac_seq_swap_o,
+    input logic               mac_acc_read_valid_o,
+    input kb_acc_read_t       mac_acc_read_o,
+    input logic               mac_acc_csa_valid_o,
+    input kb_acc_csa_t        mac_acc_csa_o,
+    input logic               mac_host_fire_o
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking cb @(posedge clk_i);

@@ -3,29 +3,29 @@ module kb_tile_seq_chk
 #(
     parameter int unsigned PopToCopy = 3
 ) (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic                       clk_i,
-  input logic                       rst_ni,
-  input logic                       cmd_all_clear_i,
-  input logic                       cmd_seq_compute_valid_i,
-  input kb_compute_t                cmd_seq_compute_i,
-  input logic                       cmd_seq_compute_ready_o,
-  input logic                       seq_agen_step_valid_o,
-  input kb_step_t                   seq_agen_step_o,
-  input logic                       seq_agen_step_ready_i,
-  input logic                       seq_wspad_rd_valid_o,
-  input logic                       seq_wspad_rd_buffer_o,
-  input logic        [WgtAddrW-1:0] seq_wspad_rd_addr_o,
-  input logic        [WgtWordW-1:0] wspad_seq_rd_data_i,
-  input logic                       seq_mac_shadow_we_o,
-  input logic        [         3:0] seq_mac_shadow_row_o,
-  input logic        [WgtWordW-1:0] seq_mac_shadow_data_o,
-  input logic                       mac_seq_swap_i,
-  input logic                       seq_gather_wgt_ready_o,
-  input logic                       gather_seq_pass_pop_i,
-  input logic                       seq_cmd_w_free_o,
-  input logic                       seq_cmd_w_free_buffer_o
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       cmd_all_clear_i,
+    input logic                       cmd_seq_compute_valid_i,
+    input kb_compute_t                cmd_seq_compute_i,
+    input logic                       cmd_seq_compute_ready_o,
+    input logic                       seq_agen_step_valid_o,
+    input kb_step_t                   seq_agen_step_o,
+    input logic                       seq_agen_step_ready_i,
+    input logic                       seq_wspad_rd_valid_o,
+    input logic                       seq_wspad_rd_buffer_o,
+    input logic        [WgtAddrW-1:0] seq_wspad_rd_addr_o,
+    input logic        [WgtWordW-1:0] wspad_seq_rd_data_i,
+    input logic                       seq_mac_shadow_we_o,
+    input logic        [         3:0] seq_mac_shadow_row_o,
+    input logic        [WgtWordW-1:0] seq_mac_shadow_data_o,
+    input logic                       mac_seq_swap_i,
+    input logic                       seq_gather_wgt_ready_o,
+    input logic                       gather_seq_pass_pop_i,
+    input logic                       seq_cmd_w_free_o,
+    input logic                       seq_cmd_w_free_buffer_o
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Passes the walker has emitted and the gather has not yet claimed. The walker runs ahead

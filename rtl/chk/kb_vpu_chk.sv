@@ -1,31 +1,31 @@
 module kb_vpu_chk
   import kb_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic                        clk_i,
-  input logic                        rst_ni,
-  input logic                        cmd_all_clear_i,
-  input logic                        cmd_vpu_post_valid_i,
-  input kb_post_t                    cmd_vpu_post_i,
-  input logic                        cmd_vpu_post_ready_o,
-  input logic                        dma_spad_wr_valid_i,
-  input kb_dma_wr_t                  dma_spad_wr_i,
-  input logic                        vpu_acc_rd_valid_o,
-  input logic                        vpu_acc_rd_buffer_o,
-  input logic           [PixelW-1:0] vpu_acc_rd_pixel_o,
-  input logic                        vpu_dma_store_valid_o,
-  input kb_store_word_t              vpu_dma_store_o,
-  input logic                        vpu_dma_store_ready_i,
-  input logic                        vpu_cmd_c_free_o,
-  input logic                        vpu_cmd_c_free_buffer_o,
-  input logic                        vpu_cmd_p_free_o,
-  input logic                        vpu_cmd_p_free_buffer_o,
-  input logic                        vpu_cmd_o_ready_o,
-  input logic                        busy_q,
-  input kb_post_t                    post_q,
-  input logic                        store_push,
-  input logic                        store_ready
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        cmd_all_clear_i,
+    input logic                        cmd_vpu_post_valid_i,
+    input kb_post_t                    cmd_vpu_post_i,
+    input logic                        cmd_vpu_post_ready_o,
+    input logic                        dma_spad_wr_valid_i,
+    input kb_dma_wr_t                  dma_spad_wr_i,
+    input logic                        vpu_acc_rd_valid_o,
+    input logic                        vpu_acc_rd_buffer_o,
+    input logic           [PixelW-1:0] vpu_acc_rd_pixel_o,
+    input logic                        vpu_dma_store_valid_o,
+    input kb_store_word_t              vpu_dma_store_o,
+    input logic                        vpu_dma_store_ready_i,
+    input logic                        vpu_cmd_c_free_o,
+    input logic                        vpu_cmd_c_free_buffer_o,
+    input logic                        vpu_cmd_p_free_o,
+    input logic                        vpu_cmd_p_free_buffer_o,
+    input logic                        vpu_cmd_o_ready_o,
+    input logic                        busy_q,
+    input kb_post_t                    post_q,
+    input logic                        store_push,
+    input logic                        store_ready
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic       accept;

@@ -1,15 +1,15 @@
 module kb_wgt_spad_chk
   import kb_pkg::*;
 (
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic                      clk_i,
-  input logic                      rst_ni,
-  input logic                      dma_spad_wr_valid_i,
-  input kb_dma_wr_t                dma_spad_wr_i,
-  input logic                      seq_wspad_rd_valid_i,
-  input logic                      seq_wspad_rd_buffer_i,
-  input logic       [WgtAddrW-1:0] seq_wspad_rd_addr_i
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      dma_spad_wr_valid_i,
+    input kb_dma_wr_t                dma_spad_wr_i,
+    input logic                      seq_wspad_rd_valid_i,
+    input logic                      seq_wspad_rd_buffer_i,
+    input logic       [WgtAddrW-1:0] seq_wspad_rd_addr_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic wgt_write;
