@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. A covering entry marked "planned" names a test that has not landed yet.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. A covering entry marked "planned" names a test that does not pass yet, because the deformable path does not run at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -16,67 +16,67 @@ The architecture was reviewed before design work by working concrete cases throu
      - The target layer's 36 weight blocks per output-channel group need two chunks, both accumulating into C0. With plain FREE/READY tokens the second chunk either finds C0 READY and the POST stores a partial sum, or the tile deadlocks. Several offset-mode POSTs filling O and several chunks reading one A buffer fail the same way.
      - high
      - Every instruction carries a role for each buffer: first writer, writer, last writer, reader or last reader. Only the first writer needs FREE, only the last writer sets READY, only the last reader frees.
-     - planned: top-level test of a 64-to-64-channel 3 x 3 layer (two chunks), deformable tests with 2 and 4 offset groups, scoreboard checker
+     - ``conv_two_chunks`` (36 blocks in two chunks), the scoreboard checker ``kb_cmd_sched_chk``, ``make model`` (``scoreboard.m``). Planned: ``deform_groups`` with 2 and 4 offset groups
    * - 2
      - A deformable tile whose first sample misses: the walker runs far ahead and would load blocks 1 and 2 into the shadow registers before pass 1 reaches the array, so pass 1 multiplies with block 2's weights.
      - high
      - The weight feeder follows the array: a block is loaded only after the swap credit of the previous one, and the next pass's start step leaves the queue only when its block is in the shadow registers.
-     - planned: deformable test with a miss on the first sample and distinct weights per block, checker on the swapped block index
+     - The sequencer checker ``kb_tile_seq_chk`` compares every copied block with the pass's own block in every top-level test. Planned: ``deform_corner_cases`` with a miss on the first sample
    * - 3
      - A 63-pixel tile with a miss at pixel 62: the idle cycle that the walker inserts between passes is absorbed by the sample queue, pixels 62 and 0 (both even) enter the array back to back, and the write of 62 meets the read of 0 on one single-port bank. A one-pixel pass reads a stale sum.
      - high
      - The parity rule is enforced where steps leave the queue, after which the pipeline has a fixed latency: a step with the parity of the previous cycle's step waits one cycle.
-     - planned: tests with odd pass lengths and one-pixel passes, accumulator unit test, checker that no accumulator bank is read and written in one cycle
+     - ``conv_edge_tiles`` (odd pass lengths, one-pixel passes), ``make test-accum``, the parity assertions of ``kb_gather_chk`` and ``kb_accum_chk``. Planned: the same under misses
    * - 4
      - Chunks of 32 + 4 blocks in the target layer: the 4-block chunk computes in 512 cycles while the next 16 KiB chunk loads in about 1,224, and the array stalls about 1,836 cycles per tile.
      - high
      - Chunks are split evenly into ceil(n / 32) chunks of equal size (18 + 18 here), each computing in 2,304 cycles and loading in about 780.
-     - planned: performance test of the target layer reporting stalls by cause
+     - ``conv_two_chunks``, the chunk-shape assertions of ``kb_cmd_walker_chk``, and ``perf_conv`` in ``make test-top-long`` (98.0% utilization on the 64-to-64-channel 3 x 3 layer). Stalls are not reported by cause
    * - 5
      - An INT4 standard 3 x 3 layer passes every step through the 16-channel interpolator, so the array does 512 instead of 1,024 MACs per cycle.
      - medium
      - Integer samples without a mask take a 256-bit bypass of equal latency around the blend.
-     - planned: INT4 convolution and matrix-multiply tests measuring one 32-channel step per cycle
+     - ``conv_int4``, ``conv_int4_extremes`` and ``matmul_int4`` check the results. Planned: a measurement of one 32-channel step per cycle
    * - 6
      - A deformable INT4 step with fractional position needs eight corner reads from four single-port banks in one cycle, and splitting it into two half steps of one pixel would break the parity rule.
      - medium
      - Two 16-channel samples fill a staging register in consecutive cycles and the array fires every other cycle. Deformable INT4 layers run at 512 MACs per cycle.
-     - planned: deformable INT4 top-level test
+     - Planned: ``deform_int4``
    * - 7
      - An AXI error on a gather line in mid-layer: the data is dropped, but the slot never completes, so the COMPUTE never ends and A0, C0 and A1 stay in use. After the error is cleared the next LOAD into A0 waits forever.
      - high
      - After the drain, an AXI error clears the engines, queues, gather slots, sample queue and scoreboard as an abort does. The head stays at the failed descriptor.
-     - planned: error injection on a window load, a weight load, a gather line and a store response, each followed by a new ring
+     - ``axi_error_input_load``, ``axi_error_weight_load``, ``axi_error_parameter_load``, ``axi_error_descriptor_fetch`` and ``axi_error_store``, each followed by a new ring, and the abort tests. Planned: an error on a gather line
    * - 8
      - The target layer at 5% misses with one gather pass per output-channel group needs about 20 line reads in flight against 16 IDs, and reaches only about 63.5%.
      - high
      - In the deformable phase, output-channel groups run in pairs in C0 and C1, the second group replaying the first group's samples from a one-pass replay RAM, so each line is fetched once per pair.
-     - planned: performance test at 5% misses reporting utilization and reads in flight
+     - Planned: ``perf_deformable_misses`` in ``make test-top-long``
    * - 9
      - Kernel 7 with dilation 4 on a 16 x 8 tile needs a 40 x 32 window, so at most three channel groups fit a buffer, and layers with 112 or more input channels could not run.
      - high
      - Input channels are split into slices of as many groups as fit, ping-ponged between A0 and A1 and accumulated into one C buffer.
-     - planned: kernel 7 dilation 4 test with 128 input channels, matrix multiply with K = 2048
+     - ``conv_k7_d4_slices``, ``matmul_k2048``
    * - 10
      - MAC stage 2 with an adder tree, its own carry-propagate add and then the accumulate needs about 2.45 ns of the 2.5 ns cycle before wiring.
      - medium
      - Stage 1 ends in carry-save form, and stage 2 merges it with the old sum in one 3:2 row and one 32-bit add.
-     - planned: synthesis timing report of the array and accumulator paths
+     - ``make synth``. The timing report of the whole design still shows negative slack (see the known issues)
    * - 11
      - With offsets from memory, the offset LOAD of tile t + 1 waits in a single LOAD queue until tile t's deformable phase ends and blocks tile t + 1's weight loads.
      - medium
      - LOAD queues are split by destination class, and the offset load is emitted after the tile's first weight-chunk load.
-     - planned: memory-offset deformable test reporting stalls by cause
+     - Planned: ``deform_memory_offsets``
    * - 12
      - A nonzero input zero point in a deformable layer: software folds the zero point into the bias, but a masked or partly outside sample scales it, so no bias corrects it (zero point -128, mask 0.5, real value 100 gives 114 instead of 50).
      - high
      - A deformable layer's input must have zero point 0, and a deformable descriptor with a nonzero pad value is rejected (ErrDeformPad).
-     - planned: decode-error test for ErrDeformPad
+     - ``decode_errors`` (case "deformable pad value")
    * - 13
      - A deformable layer on an interleaved 64-channel input (pixel stride 64): a window miss fetches a 32-byte line taken to be two adjacent pixels of one group, but its second half is the next group of the same pixel.
      - high
      - A deformable input must have a 16-byte pixel stride and 16-byte aligned base, row and group strides, and other descriptors are rejected (ErrDeformLayout).
-     - planned: decode-error test for ErrDeformLayout
+     - ``decode_errors`` (cases "deformable pixel stride" and "deformable in_base")
 
 Decisions recorded with the review
 ----------------------------------

@@ -1,40 +1,82 @@
 Known issues
 ============
 
-This list holds every failing test, missed or unmeasured target and feature not yet built, one line each with its reason. Work may land with entries here, but a release has none of the feature or data-corruption kind.
+This list holds every failing test, missed or unmeasured target, feature not yet built and known weakness, one line each with its reason. Work may land with entries here, but a release has none of the feature or data-corruption kind.
+
+Failing tests
+-------------
+
+These tests are in the CI set of ``make test``, fail, and are listed in ``dv/known_failures.txt`` so that they do not fail CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``offset_output``
+     - Offset output is not built. The command processor refuses the layer with ``ErrOpcode``.
+   * - ``deform_memory_offsets``
+     - Deformable convolution is not built at the top level. The layer is refused with ``ErrOpcode``.
+   * - ``deform_fused_offsets``
+     - As above.
+   * - ``deform_groups``
+     - As above.
+   * - ``deform_int4``
+     - As above.
+   * - ``deform_corner_cases``
+     - As above.
 
 Features not yet built
 ----------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 70
 
    * - Feature
      - Reason
    * - Deformable convolution
-     - The offset buffer, fractional sampling in the address generator, the gather miss slots and line table, and the replay RAM are not built yet. Deformable descriptors are decoded and checked, but their results are wrong.
-   * - Depthwise convolution
-     - The diagonal weight placement in the weight feeder is not built yet.
+     - The miss engine (``kb_gather_miss``) and the deformable address generator (``kb_agen_deform``) exist with their own testbenches but are not yet instantiated in ``kb_gather`` and ``kb_agen``. The walker's offset-convolution and deformable phases, the paired output-channel groups, the replay RAM and the two-sample staging of deformable INT4 steps are not built. Deformable descriptors that pass every validity rule are refused with ``ErrOpcode``.
    * - Offset output and sigmoid
-     - The post-processor's offset mode and sigmoid table are not built yet.
+     - The post-processor's offset mode and sigmoid table are not built, and the offset token O is ignored by the scoreboard. Convolutions with ``out_offsets`` are refused with ``ErrOpcode``.
 
-Targets not yet measured
-------------------------
+Targets not yet met or measured
+-------------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 70
 
    * - Target
-     - Reason
+     - Status
    * - Deformable utilization of 75% and 65%
-     - Deformable layers do not run yet.
+     - Not measured, because deformable layers do not run yet (``perf_deformable`` and ``perf_deformable_misses`` in ``make test-top-long`` fail for that reason).
    * - Sampler accuracy at the top level
-     - Only the interpolator's own testbench measures it so far.
-   * - Area share of the sampler at most 15%
-     - Not measured by ``make synth`` yet.
-   * - Layout sign-off (``make pnr``)
-     - Not run yet.
+     - Measured only on the interpolator alone (``make test-interp``) and on the reference model (``make test-refmodel``).
+   * - Timing at 2.5 ns
+     - ``make synth`` reports negative setup slack on the whole design. See the synthesis section of ``syn/README.rst``.
+   * - Layout sign-off (``make pnr``) and equivalence
+     - Not complete for every unit. See ``syn/README.rst``.
    * - Line and branch coverage of 90%, formal proofs
      - These CI stages start once every unit runs at the top level.
+
+Known weaknesses
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Weakness
+     - Reason
+   * - Depthwise weight over-read
+     - A depthwise chunk of a single group reads its weights as a 32-byte pair, so the last chunk of a layer with an odd number of groups reads 16 bytes past the last weight vector.
+   * - Fixed pop-to-copy latency
+     - The weight feeder relies on exactly three cycles from the sample queue's pop to the array's copy of the shadow block. The sequencer's checker asserts it, so a change of that pipeline fails every test until the feeder's parameter is updated.
+   * - Decode time
+     - Decoding takes about 250 to 300 cycles per descriptor because of sequential multiplies and a divide, overlapped with the previous layer. A stream of very small layers can be limited by it.
+   * - One-pixel passes
+     - A pass of one pixel waits for its weights, because a block takes 16 cycles to load.
+   * - Abort with 16 reads outstanding
+     - Bulk loads use at most 12 read IDs, so a standard layer reaches at most 12 outstanding reads. The case with 16 needs gather line reads, which do not run yet.
