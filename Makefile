@@ -6,7 +6,7 @@ SHELL := bash
 BUILD ?= build
 SEED ?= 1
 NPROC := $(shell nproc)
-TEST_JOBS ?= 1
+TEST_JOBS ?= $(NPROC)
 
 TEST_TARGETS :=
 LINT_TARGETS :=
