@@ -50,6 +50,9 @@ export KB_SYNTH_MACRO_LIBS="${macro_libs[*]}"
 export KB_SYNTH_FILES=$design_files
 export KB_SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*"
 
+# the equivalence check reads the same libraries
+printf '%s\n' "${cell_libs[@]}" "${macro_libs[@]}" > "$out/libs.txt"
+
 gatesyn "$tools_dir/synth.tcl" > "$out/synth.log" 2>&1 || {
   tail -40 "$out/synth.log" >&2
   echo "synth: synthesis failed, see $out/synth.log" >&2

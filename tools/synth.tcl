@@ -16,7 +16,13 @@ set_design_rules -same_polarity
 
 read_sdc $::env(KB_SYNTH_SDC)
 
-synthesize
+# the stages and the reference serve the equivalence check
+if {[info exists ::env(KB_SYNTH_EQ)] && $::env(KB_SYNTH_EQ) ne ""} {
+  synthesize -stages $out/stages
+  write_reference -findings $out/ref.found $out/ref.v
+} else {
+  synthesize
+}
 write_netlist $out/netlist.v
 
 puts "KB-REPORT-BEGIN cell-usage"
@@ -28,3 +34,18 @@ puts "KB-REPORT-END worst-slack"
 puts "KB-REPORT-BEGIN checks"
 report_checks -path_count 5
 puts "KB-REPORT-END checks"
+
+# worst endpoints inside each instance of the top
+set instances [dict create]
+foreach cell [get_cells *] {
+  set name [get_name $cell]
+  if {[string first / $name] > 0} {
+    dict set instances [lindex [split $name /] 0] 1
+  }
+}
+puts "KB-REPORT-BEGIN unit-paths"
+foreach instance [lsort [dict keys $instances]] {
+  puts "== $instance"
+  report_checks -to [get_cells -hierarchical $instance/*] -format end -path_count 3
+}
+puts "KB-REPORT-END unit-paths"

@@ -73,6 +73,41 @@ def top_instances(netlist, top, modules):
     return instances
 
 
+def layout_estimate(log):
+    """Slack of the synthesis note that estimates wires, clock tree and port buffers."""
+    note = re.search(r"\[FLOW-040\][^\n]*", log)
+    if not note:
+        sys.exit("synth_report: the log has no layout estimate")
+    met = re.search(r"met with (-?[\d.]+) ps", note.group(0))
+    missed = re.search(r"missed by (-?[\d.]+) ps", note.group(0))
+    if met:
+        return met.group(1)
+    if missed:
+        return "-" + missed.group(1)
+    return "unknown"
+
+
+def cell_count(log):
+    note = re.search(r"\[FLOW-040\] (\d+) cells", log)
+    return note.group(1) if note else "unknown"
+
+
+def unit_paths(text):
+    """Table of the worst endpoints in each instance of the top."""
+    rows = ["%-16s %12s  %-60s %s" % ("instance", "slack_ps", "endpoint", "startpoint")]
+    instance = None
+    for line in text.splitlines():
+        header = re.match(r"^== (\S+)", line)
+        if header:
+            instance = header.group(1)
+            continue
+        path = re.match(r"^Endpoint (\S+), slack (\S+), from (\S+)", line)
+        if path and instance:
+            rows.append("%-16s %12s  %-60s %s" % (instance, path.group(2), path.group(1),
+                                                  path.group(3)))
+    return "\n".join(rows) + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--log", required=True)
@@ -112,7 +147,11 @@ def main():
     if not slack:
         sys.exit("synth_report: no worst slack in the log")
     with open(args.timing, "w") as report:
-        report.write("worst_setup_slack_ps %s\n\n" % slack.group(1))
+        report.write("worst_setup_slack_ps %s\n" % slack.group(1))
+        report.write("estimate_slack_ps %s\n" % layout_estimate(log))
+        report.write("cells %s\n\n" % cell_count(log))
+        report.write(unit_paths(section(log, "unit-paths")))
+        report.write("\n")
         report.write(section(log, "checks"))
 
     print(open(args.area).read(), end="")

@@ -43,3 +43,7 @@ $(1):
 	@$(BUILD)/$(1)/obj/sim +verilator+seed+$(SEED) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
 	@$(call kb_check_log,$(1))
 endef
+
+# layout and proof scripts
+PNR_RUN := tools/pnr.sh
+EQ_RUN := tools/eq.sh
