@@ -9,3 +9,6 @@ synth:
 
 synth-lib:
 	@$(SYNTH_RUN) kb_lib_top $(SYNTH_SDC) $(BUILD)/synth-lib $(LIB_BUILD)
+
+include mk/pnr.mk
+include mk/eq.mk

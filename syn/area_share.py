@@ -19,7 +19,8 @@ def main():
             fields = line.split()
             if len(fields) < 4:
                 continue
-            instance, module, standard = fields[0], fields[1], float(fields[2])
+            # the glue row has a space in its instance name, so fields count from the right
+            instance, module, standard = " ".join(fields[:-3]), fields[-3], float(fields[-2])
             if instance == "total":
                 total = standard
             elif module in SAMPLER_MODULES:

@@ -4,7 +4,10 @@ set clock_period 2500
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+# Jitter does not part the two edges of a hold check and skew is timed after the clock tree,
+# so hold takes less margin than setup.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # the bridge outside the block registers both sides
 set_input_delay -clock clk -max 500 $data_inputs
