@@ -64,6 +64,12 @@ module tb_kb_accum;
     forever #1 clk = !clk;
   end
 
+  // cycle watchdog, so a hang fails the test
+  initial begin
+    repeat (1_000_000) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in 1_000_000 cycles");
+  end
+
   // c_ready pulses, counted per buffer
   initial begin
     forever begin

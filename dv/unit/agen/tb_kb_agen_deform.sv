@@ -66,6 +66,12 @@ module tb_kb_agen_deform;
     forever #1 clk = !clk;
   end
 
+  // cycle watchdog, so a hang fails the test
+  initial begin
+    repeat (1_000_000) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in 1_000_000 cycles");
+  end
+
   function automatic void fail(string message);
     if (errors < 20) $display("  error at cycle %0d: %s", cycle, message);
     errors++;

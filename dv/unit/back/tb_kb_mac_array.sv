@@ -66,6 +66,12 @@ module tb_kb_mac_array;
     forever #1 clk = !clk;
   end
 
+  // cycle watchdog, so a hang fails the test
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in 2_000_000 cycles");
+  end
+
   function automatic void count(string name, bit ok);
     if (!group_checks.exists(name)) begin
       group_order.push_back(name);

@@ -85,6 +85,12 @@ module tb_kb_vpu;
     forever #1 clk = !clk;
   end
 
+  // cycle watchdog, so a hang fails the test
+  initial begin
+    repeat (1_000_000) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in 1_000_000 cycles");
+  end
+
   function automatic void count(string name, bit ok);
     if (!group_checks.exists(name)) begin
       group_order.push_back(name);

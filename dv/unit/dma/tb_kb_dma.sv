@@ -16,6 +16,12 @@ module tb_kb_dma;
     forever #1 clk = !clk;
   end
 
+  // cycle watchdog, so a hang fails the test
+  initial begin
+    repeat (4_000_000) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in 4_000_000 cycles");
+  end
+
   // design ports
   logic                             cmd_all_clear;
   logic                             cmd_all_abort;

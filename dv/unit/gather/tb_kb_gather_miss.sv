@@ -142,6 +142,12 @@ module tb_kb_gather_miss;
     forever #1 clk = !clk;
   end
 
+  // cycle watchdog, so a hang fails the test
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in 2_000_000 cycles");
+  end
+
   // memory image: one 128-bit word per 16-byte address
   function automatic logic [ActWordW-1:0] memory_word(longint addr);
     logic [63:0] a;

@@ -75,6 +75,12 @@ module tb_kb_interp;
     forever #1 clk = !clk;
   end
 
+  // cycle watchdog, so a hang fails the test
+  initial begin
+    repeat (2_000_000) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in 2_000_000 cycles");
+  end
+
   initial begin
     cycle = 0;
     forever begin
