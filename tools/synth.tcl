@@ -16,12 +16,18 @@ set_design_rules -same_polarity
 
 read_sdc $::env(KB_SYNTH_SDC)
 
+# effort of the build, medium unless KB_SYNTH_EFFORT names another
+set effort medium
+if {[info exists ::env(KB_SYNTH_EFFORT)] && $::env(KB_SYNTH_EFFORT) ne ""} {
+  set effort $::env(KB_SYNTH_EFFORT)
+}
+
 # the stages and the reference serve the equivalence check
 if {[info exists ::env(KB_SYNTH_EQ)] && $::env(KB_SYNTH_EQ) ne ""} {
-  synthesize -stages $out/stages
+  synthesize -effort $effort -stages $out/stages
   write_reference -findings $out/ref.found $out/ref.v
 } else {
-  synthesize
+  synthesize -effort $effort
 }
 write_netlist $out/netlist.v
 
