@@ -60,6 +60,7 @@ int main(int argc, char** argv) {
   std::vector<std::string> plusargs;
   std::string selection = "@ci";
   std::string skipped;
+  bool stop_on_fail = false;
   std::string seed_text;
   bool list = false;
   for (int index = 1; index < argc; ++index) {
@@ -72,6 +73,8 @@ int main(int argc, char** argv) {
       seed_text = argv[++index];
     } else if (argument.compare(0, 6, "+test=") == 0) {
       selection = argument.substr(6);
+    } else if (argument == "+stop_on_fail") {
+      stop_on_fail = true;
     } else if (argument.compare(0, 6, "+skip=") == 0) {
       skipped = argument.substr(6);
     } else if (argument.compare(0, 6, "+seed=") == 0) {
@@ -134,6 +137,7 @@ int main(int argc, char** argv) {
       ++failed;
       std::printf("FAIL %s seed %" PRIu64 ": %s\n", test->name.c_str(), context.options.seed,
                   context.log.first_error().c_str());
+      if (stop_on_fail) break;
     } else {
       ++passed;
       std::printf("PASS %s\n", test->name.c_str());
