@@ -31,9 +31,11 @@ help:
 	@echo "make mutants    mutant runs against their tests"
 	@echo "make ci         lint, test, elab and mutants, as CI runs them"
 	@echo "make synth      full-design synthesis, area by unit and worst slack"
+	@echo "make pnr        layout of every unit, sign-off at both corners"
+	@echo "make eq         netlists of every unit proved equal to their RTL"
 	@echo "make model      protocol models"
-	@echo "make coverage   line and branch coverage"
-	@echo "make formal     formal proofs"
+	@echo "make coverage   line and branch coverage (not declared yet, fails)"
+	@echo "make formal     formal proofs (not declared yet, fails)"
 	@echo "make clean      remove $(BUILD)/"
 
 # every stage runs, and the test summary is printed last

@@ -106,6 +106,8 @@ Depthwise layers keep 16 weights per channel group and tap, two such vectors to 
 
 The accumulator reads pixel p in cycle c and writes it in cycle c + 1, while the next step reads the other parity bank. A step whose pixel has the parity of the step that entered the array in the previous cycle therefore waits one cycle at the queue's output. The check sits after the queue because an idle cycle inserted before it would be absorbed by the queue.
 
+The scoreboard and the gather buffer's miss path follow the rules that their protocol models established, listed in the protocol models document under "Rules for the design". The miss engine (``kb_gather_miss``) and the deformable address generator (``kb_agen_deform``) implement them but are not yet part of the top level.
+
 Activation scratchpad mapping
 -----------------------------
 
