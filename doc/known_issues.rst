@@ -64,6 +64,8 @@ Targets not yet met or measured
      - Every unit's netlist is proved equal to its RTL by ``make eq``, but the proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes, so the top's glue and the reset synchronizer have no proof.
    * - Synthesized netlist in simulation
      - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
+   * - CI time of about ten minutes
+     - A clean clone takes about 20 minutes on an 8-core machine. Most of it is the 14 mutants judged by the top-level tests, each of which builds the whole design.
    * - Line and branch coverage of 90%, formal proofs
      - These CI stages start once every unit runs at the top level.
 

@@ -22,7 +22,7 @@ What runs end to end today, from descriptor fetch to the last write response, an
 - standard convolution with kernels of 1 to 7 in each direction, stride 1 or 2, dilation 1 to 4, padding with a pad value, any channel count, unaligned tensors and strides, input-channel slices for large windows and weight chunks of equal size;
 - depthwise convolution, 3 x 3 and 5 x 5;
 - matrix multiply as a 1 x 1 convolution;
-- INT8 and INT4 weights (1,024 MACs per cycle with INT4 on integer samples);
+- INT8 and INT4 weights;
 - requantization with bias, multiplier, rounding shift, zero point, ReLU and clip, and max pooling over 1 x 2, 2 x 1 and 2 x 2;
 - a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort.
 
@@ -41,6 +41,7 @@ Deformable convolution and offset output do not run yet: the descriptors are che
 | Share of address generator, gather buffer and interpolator in the standard-cell area | 7.0%, without the deformable parts, which are not wired in | at most 15% | `make synth` |
 | Worst setup slack at 2.5 ns, slow corner | -552 ps with an ideal clock, -45 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
 | Layout, unit by unit | 11 of 12 units routed with no DRC violation and no negative slack at both corners and proved equal to their RTL; `kb_gather` fails with 117 router DRC violations at its regfile macros. Run on a revision before the last sequencer and DMA changes | every block clean | `make pnr-<unit>` and `make eq` (see `syn/README.rst`) |
+| Mutants | 30 drawn, 28 killed, 2 waived as equivalent with their reasons | every mutant killed or waived, at most two waivers | `make mutants` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states | | `make model` |
 
 ## Documents
@@ -63,4 +64,4 @@ CI runs `bash .ci/run`, which installs what the build needs and then runs the te
 make ci
 ```
 
-`make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults) and `make mutants`. Outside CI, `make model` runs the protocol models and `make synth` synthesizes the design. The tools behind each step are listed in `tools/README.rst`.
+A clean clone passed it in 20 minutes on an 8-core machine, most of it in the mutant runs. `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults) and `make mutants`. Outside CI, `make model` runs the protocol models and `make synth` synthesizes the design. The tools behind each step are listed in `tools/README.rst`.
