@@ -14,4 +14,18 @@ rtl/chk/kb_mac_array_chk.sv
 rtl/chk/kb_accum_chk.sv
 rtl/chk/kb_vpu_chk.sv
 rtl/chk/kb_dma_chk.sv
-rtl/chk/kb_binds.sv
+rtl/chk/kb_host_if_bind.sv
+rtl/chk/kb_cmd_proc_bind.sv
+rtl/chk/kb_cmd_fetch_bind.sv
+rtl/chk/kb_cmd_walker_bind.sv
+rtl/chk/kb_cmd_sched_bind.sv
+rtl/chk/kb_agen_bind.sv
+rtl/chk/kb_gather_bind.sv
+rtl/chk/kb_tile_seq_bind.sv
+rtl/chk/kb_act_spad_bind.sv
+rtl/chk/kb_wgt_spad_bind.sv
+rtl/chk/kb_interp_bind.sv
+rtl/chk/kb_mac_array_bind.sv
+rtl/chk/kb_accum_bind.sv
+rtl/chk/kb_vpu_bind.sv
+rtl/chk/kb_dma_bind.sv

@@ -1,6 +1,6 @@
 ACCUM_TB_LISTS := rtl/lib/kb_lib.f rtl/kb_lib_sim.f
 ACCUM_TB_SOURCES := dv/unit/back/kb_back_tb.vlt rtl/kb_pkg.sv rtl/kb_accum.sv rtl/chk/kb_accum_chk.sv \
-  dv/unit/back/kb_accum_bind.sv dv/unit/accum/tb_kb_accum.sv
+  rtl/chk/kb_accum_bind.sv dv/unit/accum/tb_kb_accum.sv
 
 $(eval $(call kb_verilator_test,test-accum,tb_kb_accum,$(ACCUM_TB_LISTS),$(ACCUM_TB_SOURCES),,+seed=$(SEED)))
 

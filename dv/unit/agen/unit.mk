@@ -1,5 +1,5 @@
 AGEN_TB_SOURCES := rtl/kb_pkg.sv rtl/kb_gather_pkg.sv rtl/kb_agen_deform.sv \
-  rtl/chk/kb_agen_deform_chk.sv dv/unit/agen/kb_agen_deform_bind.sv \
+  rtl/chk/kb_agen_deform_chk.sv rtl/chk/kb_agen_deform_bind.sv \
   dv/unit/agen/tb_kb_agen_deform.sv
 AGEN_TB_LISTS := rtl/lib/kb_lib.f rtl/kb_lib_sim.f
 

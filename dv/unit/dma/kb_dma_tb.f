@@ -11,4 +11,4 @@ rtl/kb_dma_wr.sv
 rtl/kb_dma.sv
 dv/unit/dma/kb_dma_ref_pkg.sv
 rtl/chk/kb_dma_chk.sv
-dv/unit/dma/kb_dma_binds.sv
+rtl/chk/kb_dma_bind.sv

@@ -1,5 +1,5 @@
 GATHER_TB_SOURCES := rtl/kb_pkg.sv rtl/kb_gather_pkg.sv rtl/kb_gather_miss.sv \
-  rtl/chk/kb_gather_miss_chk.sv dv/unit/gather/kb_gather_miss_bind.sv \
+  rtl/chk/kb_gather_miss_chk.sv rtl/chk/kb_gather_miss_bind.sv \
   dv/unit/gather/tb_kb_gather_miss.sv
 GATHER_TB_LISTS := rtl/lib/kb_lib.f rtl/kb_lib_sim.f
 

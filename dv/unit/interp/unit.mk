@@ -1,5 +1,5 @@
 INTERP_TB_SOURCES := dv/unit/back/kb_back_tb.vlt rtl/kb_pkg.sv rtl/kb_interp.sv rtl/chk/kb_interp_chk.sv \
-  dv/unit/back/kb_interp_bind.sv dv/unit/interp/tb_kb_interp.sv dv/unit/interp/kb_interp_model.cpp
+  rtl/chk/kb_interp_bind.sv dv/unit/interp/tb_kb_interp.sv dv/unit/interp/kb_interp_model.cpp
 
 $(eval $(call kb_verilator_test,test-interp,tb_kb_interp,,$(INTERP_TB_SOURCES),,+seed=$(SEED)))
 

@@ -1,0 +1,21 @@
+bind kb_cmd_proc kb_cmd_proc_chk u_kb_cmd_proc_chk (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .cmd_dma_desc_valid_o   (cmd_dma_desc_valid_o),
+    .cmd_dma_desc_addr_o    (cmd_dma_desc_addr_o),
+    .cmd_dma_desc_ready_i   (cmd_dma_desc_ready_i),
+    .cmd_dma_load_valid_o   (cmd_dma_load_valid_o),
+    .cmd_dma_load_o         (cmd_dma_load_o),
+    .cmd_dma_load_ready_i   (cmd_dma_load_ready_i),
+    .cmd_dma_store_valid_o  (cmd_dma_store_valid_o),
+    .cmd_dma_store_o        (cmd_dma_store_o),
+    .cmd_dma_store_ready_i  (cmd_dma_store_ready_i),
+    .cmd_seq_compute_valid_o(cmd_seq_compute_valid_o),
+    .cmd_seq_compute_o      (cmd_seq_compute_o),
+    .cmd_seq_compute_ready_i(cmd_seq_compute_ready_i),
+    .cmd_vpu_post_valid_o   (cmd_vpu_post_valid_o),
+    .cmd_vpu_post_o         (cmd_vpu_post_o),
+    .cmd_vpu_post_ready_i   (cmd_vpu_post_ready_i),
+    .cmd_all_abort_o        (cmd_all_abort_o),
+    .cmd_all_clear_o        (cmd_all_clear_o)
+);

@@ -1,0 +1,20 @@
+bind kb_gather kb_gather_chk u_kb_gather_chk (
+    .clk_i                     (clk_i),
+    .rst_ni                    (rst_ni),
+    .cmd_all_clear_i           (cmd_all_clear_i),
+    .agen_gather_sample_valid_i(agen_gather_sample_valid_i),
+    .agen_gather_sample_i      (agen_gather_sample_i),
+    .agen_gather_sample_ready_o(agen_gather_sample_ready_o),
+    .gather_spad_rd_valid_o    (gather_spad_rd_valid_o),
+    .gather_spad_rd_lane_o     (gather_spad_rd_lane_o),
+    .gather_interp_valid_o     (gather_interp_valid_o),
+    .gather_interp_o           (gather_interp_o),
+    .seq_gather_wgt_ready_i    (seq_gather_wgt_ready_i),
+    .gather_seq_pass_pop_o     (gather_seq_pass_pop_o),
+    .gather_cmd_a_free_o       (gather_cmd_a_free_o),
+    .gather_cmd_a_free_buffer_o(gather_cmd_a_free_buffer_o),
+    .gather_dma_line_valid_o   (gather_dma_line_valid_o),
+    .pop                       (pop),
+    .head                      (head),
+    .head_valid                (head_valid)
+);
