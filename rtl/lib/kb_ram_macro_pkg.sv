@@ -13,13 +13,14 @@ package kb_ram_macro_pkg;
     MacroRam7_256x256,
     MacroRam7_64x256,
     MacroRam7_128x64,
+    MacroRam7_256x32,
     MacroRam7_2048x39,
     MacroRegfile128x64,
     MacroRegfile64x64,
     MacroRegfile32x46
   } macro_e;
 
-  localparam int unsigned NumSinglePort = 6;
+  localparam int unsigned NumSinglePort = 7;
   localparam int unsigned NumTwoPort = 3;
 
   localparam macro_e SinglePortMacros[NumSinglePort] = '{
@@ -28,6 +29,7 @@ package kb_ram_macro_pkg;
       MacroRam7_64x256,
       MacroRam256x64,
       MacroRam7_128x64,
+      MacroRam7_256x32,
       MacroRam7_2048x39
   };
 
@@ -44,6 +46,7 @@ package kb_ram_macro_pkg;
       MacroRam7_256x256:  return 256;
       MacroRam7_64x256:   return 64;
       MacroRam7_128x64:   return 128;
+      MacroRam7_256x32:   return 256;
       MacroRam7_2048x39:  return 2048;
       MacroRegfile128x64: return 128;
       MacroRegfile64x64:  return 64;
@@ -59,6 +62,7 @@ package kb_ram_macro_pkg;
       MacroRam7_256x256:  return 256;
       MacroRam7_64x256:   return 256;
       MacroRam7_128x64:   return 64;
+      MacroRam7_256x32:   return 32;
       MacroRam7_2048x39:  return 39;
       MacroRegfile128x64: return 64;
       MacroRegfile64x64:  return 64;
@@ -75,6 +79,7 @@ package kb_ram_macro_pkg;
       MacroRam7_256x256:  return 2752;
       MacroRam7_64x256:   return 1517;
       MacroRam7_128x64:   return 344;
+      MacroRam7_256x32:   return 344;
       MacroRam7_2048x39:  return 3354;
       MacroRegfile128x64: return 275;
       MacroRegfile64x64:  return 229;

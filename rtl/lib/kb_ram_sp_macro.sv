@@ -65,6 +65,16 @@ module kb_ram_sp_macro
           .rd_out (rdata_o)
       );
     end
+    MacroRam7_256x32: begin : g_ram7_256x32
+      fakeram7_256x32 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
     MacroRam7_2048x39: begin : g_ram7_2048x39
       fakeram7_2048x39 u_macro (
           .clk    (clk_i),
