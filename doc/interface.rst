@@ -312,7 +312,37 @@ Registers
      - ``PERF_CTRL``
      - W
      - 0
-     - Bit 0 written as 1 clears both counters, reads as zero
+     - Bit 0 written as 1 clears every performance counter, reads as zero
+   * - 0x03C
+     - ``PERF_STALL_EMPTY``
+     - RO
+     - 0
+     - Cycles with ``STATUS.BUSY`` set in which the sample queue was empty, wrapping at 2^32
+   * - 0x040
+     - ``PERF_STALL_MISS``
+     - RO
+     - 0
+     - Cycles with ``STATUS.BUSY`` set in which the head sample waited for its gather lines, wrapping at 2^32
+   * - 0x044
+     - ``PERF_STALL_WEIGHT``
+     - RO
+     - 0
+     - Cycles with ``STATUS.BUSY`` set in which the head sample waited for its weight block, wrapping at 2^32
+   * - 0x048
+     - ``PERF_STALL_HAZARD``
+     - RO
+     - 0
+     - Cycles with ``STATUS.BUSY`` set in which the head sample waited for the accumulator, wrapping at 2^32
+   * - 0x04C
+     - ``PERF_READS_PEAK``
+     - RO
+     - 0
+     - Bits 4:0, the largest number of AXI reads in flight in any cycle with ``STATUS.BUSY`` set
+   * - 0x050
+     - ``PERF_READS_SUM``
+     - RO
+     - 0
+     - Sum over cycles with ``STATUS.BUSY`` set of the number of AXI reads in flight, wrapping at 2^32
 
 Bits not named read as zero and ignore writes.
 
@@ -767,7 +797,7 @@ Concurrent requests
    * - ``INT_STATUS`` clear in the same cycle as an event of the same bit
      - The bit stays set.
    * - ``PERF_CTRL`` clear while counting
-     - Both counters read 0 in the next cycle and count on from there.
+     - Every counter reads 0 in the next cycle and counts on from there.
    * - Abort during an error drain, or error during an abort drain
      - One drain. At its end the abort completes and the error, if any, is recorded.
    * - An abort completing in the same cycle as a ``RING_TAIL`` write
@@ -787,3 +817,5 @@ Performance
 -----------
 
 ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
+
+The stall counters split the cycles in which no sample left the sample queue, the point after which every step reaches the array at a fixed latency. In each cycle with ``STATUS.BUSY`` set in which no sample leaves the queue, exactly one counter advances if the queue holds a sample, chosen in this order: ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_STALL_EMPTY`` advances in such a cycle when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding. A read is in flight from the cycle after its ``axi_ar*`` handshake to the cycle of its last data beat's handshake. The mean number of reads in flight is ``PERF_READS_SUM`` / ``PERF_CYCLES``.

@@ -4,78 +4,84 @@
 #include <stdint.h>
 
 /* register offsets */
-#define KB_REG_ID            0x000u
-#define KB_REG_CTRL          0x004u
-#define KB_REG_STATUS        0x008u
-#define KB_REG_INT_STATUS    0x00Cu
-#define KB_REG_INT_ENABLE    0x010u
-#define KB_REG_RING_BASE_LO  0x014u
-#define KB_REG_RING_BASE_HI  0x018u
-#define KB_REG_RING_SIZE     0x01Cu
-#define KB_REG_RING_HEAD     0x020u
-#define KB_REG_RING_TAIL     0x024u
-#define KB_REG_ERR_CODE      0x028u
-#define KB_REG_ERR_INDEX     0x02Cu
-#define KB_REG_PERF_CYCLES   0x030u
-#define KB_REG_PERF_MAC      0x034u
-#define KB_REG_PERF_CTRL     0x038u
+#define KB_REG_ID                   0x000u
+#define KB_REG_CTRL                 0x004u
+#define KB_REG_STATUS               0x008u
+#define KB_REG_INT_STATUS           0x00Cu
+#define KB_REG_INT_ENABLE           0x010u
+#define KB_REG_RING_BASE_LO         0x014u
+#define KB_REG_RING_BASE_HI         0x018u
+#define KB_REG_RING_SIZE            0x01Cu
+#define KB_REG_RING_HEAD            0x020u
+#define KB_REG_RING_TAIL            0x024u
+#define KB_REG_ERR_CODE             0x028u
+#define KB_REG_ERR_INDEX            0x02Cu
+#define KB_REG_PERF_CYCLES          0x030u
+#define KB_REG_PERF_MAC             0x034u
+#define KB_REG_PERF_CTRL            0x038u
+#define KB_REG_PERF_STALL_EMPTY     0x03Cu
+#define KB_REG_PERF_STALL_MISS      0x040u
+#define KB_REG_PERF_STALL_WEIGHT    0x044u
+#define KB_REG_PERF_STALL_HAZARD    0x048u
+#define KB_REG_PERF_READS_PEAK      0x04Cu
+#define KB_REG_PERF_READS_SUM       0x050u
 
-#define KB_ID_VALUE          0x4B420100u
+#define KB_ID_VALUE                 0x4B420100u
 
 /* CTRL */
-#define KB_CTRL_ENABLE       (1u << 0)
-#define KB_CTRL_ABORT        (1u << 1)
-#define KB_CTRL_ERR_CLR      (1u << 2)
+#define KB_CTRL_ENABLE              (1u << 0)
+#define KB_CTRL_ABORT               (1u << 1)
+#define KB_CTRL_ERR_CLR             (1u << 2)
 
 /* STATUS */
-#define KB_STATUS_BUSY       (1u << 0)
-#define KB_STATUS_HALTED     (1u << 1)
-#define KB_STATUS_ABORTING   (1u << 2)
+#define KB_STATUS_BUSY              (1u << 0)
+#define KB_STATUS_HALTED            (1u << 1)
+#define KB_STATUS_ABORTING          (1u << 2)
 
 /* INT_STATUS and INT_ENABLE */
-#define KB_INT_DONE          (1u << 0)
-#define KB_INT_ERROR         (1u << 1)
-#define KB_INT_ABORTED       (1u << 2)
+#define KB_INT_DONE                 (1u << 0)
+#define KB_INT_ERROR                (1u << 1)
+#define KB_INT_ABORTED              (1u << 2)
 
 /* PERF_CTRL */
-#define KB_PERF_CLEAR        (1u << 0)
+#define KB_PERF_CLEAR               (1u << 0)
 
-#define KB_RING_SIZE_LOG2_MAX 12u
-#define KB_RING_BASE_ALIGN    128u
+#define KB_RING_SIZE_LOG2_MAX       12u
+#define KB_RING_BASE_ALIGN          128u
 
 /* error codes */
-#define KB_ERR_NONE           0x00u
-#define KB_ERR_OPCODE         0x01u
-#define KB_ERR_RESERVED       0x02u
-#define KB_ERR_KERNEL         0x03u
-#define KB_ERR_STRIDE         0x04u
-#define KB_ERR_DILATION       0x05u
-#define KB_ERR_SIZE           0x06u
-#define KB_ERR_TILE_SHAPE     0x07u
-#define KB_ERR_TILE_FIT       0x08u
-#define KB_ERR_OFFSET_GROUPS  0x09u
-#define KB_ERR_ALIGN          0x0Au
-#define KB_ERR_DEFORM_LAYOUT  0x0Bu
-#define KB_ERR_DEFORM_PAD     0x0Cu
-#define KB_ERR_CHANNELS       0x0Du
-#define KB_ERR_POOL           0x0Eu
-#define KB_ERR_CLIP           0x0Fu
-#define KB_ERR_WEIGHT_WIDTH   0x10u
-#define KB_ERR_OUTPUT_MODE    0x11u
-#define KB_ERR_AXI_READ       0x20u
-#define KB_ERR_AXI_WRITE      0x21u
-#define KB_ERR_TAIL_RANGE     0x30u
+#define KB_ERR_NONE                 0x00u
+#define KB_ERR_OPCODE               0x01u
+#define KB_ERR_RESERVED             0x02u
+#define KB_ERR_KERNEL               0x03u
+#define KB_ERR_STRIDE               0x04u
+#define KB_ERR_DILATION             0x05u
+#define KB_ERR_SIZE                 0x06u
+#define KB_ERR_TILE_SHAPE           0x07u
+#define KB_ERR_TILE_FIT             0x08u
+#define KB_ERR_OFFSET_GROUPS        0x09u
+#define KB_ERR_ALIGN                0x0Au
+#define KB_ERR_DEFORM_LAYOUT        0x0Bu
+#define KB_ERR_DEFORM_PAD           0x0Cu
+#define KB_ERR_CHANNELS             0x0Du
+#define KB_ERR_POOL                 0x0Eu
+#define KB_ERR_CLIP                 0x0Fu
+#define KB_ERR_WEIGHT_WIDTH         0x10u
+#define KB_ERR_OUTPUT_MODE          0x11u
+#define KB_ERR_AXI_READ             0x20u
+#define KB_ERR_AXI_WRITE            0x21u
+#define KB_ERR_TAIL_RANGE           0x30u
 
 /* descriptor opcodes and pooling modes */
-#define KB_OP_CONV            0u
-#define KB_OP_DWCONV          1u
-#define KB_OP_DEFORM          2u
-#define KB_OP_MATMUL          3u
+#define KB_OP_CONV                  0u
+#define KB_OP_DWCONV                1u
+#define KB_OP_DEFORM                2u
+#define KB_OP_MATMUL                3u
 
-#define KB_POOL_NONE          0u
-#define KB_POOL_1X2           1u
-#define KB_POOL_2X1           2u
-#define KB_POOL_2X2           3u
+#define KB_POOL_NONE                0u
+#define KB_POOL_1X2                 1u
+#define KB_POOL_2X1                 2u
+#define KB_POOL_2X2                 3u
 
 /* descriptor word 0 */
 #define KB_CTRL_OPCODE_SHIFT        0u
