@@ -1,18 +1,23 @@
 module kb_agen
   import kb_pkg::*;
+  import kb_gather_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       cmd_all_clear_i,
-    input  logic       seq_agen_step_valid_i,
-    input  kb_step_t   seq_agen_step_i,
-    output logic       seq_agen_step_ready_o,
-    output logic       agen_gather_sample_valid_o,
-    output kb_sample_t agen_gather_sample_o,
-    input  logic       agen_gather_sample_ready_i,
-    input  logic       dma_spad_wr_valid_i,
-    input  kb_dma_wr_t dma_spad_wr_i,
-    output logic       agen_cmd_o_free_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            cmd_all_clear_i,
+    input  logic            seq_agen_step_valid_i,
+    input  kb_step_t        seq_agen_step_i,
+    input  kb_deform_step_t seq_agen_deform_i,
+    output logic            seq_agen_step_ready_o,
+    output logic            agen_gather_sample_valid_o,
+    output kb_sample_t      agen_gather_sample_o,
+    output kb_gather_line_t agen_gather_line_o,
+    input  logic            agen_gather_sample_ready_i,
+    input  logic            dma_spad_wr_valid_i,
+    input  kb_dma_wr_t      dma_spad_wr_i,
+    input  logic            vpu_agen_ofs_wr_valid_i,
+    input  kb_ofs_wr_t      vpu_agen_ofs_wr_i,
+    output logic            agen_cmd_o_free_o
 );
 
   typedef struct packed {
@@ -139,12 +144,16 @@ module kb_agen
   // The offset buffer and its release arrive with deformable sampling. Until then steps of
   // the deformable phase are sampled at their integer position.
   assign agen_cmd_o_free_o = 1'b0;
+  assign agen_gather_line_o = '0;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{
     dma_spad_wr_valid_i,
     dma_spad_wr_i,
+    seq_agen_deform_i,
+    vpu_agen_ofs_wr_valid_i,
+    vpu_agen_ofs_wr_i,
     seq_agen_step_i.tap,
     seq_agen_step_i.deform,
     seq_agen_step_i.mask_en,

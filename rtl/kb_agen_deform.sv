@@ -437,6 +437,7 @@ module kb_agen_deform
     dma_spad_wr_i.addr[10:OfsAddrW],
     dma_spad_wr_i.wide,
     dma_spad_wr_i.data[WgtWordW-1:OfsWordW],
+    vpu_agen_ofs_wr_i.strobe,
     seq_agen_step_i.int4,
     seq_agen_step_i.deform,
     seq_agen_step_i.second_absent,

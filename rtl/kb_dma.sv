@@ -82,7 +82,8 @@ module kb_dma
     // status
     output logic                             dma_cmd_error_o,
     output logic                             dma_cmd_error_write_o,
-    output logic                             dma_cmd_idle_o
+    output logic                             dma_cmd_idle_o,
+    output logic           [            4:0] dma_host_reads_o
 );
 
   localparam int unsigned BulkCountW = $clog2(ReadIds + 1);
@@ -303,6 +304,8 @@ module kb_dma
   assign unused_status = ^{axi_bid_i, bulk_count};
 
   // in a drain the abandoned work does not count
+  assign dma_host_reads_o = '0;
+
   assign dma_cmd_idle_o = !rd_outstanding && !wr_outstanding && !rd_ctx_busy && !rd_out_busy
       && (drain_q || (!rd_pending && !wr_pending && !(|load_busy)));
 

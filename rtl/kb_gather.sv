@@ -1,31 +1,34 @@
 module kb_gather
   import kb_pkg::*;
+  import kb_gather_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      cmd_all_clear_i,
-    input  logic                                      agen_gather_sample_valid_i,
-    input  kb_sample_t                                agen_gather_sample_i,
-    output logic                                      agen_gather_sample_ready_o,
-    output logic                                      gather_spad_rd_valid_o,
-    output logic                                      gather_spad_rd_buffer_o,
-    output kb_act_lane_t [         3:0]               gather_spad_rd_lane_o,
-    input  logic         [         3:0][ActWordW-1:0] spad_gather_rd_data_i,
-    output logic                                      gather_interp_valid_o,
-    output kb_blend_in_t                              gather_interp_o,
-    input  logic                                      seq_gather_wgt_ready_i,
-    output logic                                      gather_seq_pass_pop_o,
-    output logic                                      gather_cmd_a_free_o,
-    output logic                                      gather_cmd_a_free_buffer_o,
-    output logic                                      gather_dma_line_valid_o,
-    output logic         [AxiAddrW-1:0]               gather_dma_line_addr_o,
-    output logic                                      gather_dma_line_beats_o,
-    output logic         [         5:0]               gather_dma_line_tag_o,
-    input  logic                                      gather_dma_line_ready_i,
-    input  logic                                      dma_gather_line_valid_i,
-    input  logic         [         5:0]               dma_gather_line_tag_i,
-    input  logic                                      dma_gather_line_beat_i,
-    input  logic         [ActWordW-1:0]               dma_gather_line_data_i
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         cmd_all_clear_i,
+    input  logic                                         agen_gather_sample_valid_i,
+    input  kb_sample_t                                   agen_gather_sample_i,
+    input  kb_gather_line_t                              agen_gather_line_i,
+    output logic                                         agen_gather_sample_ready_o,
+    output logic                                         gather_spad_rd_valid_o,
+    output logic                                         gather_spad_rd_buffer_o,
+    output kb_act_lane_t    [         3:0]               gather_spad_rd_lane_o,
+    input  logic            [         3:0][ActWordW-1:0] spad_gather_rd_data_i,
+    output logic                                         gather_interp_valid_o,
+    output kb_blend_in_t                                 gather_interp_o,
+    input  logic                                         seq_gather_wgt_ready_i,
+    output logic                                         gather_seq_pass_pop_o,
+    output logic                                         gather_cmd_a_free_o,
+    output logic                                         gather_cmd_a_free_buffer_o,
+    output logic                                         gather_dma_line_valid_o,
+    output logic            [AxiAddrW-1:0]               gather_dma_line_addr_o,
+    output logic                                         gather_dma_line_beats_o,
+    output logic            [         5:0]               gather_dma_line_tag_o,
+    input  logic                                         gather_dma_line_ready_i,
+    input  logic                                         dma_gather_line_valid_i,
+    input  logic            [         5:0]               dma_gather_line_tag_i,
+    input  logic                                         dma_gather_line_beat_i,
+    input  logic            [ActWordW-1:0]               dma_gather_line_data_i,
+    output kb_stall_t                                    gather_host_stall_o
 );
 
   // The queue must cover the memory latency that misses will add, so the walker keeps
@@ -51,10 +54,8 @@ module kb_gather
   logic         [SampleCountW-1:0] queue_count;
 
   logic                            pop;
-  logic                            parity_ok;
+  logic                            hazard_ok;
   logic                            weights_ok;
-  logic                            popped_q;
-  logic                            popped_parity_q;
 
   logic                            read_valid_q;
   gather_read_t                    read_q;
@@ -77,34 +78,24 @@ module kb_gather
       .count_o    (queue_count)
   );
 
-  // Same-parity steps on consecutive cycles would meet on one accumulator bank. Everything
-  // after the pop runs at fixed latency, so this is the last place a bubble can be added.
-  assign parity_ok = !popped_q || (head.tag.pixel[0] != popped_parity_q);
+  // Everything after the pop runs at fixed latency, so this is the last place where a
+  // bubble for the accumulator can be added.
+  kb_acc_hazard u_acc_hazard (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_all_clear_i(cmd_all_clear_i),
+      .head_tag_i     (head.tag),
+      .head_clear_o   (hazard_ok),
+      .head_issue_i   (pop)
+  );
+
   assign weights_ok = !head.tag.pass_start || seq_gather_wgt_ready_i;
-  assign pop = head_valid && parity_ok && weights_ok && !cmd_all_clear_i;
+  assign pop = head_valid && hazard_ok && weights_ok && !cmd_all_clear_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      popped_q <= 1'b0;
-    end else if (cmd_all_clear_i) begin
-      popped_q <= 1'b0;
-    end else begin
-      popped_q <= pop;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      popped_parity_q <= 1'b0;
-    end else if (pop) begin
-      popped_parity_q <= head.tag.pixel[0];
-    end
-  end
-
-  assign gather_seq_pass_pop_o   = pop && head.tag.pass_start;
+  assign gather_seq_pass_pop_o = pop && head.tag.pass_start;
 
   // scratchpad read of the popped sample
-  assign gather_spad_rd_valid_o  = pop && !head.pad;
+  assign gather_spad_rd_valid_o = pop && !head.pad;
   assign gather_spad_rd_buffer_o = head.tag.a_buffer;
 
   always_comb begin
@@ -170,6 +161,7 @@ module kb_gather
   assign gather_dma_line_addr_o = '0;
   assign gather_dma_line_beats_o = 1'b0;
   assign gather_dma_line_tag_o = '0;
+  assign gather_host_stall_o = '0;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
@@ -177,6 +169,7 @@ module kb_gather
     queue_count,
     head.hit,
     head.slot,
+    agen_gather_line_i,
     gather_dma_line_ready_i,
     dma_gather_line_valid_i,
     dma_gather_line_tag_i,

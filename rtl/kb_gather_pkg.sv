@@ -3,9 +3,7 @@ package kb_gather_pkg;
   import kb_pkg::*;
 
   // deformable inputs are read in 16-byte pixels, so line addresses drop the low bits
-  localparam int unsigned LineAlignW = 4;
-  localparam int unsigned LineAddrW = AxiAddrW - LineAlignW;
-  localparam int unsigned StrideW = 32 - LineAlignW;
+  localparam int unsigned StrideW = LineStrideW;
   localparam int unsigned CoordW = PosW + 1;
 
   // miss slots and the line table, one pool for even rows and one for odd rows
@@ -18,10 +16,8 @@ package kb_gather_pkg;
   localparam int unsigned UserW = 6;
   localparam int unsigned LinePixels = 2;
 
-  // offset buffer: record r holds words 4r to 4r + 2, word 4r + 3 is not stored
+  // offset buffer records
   localparam int unsigned OfsRecords = 128;
-  localparam int unsigned OfsRecordW = 7;
-  localparam int unsigned OfsWordW = 128;
   localparam int unsigned OffsetW = 16;
   localparam int unsigned MaskW = 8;
 
@@ -60,11 +56,5 @@ package kb_gather_pkg;
     logic [LinePools-1:0][EntryW-1:0] entry;
     logic                             y0_odd;
   } kb_miss_slot_t;
-
-  // offset buffer write from the post-processor in offset mode
-  typedef struct packed {
-    logic [OfsAddrW-1:0] addr;
-    logic [OfsWordW-1:0] data;
-  } kb_ofs_wr_t;
 
 endpackage

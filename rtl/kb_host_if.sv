@@ -17,6 +17,8 @@ module kb_host_if
     output kb_host_cmd_t                  host_cmd_pulse_o,
     input  kb_cmd_status_t                cmd_host_status_i,
     input  logic                          mac_host_fire_i,
+    input  kb_stall_t                     gather_host_stall_i,
+    input  logic           [         4:0] dma_host_reads_i,
     output logic                          irq_o
 );
 
@@ -379,6 +381,11 @@ module kb_host_if
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0]};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_perf_inputs;
+  assign unused_perf_inputs = ^{gather_host_stall_i, dma_host_reads_i};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -41,6 +41,8 @@ package kb_pkg;
   localparam int unsigned ParAddrW = 4;
   localparam int unsigned OfsWords = 512;
   localparam int unsigned OfsAddrW = 9;
+  localparam int unsigned OfsWordW = 128;
+  localparam int unsigned OfsRecordW = 7;
 
   // image coordinates
   localparam int unsigned DimW = 12;
@@ -49,6 +51,11 @@ package kb_pkg;
   localparam int unsigned TapW = 6;
   localparam int unsigned FracW = 6;
   localparam int unsigned RingIdxW = 12;
+
+  // gather lines, in 16-byte units
+  localparam int unsigned LineAlignW = 4;
+  localparam int unsigned LineAddrW = AxiAddrW - LineAlignW;
+  localparam int unsigned LineStrideW = 32 - LineAlignW;
 
   // descriptor ring
   localparam int unsigned DescBytes = 128;
@@ -109,6 +116,12 @@ package kb_pkg;
   localparam logic [ApbAddrW-1:0] RegPerfCycles = 12'h030;
   localparam logic [ApbAddrW-1:0] RegPerfMac = 12'h034;
   localparam logic [ApbAddrW-1:0] RegPerfCtrl = 12'h038;
+  localparam logic [ApbAddrW-1:0] RegPerfStallEmpty = 12'h03c;
+  localparam logic [ApbAddrW-1:0] RegPerfStallMiss = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegPerfStallWeight = 12'h044;
+  localparam logic [ApbAddrW-1:0] RegPerfStallHazard = 12'h048;
+  localparam logic [ApbAddrW-1:0] RegPerfReadsPeak = 12'h04c;
+  localparam logic [ApbAddrW-1:0] RegPerfReadsSum = 12'h050;
   localparam logic [ApbDataW-1:0] IdValue = 32'h4b42_0100;
   localparam int unsigned RingSizeLog2Max = 12;
 
@@ -309,6 +322,15 @@ package kb_pkg;
     logic                   a_last;
     logic                   group_odd;
     logic [GroupW-1:0]      group_last;
+    // deformable phase, line addresses in 16-byte units
+    logic                   pair;
+    logic [GroupW-1:0]      ofs_group_size;
+    logic                   o_last;
+    logic [LineAddrW-1:0]   line_base;
+    logic [LineStrideW-1:0] line_row_stride;
+    logic [LineStrideW-1:0] line_group_stride;
+    logic [HalfWidthW-1:0]  window_h;
+    logic [HalfWidthW-1:0]  window_w;
   } kb_compute_t;
 
   typedef struct packed {
@@ -325,6 +347,8 @@ package kb_pkg;
     logic [7:0] clip_min;
     logic [7:0] clip_max;
     logic       offsets_mode;
+    logic       offsets_store;
+    logic       c_both;
     logic [1:0] offset_groups_log2;
     logic [1:0] og_index;
     logic       o_first;
@@ -341,6 +365,11 @@ package kb_pkg;
     logic              a_done;
     logic              a_buffer;
     logic              instr_last;
+    // deformable pairs and INT4 staging
+    logic              stage_low;
+    logic              replay;
+    logic              replay_write;
+    logic              acc_map_low;
   } kb_step_tag_t;
 
   // tile sequencer to address generator
@@ -433,6 +462,21 @@ package kb_pkg;
     logic                wide;
     logic [WgtWordW-1:0] data;
   } kb_dma_wr_t;
+
+  // offset buffer write, one 16-byte word with a strobe per 4 bytes
+  typedef struct packed {
+    logic [OfsAddrW-1:0] addr;
+    logic [OfsWordW-1:0] data;
+    logic [OfsWordW/32-1:0] strobe;
+  } kb_ofs_wr_t;
+
+  // why no sample left the sample queue in a cycle, at most one bit set
+  typedef struct packed {
+    logic empty;
+    logic miss;
+    logic weight;
+    logic hazard;
+  } kb_stall_t;
 
   // store stream from the post-processor
   typedef struct packed {

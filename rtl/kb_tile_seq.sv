@@ -1,29 +1,31 @@
 module kb_tile_seq
   import kb_pkg::*;
+  import kb_gather_pkg::*;
 #(
     parameter int unsigned PopToCopy = 3
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       cmd_all_clear_i,
-    input  logic                       cmd_seq_compute_valid_i,
-    input  kb_compute_t                cmd_seq_compute_i,
-    output logic                       cmd_seq_compute_ready_o,
-    output logic                       seq_agen_step_valid_o,
-    output kb_step_t                   seq_agen_step_o,
-    input  logic                       seq_agen_step_ready_i,
-    output logic                       seq_wspad_rd_valid_o,
-    output logic                       seq_wspad_rd_buffer_o,
-    output logic        [WgtAddrW-1:0] seq_wspad_rd_addr_o,
-    input  logic        [WgtWordW-1:0] wspad_seq_rd_data_i,
-    output logic                       seq_mac_shadow_we_o,
-    output logic        [         3:0] seq_mac_shadow_row_o,
-    output logic        [WgtWordW-1:0] seq_mac_shadow_data_o,
-    input  logic                       mac_seq_swap_i,
-    output logic                       seq_gather_wgt_ready_o,
-    input  logic                       gather_seq_pass_pop_i,
-    output logic                       seq_cmd_w_free_o,
-    output logic                       seq_cmd_w_free_buffer_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           cmd_all_clear_i,
+    input  logic                           cmd_seq_compute_valid_i,
+    input  kb_compute_t                    cmd_seq_compute_i,
+    output logic                           cmd_seq_compute_ready_o,
+    output logic                           seq_agen_step_valid_o,
+    output kb_step_t                       seq_agen_step_o,
+    output kb_deform_step_t                seq_agen_deform_o,
+    input  logic                           seq_agen_step_ready_i,
+    output logic                           seq_wspad_rd_valid_o,
+    output logic                           seq_wspad_rd_buffer_o,
+    output logic            [WgtAddrW-1:0] seq_wspad_rd_addr_o,
+    input  logic            [WgtWordW-1:0] wspad_seq_rd_data_i,
+    output logic                           seq_mac_shadow_we_o,
+    output logic            [         3:0] seq_mac_shadow_row_o,
+    output logic            [WgtWordW-1:0] seq_mac_shadow_data_o,
+    input  logic                           mac_seq_swap_i,
+    output logic                           seq_gather_wgt_ready_o,
+    input  logic                           gather_seq_pass_pop_i,
+    output logic                           seq_cmd_w_free_o,
+    output logic                           seq_cmd_w_free_buffer_o
 );
 
   logic walk_cmd_ready;
@@ -35,6 +37,7 @@ module kb_tile_seq
   assign cmd_seq_compute_ready_o = walk_cmd_ready && feed_cmd_ready;
   assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o;
   assign compute_depthwise = (cmd_seq_compute_i.op == OpDwConv);
+  assign seq_agen_deform_o = '0;
 
   kb_tile_seq_walk u_walk (
       .clk_i                (clk_i),

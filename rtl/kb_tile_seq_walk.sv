@@ -288,6 +288,10 @@ module kb_tile_seq_walk
     seq_agen_step_o.tag.a_done = last_step && walk_cmd_q.a_last;
     seq_agen_step_o.tag.a_buffer = walk_cmd_q.a_buffer;
     seq_agen_step_o.tag.instr_last = last_step;
+    seq_agen_step_o.tag.stage_low = 1'b0;
+    seq_agen_step_o.tag.replay = 1'b0;
+    seq_agen_step_o.tag.replay_write = 1'b0;
+    seq_agen_step_o.tag.acc_map_low = 1'b0;
     seq_agen_step_o.pos_y = walk_q.pos_y;
     seq_agen_step_o.pos_x = walk_q.pos_x;
     seq_agen_step_o.group = walk_q.group;
@@ -311,7 +315,15 @@ module kb_tile_seq_walk
   assign unused_inputs = ^{
     cmd_walk_i.offset_groups_log2,
     cmd_walk_i.w_buffer,
-    cmd_walk_i.group_odd
+    cmd_walk_i.group_odd,
+    cmd_walk_i.pair,
+    cmd_walk_i.ofs_group_size,
+    cmd_walk_i.o_last,
+    cmd_walk_i.line_base,
+    cmd_walk_i.line_row_stride,
+    cmd_walk_i.line_group_stride,
+    cmd_walk_i.window_h,
+    cmd_walk_i.window_w
   };
   // verilator lint_on UNUSEDSIGNAL
 

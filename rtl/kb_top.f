@@ -1,6 +1,7 @@
 rtl/kb_pkg.sv
 rtl/kb_cmd_pkg.sv
 rtl/kb_dma_pkg.sv
+rtl/kb_gather_pkg.sv
 -f rtl/lib/kb_lib.f
 rtl/kb_host_if.sv
 rtl/kb_cmd_arith.sv
@@ -23,6 +24,7 @@ rtl/kb_tile_seq_walk.sv
 rtl/kb_tile_seq_feed.sv
 rtl/kb_tile_seq.sv
 rtl/kb_agen.sv
+rtl/kb_acc_hazard.sv
 rtl/kb_gather.sv
 rtl/kb_interp.sv
 rtl/kb_mac_column.sv

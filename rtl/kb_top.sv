@@ -54,117 +54,124 @@ module kb_top
     output logic irq_o
 );
 
-  logic                                           rst_n;
+  logic                                                           rst_n;
 
   // host and command processor
-  kb_host_cfg_t                                   host_cmd_cfg;
-  kb_host_cmd_t                                   host_cmd_pulse;
-  kb_cmd_status_t                                 cmd_host_status;
-  logic                                           mac_host_fire;
+  kb_host_cfg_t                                                   host_cmd_cfg;
+  kb_host_cmd_t                                                   host_cmd_pulse;
+  kb_cmd_status_t                                                 cmd_host_status;
+  logic                                                           mac_host_fire;
 
   // descriptor fetch
-  logic                                           cmd_dma_desc_valid;
-  logic           [   AxiAddrW-1:0]               cmd_dma_desc_addr;
-  logic                                           dma_cmd_desc_ready;
-  logic                                           dma_cmd_desc_valid;
-  logic           [   AxiDataW-1:0]               dma_cmd_desc_data;
-  logic                                           dma_cmd_desc_last;
+  logic                                                           cmd_dma_desc_valid;
+  logic                           [   AxiAddrW-1:0]               cmd_dma_desc_addr;
+  logic                                                           dma_cmd_desc_ready;
+  logic                                                           dma_cmd_desc_valid;
+  logic                           [   AxiDataW-1:0]               dma_cmd_desc_data;
+  logic                                                           dma_cmd_desc_last;
 
   // instructions
-  logic           [LoadClasses-1:0]               cmd_dma_load_valid;
-  kb_load_t       [LoadClasses-1:0]               cmd_dma_load;
-  logic           [LoadClasses-1:0]               dma_cmd_load_ready;
-  logic           [LoadClasses-1:0]               dma_cmd_load_done;
-  logic                                           cmd_dma_store_valid;
-  kb_store_t                                      cmd_dma_store;
-  logic                                           dma_cmd_store_ready;
-  logic                                           dma_cmd_store_done;
-  logic                                           cmd_seq_compute_valid;
-  kb_compute_t                                    cmd_seq_compute;
-  logic                                           cmd_seq_compute_ready;
-  logic                                           cmd_vpu_post_valid;
-  kb_post_t                                       cmd_vpu_post;
-  logic                                           cmd_vpu_post_ready;
+  logic                           [LoadClasses-1:0]               cmd_dma_load_valid;
+  kb_load_t                       [LoadClasses-1:0]               cmd_dma_load;
+  logic                           [LoadClasses-1:0]               dma_cmd_load_ready;
+  logic                           [LoadClasses-1:0]               dma_cmd_load_done;
+  logic                                                           cmd_dma_store_valid;
+  kb_store_t                                                      cmd_dma_store;
+  logic                                                           dma_cmd_store_ready;
+  logic                                                           dma_cmd_store_done;
+  logic                                                           cmd_seq_compute_valid;
+  kb_compute_t                                                    cmd_seq_compute;
+  logic                                                           cmd_seq_compute_ready;
+  logic                                                           cmd_vpu_post_valid;
+  kb_post_t                                                       cmd_vpu_post;
+  logic                                                           cmd_vpu_post_ready;
 
   // errors, abort and clear
-  logic                                           dma_cmd_error;
-  logic                                           dma_cmd_error_write;
-  logic                                           dma_cmd_idle;
-  logic                                           cmd_all_abort;
-  logic                                           cmd_all_clear;
+  logic                                                           dma_cmd_error;
+  logic                                                           dma_cmd_error_write;
+  logic                                                           dma_cmd_idle;
+  logic                                                           cmd_all_abort;
+  logic                                                           cmd_all_clear;
 
   // token events
-  kb_events_t                                     unit_cmd_events;
-  logic                                           gather_cmd_a_free;
-  logic                                           gather_cmd_a_free_buffer;
-  logic                                           seq_cmd_w_free;
-  logic                                           seq_cmd_w_free_buffer;
-  logic                                           acc_cmd_c_ready;
-  logic                                           acc_cmd_c_ready_buffer;
-  logic                                           vpu_cmd_c_free;
-  logic                                           vpu_cmd_c_free_buffer;
-  logic                                           vpu_cmd_p_free;
-  logic                                           vpu_cmd_p_free_buffer;
-  logic                                           vpu_cmd_o_ready;
-  logic                                           agen_cmd_o_free;
+  kb_events_t                                                     unit_cmd_events;
+  logic                                                           gather_cmd_a_free;
+  logic                                                           gather_cmd_a_free_buffer;
+  logic                                                           seq_cmd_w_free;
+  logic                                                           seq_cmd_w_free_buffer;
+  logic                                                           acc_cmd_c_ready;
+  logic                                                           acc_cmd_c_ready_buffer;
+  logic                                                           vpu_cmd_c_free;
+  logic                                                           vpu_cmd_c_free_buffer;
+  logic                                                           vpu_cmd_p_free;
+  logic                                                           vpu_cmd_p_free_buffer;
+  logic                                                           vpu_cmd_o_ready;
+  logic                                                           agen_cmd_o_free;
+  // offsets and performance events
+  logic                                                           vpu_agen_ofs_wr_valid;
+  kb_ofs_wr_t                                                     vpu_agen_ofs_wr;
+  kb_gather_pkg::kb_deform_step_t                                 seq_agen_deform;
+  kb_gather_pkg::kb_gather_line_t                                 agen_gather_line;
+  kb_stall_t                                                      gather_host_stall;
+  logic                           [            4:0]               dma_host_reads;
 
   // on-chip writes from the DMA
-  logic                                           dma_spad_wr_valid;
-  kb_dma_wr_t                                     dma_spad_wr;
+  logic                                                           dma_spad_wr_valid;
+  kb_dma_wr_t                                                     dma_spad_wr;
 
   // store stream
-  logic                                           vpu_dma_store_valid;
-  kb_store_word_t                                 vpu_dma_store;
-  logic                                           vpu_dma_store_ready;
+  logic                                                           vpu_dma_store_valid;
+  kb_store_word_t                                                 vpu_dma_store;
+  logic                                                           vpu_dma_store_ready;
 
   // gather line reads
-  logic                                           gather_dma_line_valid;
-  logic           [   AxiAddrW-1:0]               gather_dma_line_addr;
-  logic                                           gather_dma_line_beats;
-  logic           [            5:0]               gather_dma_line_tag;
-  logic                                           gather_dma_line_ready;
-  logic                                           dma_gather_line_valid;
-  logic           [            5:0]               dma_gather_line_tag;
-  logic                                           dma_gather_line_beat;
-  logic           [   AxiDataW-1:0]               dma_gather_line_data;
+  logic                                                           gather_dma_line_valid;
+  logic                           [   AxiAddrW-1:0]               gather_dma_line_addr;
+  logic                                                           gather_dma_line_beats;
+  logic                           [            5:0]               gather_dma_line_tag;
+  logic                                                           gather_dma_line_ready;
+  logic                                                           dma_gather_line_valid;
+  logic                           [            5:0]               dma_gather_line_tag;
+  logic                                                           dma_gather_line_beat;
+  logic                           [   AxiDataW-1:0]               dma_gather_line_data;
 
   // compute pipeline
-  logic                                           seq_agen_step_valid;
-  kb_step_t                                       seq_agen_step;
-  logic                                           seq_agen_step_ready;
-  logic                                           agen_gather_sample_valid;
-  kb_sample_t                                     agen_gather_sample;
-  logic                                           agen_gather_sample_ready;
-  logic                                           gather_spad_rd_valid;
-  logic                                           gather_spad_rd_buffer;
-  kb_act_lane_t   [            3:0]               gather_spad_rd_lane;
-  logic           [            3:0][ActWordW-1:0] spad_gather_rd_data;
-  logic                                           gather_interp_valid;
-  kb_blend_in_t                                   gather_interp;
-  logic                                           interp_mac_valid;
-  kb_act_vec_t                                    interp_mac;
-  logic                                           seq_gather_wgt_ready;
-  logic                                           gather_seq_pass_pop;
+  logic                                                           seq_agen_step_valid;
+  kb_step_t                                                       seq_agen_step;
+  logic                                                           seq_agen_step_ready;
+  logic                                                           agen_gather_sample_valid;
+  kb_sample_t                                                     agen_gather_sample;
+  logic                                                           agen_gather_sample_ready;
+  logic                                                           gather_spad_rd_valid;
+  logic                                                           gather_spad_rd_buffer;
+  kb_act_lane_t                   [            3:0]               gather_spad_rd_lane;
+  logic                           [            3:0][ActWordW-1:0] spad_gather_rd_data;
+  logic                                                           gather_interp_valid;
+  kb_blend_in_t                                                   gather_interp;
+  logic                                                           interp_mac_valid;
+  kb_act_vec_t                                                    interp_mac;
+  logic                                                           seq_gather_wgt_ready;
+  logic                                                           gather_seq_pass_pop;
 
   // weights
-  logic                                           seq_wspad_rd_valid;
-  logic                                           seq_wspad_rd_buffer;
-  logic           [   WgtAddrW-1:0]               seq_wspad_rd_addr;
-  logic           [   WgtWordW-1:0]               wspad_seq_rd_data;
-  logic                                           seq_mac_shadow_we;
-  logic           [            3:0]               seq_mac_shadow_row;
-  logic           [   WgtWordW-1:0]               seq_mac_shadow_data;
-  logic                                           mac_seq_swap;
+  logic                                                           seq_wspad_rd_valid;
+  logic                                                           seq_wspad_rd_buffer;
+  logic                           [   WgtAddrW-1:0]               seq_wspad_rd_addr;
+  logic                           [   WgtWordW-1:0]               wspad_seq_rd_data;
+  logic                                                           seq_mac_shadow_we;
+  logic                           [            3:0]               seq_mac_shadow_row;
+  logic                           [   WgtWordW-1:0]               seq_mac_shadow_data;
+  logic                                                           mac_seq_swap;
 
   // accumulator
-  logic                                           mac_acc_read_valid;
-  kb_acc_read_t                                   mac_acc_read;
-  logic                                           mac_acc_csa_valid;
-  kb_acc_csa_t                                    mac_acc_csa;
-  logic                                           vpu_acc_rd_valid;
-  logic                                           vpu_acc_rd_buffer;
-  logic           [     PixelW-1:0]               vpu_acc_rd_pixel;
-  logic           [  ArrayCols-1:0][    AccW-1:0] acc_vpu_rd_data;
+  logic                                                           mac_acc_read_valid;
+  kb_acc_read_t                                                   mac_acc_read;
+  logic                                                           mac_acc_csa_valid;
+  kb_acc_csa_t                                                    mac_acc_csa;
+  logic                                                           vpu_acc_rd_valid;
+  logic                                                           vpu_acc_rd_buffer;
+  logic                           [     PixelW-1:0]               vpu_acc_rd_pixel;
+  logic                           [  ArrayCols-1:0][    AccW-1:0] acc_vpu_rd_data;
 
   kb_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -173,23 +180,25 @@ module kb_top
   );
 
   kb_host_if u_host_if (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .apb_psel_i       (apb_psel_i),
-      .apb_penable_i    (apb_penable_i),
-      .apb_pwrite_i     (apb_pwrite_i),
-      .apb_paddr_i      (apb_paddr_i),
-      .apb_pwdata_i     (apb_pwdata_i),
-      .apb_pstrb_i      (apb_pstrb_i),
-      .apb_pprot_i      (apb_pprot_i),
-      .apb_prdata_o     (apb_prdata_o),
-      .apb_pready_o     (apb_pready_o),
-      .apb_pslverr_o    (apb_pslverr_o),
-      .host_cmd_cfg_o   (host_cmd_cfg),
-      .host_cmd_pulse_o (host_cmd_pulse),
-      .cmd_host_status_i(cmd_host_status),
-      .mac_host_fire_i  (mac_host_fire),
-      .irq_o            (irq_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .apb_psel_i         (apb_psel_i),
+      .apb_penable_i      (apb_penable_i),
+      .apb_pwrite_i       (apb_pwrite_i),
+      .apb_paddr_i        (apb_paddr_i),
+      .apb_pwdata_i       (apb_pwdata_i),
+      .apb_pstrb_i        (apb_pstrb_i),
+      .apb_pprot_i        (apb_pprot_i),
+      .apb_prdata_o       (apb_prdata_o),
+      .apb_pready_o       (apb_pready_o),
+      .apb_pslverr_o      (apb_pslverr_o),
+      .host_cmd_cfg_o     (host_cmd_cfg),
+      .host_cmd_pulse_o   (host_cmd_pulse),
+      .cmd_host_status_i  (cmd_host_status),
+      .mac_host_fire_i    (mac_host_fire),
+      .gather_host_stall_i(gather_host_stall),
+      .dma_host_reads_i   (dma_host_reads),
+      .irq_o              (irq_o)
   );
 
   // token events
@@ -313,7 +322,8 @@ module kb_top
       .dma_spad_wr_o          (dma_spad_wr),
       .dma_cmd_error_o        (dma_cmd_error),
       .dma_cmd_error_write_o  (dma_cmd_error_write),
-      .dma_cmd_idle_o         (dma_cmd_idle)
+      .dma_cmd_idle_o         (dma_cmd_idle),
+      .dma_host_reads_o       (dma_host_reads)
   );
 
   kb_act_spad u_act_spad (
@@ -347,6 +357,7 @@ module kb_top
       .cmd_seq_compute_ready_o(cmd_seq_compute_ready),
       .seq_agen_step_valid_o  (seq_agen_step_valid),
       .seq_agen_step_o        (seq_agen_step),
+      .seq_agen_deform_o      (seq_agen_deform),
       .seq_agen_step_ready_i  (seq_agen_step_ready),
       .seq_wspad_rd_valid_o   (seq_wspad_rd_valid),
       .seq_wspad_rd_buffer_o  (seq_wspad_rd_buffer),
@@ -368,12 +379,16 @@ module kb_top
       .cmd_all_clear_i           (cmd_all_clear),
       .seq_agen_step_valid_i     (seq_agen_step_valid),
       .seq_agen_step_i           (seq_agen_step),
+      .seq_agen_deform_i         (seq_agen_deform),
       .seq_agen_step_ready_o     (seq_agen_step_ready),
       .agen_gather_sample_valid_o(agen_gather_sample_valid),
       .agen_gather_sample_o      (agen_gather_sample),
+      .agen_gather_line_o        (agen_gather_line),
       .agen_gather_sample_ready_i(agen_gather_sample_ready),
       .dma_spad_wr_valid_i       (dma_spad_wr_valid),
       .dma_spad_wr_i             (dma_spad_wr),
+      .vpu_agen_ofs_wr_valid_i   (vpu_agen_ofs_wr_valid),
+      .vpu_agen_ofs_wr_i         (vpu_agen_ofs_wr),
       .agen_cmd_o_free_o         (agen_cmd_o_free)
   );
 
@@ -383,6 +398,7 @@ module kb_top
       .cmd_all_clear_i           (cmd_all_clear),
       .agen_gather_sample_valid_i(agen_gather_sample_valid),
       .agen_gather_sample_i      (agen_gather_sample),
+      .agen_gather_line_i        (agen_gather_line),
       .agen_gather_sample_ready_o(agen_gather_sample_ready),
       .gather_spad_rd_valid_o    (gather_spad_rd_valid),
       .gather_spad_rd_buffer_o   (gather_spad_rd_buffer),
@@ -402,7 +418,8 @@ module kb_top
       .dma_gather_line_valid_i   (dma_gather_line_valid),
       .dma_gather_line_tag_i     (dma_gather_line_tag),
       .dma_gather_line_beat_i    (dma_gather_line_beat),
-      .dma_gather_line_data_i    (dma_gather_line_data)
+      .dma_gather_line_data_i    (dma_gather_line_data),
+      .gather_host_stall_o       (gather_host_stall)
   );
 
   kb_interp u_interp (
@@ -468,6 +485,8 @@ module kb_top
       .vpu_cmd_c_free_buffer_o(vpu_cmd_c_free_buffer),
       .vpu_cmd_p_free_o       (vpu_cmd_p_free),
       .vpu_cmd_p_free_buffer_o(vpu_cmd_p_free_buffer),
+      .vpu_agen_ofs_wr_valid_o(vpu_agen_ofs_wr_valid),
+      .vpu_agen_ofs_wr_o      (vpu_agen_ofs_wr),
       .vpu_cmd_o_ready_o      (vpu_cmd_o_ready)
   );
 

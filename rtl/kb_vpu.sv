@@ -22,6 +22,8 @@ module kb_vpu
     output logic                                     vpu_cmd_c_free_buffer_o,
     output logic                                     vpu_cmd_p_free_o,
     output logic                                     vpu_cmd_p_free_buffer_o,
+    output logic                                     vpu_agen_ofs_wr_valid_o,
+    output kb_ofs_wr_t                               vpu_agen_ofs_wr_o,
     output logic                                     vpu_cmd_o_ready_o
 );
 
@@ -455,5 +457,7 @@ module kb_vpu
 
   // offset mode is not built yet, so the offset buffer is never reported ready
   assign vpu_cmd_o_ready_o = 1'b0;
+  assign vpu_agen_ofs_wr_valid_o = 1'b0;
+  assign vpu_agen_ofs_wr_o = '0;
 
 endmodule

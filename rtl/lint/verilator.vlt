@@ -11,3 +11,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/lib/kb_reset_sync.sv"
 // The package carries the constants of the offset buffer and the descriptor image for the
 // deformable units and the testbench, which a partial build does not reference.
 lint_off -rule UNUSEDPARAM -file "*rtl/kb_pkg.sv"
+
+// The gather package carries the constants of the miss engine for its own testbench.
+lint_off -rule UNUSEDPARAM -file "*rtl/kb_gather_pkg.sv"

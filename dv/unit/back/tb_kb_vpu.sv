@@ -38,6 +38,8 @@ module tb_kb_vpu;
   logic                        p_free;
   logic                        p_free_buffer;
   logic                        o_ready;
+  logic                        ofs_wr_valid;
+  kb_ofs_wr_t                  ofs_wr;
 
   acc_word_t                   acc_model     [2]      [TilePixels];
   param_t                      param_model   [2]      [ ArrayCols];
@@ -58,26 +60,28 @@ module tb_kb_vpu;
   int                          group_errors  [string];
 
   kb_vpu u_dut (
-    .clk_i                  (clk),
-    .rst_ni                 (rst_n),
-    .cmd_all_clear_i        (clear),
-    .cmd_vpu_post_valid_i   (post_valid),
-    .cmd_vpu_post_i         (post),
-    .cmd_vpu_post_ready_o   (post_ready),
-    .dma_spad_wr_valid_i    (wr_valid),
-    .dma_spad_wr_i          (wr),
-    .vpu_acc_rd_valid_o     (rd_valid),
-    .vpu_acc_rd_buffer_o    (rd_buffer),
-    .vpu_acc_rd_pixel_o     (rd_pixel),
-    .acc_vpu_rd_data_i      (rd_data),
-    .vpu_dma_store_valid_o  (store_valid),
-    .vpu_dma_store_o        (store),
-    .vpu_dma_store_ready_i  (store_ready),
-    .vpu_cmd_c_free_o       (c_free),
-    .vpu_cmd_c_free_buffer_o(c_free_buffer),
-    .vpu_cmd_p_free_o       (p_free),
-    .vpu_cmd_p_free_buffer_o(p_free_buffer),
-    .vpu_cmd_o_ready_o      (o_ready)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .cmd_all_clear_i        (clear),
+      .cmd_vpu_post_valid_i   (post_valid),
+      .cmd_vpu_post_i         (post),
+      .cmd_vpu_post_ready_o   (post_ready),
+      .dma_spad_wr_valid_i    (wr_valid),
+      .dma_spad_wr_i          (wr),
+      .vpu_acc_rd_valid_o     (rd_valid),
+      .vpu_acc_rd_buffer_o    (rd_buffer),
+      .vpu_acc_rd_pixel_o     (rd_pixel),
+      .acc_vpu_rd_data_i      (rd_data),
+      .vpu_dma_store_valid_o  (store_valid),
+      .vpu_dma_store_o        (store),
+      .vpu_dma_store_ready_i  (store_ready),
+      .vpu_cmd_c_free_o       (c_free),
+      .vpu_cmd_c_free_buffer_o(c_free_buffer),
+      .vpu_cmd_p_free_o       (p_free),
+      .vpu_cmd_p_free_buffer_o(p_free_buffer),
+      .vpu_agen_ofs_wr_valid_o(ofs_wr_valid),
+      .vpu_agen_ofs_wr_o      (ofs_wr),
+      .vpu_cmd_o_ready_o      (o_ready)
   );
 
   initial begin

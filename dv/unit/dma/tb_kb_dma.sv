@@ -93,6 +93,7 @@ module tb_kb_dma;
   logic                             error;
   logic                             error_write;
   logic                             idle;
+  logic           [            4:0] reads_in_flight;
 
   // one driver per class, each on its own variable
   for (genvar c = 0; c < LoadClasses; c++) begin : g_class
@@ -170,7 +171,8 @@ module tb_kb_dma;
       .dma_spad_wr_o          (spad),
       .dma_cmd_error_o        (error),
       .dma_cmd_error_write_o  (error_write),
-      .dma_cmd_idle_o         (idle)
+      .dma_cmd_idle_o         (idle),
+      .dma_host_reads_o       (reads_in_flight)
   );
 
   // results
