@@ -77,6 +77,31 @@ The architecture was reviewed before design work by working concrete cases throu
      - high
      - A deformable input must have a 16-byte pixel stride and 16-byte aligned base, row and group strides, and other descriptors are rejected (ErrDeformLayout).
      - ``decode_errors`` (cases "deformable pixel stride" and "deformable in_base")
+   * - 14
+     - The whole design in synthesis: the accumulator macro's read data passes the bank mux, the first-pass mux, the 3:2 row and the 32-bit add into the write data of four macros, all within MAC stage 2, and misses 2.5 ns by 552 ps with an ideal clock.
+     - high
+     - The read is issued when the step enters the array's input register and the old sum is registered at the end of stage 1, so stage 2 starts from registers. The write follows the read by two cycles. Banks are chosen by pixel bit 1, so consecutive pixels run at one step per cycle, and by bit 0 in deformable INT4 layers, whose steps arrive every other cycle. At the queue output a step waits while the step two cycles ahead uses its bank or a step one or two cycles ahead names its pixel.
+     - Planned: ``make test-accum`` (passes of 1, 2, 3, 4, 5, 16 and 63 pixels, back-to-back passes, wrap, post-processor reads of the other buffer), the bank and pending-write assertions of ``kb_accum_chk``, ``make synth``
+   * - 15
+     - A deformable layer with two offset groups: offset channels 27 to 31 (group 1's first taps) belong to output-channel group 0 and the rest of group 1 to group 1, so two POSTs would write parts of one 16-byte word of the offset buffer, and the ASAP7 single-port macros have no write mask. A sample also needs its tap's offsets and its mask, which lie in different words of the record, in one cycle.
+     - high
+     - Records take 64 bytes, the fourth word a copy of the third, in two memories split by word parity, so every sample reads one word from each. Each memory has 32-bit lanes. An offset-mode POST drains both accumulator buffers when there are two or four offset groups, so only one word per pixel is shared between POSTs, split on a 4-byte boundary.
+     - Planned: ``deform_groups`` and ``deform_fused_offsets`` with 2 and 4 offset groups, ``make test-agen``, ``make test-vpu``
+   * - 16
+     - The target layer in pairs: each output-channel group has 36 blocks, split into two chunks of 18, and a pair's chunk holds both groups' blocks, 36 blocks or 18 KiB, in a 16 KiB weight bank.
+     - high
+     - A pair's chunk holds at most 16 blocks of each group. The blocks of one group are split evenly into ceil(n / 16) chunks, three chunks of 12 + 12 blocks in the target layer, each computing in 3,072 cycles.
+     - Planned: ``deform_groups``, ``perf_deformable`` in ``make test-top-long``
+   * - 17
+     - An offset-mode POST over both accumulator buffers with two offset groups: channel 31 (record 1, bytes 8 and 9) comes from buffer C0 and channel 32 (bytes 10 and 11) from C1, so both fall into one 4-byte lane. If the drain took one buffer or one channel group after the other, the second write would overwrite the first's bytes.
+     - medium
+     - An offset-mode POST drains pixel by pixel, every channel group of both buffers for one pixel, assembles the pixel's records and writes each word once.
+     - Planned: ``make test-vpu`` (offset mode with 1, 2 and 4 groups), ``deform_fused_offsets``
+   * - 18
+     - Bank selection by pixel bit 0 applied to a whole deformable INT4 layer would also slow its fused offset convolution, which runs at one step per cycle, to two steps in three cycles, and a drain that read such a buffer with the bit-1 map would return the wrong pixels.
+     - medium
+     - ``acc_map_low`` is set per step, only in the deformable phase. The accumulator keeps the map of each buffer from its first write and uses it for the post-processor's reads.
+     - Planned: ``make test-accum`` (both maps, drained), ``deform_int4``
 
 Decisions recorded with the review
 ----------------------------------

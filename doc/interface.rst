@@ -3,7 +3,7 @@ Kobe-NPU interface specification
 
 Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8 or INT4 weights.
 
-This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, and the exact integer arithmetic of every mode. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt bit for bit.
+This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, and the exact integer arithmetic of every mode. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt bit for bit, except the performance counters, whose values depend on timing.
 
 Ports
 -----
@@ -818,4 +818,4 @@ Performance
 
 ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
 
-The stall counters split the cycles in which no sample left the sample queue, the point after which every step reaches the array at a fixed latency. In each cycle with ``STATUS.BUSY`` set in which no sample leaves the queue, exactly one counter advances if the queue holds a sample, chosen in this order: ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_STALL_EMPTY`` advances in such a cycle when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding. A read is in flight from the cycle after its ``axi_ar*`` handshake to the cycle of its last data beat's handshake. The mean number of reads in flight is ``PERF_READS_SUM`` / ``PERF_CYCLES``.
+The stall counters split the cycles in which no sample left the sample queue, the point after which every step reaches the array at a fixed latency. In each cycle with ``STATUS.BUSY`` set in which no sample leaves the queue, exactly one counter advances if the queue holds a sample, chosen in this order: ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_STALL_EMPTY`` advances in such a cycle when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding. While ``STATUS.ABORTING`` is set or an error drain runs, the stall counters count by the same rules, so a held queue counts as it did before the drain. A read is in flight from the cycle after its ``axi_ar*`` handshake to the cycle of its last data beat's handshake. The mean number of reads in flight is ``PERF_READS_SUM`` / ``PERF_CYCLES``.

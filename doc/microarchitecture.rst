@@ -104,7 +104,7 @@ The weight feeder follows the array, not the walker. When a pass-start step leav
 
 Depthwise layers keep 16 weights per channel group and tap, two such vectors to a 256-bit weight word. The feeder reads the word for each row and writes a diagonal row: row r holds the weight of channel r in column r + 16 (g mod 2) and zeros elsewhere, so the pass adds zero to the other half of the 32 accumulator channels and the array does 16 MACs per cycle. One window load brings the output-channel group's two input groups.
 
-The accumulator read of a step is issued when the step enters the array's input register, and the old sum is registered at the end of multiply stage 1. Stage 2 then runs from registers through the 3:2 row and the 32-bit add into the RAM write data, and the write follows the read by two cycles. Each buffer has two single-port banks. A step that accumulates (every step except the first half of a deformable INT4 pair, see below) uses bank pixel[1] of its buffer, or bank pixel[0] in deformable INT4 layers, whose steps reach the array at most every other cycle (the tag bit ``acc_map_low``). Two rules hold at the queue's output, where ``kb_acc_hazard`` decides whether the head may leave: an accumulating step waits while an accumulating step that left two cycles earlier uses the same bank, because that step's write meets its read, and it waits while an accumulating step that left one or two cycles earlier names the same buffer and pixel, because it would read the sum before that write. A run of consecutive pixels therefore leaves at one step per cycle, and a pass of a multiple of four pixels wraps without a bubble. The check sits after the queue because an idle cycle inserted before it would be absorbed by the queue.
+The accumulator read of a step is issued when the step enters the array's input register, and the old sum is registered at the end of multiply stage 1. Stage 2 then runs from registers through the 3:2 row and the 32-bit add into the RAM write data, and the write follows the read by two cycles. Each buffer has two single-port banks. A step that accumulates (every step except the first half of a deformable INT4 pair, see below) uses bank pixel[1] of its buffer, or bank pixel[0] for the deformable phase of INT4 layers, whose steps reach the array at most every other cycle (the tag bit ``acc_map_low``). The accumulator keeps each buffer's map from its first write and reads the buffer with it for the post-processor. Two rules hold at the queue's output, where ``kb_acc_hazard`` decides whether the head may leave: an accumulating step waits while an accumulating step that left two cycles earlier uses the same bank, because that step's write meets its read, and it waits while an accumulating step that left one or two cycles earlier names the same buffer and pixel, because it would read the sum before that write. A run of consecutive pixels therefore leaves at one step per cycle, and a pass of a multiple of four pixels wraps without a bubble. The check sits after the queue because an idle cycle inserted before it would be absorbed by the queue.
 
 The scoreboard and the gather buffer's miss path follow the rules that their protocol models established, listed in the protocol models document under "Rules for the design".
 
@@ -113,7 +113,7 @@ Deformable layers
 
 A deformable tile runs in two phases on the array. With fused offsets the offset convolution comes first. It is a 3 x 3 convolution over the tile's window with 27 x G output channels, taken in G output-channel groups of 32, accumulated in C0 and C1 and drained by POSTs in offset mode into the offset buffer. With offsets from memory the walker emits a LOAD of the tile's records into the offset buffer right after the tile's first weight-chunk LOAD. The deformable phase follows.
 
-In the deformable phase output-channel groups run in pairs. The pair's first group uses one accumulator buffer and the second group the other. A weight chunk of a pair holds n blocks of the first group followed by the same n blocks of the second group. For each block k the sequencer walks a live pass for the first group, whose samples go through the address generator, the gather buffer and the interpolator and are also written to the replay RAM (tag ``replay_write``), and then a replay pass for the second group, whose steps carry only their tags through the queue (tag ``replay``) and take their samples from the replay RAM at the interpolator's output stage. Each line is therefore fetched once per pair and each sample interpolated once. An odd last group runs alone, with live passes only.
+In the deformable phase output-channel groups run in pairs. The pair's first group uses one accumulator buffer and the second group the other. A weight chunk of a pair holds n blocks of the first group followed by the same n blocks of the second group. For each block k the sequencer walks a live pass for the first group, whose samples go through the address generator, the gather buffer and the interpolator and are also written to the replay RAM (tag ``replay_write``), and then a replay pass for the second group, whose steps carry only their tags through the queue (tag ``replay``) and take their samples from the replay RAM at the interpolator's output stage. Each line is therefore fetched once per pair and each sample interpolated once. An odd last group runs alone, with live passes only. A pair's chunk holds at most 16 blocks of each group, so a group's blocks are split evenly into ceil(n / 16) chunks. Because a pair holds both accumulator buffers, the next pair of the same tile starts only after both have been drained, about 530 cycles per pair boundary, which the target layer with its single pair does not pay.
 
 A deformable INT4 block covers two channel groups, which need eight corner reads. Each pixel therefore takes two steps: the even group's sample (tag ``stage_low``) fills a staging register after the interpolator, and the odd group's sample, which carries the pass and accumulator tags, completes the 256-bit vector that the array takes. The array fires at most every other cycle, 512 MACs per cycle. The odd step of a layer with an odd number of groups is a zero sample that fetches nothing.
 
@@ -124,7 +124,7 @@ Offset buffer
 
 The offset buffer holds the records of one tile, at most 128, in 8 KiB. Record r takes 64 bytes at words 4r to 4r + 3: its three 16-byte words as they are laid out in memory, and in word 4r + 3 a second copy of its third word, which holds the masks. The words are split by the parity of their index into two single-port memories of 256 x 128 bits, so a sample reads the word with its tap's dy and dx from one memory and a word with its mask from the other in the same cycle (taps 0 to 3 read words 0 and 3, taps 4 to 7 words 1 and 2, tap 8 word 2 alone). Each memory is built from four 32-bit lanes, so writes have a strobe per 4 bytes. Every write of a record's word 2 is also written to word 3. The DMA loads records in this pitch (on-chip word stride 4 per record), and the record of pixel p of the tile and offset group g is record p x G + g. The token O orders the buffer as a whole: the DMA's load or the post-processor's offset-mode POSTs write it, the deformable phase's COMPUTEs read it, and the last of them frees it at its last offset read.
 
-The post-processor writes the record bytes of the output channels it drains. Output channel k = 27g + j goes to byte 48g + b(j) of the pixel's records, with b(j) = 2j for j < 18 (two bytes, little-endian) and b(j) = j + 18 for j >= 18, and the three bytes after a record's last mask are written as zero together with it. An offset-mode POST drains one accumulator buffer, or both (``c_both``) when the offset convolution has two or four output-channel groups, so that G = 2 completes every record in one POST and G = 4 in two POSTs whose only shared word is split at byte 20 of record 2, on a 4-byte strobe boundary. For a convolution with ``out_offsets`` the same bytes go to the store stream instead. The bytes that one POST produces for a pixel form one contiguous run in memory, which the walker stores with one 4-D box of 16-byte elements.
+The post-processor writes the record bytes of the output channels it drains. Output channel k = 27g + j goes to byte 48g + b(j) of the pixel's records, with b(j) = 2j for j < 18 (two bytes, little-endian) and b(j) = j + 18 for j >= 18, and the three bytes after a record's last mask are written as zero together with it. An offset-mode POST drains pixel by pixel, and one accumulator buffer, or both (``c_both``) when the offset convolution has two or four output-channel groups, every channel group of a pixel before the next pixel, so that it writes each word of a record once, so that G = 2 completes every record in one POST and G = 4 in two POSTs whose only shared word is split at byte 20 of record 2, on a 4-byte strobe boundary. For a convolution with ``out_offsets`` the same bytes go to the store stream instead. The bytes that one POST produces for a pixel form one contiguous run in memory, which the walker stores with one 4-D box of 16-byte elements.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -161,5 +161,11 @@ Memories
    * - Sample queue
      - 7 KiB
      - 512 entries in a 1R1W memory
+   * - Replay RAM
+     - 4 KiB
+     - 256 x 128 bits in a 1R1W memory, one pass of two 16-channel samples per pixel
+   * - Gather line RAM
+     - 2 KiB
+     - lines of the miss slots
 
 Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops.
