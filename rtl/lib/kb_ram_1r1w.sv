@@ -1,8 +1,9 @@
 module kb_ram_1r1w
   import kb_ram_macro_pkg::*;
 #(
-    parameter  int unsigned Depth = 64,
-    parameter  int unsigned Width = 32,
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 32,
+    parameter int unsigned FlopBits = FlopBitsMax,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -16,7 +17,7 @@ module kb_ram_1r1w
 
   // A read and a write of one address in the same cycle return the old data. Callers
   // rely on nothing else, so the flops and the macros behave alike.
-  localparam macro_e Macro = choose_two_port(Depth, Width);
+  localparam macro_e Macro = choose_two_port(Depth, Width, FlopBits);
 
   if (Macro == MacroNone) begin : g_flops
     logic [Width-1:0] mem_q     [Depth];

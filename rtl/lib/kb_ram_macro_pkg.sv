@@ -1,6 +1,6 @@
 package kb_ram_macro_pkg;
 
-  // arrays up to this size are built from flops
+  // arrays up to this size are built from flops, unless an instance asks for less
   localparam int unsigned FlopBitsMax = 4096;
 
   // placement halo, straps and pin access, charged per macro instance in um^2
@@ -101,10 +101,11 @@ package kb_ram_macro_pkg;
     return macro_count(macro, depth, width) * (macro_area(macro) + InstanceCost);
   endfunction
 
-  function automatic macro_e choose_single_port(int unsigned depth, int unsigned width);
+  function automatic macro_e choose_single_port(int unsigned depth, int unsigned width,
+                                                int unsigned flop_bits);
     macro_e best;
     best = MacroNone;
-    if (depth * width > FlopBitsMax) begin
+    if (depth * width > flop_bits) begin
       for (int unsigned i = 0; i < NumSinglePort; i++) begin
         if (best == MacroNone || macro_cost(
                 SinglePortMacros[i], depth, width
@@ -118,10 +119,11 @@ package kb_ram_macro_pkg;
     return best;
   endfunction
 
-  function automatic macro_e choose_two_port(int unsigned depth, int unsigned width);
+  function automatic macro_e choose_two_port(int unsigned depth, int unsigned width,
+                                             int unsigned flop_bits);
     macro_e best;
     best = MacroNone;
-    if (depth * width > FlopBitsMax) begin
+    if (depth * width > flop_bits) begin
       for (int unsigned i = 0; i < NumTwoPort; i++) begin
         if (best == MacroNone || macro_cost(
                 TwoPortMacros[i], depth, width

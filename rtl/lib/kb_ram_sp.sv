@@ -1,8 +1,9 @@
 module kb_ram_sp
   import kb_ram_macro_pkg::*;
 #(
-    parameter  int unsigned Depth = 64,
-    parameter  int unsigned Width = 32,
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 32,
+    parameter int unsigned FlopBits = FlopBitsMax,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -13,7 +14,7 @@ module kb_ram_sp
     output logic [Width-1:0] rdata_o
 );
 
-  localparam macro_e Macro = choose_single_port(Depth, Width);
+  localparam macro_e Macro = choose_single_port(Depth, Width, FlopBits);
 
   if (Macro == MacroNone) begin : g_flops
     logic [Width-1:0] mem_q[Depth];

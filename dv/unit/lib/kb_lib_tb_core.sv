@@ -173,16 +173,17 @@ module kb_lib_tb_core (
   // the sizes the design uses must map as documented
   function automatic int check_macro_table();
     int mismatches = 0;
-    if (choose_single_port(1024, 128) != MacroRam256x128) mismatches++;
-    if (choose_single_port(512, 256) != MacroRam7_256x256) mismatches++;
-    if (choose_single_port(64, 1024) != MacroRam7_64x256) mismatches++;
-    if (choose_single_port(64, 32) != MacroNone) mismatches++;
-    if (choose_single_port(600, 40) != MacroRam256x64) mismatches++;
-    if (choose_two_port(512, 112) != MacroRegfile128x64) mismatches++;
-    if (choose_two_port(512, 128) != MacroRegfile128x64) mismatches++;
-    if (choose_two_port(16, 128) != MacroNone) mismatches++;
-    if (choose_two_port(32, 128) != MacroNone) mismatches++;
-    if (choose_two_port(100, 50) != MacroRegfile128x64) mismatches++;
+    if (choose_single_port(1024, 128, FlopBitsMax) != MacroRam256x128) mismatches++;
+    if (choose_single_port(512, 256, FlopBitsMax) != MacroRam7_256x256) mismatches++;
+    if (choose_single_port(64, 1024, FlopBitsMax) != MacroRam7_64x256) mismatches++;
+    if (choose_single_port(64, 32, FlopBitsMax) != MacroNone) mismatches++;
+    if (choose_single_port(600, 40, FlopBitsMax) != MacroRam256x64) mismatches++;
+    if (choose_two_port(512, 112, FlopBitsMax) != MacroRegfile128x64) mismatches++;
+    if (choose_two_port(512, 128, FlopBitsMax) != MacroRegfile128x64) mismatches++;
+    if (choose_two_port(16, 128, FlopBitsMax) != MacroNone) mismatches++;
+    if (choose_two_port(32, 128, FlopBitsMax) != MacroNone) mismatches++;
+    if (choose_two_port(100, 50, FlopBitsMax) != MacroRegfile128x64) mismatches++;
+    if (choose_two_port(32, 128, 2048) != MacroRegfile64x64) mismatches++;
     return mismatches;
   endfunction
 
