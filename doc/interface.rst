@@ -208,7 +208,7 @@ The port is an APB4 completer with 32-bit data. Every access completes without w
 ``apb_pslverr_o`` is high in the access phase of an access that is refused. A refused write changes nothing, except that a refused ``RING_TAIL`` write records an error as described below. A refused read returns zero. The refused accesses are:
 
 - any access to an offset that is not in the register map;
-- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``PERF_CYCLES``, ``PERF_MAC``);
+- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``PERF_CYCLES``, ``PERF_MAC``, ``PERF_STALL_EMPTY``, ``PERF_STALL_MISS``, ``PERF_STALL_WEIGHT``, ``PERF_STALL_HAZARD``, ``PERF_READS_PEAK``, ``PERF_READS_SUM``);
 - a write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` while ``STATUS.BUSY`` is set;
 - a write to ``RING_SIZE`` with a value above 12;
 - a write to ``RING_TAIL`` with a value not below the ring's entry count.
@@ -773,7 +773,7 @@ The output memory of a descriptor that did not complete is undefined, within the
 Abort
 -----
 
-Writing 1 to ``CTRL.ABORT`` sets ``STATUS.ABORTING``. The block issues no new request, takes every outstanding read and discards its data, completes every issued write burst with strobes off for data not yet produced, and takes every write response. It then clears all engines, queues and buffers, sets ``RING_TAIL`` equal to ``RING_HEAD``, clears ``STATUS.ABORTING`` and sets ``INT_STATUS.ABORTED``. ``RING_HEAD`` stays at the oldest descriptor that had not completed. Descriptors that completed before the abort are not affected.
+Writing 1 to ``CTRL.ABORT`` sets ``STATUS.ABORTING``. The block issues no new request (a request whose ``axi_arvalid_o`` or ``axi_awvalid_o`` rises later than two cycles after the write's access phase is an error, and a request already presented completes its handshake), takes every outstanding read and discards its data, completes every issued write burst with strobes off for data not yet produced, and takes every write response. It then clears all engines, queues and buffers, sets ``RING_TAIL`` equal to ``RING_HEAD``, clears ``STATUS.ABORTING`` and sets ``INT_STATUS.ABORTED``. ``RING_HEAD`` stays at the oldest descriptor that had not completed. Descriptors that completed before the abort are not affected.
 
 An abort while the block is idle completes in a few cycles with the same register effects. An abort during an error drain completes with that drain, and the error stays recorded and the block stays halted. An abort while halted clears nothing of the error state. Further ``ABORT`` writes while ``STATUS.ABORTING`` is set have no effect.
 
