@@ -33,23 +33,33 @@ module kb_agen
     logic [7:0]            pad_value;
   } agen_pos_t;
 
-  logic                   pos_valid_q;
-  agen_pos_t              pos_q;
-  agen_pos_t              pos_d;
-  logic                   pos_ready;
-  logic                   pos_enable;
-  logic                   inside_y;
-  logic                   inside_x;
-  logic signed [PosW-1:0] window_y;
-  logic signed [PosW-1:0] window_x;
+  logic                       pos_valid_q;
+  agen_pos_t                  pos_q;
+  agen_pos_t                  pos_d;
+  logic                       pos_ready;
+  logic                       pos_enable;
+  logic                       inside_y;
+  logic                       inside_x;
+  logic signed     [PosW-1:0] window_y;
+  logic signed     [PosW-1:0] window_x;
 
-  logic                   sample_valid_q;
-  kb_sample_t             sample_q;
-  kb_sample_t             sample_d;
-  logic                   sample_ready;
-  logic                   sample_enable;
-  kb_act_loc_t            first_loc;
-  kb_act_loc_t            second_loc;
+  logic                       integer_valid;
+  logic                       integer_ready;
+  logic                       integer_busy;
+  logic                       deform_valid;
+  logic                       deform_ready;
+  logic                       deform_busy;
+  logic                       deform_sample_valid;
+  kb_sample_t                 deform_sample;
+  kb_gather_line_t            deform_line;
+
+  logic                       sample_valid_q;
+  kb_sample_t                 sample_q;
+  kb_sample_t                 sample_d;
+  logic                       sample_ready;
+  logic                       sample_enable;
+  kb_act_loc_t                first_loc;
+  kb_act_loc_t                second_loc;
 
   // position stage: image test and window coordinates
   assign inside_y = !seq_agen_step_i.pos_y[PosW-1] && ($unsigned(
@@ -74,9 +84,17 @@ module kb_agen
     pos_d.pad_value = seq_agen_step_i.pad_value;
   end
 
+  // Integer and deformable steps take paths of different depth, so a step for one path waits
+  // until the other is empty and samples leave in step order.
+  assign integer_busy = pos_valid_q || sample_valid_q;
+  assign integer_valid = seq_agen_step_valid_i && !seq_agen_step_i.deform && !deform_busy;
+  assign deform_valid = seq_agen_step_valid_i && seq_agen_step_i.deform && !integer_busy;
+  assign seq_agen_step_ready_o = seq_agen_step_i.deform ? (deform_ready && !integer_busy)
+      : (integer_ready && !deform_busy);
+
   assign pos_ready = !pos_valid_q || sample_ready;
-  assign pos_enable = seq_agen_step_valid_i && pos_ready;
-  assign seq_agen_step_ready_o = pos_ready;
+  assign pos_enable = integer_valid && pos_ready;
+  assign integer_ready = pos_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,7 +102,7 @@ module kb_agen
     end else if (cmd_all_clear_i) begin
       pos_valid_q <= 1'b0;
     end else if (pos_ready) begin
-      pos_valid_q <= seq_agen_step_valid_i;
+      pos_valid_q <= integer_valid;
     end
   end
 
@@ -138,24 +156,36 @@ module kb_agen
     end
   end
 
-  assign agen_gather_sample_valid_o = sample_valid_q;
-  assign agen_gather_sample_o = sample_q;
+  // deformable path
+  kb_agen_deform u_deform (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cmd_all_clear_i           (cmd_all_clear_i),
+      .seq_agen_step_valid_i     (deform_valid),
+      .seq_agen_step_i           (seq_agen_step_i),
+      .seq_agen_deform_i         (seq_agen_deform_i),
+      .seq_agen_step_ready_o     (deform_ready),
+      .agen_gather_sample_valid_o(deform_sample_valid),
+      .agen_gather_sample_o      (deform_sample),
+      .agen_gather_line_o        (deform_line),
+      .agen_gather_sample_ready_i(agen_gather_sample_ready_i),
+      .dma_spad_wr_valid_i       (dma_spad_wr_valid_i),
+      .dma_spad_wr_i             (dma_spad_wr_i),
+      .vpu_agen_ofs_wr_valid_i   (vpu_agen_ofs_wr_valid_i),
+      .vpu_agen_ofs_wr_i         (vpu_agen_ofs_wr_i),
+      .agen_cmd_o_free_o         (agen_cmd_o_free_o),
+      .deform_busy_o             (deform_busy)
+  );
 
-  // The offset buffer and its release arrive with deformable sampling. Until then steps of
-  // the deformable phase are sampled at their integer position.
-  assign agen_cmd_o_free_o = 1'b0;
-  assign agen_gather_line_o = '0;
+  // at most one path holds samples
+  assign agen_gather_sample_valid_o = sample_valid_q || deform_sample_valid;
+  assign agen_gather_sample_o = deform_sample_valid ? deform_sample : sample_q;
+  assign agen_gather_line_o = deform_sample_valid ? deform_line : '0;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{
-    dma_spad_wr_valid_i,
-    dma_spad_wr_i,
-    seq_agen_deform_i,
-    vpu_agen_ofs_wr_valid_i,
-    vpu_agen_ofs_wr_i,
     seq_agen_step_i.tap,
-    seq_agen_step_i.deform,
     seq_agen_step_i.mask_en,
     window_y[PosW-1:HalfWidthW],
     window_x[PosW-1:HalfWidthW],

@@ -17,7 +17,8 @@ module kb_agen_deform
     input  kb_dma_wr_t      dma_spad_wr_i,
     input  logic            vpu_agen_ofs_wr_valid_i,
     input  kb_ofs_wr_t      vpu_agen_ofs_wr_i,
-    output logic            agen_cmd_o_free_o
+    output logic            agen_cmd_o_free_o,
+    output logic            deform_busy_o
 );
 
   localparam int unsigned Corners = 4;
@@ -25,13 +26,18 @@ module kb_agen_deform
   localparam int unsigned MaskByte = 4;
   localparam int unsigned FracPosW = PosW + FracW + 1;
   localparam int unsigned WindowW = CoordW + 1;
-  localparam int unsigned OffsetWordsA = 2 * OfsRecords;
-  localparam int unsigned OffsetAddrAW = OfsRecordW + 1;
+  localparam int unsigned Lanes = OfsWordW / 32;
+  localparam int unsigned LaneW = OfsWordW / Lanes;
+  localparam int unsigned HalfWords = OfsWords / 2;
+  localparam int unsigned HalfAddrW = OfsAddrW - 1;
   localparam logic [TapW-1:0] LastTap = TapW'(8);
-  localparam logic [1:0] WordMask = 2'd2;
+  localparam logic [1:0] MaskWord = 2'd2;
 
   typedef struct packed {
     kb_step_tag_t           tag;
+    logic                   plain;
+    logic                   offsets_odd;
+    logic                   mask_odd;
     logic signed [PosW-1:0] pos_y;
     logic signed [PosW-1:0] pos_x;
     logic [GroupW-1:0]      group;
@@ -43,7 +49,6 @@ module kb_agen_deform
     logic [DimW-1:0]        in_w;
     logic [HalfWidthW-1:0]  half_width;
     logic [PlaneW-1:0]      plane;
-    logic [7:0]             pad_value;
     kb_deform_step_t        deform;
   } read_t;
 
@@ -71,66 +76,76 @@ module kb_agen_deform
   } corner_t;
 
   // offset buffer
-  logic                               dma_write;
-  logic                               ofs_write;
-  logic            [    OfsAddrW-1:0] ofs_write_addr;
-  logic            [    OfsWordW-1:0] ofs_write_data;
-  logic                               ram_a_req;
-  logic                               ram_a_write;
-  logic            [OffsetAddrAW-1:0] ram_a_addr;
-  logic            [    OfsWordW-1:0] ram_a_rd_data;
-  logic                               ram_b_req;
-  logic                               ram_b_write;
-  logic            [  OfsRecordW-1:0] ram_b_addr;
-  logic            [    OfsWordW-1:0] ram_b_rd_data;
-  logic            [  OfsRecordW-1:0] read_record;
+  logic                             dma_write;
+  logic                             ofs_write;
+  logic            [  OfsAddrW-1:0] ofs_write_addr;
+  logic            [  OfsWordW-1:0] ofs_write_data;
+  logic            [     Lanes-1:0] ofs_write_strobe;
+  logic                             even_write;
+  logic                             odd_write;
+  logic            [ HalfAddrW-1:0] write_half_addr;
+  logic                             step_reads;
+  logic                             read_fire;
+  logic                             read_upper;
+  logic            [OfsRecordW-1:0] read_record;
+  logic            [ HalfAddrW-1:0] even_addr;
+  logic            [ HalfAddrW-1:0] odd_addr;
+  logic            [  OfsWordW-1:0] even_rd_data;
+  logic            [  OfsWordW-1:0] odd_rd_data;
 
   // pipeline
-  logic                               accept;
-  logic                               valid_q1;
-  read_t                              read_q1;
-  read_t                              read_d1;
-  logic                               fresh_q1;
-  logic            [    OfsWordW-1:0] word_a_q1;
-  logic            [    OfsWordW-1:0] word_b_q1;
-  logic            [    OfsWordW-1:0] word_a;
-  logic            [    OfsWordW-1:0] word_b;
-  logic signed     [     OffsetW-1:0] offset_y;
-  logic signed     [     OffsetW-1:0] offset_x;
-  logic signed     [    FracPosW-1:0] frac_pos_y;
-  logic signed     [    FracPosW-1:0] frac_pos_x;
-  logic                               valid_q2;
-  position_t                          position_q2;
-  position_t                          position_d2;
-  logic                               valid_q3;
-  corner_t                            corner_q3;
-  corner_t                            corner_d3;
-  logic                               valid_q4;
-  kb_sample_t                         sample_q4;
-  kb_sample_t                         sample_d4;
-  kb_gather_line_t                    line_q4;
-  kb_gather_line_t                    line_d4;
-  logic                               free_q1;
-  logic                               free_q2;
-  logic                               free_q3;
-  logic                               free_q4;
-  logic                               o_free_q;
+  logic                             accept;
+  logic                             valid_q1;
+  read_t                            read_q1;
+  read_t                            read_d1;
+  logic                             fresh_q1;
+  logic            [  OfsWordW-1:0] even_word_q1;
+  logic            [  OfsWordW-1:0] odd_word_q1;
+  logic            [  OfsWordW-1:0] even_word;
+  logic            [  OfsWordW-1:0] odd_word;
+  logic            [  OfsWordW-1:0] offsets_word;
+  logic            [  OfsWordW-1:0] mask_word;
+  logic signed     [   OffsetW-1:0] offset_y;
+  logic signed     [   OffsetW-1:0] offset_x;
+  logic signed     [  FracPosW-1:0] frac_pos_y;
+  logic signed     [  FracPosW-1:0] frac_pos_x;
+  logic                             valid_q2;
+  position_t                        position_q2;
+  position_t                        position_d2;
+  logic                             valid_q3;
+  corner_t                          corner_q3;
+  corner_t                          corner_d3;
+  logic                             valid_q4;
+  kb_sample_t                       sample_q4;
+  kb_sample_t                       sample_d4;
+  kb_gather_line_t                  line_q4;
+  kb_gather_line_t                  line_d4;
+  logic                             free_q1;
+  logic                             free_q2;
+  logic                             free_q3;
+  logic                             free_q4;
+  logic                             o_free_q;
 
-  logic signed     [     WindowW-1:0] window_y0;
-  logic signed     [     WindowW-1:0] window_x0;
-  logic            [             1:0] row_in_image;
-  logic            [             1:0] column_in_image;
-  logic            [             1:0] row_in_window;
-  logic            [             1:0] column_in_window;
-  logic            [     Corners-1:0] weight_nonzero;
-  logic            [     Corners-1:0] in_window;
-  kb_act_loc_t     [     Corners-1:0] corner_loc;
+  logic signed     [   WindowW-1:0] window_y0;
+  logic signed     [   WindowW-1:0] window_x0;
+  logic            [           1:0] row_in_image;
+  logic            [           1:0] column_in_image;
+  logic            [           1:0] row_in_window;
+  logic            [           1:0] column_in_window;
+  logic            [   Corners-1:0] weight_nonzero;
+  logic            [   Corners-1:0] in_window;
+  kb_act_loc_t     [   Corners-1:0] corner_loc;
 
-  // offset buffer writes: word 4r + k of record r, k = 0 and 1 in RAM A, k = 2 in RAM B
+  // offset buffer writes: even words in one memory, odd words in the other, word 2 also as word 3
   assign dma_write = dma_spad_wr_valid_i && (dma_spad_wr_i.dst == DstOfs);
   assign ofs_write = dma_write || vpu_agen_ofs_wr_valid_i;
   assign ofs_write_addr = dma_write ? dma_spad_wr_i.addr[OfsAddrW-1:0] : vpu_agen_ofs_wr_i.addr;
   assign ofs_write_data = dma_write ? dma_spad_wr_i.data[OfsWordW-1:0] : vpu_agen_ofs_wr_i.data;
+  assign ofs_write_strobe = dma_write ? '1 : vpu_agen_ofs_wr_i.strobe;
+
+  assign even_write = ofs_write && !ofs_write_addr[0];
+  assign odd_write = ofs_write && (ofs_write_addr[0] || (ofs_write_addr[1:0] == MaskWord));
+  assign write_half_addr = {ofs_write_addr[OfsAddrW-1:2], ofs_write_addr[1]};
 
   // read of a step: record pixel * G + group
   always_comb begin
@@ -142,45 +157,49 @@ module kb_agen_deform
     endcase
   end
 
-  // A write takes the buffer's port, so no step is accepted in that cycle.
-  assign accept = seq_agen_step_valid_i && free_q1 && !ofs_write;
-  assign seq_agen_step_ready_o = free_q1 && !ofs_write;
+  // Taps 0 to 3 read words 0 and 3, taps 4 to 7 words 1 and 2, tap 8 word 2.
+  assign read_upper = (seq_agen_step_i.tap >= TapW'(4));
+  assign even_addr = ofs_write ? write_half_addr : {read_record, read_upper};
+  assign odd_addr = ofs_write ? write_half_addr : {read_record, !read_upper};
 
-  assign ram_a_write = ofs_write && !ofs_write_addr[1];
-  assign ram_b_write = ofs_write && (ofs_write_addr[1:0] == WordMask);
-  assign ram_a_req = ram_a_write || accept;
-  assign ram_b_req = ram_b_write || accept;
-  assign ram_a_addr = ofs_write ? {ofs_write_addr[OfsAddrW-1:2], ofs_write_addr[0]} :
-      {read_record, seq_agen_step_i.tap[2]};
-  assign ram_b_addr = ofs_write ? ofs_write_addr[OfsAddrW-1:2] : read_record;
+  // Replay steps and absent groups read no offsets, so only the others wait for a write.
+  assign step_reads = !seq_agen_step_i.tag.replay && !seq_agen_step_i.second_absent;
+  assign accept = seq_agen_step_valid_i && free_q1 && !(step_reads && ofs_write);
+  assign read_fire = accept && step_reads;
+  assign seq_agen_step_ready_o = free_q1 && !(step_reads && ofs_write);
 
-  kb_ram_sp #(
-      .Depth(OffsetWordsA),
-      .Width(OfsWordW)
-  ) u_offset_ram (
-      .clk_i  (clk_i),
-      .req_i  (ram_a_req),
-      .we_i   (ram_a_write),
-      .addr_i (ram_a_addr),
-      .wdata_i(ofs_write_data),
-      .rdata_o(ram_a_rd_data)
-  );
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    kb_ram_sp #(
+        .Depth(HalfWords),
+        .Width(LaneW)
+    ) u_even_ram (
+        .clk_i  (clk_i),
+        .req_i  ((even_write && ofs_write_strobe[l]) || read_fire),
+        .we_i   (even_write),
+        .addr_i (even_addr),
+        .wdata_i(ofs_write_data[l*LaneW+:LaneW]),
+        .rdata_o(even_rd_data[l*LaneW+:LaneW])
+    );
 
-  kb_ram_sp #(
-      .Depth(OfsRecords),
-      .Width(OfsWordW)
-  ) u_mask_ram (
-      .clk_i  (clk_i),
-      .req_i  (ram_b_req),
-      .we_i   (ram_b_write),
-      .addr_i (ram_b_addr),
-      .wdata_i(ofs_write_data),
-      .rdata_o(ram_b_rd_data)
-  );
+    kb_ram_sp #(
+        .Depth(HalfWords),
+        .Width(LaneW)
+    ) u_odd_ram (
+        .clk_i  (clk_i),
+        .req_i  ((odd_write && ofs_write_strobe[l]) || read_fire),
+        .we_i   (odd_write),
+        .addr_i (odd_addr),
+        .wdata_i(ofs_write_data[l*LaneW+:LaneW]),
+        .rdata_o(odd_rd_data[l*LaneW+:LaneW])
+    );
+  end
 
   // read stage
   always_comb begin
     read_d1.tag = seq_agen_step_i.tag;
+    read_d1.plain = !step_reads;
+    read_d1.offsets_odd = read_upper && (seq_agen_step_i.tap != LastTap);
+    read_d1.mask_odd = !read_upper;
     read_d1.pos_y = seq_agen_step_i.pos_y;
     read_d1.pos_x = seq_agen_step_i.pos_x;
     read_d1.group = seq_agen_step_i.group;
@@ -192,7 +211,6 @@ module kb_agen_deform
     read_d1.in_w = seq_agen_step_i.in_w;
     read_d1.half_width = seq_agen_step_i.half_width;
     read_d1.plane = seq_agen_step_i.plane;
-    read_d1.pad_value = seq_agen_step_i.pad_value;
     read_d1.deform = seq_agen_deform_i;
   end
 
@@ -209,7 +227,7 @@ module kb_agen_deform
       if (free_q1) begin
         valid_q1 <= accept;
       end
-      fresh_q1 <= accept;
+      fresh_q1 <= read_fire;
     end
   end
 
@@ -222,22 +240,24 @@ module kb_agen_deform
   // The RAM word is valid only in the cycle after the read, so it is kept while the step waits.
   always_ff @(posedge clk_i) begin
     if (fresh_q1) begin
-      word_a_q1 <= ram_a_rd_data;
-      word_b_q1 <= ram_b_rd_data;
+      even_word_q1 <= even_rd_data;
+      odd_word_q1  <= odd_rd_data;
     end
   end
 
-  assign word_a = fresh_q1 ? ram_a_rd_data : word_a_q1;
-  assign word_b = fresh_q1 ? ram_b_rd_data : word_b_q1;
+  assign even_word = fresh_q1 ? even_rd_data : even_word_q1;
+  assign odd_word = fresh_q1 ? odd_rd_data : odd_word_q1;
+  assign offsets_word = read_q1.offsets_odd ? odd_word : even_word;
+  assign mask_word = read_q1.mask_odd ? odd_word : even_word;
 
-  // position stage: Q10.6 offsets added to the integer position
+  // position stage: Q10.6 offsets added to the integer position, none for plain steps
   always_comb begin
-    if (read_q1.tap == LastTap) begin
-      offset_y = word_b[0+:OffsetW];
-      offset_x = word_b[OffsetW+:OffsetW];
+    if (read_q1.plain) begin
+      offset_y = '0;
+      offset_x = '0;
     end else begin
-      offset_y = word_a[TapSlotW*read_q1.tap[1:0]+:OffsetW];
-      offset_x = word_a[TapSlotW*read_q1.tap[1:0]+OffsetW+:OffsetW];
+      offset_y = offsets_word[TapSlotW*read_q1.tap[1:0]+:OffsetW];
+      offset_x = offsets_word[TapSlotW*read_q1.tap[1:0]+OffsetW+:OffsetW];
     end
   end
 
@@ -252,8 +272,8 @@ module kb_agen_deform
     position_d2.frac_x = frac_pos_x[FracW-1:0];
     position_d2.mask = '0;
     for (int t = 0; t <= int'(LastTap); t++) begin
-      if (read_q1.tap == TapW'(t)) begin
-        position_d2.mask = word_b[MaskW*(MaskByte+t)+:MaskW];
+      if ((read_q1.tap == TapW'(t)) && !read_q1.plain) begin
+        position_d2.mask = mask_word[MaskW*(MaskByte+t)+:MaskW];
       end
     end
   end
@@ -322,7 +342,7 @@ module kb_agen_deform
     corner_d3.frac_x = position_q2.frac_x;
     corner_d3.mask = position_q2.mask;
     for (int c = 0; c < Corners; c++) begin
-      corner_d3.in_image[c] = row_in_image[c/2] && column_in_image[c%2];
+      corner_d3.in_image[c] = row_in_image[c/2] && column_in_image[c%2] && !position_q2.step.plain;
       in_window[c] = row_in_window[c/2] && column_in_window[c%2];
     end
     corner_d3.corner_valid = corner_d3.in_image & weight_nonzero;
@@ -380,7 +400,6 @@ module kb_agen_deform
     sample_d4.mask_en = corner_q3.step.mask_en;
     sample_d4.integer_pos = (corner_q3.frac_y == '0) && (corner_q3.frac_x == '0);
     sample_d4.pad = pad;
-    sample_d4.pad_value = corner_q3.step.pad_value;
     sample_d4.hit = corner_q3.hit || pad;
   end
 
@@ -429,6 +448,7 @@ module kb_agen_deform
   end
 
   assign agen_cmd_o_free_o = o_free_q;
+  assign deform_busy_o = valid_q1 || valid_q2 || valid_q3 || valid_q4;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_signals;
@@ -437,10 +457,9 @@ module kb_agen_deform
     dma_spad_wr_i.addr[10:OfsAddrW],
     dma_spad_wr_i.wide,
     dma_spad_wr_i.data[WgtWordW-1:OfsWordW],
-    vpu_agen_ofs_wr_i.strobe,
     seq_agen_step_i.int4,
     seq_agen_step_i.deform,
-    seq_agen_step_i.second_absent,
+    seq_agen_step_i.pad_value,
     window_y0[WindowW-1:HalfWidthW],
     window_x0[WindowW-1:HalfWidthW],
     corner_loc[0].bank[2],

@@ -8,6 +8,7 @@ rtl/chk/kb_act_spad_chk.sv
 rtl/chk/kb_wgt_spad_chk.sv
 rtl/chk/kb_tile_seq_chk.sv
 rtl/chk/kb_agen_chk.sv
+rtl/chk/kb_agen_deform_chk.sv
 rtl/chk/kb_gather_chk.sv
 rtl/chk/kb_interp_chk.sv
 rtl/chk/kb_mac_array_chk.sv
@@ -20,6 +21,7 @@ rtl/chk/kb_cmd_fetch_bind.sv
 rtl/chk/kb_cmd_walker_bind.sv
 rtl/chk/kb_cmd_sched_bind.sv
 rtl/chk/kb_agen_bind.sv
+rtl/chk/kb_agen_deform_bind.sv
 rtl/chk/kb_gather_bind.sv
 rtl/chk/kb_tile_seq_bind.sv
 rtl/chk/kb_act_spad_bind.sv

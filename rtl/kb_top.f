@@ -23,6 +23,7 @@ rtl/kb_wgt_spad.sv
 rtl/kb_tile_seq_walk.sv
 rtl/kb_tile_seq_feed.sv
 rtl/kb_tile_seq.sv
+rtl/kb_agen_deform.sv
 rtl/kb_agen.sv
 rtl/kb_acc_hazard.sv
 rtl/kb_gather.sv

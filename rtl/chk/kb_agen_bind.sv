@@ -12,5 +12,9 @@ bind kb_agen kb_agen_chk u_kb_agen_chk (
     .inside_y                  (inside_y),
     .inside_x                  (inside_x),
     .window_y                  (window_y),
-    .window_x                  (window_x)
+    .window_x                  (window_x),
+    .sample_valid_q            (sample_valid_q),
+    .integer_busy              (integer_busy),
+    .deform_busy               (deform_busy),
+    .deform_sample_valid       (deform_sample_valid)
 );

@@ -15,12 +15,16 @@ module kb_agen_chk
     input logic                   inside_y,
     input logic                   inside_x,
     input logic signed [PosW-1:0] window_y,
-    input logic signed [PosW-1:0] window_x
+    input logic signed [PosW-1:0] window_x,
+    input logic                   sample_valid_q,
+    input logic                   integer_busy,
+    input logic                   deform_busy,
+    input logic                   deform_sample_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Lanes = 4;
-  localparam int unsigned Depth = 2;
+  localparam int unsigned Depth = 4;
 
   logic              step_fire;
   logic              step_stall;
@@ -41,7 +45,7 @@ module kb_agen_chk
       && !cmd_all_clear_i;
   assign step = seq_agen_step_i;
   assign sample = agen_gather_sample_o;
-  assign in_image_step = seq_agen_step_valid_i && inside_y && inside_x;
+  assign in_image_step = seq_agen_step_valid_i && !step.deform && inside_y && inside_x;
   assign window_word = 32'(window_y[HalfWidthW-1:1]) * 32'(step.half_width)
       + 32'(window_x[HalfWidthW-1:1]);
 
@@ -77,19 +81,26 @@ module kb_agen_chk
   a_in_plane :
   assert property (in_image_step |-> window_word < 32'(step.plane));
 
+  // one path at a time, so samples leave in step order
+  a_one_path :
+  assert property (!(integer_busy && deform_busy));
+
+  a_output_from_busy_path :
+  assert property (deform_sample_valid |-> deform_busy && !sample_valid_q);
+
   // sample shape of standard steps
   a_pad_without_lanes :
-  assert property (agen_gather_sample_valid_o
+  assert property (sample_valid_q
                    |-> sample.pad == !sample.lane[0].en
                    && sample.corner_valid == {2'b00, sample.lane[1].en, !sample.pad});
 
   a_int4_second_lane :
-  assert property (agen_gather_sample_valid_o
+  assert property (sample_valid_q
                    |-> (!sample.lane[1].en || (sample.int4 && sample.lane[0].en))
                    && !sample.lane[2].en && !sample.lane[3].en);
 
   a_integer_hit :
-  assert property (agen_gather_sample_valid_o
+  assert property (sample_valid_q
                    |-> sample.integer_pos && sample.hit && !sample.mask_en
                    && sample.frac_y == '0 && sample.frac_x == '0);
 
@@ -101,8 +112,11 @@ module kb_agen_chk
     end
   end
 
-  a_no_o_free :
-  assert property (!agen_cmd_o_free_o);
+  c_switch_to_deform :
+  cover property (seq_agen_step_valid_i && step.deform && integer_busy);
+
+  c_switch_to_integer :
+  cover property (seq_agen_step_valid_i && !step.deform && deform_busy);
 
   c_pad :
   cover property (sample_fire && sample.pad);

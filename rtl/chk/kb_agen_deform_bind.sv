@@ -12,5 +12,11 @@ bind kb_agen_deform kb_agen_deform_chk u_kb_agen_deform_chk (
     .dma_spad_wr_i             (dma_spad_wr_i),
     .vpu_agen_ofs_wr_valid_i   (vpu_agen_ofs_wr_valid_i),
     .accept                    (accept),
-    .ofs_write                 (ofs_write)
+    .read_fire                 (read_fire),
+    .ofs_write                 (ofs_write),
+    .even_write                (even_write),
+    .odd_write                 (odd_write),
+    .ofs_write_addr            (ofs_write_addr),
+    .agen_cmd_o_free_o         (agen_cmd_o_free_o),
+    .o_done_accept             (accept && seq_agen_deform_i.o_done)
 );

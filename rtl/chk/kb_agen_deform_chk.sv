@@ -3,20 +3,26 @@ module kb_agen_deform_chk
   import kb_gather_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic            clk_i,
-    input logic            rst_ni,
-    input logic            cmd_all_clear_i,
-    input logic            seq_agen_step_valid_i,
-    input logic            seq_agen_step_ready_o,
-    input logic            agen_gather_sample_valid_o,
-    input kb_sample_t      agen_gather_sample_o,
-    input kb_gather_line_t agen_gather_line_o,
-    input logic            agen_gather_sample_ready_i,
-    input logic            dma_spad_wr_valid_i,
-    input kb_dma_wr_t      dma_spad_wr_i,
-    input logic            vpu_agen_ofs_wr_valid_i,
-    input logic            accept,
-    input logic            ofs_write
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           cmd_all_clear_i,
+    input logic                           seq_agen_step_valid_i,
+    input logic                           seq_agen_step_ready_o,
+    input logic                           agen_gather_sample_valid_o,
+    input kb_sample_t                     agen_gather_sample_o,
+    input kb_gather_line_t                agen_gather_line_o,
+    input logic                           agen_gather_sample_ready_i,
+    input logic                           dma_spad_wr_valid_i,
+    input kb_dma_wr_t                     dma_spad_wr_i,
+    input logic                           vpu_agen_ofs_wr_valid_i,
+    input logic                           accept,
+    input logic                           read_fire,
+    input logic                           ofs_write,
+    input logic                           even_write,
+    input logic                           odd_write,
+    input logic            [OfsAddrW-1:0] ofs_write_addr,
+    input logic                           agen_cmd_o_free_o,
+    input logic                           o_done_accept
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -36,7 +42,18 @@ module kb_agen_deform_chk
   assert property (!(dma_write && vpu_agen_ofs_wr_valid_i));
 
   a_read_or_write :
-  assert property (!(accept && ofs_write));
+  assert property (!(read_fire && ofs_write));
+
+  a_word_by_parity :
+  assert property (ofs_write |-> (even_write == !ofs_write_addr[0])
+                   && (odd_write == (ofs_write_addr[0] || (ofs_write_addr[1:0] == 2'd2))));
+
+  a_mask_word_copied :
+  assert property (ofs_write && (ofs_write_addr[1:0] == 2'd2) |-> even_write && odd_write);
+
+  // O release, one pulse after the last reader's last step
+  a_o_free_after_last_step :
+  assert property (agen_cmd_o_free_o == $past(o_done_accept && !cmd_all_clear_i));
 
   // sample port
   a_sample_held :
@@ -83,10 +100,19 @@ module kb_agen_deform_chk
     end
   end
 
+  // replay steps and absent groups carry their tag and fetch nothing
+  a_plain_sample :
+  assert property (agen_gather_sample_valid_o && agen_gather_sample_o.tag.replay
+                   |-> agen_gather_sample_o.pad && agen_gather_sample_o.hit
+                   && agen_gather_sample_o.corner_valid == '0);
+
   c_miss :
   cover property (agen_gather_sample_valid_o && !agen_gather_sample_o.hit);
 
   c_write_blocks_step :
   cover property (seq_agen_step_valid_i && ofs_write);
+
+  c_o_free :
+  cover property (agen_cmd_o_free_o);
 
 endmodule
