@@ -38,6 +38,7 @@ module kb_gather
 
   typedef struct packed {
     kb_step_tag_t     tag;
+    logic             hit;
     logic [3:0]       corner_valid;
     logic [FracW-1:0] frac_y;
     logic [FracW-1:0] frac_x;
@@ -49,17 +50,53 @@ module kb_gather
     logic [7:0]       pad_value;
   } gather_read_t;
 
-  kb_sample_t                      head;
-  logic                            head_valid;
-  logic         [SampleCountW-1:0] queue_count;
+  kb_sample_t                                    head;
+  logic                                          head_valid;
+  logic         [SampleCountW-1:0]               queue_count;
 
-  logic                            pop;
-  logic                            hazard_ok;
-  logic                            weights_ok;
+  logic                                          miss_queue_valid;
+  kb_sample_t                                    miss_queue_sample;
+  logic                                          miss_queue_ready;
+  logic                                          miss_head_ready;
+  logic         [             3:0][ActWordW-1:0] line_rd_data;
 
-  logic                            read_valid_q;
-  gather_read_t                    read_q;
-  gather_read_t                    read_d;
+  logic                                          pop;
+  logic                                          spad_read;
+  logic                                          hazard_ok;
+  logic                                          weights_ok;
+  kb_stall_t                                     stall;
+
+  logic                                          read_valid_q;
+  gather_read_t                                  read_q;
+  gather_read_t                                  read_d;
+
+  // line lookup, miss slots and line reads in front of the queue
+  kb_gather_miss u_miss (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cmd_all_clear_i           (cmd_all_clear_i),
+      .agen_gather_sample_valid_i(agen_gather_sample_valid_i),
+      .agen_gather_sample_i      (agen_gather_sample_i),
+      .agen_gather_line_i        (agen_gather_line_i),
+      .agen_gather_sample_ready_o(agen_gather_sample_ready_o),
+      .miss_queue_sample_valid_o (miss_queue_valid),
+      .miss_queue_sample_o       (miss_queue_sample),
+      .miss_queue_sample_ready_i (miss_queue_ready),
+      .queue_miss_head_hit_i     (head.hit),
+      .queue_miss_head_slot_i    (head.slot),
+      .miss_queue_head_ready_o   (miss_head_ready),
+      .queue_miss_pop_i          (pop),
+      .miss_gather_rd_data_o     (line_rd_data),
+      .gather_dma_line_valid_o   (gather_dma_line_valid_o),
+      .gather_dma_line_addr_o    (gather_dma_line_addr_o),
+      .gather_dma_line_beats_o   (gather_dma_line_beats_o),
+      .gather_dma_line_tag_o     (gather_dma_line_tag_o),
+      .gather_dma_line_ready_i   (gather_dma_line_ready_i),
+      .dma_gather_line_valid_i   (dma_gather_line_valid_i),
+      .dma_gather_line_tag_i     (dma_gather_line_tag_i),
+      .dma_gather_line_beat_i    (dma_gather_line_beat_i),
+      .dma_gather_line_data_i    (dma_gather_line_data_i)
+  );
 
   // sample queue
   kb_fifo #(
@@ -69,9 +106,9 @@ module kb_gather
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (cmd_all_clear_i),
-      .in_valid_i (agen_gather_sample_valid_i),
-      .in_ready_o (agen_gather_sample_ready_o),
-      .in_data_i  (agen_gather_sample_i),
+      .in_valid_i (miss_queue_valid),
+      .in_ready_o (miss_queue_ready),
+      .in_data_i  (miss_queue_sample),
       .out_valid_o(head_valid),
       .out_ready_i(pop),
       .out_data_o (head),
@@ -90,23 +127,43 @@ module kb_gather
   );
 
   assign weights_ok = !head.tag.pass_start || seq_gather_wgt_ready_i;
-  assign pop = head_valid && hazard_ok && weights_ok && !cmd_all_clear_i;
+  assign pop = head_valid && miss_head_ready && hazard_ok && weights_ok && !cmd_all_clear_i;
+
+  // why the head stayed, in the order of the stall counters
+  always_comb begin
+    stall = '0;
+    if (!pop) begin
+      if (!head_valid || cmd_all_clear_i) begin
+        stall.empty = 1'b1;
+      end else if (!miss_head_ready) begin
+        stall.miss = 1'b1;
+      end else if (!weights_ok) begin
+        stall.weight = 1'b1;
+      end else begin
+        stall.hazard = 1'b1;
+      end
+    end
+  end
+
+  assign gather_host_stall_o = stall;
 
   assign gather_seq_pass_pop_o = pop && head.tag.pass_start;
 
-  // scratchpad read of the popped sample
-  assign gather_spad_rd_valid_o = pop && !head.pad;
+  // scratchpad read of a popped hit; misses read the line RAM and replay steps read nothing
+  assign spad_read = pop && head.hit && !head.pad;
+  assign gather_spad_rd_valid_o = spad_read;
   assign gather_spad_rd_buffer_o = head.tag.a_buffer;
 
   always_comb begin
     for (int unsigned l = 0; l < 4; l++) begin
       gather_spad_rd_lane_o[l] = head.lane[l];
-      gather_spad_rd_lane_o[l].en = head.lane[l].en && pop && !head.pad;
+      gather_spad_rd_lane_o[l].en = head.lane[l].en && spad_read;
     end
   end
 
   always_comb begin
     read_d.tag = head.tag;
+    read_d.hit = head.hit;
     read_d.corner_valid = head.corner_valid;
     read_d.frac_y = head.frac_y;
     read_d.frac_x = head.frac_x;
@@ -134,12 +191,13 @@ module kb_gather
     end
   end
 
-  // The corner words go to the interpolator as the scratchpad returns them, unregistered.
+  // The corner words go to the interpolator as the scratchpad or the line RAM returns them,
+  // unregistered, so hits and misses reach it one cycle after the pop.
   assign gather_interp_valid_o = read_valid_q;
 
   always_comb begin
     gather_interp_o.tag = read_q.tag;
-    gather_interp_o.corner = spad_gather_rd_data_i;
+    gather_interp_o.corner = read_q.hit ? spad_gather_rd_data_i : line_rd_data;
     gather_interp_o.corner_valid = read_q.corner_valid;
     gather_interp_o.frac_y = read_q.frac_y;
     gather_interp_o.frac_x = read_q.frac_x;
@@ -155,27 +213,9 @@ module kb_gather
   assign gather_cmd_a_free_o = read_valid_q && read_q.tag.a_done;
   assign gather_cmd_a_free_buffer_o = read_q.tag.a_buffer;
 
-  // Misses and their line reads arrive with deformable sampling. Until then every sample is a
-  // hit and the line request port stays idle.
-  assign gather_dma_line_valid_o = 1'b0;
-  assign gather_dma_line_addr_o = '0;
-  assign gather_dma_line_beats_o = 1'b0;
-  assign gather_dma_line_tag_o = '0;
-  assign gather_host_stall_o = '0;
-
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;
-  assign unused_inputs = ^{
-    queue_count,
-    head.hit,
-    head.slot,
-    agen_gather_line_i,
-    gather_dma_line_ready_i,
-    dma_gather_line_valid_i,
-    dma_gather_line_tag_i,
-    dma_gather_line_beat_i,
-    dma_gather_line_data_i
-  };
+  logic unused_signals;
+  assign unused_signals = ^{queue_count};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

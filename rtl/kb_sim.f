@@ -10,6 +10,7 @@ rtl/chk/kb_tile_seq_chk.sv
 rtl/chk/kb_agen_chk.sv
 rtl/chk/kb_agen_deform_chk.sv
 rtl/chk/kb_gather_chk.sv
+rtl/chk/kb_gather_miss_chk.sv
 rtl/chk/kb_interp_chk.sv
 rtl/chk/kb_mac_array_chk.sv
 rtl/chk/kb_accum_chk.sv
@@ -23,6 +24,7 @@ rtl/chk/kb_cmd_sched_bind.sv
 rtl/chk/kb_agen_bind.sv
 rtl/chk/kb_agen_deform_bind.sv
 rtl/chk/kb_gather_bind.sv
+rtl/chk/kb_gather_miss_bind.sv
 rtl/chk/kb_tile_seq_bind.sv
 rtl/chk/kb_act_spad_bind.sv
 rtl/chk/kb_wgt_spad_bind.sv

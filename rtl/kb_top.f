@@ -26,6 +26,7 @@ rtl/kb_tile_seq.sv
 rtl/kb_agen_deform.sv
 rtl/kb_agen.sv
 rtl/kb_acc_hazard.sv
+rtl/kb_gather_miss.sv
 rtl/kb_gather.sv
 rtl/kb_interp.sv
 rtl/kb_mac_column.sv

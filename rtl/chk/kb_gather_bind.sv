@@ -13,8 +13,10 @@ bind kb_gather kb_gather_chk u_kb_gather_chk (
     .gather_seq_pass_pop_o     (gather_seq_pass_pop_o),
     .gather_cmd_a_free_o       (gather_cmd_a_free_o),
     .gather_cmd_a_free_buffer_o(gather_cmd_a_free_buffer_o),
-    .gather_dma_line_valid_o   (gather_dma_line_valid_o),
+    .gather_host_stall_o       (gather_host_stall_o),
     .pop                       (pop),
     .head                      (head),
-    .head_valid                (head_valid)
+    .head_valid                (head_valid),
+    .miss_head_ready           (miss_head_ready),
+    .hazard_ok                 (hazard_ok)
 );

@@ -16,10 +16,12 @@ module kb_gather_chk
     input logic               gather_seq_pass_pop_o,
     input logic               gather_cmd_a_free_o,
     input logic               gather_cmd_a_free_buffer_o,
-    input logic               gather_dma_line_valid_o,
+    input kb_stall_t          gather_host_stall_o,
     input logic               pop,
     input kb_sample_t         head,
-    input logic               head_valid
+    input logic               head_valid,
+    input logic               miss_head_ready,
+    input logic               hazard_ok
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -27,9 +29,7 @@ module kb_gather_chk
 
   logic sample_stall;
   logic prev_pop_q;
-  logic prev_pop_parity_q;
-  logic prev_interp_valid_q;
-  logic prev_interp_parity_q;
+  logic prev_pop_miss_q;
 
   assign sample_stall = agen_gather_sample_valid_i && !agen_gather_sample_ready_o
       && !cmd_all_clear_i;
@@ -37,14 +37,10 @@ module kb_gather_chk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_pop_q <= 1'b0;
-      prev_pop_parity_q <= 1'b0;
-      prev_interp_valid_q <= 1'b0;
-      prev_interp_parity_q <= 1'b0;
+      prev_pop_miss_q <= 1'b0;
     end else begin
       prev_pop_q <= pop && !cmd_all_clear_i;
-      prev_pop_parity_q <= head.tag.pixel[0];
-      prev_interp_valid_q <= gather_interp_valid_o && !cmd_all_clear_i;
-      prev_interp_parity_q <= gather_interp_o.tag.pixel[0];
+      prev_pop_miss_q <= pop && !head.hit;
     end
   end
 
@@ -58,9 +54,11 @@ module kb_gather_chk
   assert property (sample_stall |=> agen_gather_sample_valid_i && $stable(agen_gather_sample_i));
 
   // pop rules
-  a_parity :
-  assert property (gather_interp_valid_o && prev_interp_valid_q
-                   |-> gather_interp_o.tag.pixel[0] != prev_interp_parity_q);
+  a_pop_needs_hazard_clear :
+  assert property (pop |-> hazard_ok);
+
+  a_pop_needs_lines :
+  assert property (pop && !head.hit |-> miss_head_ready);
 
   a_pass_pop_with_weights :
   assert property (gather_seq_pass_pop_o |-> seq_gather_wgt_ready_i);
@@ -70,18 +68,41 @@ module kb_gather_chk
 
   a_pop_without_cause :
   assert property (head_valid && !pop && !cmd_all_clear_i
-                   |-> (head.tag.pass_start && !seq_gather_wgt_ready_i)
-                   || (prev_pop_q && (prev_pop_parity_q == head.tag.pixel[0])));
+                   |-> (head.tag.pass_start && !seq_gather_wgt_ready_i) || !hazard_ok
+                   || !miss_head_ready);
+
+  // stall causes, one per cycle without a pop, in the counters' order
+  a_stall_onehot :
+  assert property (pop ? (gather_host_stall_o == '0) : $onehot(gather_host_stall_o));
+
+  a_stall_empty :
+  assert property (gather_host_stall_o.empty == (!pop && (!head_valid || cmd_all_clear_i)));
+
+  a_stall_miss :
+  assert property (gather_host_stall_o.miss
+                   == (head_valid && !cmd_all_clear_i && !miss_head_ready));
+
+  a_stall_weight :
+  assert property (gather_host_stall_o.weight
+                   == (head_valid && !cmd_all_clear_i && miss_head_ready && head.tag.pass_start
+                       && !seq_gather_wgt_ready_i));
+
+  // replay steps skip every read
+  a_replay_reads_nothing :
+  assert property (pop && head.tag.replay |-> !gather_spad_rd_valid_o && head.hit);
 
   // read stage
   a_read_follows_pop :
   assert property (gather_interp_valid_o == prev_pop_q);
 
   a_read_lanes :
-  assert property (gather_spad_rd_valid_o |-> pop && !head.pad && gather_spad_rd_lane_o[0].en);
+  assert property (gather_spad_rd_valid_o |-> pop && head.hit && !head.pad);
 
-  a_no_read_for_pad :
-  assert property (pop && head.pad |-> !gather_spad_rd_valid_o);
+  a_no_read_for_pad_or_miss :
+  assert property (pop && (head.pad || !head.hit) |-> !gather_spad_rd_valid_o);
+
+  a_fixed_latency :
+  assert property (gather_interp_valid_o |-> gather_interp_o.tag == $past(head.tag));
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     a_lane_only_with_read :
@@ -99,10 +120,13 @@ module kb_gather_chk
       {gather_interp_o.tag, gather_interp_o.pad, gather_interp_o.int4, gather_interp_o.integer_pos}
   ));
 
-  a_corner_known :
-  assert property (gather_interp_valid_o && !gather_interp_o.pad |-> !$isunknown(
-      gather_interp_o.corner[0]
-  ));
+  for (genvar c = 0; c < Lanes; c++) begin : g_corner
+    a_corner_known :
+    assert property (gather_interp_valid_o && !gather_interp_o.pad && gather_interp_o.corner_valid[c]
+                     |-> !$isunknown(
+        gather_interp_o.corner[c]
+    ));
+  end
 
   // A release
   a_a_free :
@@ -112,11 +136,14 @@ module kb_gather_chk
   assert property (gather_cmd_a_free_o
                    |-> gather_cmd_a_free_buffer_o == gather_interp_o.tag.a_buffer);
 
-  a_line_port_idle :
-  assert property (!gather_dma_line_valid_o);
+  c_hazard_wait :
+  cover property (gather_host_stall_o.hazard);
 
-  c_parity_wait :
-  cover property (head_valid && !pop && !head.tag.pass_start);
+  c_miss_wait :
+  cover property (gather_host_stall_o.miss);
+
+  c_miss_then_hit :
+  cover property (prev_pop_miss_q && pop && head.hit);
 
   c_weight_wait :
   cover property (head_valid && head.tag.pass_start && !seq_gather_wgt_ready_i);

@@ -190,6 +190,13 @@ module kb_gather_miss_chk
   a_no_tag_reuse_on_bus :
   assert property (request_fire |-> !on_bus_q[request_index]);
 
+  // A line is read only for pixels inside the image: one beat at x0 or x0 + 1, or both.
+  a_request_inside_image :
+  assert property (request_fire
+                   |-> key_q[request_index[EntryW]][request_index[EntryW-1:0]].extent != '0
+                   && gather_dma_line_beats_o
+                   == (key_q[request_index[EntryW]][request_index[EntryW-1:0]].extent == 2'b11));
+
   a_request_known :
   assert property (gather_dma_line_valid_o |-> !$isunknown(
       {gather_dma_line_addr_o, gather_dma_line_beats_o, gather_dma_line_tag_o}

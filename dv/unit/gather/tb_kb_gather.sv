@@ -1,22 +1,24 @@
-module tb_kb_gather_miss;
+module tb_kb_gather;
   import kb_pkg::*;
   import kb_gather_pkg::*;
 
-  localparam int QueueDepth = 64;
   localparam longint StallLimit = 4000;
   localparam longint AddrMask = (64'd1 << LineAddrW) - 1;
 
   typedef struct {
-    int       id;
-    bit       hit;
-    int       y0;
-    int       x0;
-    int       group;
-    bit [3:0] in_image;
-    bit [3:0] corner_valid;
-    longint   base;
-    longint   row;
-    longint   grp;
+    int                 id;
+    bit                 hit;
+    int                 y0;
+    int                 x0;
+    int                 group;
+    bit [3:0]           in_image;
+    bit [3:0]           corner_valid;
+    bit                 replay;
+    bit                 pass_start;
+    kb_act_lane_t [3:0] lane;
+    longint             base;
+    longint             row;
+    longint             grp;
   } sample_info_t;
 
   typedef struct {
@@ -36,62 +38,68 @@ module tb_kb_gather_miss;
     longint grp;
   } layer_t;
 
-  logic                                                     clk;
-  logic                                                     rst_n;
-  logic                                                     clear;
+  logic                                         clk;
+  logic                                         rst_n;
+  logic                                         clear;
 
-  logic                                                     in_valid;
-  kb_sample_t                                               in_sample;
-  kb_gather_line_t                                          in_line;
-  logic                                                     in_ready;
-  logic                                                     out_valid;
-  kb_sample_t                                               out_sample;
-  logic                                                     queue_ready;
-  logic                                                     head_valid;
-  kb_sample_t                                               head;
-  logic                                                     head_ready;
-  logic                                                     pop;
-  logic                                                     pop_enable;
-  logic            [                     3:0][ActWordW-1:0] rd_data;
-  logic            [$clog2(QueueDepth+1)-1:0]               queue_count;
+  logic                                         in_valid;
+  kb_sample_t                                   in_sample;
+  kb_gather_line_t                              in_line;
+  logic                                         in_ready;
+  logic                                         spad_valid;
+  logic                                         spad_buffer;
+  kb_act_lane_t    [         3:0]               spad_lane;
+  kb_act_lane_t    [         3:0]               spad_lane_q;
+  logic                                         spad_buffer_q;
+  logic            [         3:0][ActWordW-1:0] spad_data;
+  logic                                         interp_valid;
+  kb_blend_in_t                                 interp;
+  logic                                         wgt_ready;
+  logic                                         pass_pop;
+  logic                                         a_free;
+  logic                                         a_free_buffer;
+  kb_stall_t                                    stall;
 
-  logic                                                     req_valid;
-  logic            [            AxiAddrW-1:0]               req_addr;
-  logic                                                     req_beats;
-  logic            [            LineTagW-1:0]               req_tag;
-  logic                                                     req_ready;
-  logic                                                     beat_valid;
-  logic            [            LineTagW-1:0]               beat_tag;
-  logic                                                     beat_beat;
-  logic            [            ActWordW-1:0]               beat_data;
+  logic                                         req_valid;
+  logic            [AxiAddrW-1:0]               req_addr;
+  logic                                         req_beats;
+  logic            [LineTagW-1:0]               req_tag;
+  logic                                         req_ready;
+  logic                                         beat_valid;
+  logic            [LineTagW-1:0]               beat_tag;
+  logic                                         beat_beat;
+  logic            [ActWordW-1:0]               beat_data;
 
   // testbench state
-  sample_info_t                                             pending       [                    $];
-  sample_info_t                                             in_flight     [                    $];
-  sample_info_t                                             in_queue      [                    $];
-  bus_beat_t                                                bus           [                    $];
-  int                                                       live_count    [string];
-  int                                                       expect_request[string];
-  bit                                                       tag_on_bus    [LinePools*PoolEntries];
-  bit                                                       check_read_q;
-  sample_info_t                                             read_info_q;
-  longint                                                   cycle;
-  longint                                                   last_progress;
-  int                                                       errors;
-  int                                                       requests;
-  int                                                       misses_out;
-  int                                                       next_id;
-  int                                                       input_percent;
-  int                                                       pop_percent;
-  int                                                       ready_percent;
-  int                                                       latency_min;
-  int                                                       latency_max;
-  bit                                                       dma_stop;
-  bit                                                       dma_discard;
-  int                                                       passed;
-  int                                                       failed;
+  sample_info_t                                 pending        [                    $];
+  sample_info_t                                 in_flight      [                    $];
+  sample_info_t                                 in_queue       [                    $];
+  sample_info_t                                 popped         [                    $];
+  bus_beat_t                                    bus            [                    $];
+  int                                           live_count     [string];
+  int                                           expect_request [string];
+  bit                                           tag_on_bus     [LinePools*PoolEntries];
+  longint                                       cycle;
+  longint                                       last_progress;
+  int                                           errors;
+  int                                           requests;
+  int                                           misses_out;
+  int                                           next_id;
+  int                                           input_percent;
+  int                                           weight_percent;
+  int                                           start_percent;
+  int                                           replay_percent;
+  int                                           out_of_order;
+  int                                           stall_count    [                    4];
+  int                                           ready_percent;
+  int                                           latency_min;
+  int                                           latency_max;
+  bit                                           dma_stop;
+  bit                                           dma_discard;
+  int                                           passed;
+  int                                           failed;
 
-  kb_gather_miss u_dut (
+  kb_gather u_dut (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
@@ -99,14 +107,16 @@ module tb_kb_gather_miss;
       .agen_gather_sample_i      (in_sample),
       .agen_gather_line_i        (in_line),
       .agen_gather_sample_ready_o(in_ready),
-      .miss_queue_sample_valid_o (out_valid),
-      .miss_queue_sample_o       (out_sample),
-      .miss_queue_sample_ready_i (queue_ready),
-      .queue_miss_head_hit_i     (head.hit),
-      .queue_miss_head_slot_i    (head.slot),
-      .miss_queue_head_ready_o   (head_ready),
-      .queue_miss_pop_i          (pop),
-      .miss_gather_rd_data_o     (rd_data),
+      .gather_spad_rd_valid_o    (spad_valid),
+      .gather_spad_rd_buffer_o   (spad_buffer),
+      .gather_spad_rd_lane_o     (spad_lane),
+      .spad_gather_rd_data_i     (spad_data),
+      .gather_interp_valid_o     (interp_valid),
+      .gather_interp_o           (interp),
+      .seq_gather_wgt_ready_i    (wgt_ready),
+      .gather_seq_pass_pop_o     (pass_pop),
+      .gather_cmd_a_free_o       (a_free),
+      .gather_cmd_a_free_buffer_o(a_free_buffer),
       .gather_dma_line_valid_o   (req_valid),
       .gather_dma_line_addr_o    (req_addr),
       .gather_dma_line_beats_o   (req_beats),
@@ -115,27 +125,36 @@ module tb_kb_gather_miss;
       .dma_gather_line_valid_i   (beat_valid),
       .dma_gather_line_tag_i     (beat_tag),
       .dma_gather_line_beat_i    (beat_beat),
-      .dma_gather_line_data_i    (beat_data)
+      .dma_gather_line_data_i    (beat_data),
+      .gather_host_stall_o       (stall)
   );
 
-  // sample queue in front of the read stage
-  kb_fifo #(
-      .T    (kb_sample_t),
-      .Depth(QueueDepth)
-  ) u_queue (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .clr_i      (clear),
-      .in_valid_i (out_valid),
-      .in_ready_o (queue_ready),
-      .in_data_i  (out_sample),
-      .out_valid_o(head_valid),
-      .out_ready_i(pop),
-      .out_data_o (head),
-      .count_o    (queue_count)
-  );
+  // The queue's input and the pop are internal, and the line bookkeeping below follows them.
+  logic       queue_push;
+  kb_sample_t queue_sample;
+  logic       queue_pop;
+  kb_sample_t queue_head;
 
-  assign pop = head_valid && head_ready && pop_enable && !clear;
+  assign queue_push   = u_dut.miss_queue_valid && u_dut.miss_queue_ready;
+  assign queue_sample = u_dut.miss_queue_sample;
+  assign queue_pop    = u_dut.pop;
+  assign queue_head   = u_dut.head;
+
+  // scratchpad: one registered read of each enabled lane
+  always_ff @(posedge clk) begin
+    spad_buffer_q <= spad_buffer;
+    for (int l = 0; l < 4; l++) begin
+      spad_lane_q[l] <= spad_lane[l];
+      spad_lane_q[l].en <= spad_valid && spad_lane[l].en;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < 4; l++) begin
+      spad_data[l] = spad_lane_q[l].en ?
+          spad_word(spad_buffer_q, spad_lane_q[l].bank, spad_lane_q[l].addr) : '0;
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -157,6 +176,11 @@ module tb_kb_gather_miss;
     h0 = a * 64'h9e37_79b9_7f4a_7c15;
     h1 = (a ^ 64'h5bd1_e995) * 64'hc2b2_ae3d_27d4_eb4f;
     return {h0 ^ (h0 >> 29), h1 ^ (h1 >> 31)};
+  endfunction
+
+  function automatic logic [ActWordW-1:0] spad_word(logic buffer, logic [1:0] bank,
+                                                    logic [ActAddrW-1:0] addr);
+    return memory_word(longint'({1'b1, buffer, bank, addr}) << 24);
   endfunction
 
   function automatic longint pixel_addr(sample_info_t s, int y, int x);
@@ -203,19 +227,44 @@ module tb_kb_gather_miss;
     weight_nonzero = {!fx_zero && !fy_zero, !fy_zero, !fx_zero, 1'b1};
     s.corner_valid = s.in_image & weight_nonzero;
     s.hit = hit || (s.corner_valid == '0);
+    s.replay = 1'b0;
+    s.pass_start = ($urandom_range(99) < start_percent);
+    // a hit reads its corners from four different banks
+    for (int c = 0; c < 4; c++) begin
+      s.lane[c].bank = 2'(c + int'(s.id));
+      s.lane[c].addr = ActAddrW'($urandom());
+      s.lane[c].en   = s.hit && s.corner_valid[c];
+    end
     return s;
   endfunction
 
+  // a replay step carries only its tag
+  function automatic sample_info_t make_replay();
+    sample_info_t s;
+    s = '{default: 0};
+    s.id = next_id++;
+    s.hit = 1'b1;
+    s.replay = 1'b1;
+    s.pass_start = ($urandom_range(99) < start_percent);
+    return s;
+  endfunction
+
+  // The sample's id travels in fields that the gather buffer passes on unchanged.
   function automatic void drive_sample(sample_info_t s);
     in_sample <= '0;
     in_line <= '0;
     in_valid <= 1'b1;
-    in_sample.lane[0].addr <= ActAddrW'(s.id);
-    in_sample.lane[1].addr <= ActAddrW'(s.id >> ActAddrW);
-    in_sample.lane[2].addr <= ActAddrW'(s.id >> (2 * ActAddrW));
+    in_sample.lane <= s.lane;
+    in_sample.frac_x <= FracW'(s.id);
+    in_sample.frac_y <= FracW'(s.id >> FracW);
+    in_sample.mask <= 8'(s.id >> (2 * FracW));
+    in_sample.pad_value <= 8'(s.id >> (2 * FracW + 8));
     in_sample.corner_valid <= s.corner_valid;
+    in_sample.pad <= (s.corner_valid == '0);
     in_sample.hit <= s.hit;
-    in_sample.tag.pixel <= PixelW'(s.id);
+    in_sample.tag.pixel <= PixelW'(s.id >> 1);
+    in_sample.tag.pass_start <= s.pass_start;
+    in_sample.tag.replay <= s.replay;
     in_line.y0 <= CoordW'(s.y0);
     in_line.x0 <= CoordW'(s.x0);
     in_line.group <= GroupW'(s.group);
@@ -226,18 +275,22 @@ module tb_kb_gather_miss;
   endfunction
 
   function automatic int sample_id(kb_sample_t s);
-    return int'({s.lane[2].addr, s.lane[1].addr, s.lane[0].addr});
+    return int'({s.pad_value, s.mask, s.frac_y, s.frac_x});
+  endfunction
+
+  function automatic int blend_id(kb_blend_in_t s);
+    return int'({s.pad_value, s.mask, s.frac_y, s.frac_x});
   endfunction
 
   function automatic void forget_all();
     pending.delete();
     in_flight.delete();
     in_queue.delete();
+    popped.delete();
     bus.delete();
     live_count.delete();
     expect_request.delete();
     foreach (tag_on_bus[t]) tag_on_bus[t] = 1'b0;
-    check_read_q = 1'b0;
   endfunction
 
   // environment, one step per rising edge
@@ -247,7 +300,7 @@ module tb_kb_gather_miss;
       in_valid   <= 1'b0;
       req_ready  <= 1'b0;
       beat_valid <= 1'b0;
-      pop_enable <= 1'b0;
+      wgt_ready  <= 1'b0;
     end else begin
       // input side
       if (in_valid && in_ready) begin
@@ -262,30 +315,41 @@ module tb_kb_gather_miss;
         end
       end
 
-      // data of the miss popped in the previous cycle
-      if (check_read_q) begin
-        for (int r = 0; r < 2; r++) begin
-          for (int c = 0; c < 2; c++) begin
-            if (read_info_q.corner_valid[2*r+c] && (rd_data[2*r+c] !== memory_word(
-                    pixel_addr(read_info_q, read_info_q.y0 + r, read_info_q.x0 + c)
-                ))) begin
-              fail($sformatf("sample %0d corner %0d%0d data wrong", read_info_q.id, r, c));
+      // corner words one cycle after the pop: line data for misses, scratchpad words for hits
+      if (interp_valid) begin
+        automatic sample_info_t s;
+        if (popped.size() == 0) begin
+          fail("interpolator input without a pop");
+        end else begin
+          s = popped.pop_front();
+          if (blend_id(interp) != s.id || interp.tag.replay != s.replay) begin
+            fail($sformatf(
+                 "sample %0d reached the interpolator, %0d expected", blend_id(interp), s.id));
+          end
+          for (int r = 0; r < 2; r++) begin
+            for (int c = 0; c < 2; c++) begin
+              automatic logic [ActWordW-1:0] want;
+              want = s.hit ? spad_word(1'b0, s.lane[2*r+c].bank, s.lane[2*r+c].addr) :
+                  memory_word(pixel_addr(s, s.y0 + r, s.x0 + c));
+              if (s.corner_valid[2*r+c] && (interp.corner[2*r+c] !== want)) begin
+                fail($sformatf("sample %0d corner %0d%0d data wrong", s.id, r, c));
+              end
             end
           end
         end
       end
-      check_read_q = 1'b0;
+      for (int k = 0; k < 4; k++) if (stall[k]) stall_count[k]++;
 
       // samples into the queue: a line allocates exactly when no sample in the queue holds it
-      if (out_valid && queue_ready) begin
+      if (queue_push) begin
         automatic sample_info_t s;
         if (in_flight.size() == 0) begin
           fail("sample out that never went in");
         end else begin
           s = in_flight.pop_front();
-          if (sample_id(out_sample) != s.id || out_sample.hit != s.hit) begin
-            fail($sformatf("sample %0d left the pipeline, %0d expected", sample_id(out_sample), s.id
-                 ));
+          if (sample_id(queue_sample) != s.id || queue_sample.hit != s.hit) begin
+            fail($sformatf(
+                 "sample %0d left the pipeline, %0d expected", sample_id(queue_sample), s.id));
           end
           for (int r = 0; r < 2; r++) begin
             if (row_needed(s, r)) begin
@@ -305,26 +369,23 @@ module tb_kb_gather_miss;
       end
 
       // release
-      if (pop) begin
+      if (queue_pop) begin
         automatic sample_info_t s;
         last_progress = cycle;
         if (in_queue.size() == 0) begin
           fail("pop from an empty queue");
         end else begin
           s = in_queue.pop_front();
-          if (sample_id(head) != s.id) begin
-            fail($sformatf("sample %0d released, %0d expected", sample_id(head), s.id));
+          if (sample_id(queue_head) != s.id) begin
+            fail($sformatf("sample %0d released, %0d expected", sample_id(queue_head), s.id));
           end
           for (int r = 0; r < 2; r++) begin
             if (row_needed(s, r)) live_count[row_key(s, r)]--;
           end
-          if (!s.hit) begin
-            check_read_q = 1'b1;
-            read_info_q  = s;
-          end
+          popped.push_back(s);
         end
       end
-      pop_enable <= ($urandom_range(99) < pop_percent);
+      wgt_ready <= ($urandom_range(99) < weight_percent);
 
       // line requests
       if (req_valid && req_ready) begin
@@ -375,6 +436,7 @@ module tb_kb_gather_miss;
           automatic bit last;
           pick = due[$urandom_range(due.size()-1)];
           beat = bus[pick];
+          if (bus[0].tag != beat.tag) out_of_order++;
           bus.delete(pick);
           beat_valid <= 1'b1;
           beat_tag   <= LineTagW'(beat.tag);
@@ -405,12 +467,13 @@ module tb_kb_gather_miss;
     forget_all();
   endtask
 
-  task automatic set_traffic(int input_p, int pop_p, int ready_p, int lat_min, int lat_max);
+  // weight_p is how often the weights are ready for a head that starts a pass
+  task automatic set_traffic(int input_p, int weight_p, int ready_p, int lat_min, int lat_max);
     input_percent = input_p;
-    pop_percent   = pop_p;
+    weight_percent = weight_p;
     ready_percent = ready_p;
-    latency_min   = lat_min;
-    latency_max   = lat_max;
+    latency_min = lat_min;
+    latency_max = lat_max;
   endtask
 
   // run until every sample has left and every line has returned
@@ -434,6 +497,8 @@ module tb_kb_gather_miss;
       end
     end
     if (req_valid) fail("line request left after the stream");
+    if (popped.size() > 0)
+      fail($sformatf("%0d samples never reached the interpolator", popped.size()));
   endtask
 
   task automatic finish_test(string name, string detail);
@@ -461,26 +526,30 @@ module tb_kb_gather_miss;
   // random samples over a small image, so lines repeat often
   task automatic queue_random(layer_t layer, int count, int hit_percent);
     for (int n = 0; n < count; n++) begin
-      pending.push_back(make_sample(
-                        layer,
-                        $urandom_range(
-                            layer.in_h, 0
-                        ) - 1,
-                        $urandom_range(
-                            layer.in_w, 0
-                        ) - 1,
-                        $urandom_range(
-                            layer.groups - 1
-                        ),
-                        $urandom_range(
-                            99
-                        ) < hit_percent,
-                        $urandom_range(
-                            3
-                        ) == 0,
-                        $urandom_range(
-                            3) == 0
-                        ));
+      if ($urandom_range(99) < replay_percent) begin
+        pending.push_back(make_replay());
+      end else begin
+        pending.push_back(make_sample(
+                          layer,
+                          $urandom_range(
+                              layer.in_h, 0
+                          ) - 1,
+                          $urandom_range(
+                              layer.in_w, 0
+                          ) - 1,
+                          $urandom_range(
+                              layer.groups - 1
+                          ),
+                          $urandom_range(
+                              99
+                          ) < hit_percent,
+                          $urandom_range(
+                              3
+                          ) == 0,
+                          $urandom_range(
+                              3) == 0
+                          ));
+      end
     end
   endtask
 
@@ -500,6 +569,21 @@ module tb_kb_gather_miss;
                 "3200 samples, %0d line reads", requests - start_reads));
   endtask
 
+  task automatic test_random_replay();
+    layer_t layer;
+    int start_reads;
+    set_traffic(90, 80, 70, 4, 60);
+    replay_percent = 25;
+    layer = make_layer(12, 8, 2, 64'h00_2234_5670);
+    start_reads = requests;
+    queue_random(layer, 2000, 50);
+    drain("random_replay");
+    replay_percent = 0;
+    finish_test("gather.random_replay", $sformatf(
+                "2000 samples, a quarter of them replayed, %0d line reads", requests - start_reads
+                ));
+  endtask
+
   task automatic test_random_misses();
     layer_t layer;
     int start_reads;
@@ -514,11 +598,99 @@ module tb_kb_gather_miss;
 
   task automatic test_long_latency();
     layer_t layer;
+    int start_order;
     set_traffic(100, 100, 100, 20, 400);
     layer = make_layer(64, 32, 2, 64'h10_0000_0000);
+    start_order = out_of_order;
     queue_random(layer, 1500, 80);
     drain("long_latency");
-    finish_test("gather.long_latency", "1500 samples, latency 20 to 400");
+    if (out_of_order == start_order) fail("no response came out of order");
+    finish_test(
+        "gather.long_latency", $sformatf(
+        "1500 samples, latency 20 to 400, %0d beats out of order", out_of_order - start_order));
+  endtask
+
+  // the first sample after a clear misses and starts a pass
+  task automatic test_first_miss();
+    layer_t layer;
+    sample_info_t s;
+    int start_reads;
+    int start_miss;
+    set_traffic(100, 100, 100, 150, 200);
+    clear_block();
+    layer = make_layer(12, 12, 1, 64'h0_0500_0000);
+    start_reads = requests;
+    start_miss = stall_count[2];
+    s = make_sample(layer, 4, 4, 0, 1'b0, 1'b0, 1'b0);
+    s.pass_start = 1'b1;
+    pending.push_back(s);
+    for (int k = 0; k < 40; k++)
+      pending.push_back(make_sample(layer, k % 10, 1, 0, 1'b1, 1'b0, 1'b0));
+    drain("first_miss");
+    if (requests - start_reads != 2)
+      fail($sformatf("%0d line reads, 2 expected", requests - start_reads));
+    if (stall_count[2] - start_miss < 140)
+      fail($sformatf("only %0d miss stall cycles", stall_count[2] - start_miss));
+    finish_test("gather.first_sample_miss", $sformatf(
+                "%0d cycles counted as miss stalls", stall_count[2] - start_miss));
+  endtask
+
+  // A line that has arrived and is held by a waiting sample is shared by a later miss.
+  task automatic test_merge_held();
+    layer_t layer;
+    sample_info_t s;
+    int start_reads;
+    int start_weight;
+    set_traffic(100, 0, 100, 10, 40);
+    start_percent = 100;
+    layer = make_layer(12, 12, 1, 64'h0_0600_0000);
+    start_reads = requests;
+    start_weight = stall_count[1];
+    s = make_sample(layer, 5, 3, 0, 1'b0, 1'b0, 1'b0);
+    pending.push_back(s);
+    repeat (200) @(posedge clk);
+    if (bus.size() != 0 || requests - start_reads != 2)
+      fail("the first miss's lines did not arrive");
+    s.id = next_id++;
+    pending.push_back(s);
+    s = make_sample(layer, 6, 3, 0, 1'b0, 1'b0, 1'b0);
+    pending.push_back(s);
+    repeat (200) @(posedge clk);
+    if (stall_count[1] - start_weight < 300)
+      fail("the held head was not counted as a weight stall");
+    weight_percent = 100;
+    start_percent  = 12;
+    drain("merge_held");
+    if (requests - start_reads != 3)
+      fail($sformatf("%0d line reads, 3 expected", requests - start_reads));
+    finish_test("gather.merge_held_lines",
+                "two misses on held lines, one on a held and a new line");
+  endtask
+
+  // reads outstanding at an abort still return and are taken before the clear
+  task automatic test_clear_after_responses();
+    layer_t layer;
+    int outstanding;
+    set_traffic(100, 100, 100, 100, 300);
+    start_percent = 12;
+    layer = make_layer(16, 8, 2, 64'h7_1000_0000);
+    queue_random(layer, 600, 30);
+    repeat (250) @(posedge clk);
+    outstanding = bus.size();
+    if (outstanding < 16) fail($sformatf("only %0d beats outstanding at the abort", outstanding));
+    input_percent = 0;
+    dma_stop = 1'b1;
+    while (bus.size() > 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+    clear_block();
+    dma_stop = 1'b0;
+    repeat (2) @(posedge clk);
+    if (req_valid || u_dut.miss_queue_valid || u_dut.head_valid) fail("state left after the clear");
+    set_traffic(100, 90, 90, 10, 100);
+    queue_random(layer, 800, 30);
+    drain("clear_after_responses");
+    finish_test("gather.clear_after_responses", $sformatf(
+                "%0d beats taken in the drain, then 800 samples", outstanding));
   endtask
 
   // a 3 x 3 kernel over an 8 x 4 tile: every tap of pixel 13 misses, its neighbours hit
@@ -610,7 +782,7 @@ module tb_kb_gather_miss;
     dma_stop = 1'b0;
     dma_discard = 1'b0;
     repeat (2) @(posedge clk);
-    if (req_valid || out_valid || head_valid) fail("state left after the clear");
+    if (req_valid || u_dut.miss_queue_valid || u_dut.head_valid) fail("state left after the clear");
     layer = make_layer(16, 8, 2, 64'h7_0000_0000);
     set_traffic(100, 90, 90, 10, 100);
     queue_random(layer, 800, 30);
@@ -652,7 +824,11 @@ module tb_kb_gather_miss;
     in_valid = 1'b0;
     req_ready = 1'b0;
     beat_valid = 1'b0;
-    pop_enable = 1'b0;
+    wgt_ready = 1'b0;
+    start_percent = 12;
+    replay_percent = 0;
+    out_of_order = 0;
+    foreach (stall_count[k]) stall_count[k] = 0;
     set_traffic(100, 100, 100, 1, 10);
     forget_all();
     reset_block();
@@ -663,10 +839,16 @@ module tb_kb_gather_miss;
     test_duplicates();
     test_image_edge();
     test_long_latency();
+    test_first_miss();
+    test_merge_held();
+    test_random_replay();
     test_abort();
+    test_clear_after_responses();
     test_reset();
 
-    $display("gather: %0d misses released, %0d line reads", misses_out, requests);
+    $display(
+        "gather: %0d misses released, %0d line reads, stall cycles %0d empty, %0d miss, %0d weight, %0d hazard",
+        misses_out, requests, stall_count[3], stall_count[2], stall_count[1], stall_count[0]);
     $display("gather: %0d passed, %0d failed", passed, failed);
     $finish;
   end
