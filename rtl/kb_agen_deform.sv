@@ -318,7 +318,8 @@ module kb_agen_deform
       column = WindowW'($signed(position_q2.x0)) + WindowW'(d);
       window_row = window_y0 + WindowW'(d);
       window_column = window_x0 + WindowW'(d);
-      row_in_image[d] = (row >= 0) && (row < WindowW'(position_q2.step.in_h));
+      row_in_image[d] = (row >= 0) && (row < WindowW'(position_q2.step.in_h))
+          && !position_q2.step.plain;
       column_in_image[d] = (column >= 0) && (column < WindowW'(position_q2.step.in_w));
       row_in_window[d] = (window_row >= 0)
           && (window_row < WindowW'(position_q2.step.deform.window_h));
@@ -342,7 +343,7 @@ module kb_agen_deform
     corner_d3.frac_x = position_q2.frac_x;
     corner_d3.mask = position_q2.mask;
     for (int c = 0; c < Corners; c++) begin
-      corner_d3.in_image[c] = row_in_image[c/2] && column_in_image[c%2] && !position_q2.step.plain;
+      corner_d3.in_image[c] = row_in_image[c/2] && column_in_image[c%2];
       in_window[c] = row_in_window[c/2] && column_in_window[c%2];
     end
     corner_d3.corner_valid = corner_d3.in_image & weight_nonzero;
