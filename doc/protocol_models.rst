@@ -253,3 +253,73 @@ Every counterexample of a planted fault is a case for the gather unit test or th
 - a merge and the release of the line's last other user in the same cycle,
 - an abort and an error response with line reads outstanding, followed by a new layer whose lines reuse the freed entries,
 - a second tile's window load while the first tile's deformable chunks still read the other activation buffer, with chunk counts that exercise first writer, writer and last writer.
+
+Checks on the gather buffer
+---------------------------
+
+Every gather rule above is checked on the RTL of ``kb_gather`` and ``kb_gather_miss``, by the concurrent assertions of their bound checkers (``kb_gather_chk`` and ``kb_gather_miss_chk``, on in every unit and top-level test) and by the unit testbench of ``make test-gather``. That testbench drives ``kb_gather`` with its own scratchpad and memory models and predicts from the line addresses alone which lines must be requested, so a request that is missing or repeated fails a test even where no assertion fires. The top-level tests do not yet run deformable layers, so the gather rules are exercised only by the unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 50
+
+   * - Rule
+     - Checked by
+     - Not covered
+   * - 1
+     - ``a_slot_taken_free``, ``a_alloc_free_entry`` and ``a_users_equal_slots`` (a partial take leaves a user count that differs from the slots naming the entry). ``gather.table_full`` fills the 32 slots and both line pools together, and the cover points for full slots and full entries are counted.
+     -
+   * - 2
+     - ``a_request_once`` (no second request of a tag before its entry is allocated again), ``a_one_entry_per_line``, and the testbench's count of requests per line. ``gather.duplicate_lines`` shares outstanding lines, ``gather.merge_held_lines`` shares lines that have arrived and are held.
+     -
+   * - 3
+     - ``a_users_equal_slots``, ``a_slot_lines_live``. The testbench expects a new request for a line that is needed again after its last user left.
+     -
+   * - 4
+     - ``a_release_held``, ``a_pop_when_ready``, ``a_pop_needs_lines`` and ``a_pop_in_order``. The testbench checks the order of samples at the queue output and at the interpolator input, and every corner word that a hit or a miss delivers.
+     -
+   * - 5
+     - ``a_response_on_bus`` and ``a_response_once`` fail on a beat of a tag that is not on the bus, which is what a clear before the last beat would cause. ``gather.abort_outstanding`` drops the beats as the DMA does in a drain, ``gather.clear_after_responses`` lets every outstanding beat arrive before the clear, and both then run a new stream over the freed entries.
+     - The gather buffer does not stop allocation and release itself. In a drain the DMA holds the line request port not ready and forwards no beat, so lines allocated then stay waiting until the clear. The stop of allocation is therefore not checked in the RTL, and an error on a gather line at the top level has not been run.
+   * - 6
+     - ``a_one_entry_per_line`` fails when a lookup misses an entry in use.
+     -
+   * - 7
+     - ``a_request_once`` and the cover point ``c_bypass``. ``gather.duplicate_lines`` has two misses on one line back to back, and ``gather.model_cases`` requires the bypass to have been taken.
+     -
+   * - 8
+     - ``a_alloc_free_entry`` and ``a_users_equal_slots``. ``gather.model_cases`` requires a registered match dropped because its entry was freed.
+     -
+   * - 9
+     - By construction: slot and user state are registers written at the release.
+     - No assertion of its own.
+   * - 10
+     - ``a_users_equal_slots``. ``gather.model_cases`` requires a merge and a release of the same entry in one cycle.
+     -
+   * - 11
+     - ``a_slot_taken_free``, ``a_alloc_free_entry``, and the cover points for full slots and entries.
+     -
+   * - 12
+     - ``a_request_once``, ``a_no_tag_reuse_on_bus``, and ``a_request_room`` (a new line always finds a place in its request FIFO). A miss is released only from the cycle after its last beat (``a_alloc_without_beats``, ``a_release_held``).
+     - The reuse of a read ID in the cycle after its last beat belongs to the DMA and is checked there.
+
+The counterexamples of the planted faults map onto these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Counterexample
+     - Test on the RTL
+   * - Two misses on one line back to back, with and without a hit between them
+     - ``gather.duplicate_lines``
+   * - A miss whose line is freed by a release in the cycle of its lookup
+     - ``gather.model_cases`` (freed match dropped, counted in the random tests)
+   * - A merge and the release of the line's last other user in the same cycle
+     - ``gather.model_cases`` (merge with release)
+   * - An abort or error response with line reads outstanding, then a new stream reusing the freed entries
+     - ``gather.abort_outstanding`` and ``gather.clear_after_responses``. An error and an abort reach the gather buffer as the same clear. The top-level case is not run.
+   * - A window load of a second tile while the first tile's deformable chunks read the other buffer
+     - Not run, because deformable layers do not run at the top level yet.
+
+The gather buffer also reports the stall causes of the performance counters. In a cycle without a pop exactly one of ``empty``, ``miss``, ``weight`` and ``hazard`` is set, in that order of precedence, and none in a cycle with a pop (``a_stall_onehot`` and the assertions that follow it). A cycle of ``cmd_all_clear_i`` counts as empty.

@@ -41,5 +41,6 @@ bind kb_gather_miss kb_gather_miss_chk u_kb_gather_miss_chk (
     .free_q3                   (free_q3),
     .slot_valid_q              (slot_valid_q),
     .slot_q                    (slot_q),
-    .head_slot                 (head_slot)
+    .head_slot                 (head_slot),
+    .request_space             (request_space)
 );

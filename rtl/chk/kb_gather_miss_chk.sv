@@ -45,7 +45,8 @@ module kb_gather_miss_chk
     input logic                                                      free_q3,
     input logic          [MissSlots-1:0]                             slot_valid_q,
     input kb_miss_slot_t [MissSlots-1:0]                             slot_q,
-    input kb_miss_slot_t                                             head_slot
+    input kb_miss_slot_t                                             head_slot,
+    input logic          [LinePools-1:0]                             request_space
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -227,6 +228,9 @@ module kb_gather_miss_chk
   for (genvar p = 0; p < LinePools; p++) begin : g_pool
     a_alloc_free_entry :
     assert property (line_alloc[p] |-> users_q[p][free_entry[p]] == '0);
+
+    a_request_room :
+    assert property (line_alloc[p] |-> request_space[p]);
 
     a_merge_or_alloc :
     assert property (!(line_alloc[p] && line_merge[p]));

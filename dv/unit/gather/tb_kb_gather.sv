@@ -140,6 +140,32 @@ module tb_kb_gather;
   assign queue_pop    = u_dut.pop;
   assign queue_head   = u_dut.head;
 
+  // collisions that the protocol models found, counted on the miss engine's own signals
+  int case_count[5];
+
+  always @(posedge clk) begin
+    if (rst_n && !clear) begin
+      if (u_dut.u_miss.valid_q2 && u_dut.u_miss.free_q3 && (|u_dut.u_miss.bypass)) case_count[0]++;
+      if (u_dut.u_miss.alloc_fire && u_dut.u_miss.alloc_miss
+          && (|(u_dut.u_miss.new_line & u_dut.u_miss.alloc_q3.matched))) begin
+        case_count[1]++;
+      end
+      for (int p = 0; p < LinePools; p++) begin
+        if (u_dut.u_miss.line_merge[p] && u_dut.u_miss.line_release[p]
+            && (u_dut.u_miss.alloc_q3.match[p] == u_dut.u_miss.head_slot.entry[p])) begin
+          case_count[2]++;
+        end
+      end
+      if (u_dut.u_miss.valid_q3 && u_dut.u_miss.alloc_miss && !u_dut.u_miss.free_slot_any) begin
+        case_count[3]++;
+      end
+      if (u_dut.u_miss.valid_q3 && u_dut.u_miss.alloc_miss
+          && (|(u_dut.u_miss.new_line & ~u_dut.u_miss.free_entry_any))) begin
+        case_count[4]++;
+      end
+    end
+  end
+
   // scratchpad: one registered read of each enabled lane
   always_ff @(posedge clk) begin
     spad_buffer_q <= spad_buffer;
@@ -667,6 +693,35 @@ module tb_kb_gather;
                 "two misses on held lines, one on a held and a new line");
   endtask
 
+  // Forty misses on distinct lines wait behind a head without weights, so the slots and both
+  // line pools fill up together and the 33rd miss waits for a release.
+  task automatic test_table_full();
+    layer_t layer;
+    sample_info_t s;
+    int start_reads;
+    set_traffic(100, 0, 100, 50, 150);
+    start_percent = 0;
+    layer = make_layer(64, 64, 1, 64'h0_0700_0000);
+    start_reads = requests;
+    s = make_sample(layer, 0, 0, 0, 1'b1, 1'b0, 1'b0);
+    s.pass_start = 1'b1;
+    pending.push_back(s);
+    for (int k = 0; k < 40; k++) begin
+      pending.push_back(make_sample(layer, 2 * (k / 8), 4 + 6 * (k % 8), 0, 1'b0, 1'b0, 1'b0));
+    end
+    repeat (400) @(posedge clk);
+    if (requests - start_reads != 64) begin
+      fail($sformatf("%0d line reads with the table full, 64 expected", requests - start_reads));
+    end
+    weight_percent = 100;
+    start_percent  = 12;
+    drain("table_full");
+    if (requests - start_reads != 80) begin
+      fail($sformatf("%0d line reads, 80 expected", requests - start_reads));
+    end
+    finish_test("gather.table_full", "32 slots and 64 lines held, 8 misses waiting");
+  endtask
+
   // reads outstanding at an abort still return and are taken before the clear
   task automatic test_clear_after_responses();
     layer_t layer;
@@ -804,6 +859,29 @@ module tb_kb_gather;
     finish_test("gather.reset_mid_traffic", "500 samples after the reset");
   endtask
 
+  // every collision of the protocol models must have occurred in the run
+  task automatic test_model_cases();
+    string names[5];
+    names = '{
+        "allocation bypass",
+        "freed match dropped",
+        "merge with release",
+        "slots full",
+        "entries full"
+    };
+    foreach (case_count[k]) begin
+      if (case_count[k] == 0) fail($sformatf("model case '%s' never reached", names[k]));
+    end
+    finish_test("gather.model_cases", $sformatf(
+                "bypass %0d, freed match %0d, merge with release %0d, slots full %0d, entries full %0d",
+                case_count[0],
+                case_count[1],
+                case_count[2],
+                case_count[3],
+                case_count[4]
+                ));
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -829,6 +907,7 @@ module tb_kb_gather;
     replay_percent = 0;
     out_of_order = 0;
     foreach (stall_count[k]) stall_count[k] = 0;
+    foreach (case_count[k]) case_count[k] = 0;
     set_traffic(100, 100, 100, 1, 10);
     forget_all();
     reset_block();
@@ -841,10 +920,13 @@ module tb_kb_gather;
     test_long_latency();
     test_first_miss();
     test_merge_held();
+    test_table_full();
     test_random_replay();
     test_abort();
     test_clear_after_responses();
     test_reset();
+
+    test_model_cases();
 
     $display(
         "gather: %0d misses released, %0d line reads, stall cycles %0d empty, %0d miss, %0d weight, %0d hazard",
