@@ -285,6 +285,8 @@ module tb_kb_gather;
     in_sample.frac_y <= FracW'(s.id >> FracW);
     in_sample.mask <= 8'(s.id >> (2 * FracW));
     in_sample.pad_value <= 8'(s.id >> (2 * FracW + 8));
+    in_sample.mask_en <= s.id[3];
+    in_sample.integer_pos <= s.id[4];
     in_sample.corner_valid <= s.corner_valid;
     in_sample.pad <= (s.corner_valid == '0);
     in_sample.hit <= s.hit;
@@ -348,7 +350,10 @@ module tb_kb_gather;
           fail("interpolator input without a pop");
         end else begin
           s = popped.pop_front();
-          if (blend_id(interp) != s.id || interp.tag.replay != s.replay) begin
+          if (blend_id(
+                  interp
+              ) != s.id || interp.tag.replay != s.replay || interp.mask_en != s.id[3] ||
+                  interp.integer_pos != s.id[4]) begin
             fail($sformatf(
                  "sample %0d reached the interpolator, %0d expected", blend_id(interp), s.id));
           end
