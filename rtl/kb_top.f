@@ -23,8 +23,10 @@ rtl/kb_wgt_spad.sv
 rtl/kb_tile_seq_walk.sv
 rtl/kb_tile_seq_feed.sv
 rtl/kb_tile_seq.sv
+rtl/kb_agen_deform.sv
 rtl/kb_agen.sv
 rtl/kb_acc_hazard.sv
+rtl/kb_gather_miss.sv
 rtl/kb_gather.sv
 rtl/kb_interp.sv
 rtl/kb_mac_column.sv

@@ -45,7 +45,8 @@ module kb_gather_miss_chk
     input logic                                                      free_q3,
     input logic          [MissSlots-1:0]                             slot_valid_q,
     input kb_miss_slot_t [MissSlots-1:0]                             slot_q,
-    input kb_miss_slot_t                                             head_slot
+    input kb_miss_slot_t                                             head_slot,
+    input logic          [LinePools-1:0]                             request_space
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -190,6 +191,13 @@ module kb_gather_miss_chk
   a_no_tag_reuse_on_bus :
   assert property (request_fire |-> !on_bus_q[request_index]);
 
+  // A line is read only for pixels inside the image: one beat at x0 or x0 + 1, or both.
+  a_request_inside_image :
+  assert property (request_fire
+                   |-> key_q[request_index[EntryW]][request_index[EntryW-1:0]].extent != '0
+                   && gather_dma_line_beats_o
+                   == (key_q[request_index[EntryW]][request_index[EntryW-1:0]].extent == 2'b11));
+
   a_request_known :
   assert property (gather_dma_line_valid_o |-> !$isunknown(
       {gather_dma_line_addr_o, gather_dma_line_beats_o, gather_dma_line_tag_o}
@@ -220,6 +228,9 @@ module kb_gather_miss_chk
   for (genvar p = 0; p < LinePools; p++) begin : g_pool
     a_alloc_free_entry :
     assert property (line_alloc[p] |-> users_q[p][free_entry[p]] == '0);
+
+    a_request_room :
+    assert property (line_alloc[p] |-> request_space[p]);
 
     a_merge_or_alloc :
     assert property (!(line_alloc[p] && line_merge[p]));
