@@ -90,6 +90,14 @@ package kb_cmd_pkg;
     logic [AxiAddrW-1:0]    out_row_step;
   } kb_layer_t;
 
+  // A POST that drains both accumulator buffers frees C0 and C1 and P0 and P1 with one event
+  // each, and a pair COMPUTE that is the last writer makes both buffers READY with two events,
+  // its own buffer first.
+  typedef struct packed {
+    logic both;
+    logic buffer;
+  } kb_expect_t;
+
   // store with the end-of-descriptor mark kept by the scheduler
   typedef struct packed {
     kb_store_t store;

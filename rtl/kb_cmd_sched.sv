@@ -68,6 +68,11 @@ module kb_cmd_sched
 
   typedef kb_buf_state_e [1:0] buf_pair_t;
 
+  typedef struct packed {
+    logic ofs;
+    logic buffer;
+  } load_expect_t;
+
   // recovery control
   ctl_e                                               ctl_q;
   logic                                               halted_q;
@@ -112,6 +117,14 @@ module kb_cmd_sched
   buf_pair_t                                          w_state_d;
   buf_pair_t                                          p_state_d;
   buf_pair_t                                          c_state_d;
+  kb_buf_state_e                                      o_state_q;
+  kb_buf_state_e                                      o_state_d;
+  logic                                               load_ofs;
+  logic                                               compute_c_ok;
+  logic                                               post_c_ok;
+  logic                                               post_p_ok;
+  logic                                               post_o_write;
+  logic                                               post_o_ok;
   logic          [ LoadClasses-1:0]                   load_ok;
   logic                                               compute_ok;
   logic                                               post_ok;
@@ -120,7 +133,8 @@ module kb_cmd_sched
   // expected completion events
   logic          [ LoadClasses-1:0]                   load_expect_ready;
   logic          [ LoadClasses-1:0]                   load_expect_valid;
-  logic          [ LoadClasses-1:0]                   load_expect_buffer;
+  load_expect_t  [ LoadClasses-1:0]                   load_expect;
+  load_expect_t  [ LoadClasses-1:0]                   load_expect_in;
   logic                                               a_expect_ready;
   logic                                               a_expect_valid;
   logic                                               a_expect_buffer;
@@ -129,13 +143,22 @@ module kb_cmd_sched
   logic                                               w_expect_buffer;
   logic                                               c_ready_expect_ready;
   logic                                               c_ready_expect_valid;
-  logic                                               c_ready_expect_buffer;
+  kb_expect_t                                         c_ready_expect;
+  logic                                               c_ready_half_q;
+  logic                                               c_ready_buffer;
+  logic                                               c_ready_pop;
   logic                                               c_free_expect_ready;
   logic                                               c_free_expect_valid;
-  logic                                               c_free_expect_buffer;
+  kb_expect_t                                         c_free_expect;
   logic                                               p_expect_ready;
   logic                                               p_expect_valid;
-  logic                                               p_expect_buffer;
+  kb_expect_t                                         p_expect;
+  logic                                               o_ready_expect_ready;
+  logic                                               o_ready_expect_valid;
+  logic                                               o_ready_expect_data;
+  logic                                               o_free_expect_ready;
+  logic                                               o_free_expect_valid;
+  logic                                               o_free_expect_data;
   logic                                               store_expect_ready;
   logic                                               store_expect_valid;
   logic                                               store_expect_last;
@@ -145,6 +168,8 @@ module kb_cmd_sched
   logic          [ExpectCountW-1:0]                   c_ready_expect_count;
   logic          [ExpectCountW-1:0]                   c_free_expect_count;
   logic          [ExpectCountW-1:0]                   p_expect_count;
+  logic          [ExpectCountW-1:0]                   o_ready_expect_count;
+  logic          [ExpectCountW-1:0]                   o_free_expect_count;
   logic          [ StoreCountW-1:0]                   store_expect_count;
   logic          [ LoadClasses-1:0]                   load_event;
   logic                                               a_event;
@@ -152,6 +177,8 @@ module kb_cmd_sched
   logic                                               c_ready_event;
   logic                                               c_free_event;
   logic                                               p_event;
+  logic                                               o_ready_event;
+  logic                                               o_free_event;
   logic                                               store_event;
 
   // descriptors in flight
@@ -235,25 +262,50 @@ module kb_cmd_sched
   );
 
   // dispatch rules: a first writer needs FREE, a later writer FILLING, a reader READY
+  assign load_ofs = (load_head[LoadPof].map.dst == DstOfs);
+
   always_comb begin
     for (int k = 0; k < LoadClasses; k++) begin
       unique case (kb_load_class_e'(k))
         LoadAct: load_ok[k] = (a_state_q[load_head[k].map.buffer] == BufFree);
         LoadWgt: load_ok[k] = (w_state_q[load_head[k].map.buffer] == BufFree);
-        default: load_ok[k] = (p_state_q[load_head[k].map.buffer] == BufFree);
+        default: begin
+          load_ok[k] = load_ofs ? (o_state_q == BufFree)
+              : (p_state_q[load_head[k].map.buffer] == BufFree);
+        end
       endcase
       load_ok[k] = load_ok[k] && load_expect_ready[k];
     end
   end
 
-  assign compute_ok = (a_state_q[compute_head.a_buffer] == BufReady)
-      && (w_state_q[compute_head.w_buffer] == BufReady)
-      && (c_state_q[compute_head.c_buffer] == (compute_head.c_first ? BufFree : BufFilling))
-      && w_expect_ready && (a_expect_ready || !compute_head.a_last)
-      && (c_ready_expect_ready || !compute_head.c_last);
+  // a deformable pair writes both accumulator buffers
+  always_comb begin
+    if (compute_head.pair) begin
+      compute_c_ok = compute_head.c_first ? (c_state_q == {BufFree, BufFree})
+          : (c_state_q == {BufFilling, BufFilling});
+    end else begin
+      compute_c_ok = (c_state_q[compute_head.c_buffer]
+          == (compute_head.c_first ? BufFree : BufFilling));
+    end
+  end
 
-  assign post_ok = (c_state_q[post_head.c_buffer] == BufReady)
-      && (p_state_q[post_head.p_buffer] == BufReady) && c_free_expect_ready && p_expect_ready;
+  assign compute_ok = (a_state_q[compute_head.a_buffer] == BufReady)
+      && (w_state_q[compute_head.w_buffer] == BufReady) && compute_c_ok
+      && (!compute_head.deform_phase || (o_state_q == BufReady))
+      && w_expect_ready && (a_expect_ready || !compute_head.a_last)
+      && (c_ready_expect_ready || !compute_head.c_last)
+      && (o_free_expect_ready || !compute_head.o_last);
+
+  // an offset-mode POST of a deformable tile writes O, and c_both reads both C and both P
+  assign post_c_ok = post_head.c_both ? (c_state_q == {BufReady, BufReady})
+      : (c_state_q[post_head.c_buffer] == BufReady);
+  assign post_p_ok = post_head.c_both ? (p_state_q == {BufReady, BufReady})
+      : (p_state_q[post_head.p_buffer] == BufReady);
+  assign post_o_write = post_head.offsets_mode && !post_head.offsets_store;
+  assign post_o_ok = !post_o_write || ((o_state_q == (post_head.o_first ? BufFree : BufFilling))
+      && (o_ready_expect_ready || !post_head.o_last));
+
+  assign post_ok = post_c_ok && post_p_ok && post_o_ok && c_free_expect_ready && p_expect_ready;
 
   assign store_ok = store_expect_ready;
 
@@ -299,11 +351,16 @@ module kb_cmd_sched
   assign c_ready_event = unit_cmd_events_i.c_ready;
   assign c_free_event  = unit_cmd_events_i.c_free;
   assign p_event       = unit_cmd_events_i.p_free;
+  assign o_ready_event = unit_cmd_events_i.o_ready;
+  assign o_free_event  = unit_cmd_events_i.o_free;
   assign store_event   = unit_cmd_events_i.store_done;
 
   for (genvar k = 0; k < LoadClasses; k++) begin : g_load_expect
+    assign load_expect_in[k].ofs = (k == LoadPof) && load_ofs;
+    assign load_expect_in[k].buffer = load_head[k].map.buffer;
+
     kb_fifo #(
-        .T    (logic),
+        .T    (load_expect_t),
         .Depth(ExpectDepth)
     ) u_expect (
         .clk_i      (clk_i),
@@ -311,10 +368,10 @@ module kb_cmd_sched
         .clr_i      (clear),
         .in_valid_i (load_fire[k]),
         .in_ready_o (load_expect_ready[k]),
-        .in_data_i  (load_head[k].map.buffer),
+        .in_data_i  (load_expect_in[k]),
         .out_valid_o(load_expect_valid[k]),
         .out_ready_i(load_event[k]),
-        .out_data_o (load_expect_buffer[k]),
+        .out_data_o (load_expect[k]),
         .count_o    (load_expect_count[k])
     );
   end
@@ -351,8 +408,9 @@ module kb_cmd_sched
       .count_o    (w_expect_count)
   );
 
+  // A pair's last writer is completed by two c_ready events, its own buffer first.
   kb_fifo #(
-      .T    (logic),
+      .T    (kb_expect_t),
       .Depth(ExpectDepth)
   ) u_c_ready_expect (
       .clk_i      (clk_i),
@@ -360,15 +418,28 @@ module kb_cmd_sched
       .clr_i      (clear),
       .in_valid_i (compute_fire && compute_head.c_last),
       .in_ready_o (c_ready_expect_ready),
-      .in_data_i  (compute_head.c_buffer),
+      .in_data_i  ({compute_head.pair, compute_head.c_buffer}),
       .out_valid_o(c_ready_expect_valid),
-      .out_ready_i(c_ready_event),
-      .out_data_o (c_ready_expect_buffer),
+      .out_ready_i(c_ready_pop),
+      .out_data_o (c_ready_expect),
       .count_o    (c_ready_expect_count)
   );
 
+  assign c_ready_pop = c_ready_event && (!c_ready_expect.both || c_ready_half_q);
+  assign c_ready_buffer = c_ready_expect.buffer ^ c_ready_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_ready_half_q <= 1'b0;
+    end else if (clear) begin
+      c_ready_half_q <= 1'b0;
+    end else if (c_ready_event && c_ready_expect_valid && c_ready_expect.both) begin
+      c_ready_half_q <= !c_ready_half_q;
+    end
+  end
+
   kb_fifo #(
-      .T    (logic),
+      .T    (kb_expect_t),
       .Depth(ExpectDepth)
   ) u_c_free_expect (
       .clk_i      (clk_i),
@@ -376,15 +447,15 @@ module kb_cmd_sched
       .clr_i      (clear),
       .in_valid_i (post_fire),
       .in_ready_o (c_free_expect_ready),
-      .in_data_i  (post_head.c_buffer),
+      .in_data_i  ({post_head.c_both, post_head.c_buffer}),
       .out_valid_o(c_free_expect_valid),
       .out_ready_i(c_free_event),
-      .out_data_o (c_free_expect_buffer),
+      .out_data_o (c_free_expect),
       .count_o    (c_free_expect_count)
   );
 
   kb_fifo #(
-      .T    (logic),
+      .T    (kb_expect_t),
       .Depth(ExpectDepth)
   ) u_p_expect (
       .clk_i      (clk_i),
@@ -392,11 +463,44 @@ module kb_cmd_sched
       .clr_i      (clear),
       .in_valid_i (post_fire),
       .in_ready_o (p_expect_ready),
-      .in_data_i  (post_head.p_buffer),
+      .in_data_i  ({post_head.c_both, post_head.p_buffer}),
       .out_valid_o(p_expect_valid),
       .out_ready_i(p_event),
-      .out_data_o (p_expect_buffer),
+      .out_data_o (p_expect),
       .count_o    (p_expect_count)
+  );
+
+  // O is made READY by the POST that writes its last records, and freed by the last read
+  kb_fifo #(
+      .T    (logic),
+      .Depth(ExpectDepth)
+  ) u_o_ready_expect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (post_fire && post_o_write && post_head.o_last),
+      .in_ready_o (o_ready_expect_ready),
+      .in_data_i  (1'b1),
+      .out_valid_o(o_ready_expect_valid),
+      .out_ready_i(o_ready_event),
+      .out_data_o (o_ready_expect_data),
+      .count_o    (o_ready_expect_count)
+  );
+
+  kb_fifo #(
+      .T    (logic),
+      .Depth(ExpectDepth)
+  ) u_o_free_expect (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (compute_fire && compute_head.o_last),
+      .in_ready_o (o_free_expect_ready),
+      .in_data_i  (1'b1),
+      .out_valid_o(o_free_expect_valid),
+      .out_ready_i(o_free_event),
+      .out_data_o (o_free_expect_data),
+      .count_o    (o_free_expect_count)
   );
 
   kb_fifo #(
@@ -421,15 +525,20 @@ module kb_cmd_sched
     w_state_d = w_state_q;
     p_state_d = p_state_q;
     c_state_d = c_state_q;
+    o_state_d = o_state_q;
 
     if (load_event[LoadAct] && load_expect_valid[LoadAct]) begin
-      a_state_d[load_expect_buffer[LoadAct]] = BufReady;
+      a_state_d[load_expect[LoadAct].buffer] = BufReady;
     end
     if (load_event[LoadWgt] && load_expect_valid[LoadWgt]) begin
-      w_state_d[load_expect_buffer[LoadWgt]] = BufReady;
+      w_state_d[load_expect[LoadWgt].buffer] = BufReady;
     end
     if (load_event[LoadPof] && load_expect_valid[LoadPof]) begin
-      p_state_d[load_expect_buffer[LoadPof]] = BufReady;
+      if (load_expect[LoadPof].ofs) begin
+        o_state_d = BufReady;
+      end else begin
+        p_state_d[load_expect[LoadPof].buffer] = BufReady;
+      end
     end
     if (a_event && a_expect_valid) begin
       a_state_d[a_expect_buffer] = BufFree;
@@ -438,13 +547,25 @@ module kb_cmd_sched
       w_state_d[w_expect_buffer] = BufFree;
     end
     if (c_ready_event && c_ready_expect_valid) begin
-      c_state_d[c_ready_expect_buffer] = BufReady;
+      c_state_d[c_ready_buffer] = BufReady;
     end
     if (c_free_event && c_free_expect_valid) begin
-      c_state_d[c_free_expect_buffer] = BufFree;
+      c_state_d[c_free_expect.buffer] = BufFree;
+      if (c_free_expect.both) begin
+        c_state_d = {BufFree, BufFree};
+      end
     end
     if (p_event && p_expect_valid) begin
-      p_state_d[p_expect_buffer] = BufFree;
+      p_state_d[p_expect.buffer] = BufFree;
+      if (p_expect.both) begin
+        p_state_d = {BufFree, BufFree};
+      end
+    end
+    if (o_ready_event && o_ready_expect_valid) begin
+      o_state_d = BufReady;
+    end
+    if (o_free_event && o_free_expect_valid) begin
+      o_state_d = BufFree;
     end
 
     if (load_fire[LoadAct]) begin
@@ -453,7 +574,9 @@ module kb_cmd_sched
     if (load_fire[LoadWgt]) begin
       w_state_d[load_head[LoadWgt].map.buffer] = BufFilling;
     end
-    if (load_fire[LoadPof]) begin
+    if (load_fire[LoadPof] && load_ofs) begin
+      o_state_d = BufFilling;
+    end else if (load_fire[LoadPof]) begin
       p_state_d[load_head[LoadPof].map.buffer] = BufFilling;
     end
     if (compute_fire) begin
@@ -461,13 +584,25 @@ module kb_cmd_sched
       if (compute_head.a_last) begin
         a_state_d[compute_head.a_buffer] = BufReleasing;
       end
-      if (compute_head.c_first) begin
+      if (compute_head.c_first && compute_head.pair) begin
+        c_state_d = {BufFilling, BufFilling};
+      end else if (compute_head.c_first) begin
         c_state_d[compute_head.c_buffer] = BufFilling;
+      end
+      if (compute_head.o_last) begin
+        o_state_d = BufReleasing;
       end
     end
     if (post_fire) begin
       c_state_d[post_head.c_buffer] = BufReleasing;
       p_state_d[post_head.p_buffer] = BufReleasing;
+      if (post_head.c_both) begin
+        c_state_d = {BufReleasing, BufReleasing};
+        p_state_d = {BufReleasing, BufReleasing};
+      end
+      if (post_o_write && post_head.o_first) begin
+        o_state_d = BufFilling;
+      end
     end
   end
 
@@ -477,16 +612,19 @@ module kb_cmd_sched
       w_state_q <= {BufFree, BufFree};
       p_state_q <= {BufFree, BufFree};
       c_state_q <= {BufFree, BufFree};
+      o_state_q <= BufFree;
     end else if (clear) begin
       a_state_q <= {BufFree, BufFree};
       w_state_q <= {BufFree, BufFree};
       p_state_q <= {BufFree, BufFree};
       c_state_q <= {BufFree, BufFree};
+      o_state_q <= BufFree;
     end else begin
       a_state_q <= a_state_d;
       w_state_q <= w_state_d;
       p_state_q <= p_state_d;
       c_state_q <= c_state_d;
+      o_state_q <= o_state_d;
     end
   end
 
@@ -626,14 +764,16 @@ module kb_cmd_sched
     c_ready_expect_count,
     c_free_expect_count,
     p_expect_count,
+    o_ready_expect_count,
+    o_free_expect_count,
+    o_ready_expect_data,
+    o_free_expect_data,
     store_expect_count,
     unit_cmd_events_i.a_free_buffer,
     unit_cmd_events_i.w_free_buffer,
     unit_cmd_events_i.c_ready_buffer,
     unit_cmd_events_i.c_free_buffer,
-    unit_cmd_events_i.p_free_buffer,
-    unit_cmd_events_i.o_ready,
-    unit_cmd_events_i.o_free
+    unit_cmd_events_i.p_free_buffer
   };
   // verilator lint_on UNUSEDSIGNAL
 

@@ -45,8 +45,9 @@ module kb_cmd_proc_chk
     ));
 
     a_load_class :
-    assert property (cmd_dma_load_valid_o[k] |-> cmd_dma_load_o[k].map.dst
-        == ((k == LoadAct) ? DstAct : (k == LoadWgt) ? DstWgt : DstPar));
+    assert property (cmd_dma_load_valid_o[k] |-> (cmd_dma_load_o[k].map.dst
+        == ((k == LoadAct) ? DstAct : (k == LoadWgt) ? DstWgt : DstPar))
+        || ((k == LoadPof) && (cmd_dma_load_o[k].map.dst == DstOfs)));
   end
 
   a_store_held :
