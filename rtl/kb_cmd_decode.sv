@@ -23,6 +23,7 @@ module kb_cmd_decode
   localparam int unsigned PlaneMaxInt4 = 512;
   localparam int unsigned TilePixelsMax = 128;
   localparam int unsigned OffsetChannels = 27;
+  localparam int unsigned BlockShift = 9;
 
   typedef enum logic [4:0] {
     StIdle,
@@ -45,6 +46,13 @@ module kb_cmd_decode
     StSliceStep,
     StOutCol,
     StOutRow,
+    StOgStride,
+    StPairChunkFull,
+    StPairChunkLast,
+    StPairTapsFull,
+    StPairTapsLast,
+    StOfsCol,
+    StOfsRow,
     StDone
   } state_e;
 
@@ -77,8 +85,6 @@ module kb_cmd_decode
   logic      [      SpanW-1:0] half_w_q;
   logic      [GroupCountW-1:0] groups_q;
   logic      [    2*SpanW-1:0] plane_q;
-  logic                        unsupported_q;
-  kb_err_e                     unsupported_code_q;
   logic                        started_q;
 
   // descriptor fields
@@ -132,51 +138,45 @@ module kb_cmd_decode
   logic      [GroupCountW-1:0] blocks_last_inputs;
   logic      [BlockCountW-1:0] chunks_full;
   logic      [BlockCountW-1:0] chunks_last;
+  logic      [BlockCountW-1:0] pair_chunks_full;
+  logic      [BlockCountW-1:0] pair_chunks_last;
+  logic      [GroupCountW-1:0] in_blocks;
   logic      [   OperandW-1:0] plane_max;
 
-  assign desc        = fetch_decode_desc_i;
-  assign op          = desc.ctrl.opcode;
-  assign is_conv     = (op == OpConv);
-  assign is_dw       = (op == OpDwConv);
-  assign is_deform   = (op == OpDeform);
-  assign is_matmul   = (op == OpMatmul);
-  assign in_w        = desc.in_size.lo;
-  assign in_h        = desc.in_size.hi;
-  assign in_c        = desc.channels.lo;
-  assign out_c       = desc.channels.hi;
-  assign out_w       = desc.out_size.lo;
-  assign out_h       = desc.out_size.hi;
-  assign kernel_h    = desc.geom.kernel_h;
-  assign kernel_w    = desc.geom.kernel_w;
-  assign stride_h    = desc.geom.stride_h;
-  assign stride_w    = desc.geom.stride_w;
-  assign dil_h       = desc.geom.dil_h;
-  assign dil_w       = desc.geom.dil_w;
+  assign desc = fetch_decode_desc_i;
+  assign op = desc.ctrl.opcode;
+  assign is_conv = (op == OpConv);
+  assign is_dw = (op == OpDwConv);
+  assign is_deform = (op == OpDeform);
+  assign is_matmul = (op == OpMatmul);
+  assign in_w = desc.in_size.lo;
+  assign in_h = desc.in_size.hi;
+  assign in_c = desc.channels.lo;
+  assign out_c = desc.channels.hi;
+  assign out_w = desc.out_size.lo;
+  assign out_h = desc.out_size.hi;
+  assign kernel_h = desc.geom.kernel_h;
+  assign kernel_w = desc.geom.kernel_w;
+  assign stride_h = desc.geom.stride_h;
+  assign stride_w = desc.geom.stride_w;
+  assign dil_h = desc.geom.dil_h;
+  assign dil_w = desc.geom.dil_w;
   assign groups_log2 = desc.ctrl.offset_groups_log2;
-  assign pool_x      = (desc.ctrl.pool == Pool1x2) || (desc.ctrl.pool == Pool2x2);
-  assign pool_y      = (desc.ctrl.pool == Pool2x1) || (desc.ctrl.pool == Pool2x2);
-
-  // offsets from memory are read by the deformable walk, which is not built yet
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_offset_fields;
-  assign unused_offset_fields = ^{desc.ofs_base_lo, desc.ofs_pixel_stride, desc.ofs_row_stride};
-  // verilator lint_on UNUSEDSIGNAL
+  assign pool_x = (desc.ctrl.pool == Pool1x2) || (desc.ctrl.pool == Pool2x2);
+  assign pool_y = (desc.ctrl.pool == Pool2x1) || (desc.ctrl.pool == Pool2x2);
 
   // window of one full tile
   assign tile_pixels = desc.tile.tile_w * desc.tile.tile_h;
   assign tile_samples = {2'b0, tile_pixels} << groups_log2;
-  assign reach_w = 6'(kernel_w - 3'd1) * 6'(dil_w);
-  assign reach_h = 6'(kernel_h - 3'd1) * 6'(dil_h);
+  // a deformable window is widened by the margin on both sides
+  assign reach_w = 6'(kernel_w - 3'd1) * 6'(dil_w) + (is_deform ? {1'b0, desc.geom.margin, 1'b0} : '0);
+  assign reach_h = 6'(kernel_h - 3'd1) * 6'(dil_h) + (is_deform ? {1'b0, desc.geom.margin, 1'b0} : '0);
 
   always_comb begin
     span_w = SpanW'(desc.tile.tile_w - 8'd1) << (stride_w == 2'd2);
     span_h = SpanW'(desc.tile.tile_h - 8'd1) << (stride_h == 2'd2);
     span_w = span_w + SpanW'(reach_w) + 1'b1;
     span_h = span_h + SpanW'(reach_h) + 1'b1;
-    if (is_deform) begin
-      span_w = span_w + SpanW'({desc.geom.margin, 1'b0});
-      span_h = span_h + SpanW'({desc.geom.margin, 1'b0});
-    end
   end
 
   assign in_groups = GroupCountW'(({1'b0, in_c} + 13'd15) >> 4);
@@ -273,14 +273,13 @@ module kb_cmd_decode
       end
       StCheck: state_d = StPick;
       StPick:  state_d = (rules_q != '0) ? StDone : StPlane;
-      StFit: begin
-        if ((plane_q > (2 * SpanW)'(plane_max)) || unsupported_q) begin
-          state_d = StDone;
-        end else begin
-          state_d = StGroups;
+      StFit:   state_d = (plane_q > (2 * SpanW)'(plane_max)) ? StDone : StGroups;
+      StDone:  state_d = StIdle;
+      StOutRow: begin
+        if (arith_done) begin
+          state_d = layer_q.deform ? StOgStride : StDone;
         end
       end
-      StDone:  state_d = StIdle;
       default: begin
         if (arith_done) begin
           state_d = state_e'(state_q + 1'b1);
@@ -320,6 +319,9 @@ module kb_cmd_decode
       : layer_q.last_slice_groups;
   assign chunks_full = (layer_q.full_plan.blocks + BlockCountW'(ChunkBlocksMax - 1)) >> 5;
   assign chunks_last = (layer_q.last_plan.blocks + BlockCountW'(ChunkBlocksMax - 1)) >> 5;
+  assign pair_chunks_full = (layer_q.full_plan.blocks + BlockCountW'(PairChunkBlocksMax - 1)) >> 4;
+  assign pair_chunks_last = (layer_q.last_plan.blocks + BlockCountW'(PairChunkBlocksMax - 1)) >> 4;
+  assign in_blocks = layer_q.int4 ? (groups_q + 1'b1) >> 1 : groups_q;
 
   always_comb begin
     arith_divide = 1'b0;
@@ -369,11 +371,11 @@ module kb_cmd_decode
         arith_b = FactorW'(layer_q.taps);
       end
       StPadCol: begin
-        arith_a = OperandW'(layer_q.pad_left);
+        arith_a = OperandW'(layer_q.pad_left) + OperandW'(layer_q.margin);
         arith_b = FactorW'(layer_q.in_pixel_stride);
       end
       StPadRow: begin
-        arith_a = OperandW'(layer_q.pad_top);
+        arith_a = OperandW'(layer_q.pad_top) + OperandW'(layer_q.margin);
         arith_b = FactorW'(layer_q.in_row_stride);
       end
       StTileCol: begin
@@ -395,6 +397,38 @@ module kb_cmd_decode
       StOutRow: begin
         arith_a = OperandW'(layer_q.tile_h) >> layer_q.pool_y;
         arith_b = FactorW'(layer_q.out_row_stride);
+      end
+      StOgStride: begin
+        arith_a = OperandW'(in_blocks);
+        arith_b = FactorW'(layer_q.taps);
+      end
+      StPairChunkFull: begin
+        arith_divide = 1'b1;
+        arith_a = OperandW'(layer_q.full_plan.blocks) + OperandW'(pair_chunks_full) - 1'b1;
+        arith_b = FactorW'(pair_chunks_full);
+      end
+      StPairChunkLast: begin
+        arith_divide = 1'b1;
+        arith_a = OperandW'(layer_q.last_plan.blocks) + OperandW'(pair_chunks_last) - 1'b1;
+        arith_b = FactorW'(pair_chunks_last);
+      end
+      StPairTapsFull: begin
+        arith_divide = 1'b1;
+        arith_a = OperandW'(layer_q.pair_full_plan.chunk_blocks);
+        arith_b = FactorW'(layer_q.taps);
+      end
+      StPairTapsLast: begin
+        arith_divide = 1'b1;
+        arith_a = OperandW'(layer_q.pair_last_plan.chunk_blocks);
+        arith_b = FactorW'(layer_q.taps);
+      end
+      StOfsCol: begin
+        arith_a = OperandW'(layer_q.tile_w);
+        arith_b = FactorW'(layer_q.ofs_pixel_stride);
+      end
+      StOfsRow: begin
+        arith_a = OperandW'(layer_q.tile_h);
+        arith_b = FactorW'(layer_q.ofs_row_stride);
       end
       default: ;
     endcase
@@ -440,11 +474,16 @@ module kb_cmd_decode
       half_w_q <= (span_w + 1'b1) >> 1;
       half_h_q <= (span_h + 1'b1) >> 1;
       groups_q <= in_groups;
-      unsupported_q <= is_deform || desc.ctrl.out_offsets;
-      unsupported_code_q <= desc.ctrl.out_offsets ? ErrOutputMode : ErrOpcode;
       layer_q.irq_en <= desc.ctrl.irq_en;
       layer_q.fence <= desc.ctrl.fence;
       layer_q.op <= op;
+      layer_q.deform <= is_deform;
+      layer_q.ofs_mem <= is_deform && desc.ctrl.offset_src_mem;
+      layer_q.out_offsets <= is_conv && desc.ctrl.out_offsets;
+      layer_q.mask_en <= desc.ctrl.mask_en;
+      layer_q.groups_log2 <= groups_log2;
+      layer_q.margin <= is_deform ? desc.geom.margin : '0;
+      layer_q.ofs_group_size <= GroupW'(in_groups >> groups_log2);
       layer_q.int4 <= desc.ctrl.wgt_int4;
       layer_q.kernel_h <= kernel_h;
       layer_q.kernel_w <= kernel_w;
@@ -467,7 +506,8 @@ module kb_cmd_decode
       layer_q.half_width <= HalfWidthW'((span_w + 1'b1) >> 1);
       layer_q.window_group_first <= (desc.in_group_stride == 32'd16)
           && (desc.in_pixel_stride != 32'd16);
-      layer_q.pixel_major <= (desc.out_group_stride == 32'd16) && (desc.out_pixel_stride != 32'd16);
+      layer_q.pixel_major <= (desc.out_group_stride == 32'd16) && (desc.out_pixel_stride != 32'd16)
+          && !desc.ctrl.out_offsets;
       layer_q.in_last_bytes <= (in_c[3:0] == '0) ? 5'd16 : {1'b0, in_c[3:0]};
       layer_q.out_last_bytes <= (out_c[3:0] == '0) ? 5'd16 : {1'b0, out_c[3:0]};
       layer_q.last_og_single <= ({out_og[DimW-1:0], 1'b0} != out_groups);
@@ -483,24 +523,34 @@ module kb_cmd_decode
       layer_q.in_pixel_stride <= desc.in_pixel_stride;
       layer_q.in_row_stride <= desc.in_row_stride;
       layer_q.in_group_stride <= desc.in_group_stride;
-      layer_q.out_base <= kb_desc_addr(desc.out_base_lo, desc.out_base_hi.hi);
-      layer_q.out_pixel_stride <= desc.out_pixel_stride;
-      layer_q.out_row_stride <= desc.out_row_stride;
       layer_q.out_group_stride <= desc.out_group_stride;
       layer_q.wgt_base <= kb_desc_addr(desc.wgt_base_lo, desc.wgt_base_hi.hi);
       layer_q.par_base <= kb_desc_addr(desc.par_base_lo, desc.par_base_hi.hi);
+      layer_q.ofs_base <= kb_desc_addr(desc.ofs_base_lo, desc.ofs_base_hi.hi);
+      layer_q.ofs_pixel_stride <= desc.ofs_pixel_stride;
+      layer_q.ofs_row_stride <= desc.ofs_row_stride;
+      layer_q.ofs_wgt_base <= kb_desc_addr(desc.ofs_wgt_base_lo, desc.ofs_wgt_base_hi.hi);
+      layer_q.ofs_par_base <= kb_desc_addr(desc.ofs_par_base_lo, desc.ofs_par_base_hi.hi);
+      // offset records are the output tensor of an out_offsets convolution
+      if (desc.ctrl.out_offsets) begin
+        layer_q.out_base <= kb_desc_addr(desc.ofs_base_lo, desc.ofs_base_hi.hi);
+        layer_q.out_pixel_stride <= desc.ofs_pixel_stride;
+        layer_q.out_row_stride <= desc.ofs_row_stride;
+      end else begin
+        layer_q.out_base <= kb_desc_addr(desc.out_base_lo, desc.out_base_hi.hi);
+        layer_q.out_pixel_stride <= desc.out_pixel_stride;
+        layer_q.out_row_stride <= desc.out_row_stride;
+      end
     end
   end
 
-  // first failing rule, then the tile fit, then the modes not built yet
+  // first failing rule, then the tile fit
   always_ff @(posedge clk_i) begin
     unique case (state_q)
       StPick:  layer_q.error <= rule_code(rules_q);
       StFit: begin
         if (plane_q > (2 * SpanW)'(plane_max)) begin
           layer_q.error <= ErrTileFit;
-        end else if (unsupported_q) begin
-          layer_q.error <= unsupported_code_q;
         end
       end
       default: ;
@@ -530,10 +580,10 @@ module kb_cmd_decode
             layer_q.last_slice_groups <= GroupCountW'(arith_remainder);
           end
         end
-        StBlocksFull: layer_q.full_plan.blocks <= BlockCountW'(arith_product);
-        StBlocksLast: layer_q.last_plan.blocks <= BlockCountW'(arith_product);
-        StChunkFull:  layer_q.full_plan.chunk_blocks <= ChunkW'(arith_quotient);
-        StChunkLast:  layer_q.last_plan.chunk_blocks <= ChunkW'(arith_quotient);
+        StBlocksFull:    layer_q.full_plan.blocks <= BlockCountW'(arith_product);
+        StBlocksLast:    layer_q.last_plan.blocks <= BlockCountW'(arith_product);
+        StChunkFull:     layer_q.full_plan.chunk_blocks <= ChunkW'(arith_quotient);
+        StChunkLast:     layer_q.last_plan.chunk_blocks <= ChunkW'(arith_quotient);
         StTapsFull: begin
           layer_q.full_plan.chunk_taps   <= TapW'(arith_remainder);
           layer_q.full_plan.chunk_groups <= ChunkGroupW'(arith_quotient) << layer_q.int4;
@@ -542,14 +592,29 @@ module kb_cmd_decode
           layer_q.last_plan.chunk_taps   <= TapW'(arith_remainder);
           layer_q.last_plan.chunk_groups <= ChunkGroupW'(arith_quotient) << layer_q.int4;
         end
-        StPadCol:     layer_q.pad_col_offset <= arith_product;
-        StPadRow:     layer_q.pad_row_offset <= arith_product;
-        StTileCol:    layer_q.tile_col_step <= arith_product;
-        StTileRow:    layer_q.tile_row_step <= arith_product;
-        StSliceStep:  layer_q.slice_step <= arith_product;
-        StOutCol:     layer_q.out_col_step <= arith_product;
-        StOutRow:     layer_q.out_row_step <= arith_product;
-        default:      ;
+        StPadCol:        layer_q.pad_col_offset <= arith_product;
+        StPadRow:        layer_q.pad_row_offset <= arith_product;
+        StTileCol:       layer_q.tile_col_step <= arith_product;
+        StTileRow:       layer_q.tile_row_step <= arith_product;
+        StSliceStep:     layer_q.slice_step <= arith_product;
+        StOutCol:        layer_q.out_col_step <= arith_product;
+        StOutRow:        layer_q.out_row_step <= arith_product;
+        StOgStride:      layer_q.og_wgt_stride <= arith_product << BlockShift;
+        StPairChunkFull: layer_q.pair_full_plan.chunk_blocks <= ChunkW'(arith_quotient);
+        StPairChunkLast: layer_q.pair_last_plan.chunk_blocks <= ChunkW'(arith_quotient);
+        StPairTapsFull: begin
+          layer_q.pair_full_plan.blocks       <= layer_q.full_plan.blocks;
+          layer_q.pair_full_plan.chunk_taps   <= TapW'(arith_remainder);
+          layer_q.pair_full_plan.chunk_groups <= ChunkGroupW'(arith_quotient) << layer_q.int4;
+        end
+        StPairTapsLast: begin
+          layer_q.pair_last_plan.blocks       <= layer_q.last_plan.blocks;
+          layer_q.pair_last_plan.chunk_taps   <= TapW'(arith_remainder);
+          layer_q.pair_last_plan.chunk_groups <= ChunkGroupW'(arith_quotient) << layer_q.int4;
+        end
+        StOfsCol:        layer_q.ofs_col_step <= arith_product;
+        StOfsRow:        layer_q.ofs_row_step <= arith_product;
+        default:         ;
       endcase
     end
   end

@@ -32,6 +32,13 @@ package kb_cmd_pkg;
     logic                   irq_en;
     logic                   fence;
     kb_op_e                 op;
+    logic                   deform;
+    logic                   ofs_mem;
+    logic                   out_offsets;
+    logic                   mask_en;
+    logic [1:0]             groups_log2;
+    logic [3:0]             margin;
+    logic [GroupW-1:0]      ofs_group_size;
     logic                   int4;
     logic [2:0]             kernel_h;
     logic [2:0]             kernel_w;
@@ -64,6 +71,8 @@ package kb_cmd_pkg;
     logic [GroupCountW-1:0] last_slice_groups;
     kb_chunk_plan_t         full_plan;
     kb_chunk_plan_t         last_plan;
+    kb_chunk_plan_t         pair_full_plan;
+    kb_chunk_plan_t         pair_last_plan;
     logic                   pool_x;
     logic                   pool_y;
     kb_pool_e               pool;
@@ -88,7 +97,18 @@ package kb_cmd_pkg;
     logic [AxiAddrW-1:0]    slice_step;
     logic [AxiAddrW-1:0]    out_col_step;
     logic [AxiAddrW-1:0]    out_row_step;
+    logic [AxiAddrW-1:0]    og_wgt_stride;
+    logic [AxiAddrW-1:0]    ofs_base;
+    logic [31:0]            ofs_pixel_stride;
+    logic [31:0]            ofs_row_stride;
+    logic [AxiAddrW-1:0]    ofs_wgt_base;
+    logic [AxiAddrW-1:0]    ofs_par_base;
+    logic [AxiAddrW-1:0]    ofs_col_step;
+    logic [AxiAddrW-1:0]    ofs_row_step;
   } kb_layer_t;
+
+  // pair chunks hold at most this many blocks of each group
+  localparam int unsigned PairChunkBlocksMax = ChunkBlocksMax / 2;
 
   // A POST that drains both accumulator buffers frees C0 and C1 and P0 and P1 with one event
   // each, and a pair COMPUTE that is the last writer makes both buffers READY with two events,

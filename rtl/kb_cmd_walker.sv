@@ -37,6 +37,10 @@ module kb_cmd_walker
   localparam int unsigned BlockShift = 9;
   localparam int unsigned DwBlockShift = 4;
   localparam int unsigned BlockElemShift = 5;
+  localparam int unsigned RecordBytes = 48;
+  localparam int unsigned RecordElems = 3;
+  localparam int unsigned RecordPitch = 4;
+  localparam int unsigned RecordSplitBytes = 116;
 
   typedef enum logic [3:0] {
     WIdle,
@@ -44,50 +48,55 @@ module kb_cmd_walker
     WTileReach,
     WTileWindow,
     WTileBase,
+    WUnit,
     WLoadPar,
     WLoadAct,
+    WSlice,
     WChunk,
     WLoadWgt,
+    WLoadOfs,
     WCompute,
     WPost,
     WStore,
-    WNextTile,
-    WError
+    WNextTile
   } state_e;
 
   typedef logic signed [CoordW-1:0] coord_t;
 
   state_e                           state_q;
+  logic                             error_q;
   kb_layer_t                        layer_q;
 
-  // tile position and window
-  logic           [       DimW-1:0] ox0_q;
-  logic           [       DimW-1:0] oy0_q;
-  logic           [            7:0] tile_w_q;
-  logic           [            7:0] tile_h_q;
-  logic                             tile_last_x_q;
-  logic                             tile_last_y_q;
-  coord_t                           origin_x_q;
-  coord_t                           origin_y_q;
-  coord_t                           reach_x_q;
-  coord_t                           reach_y_q;
-  coord_t                           window_x_q;
-  coord_t                           window_y_q;
-  logic           [           15:0] cols_q;
-  logic           [           15:0] rows_q;
-  logic           [   AxiAddrW-1:0] col_run_q;
-  logic           [   AxiAddrW-1:0] row_run_q;
-  logic           [   AxiAddrW-1:0] out_col_run_q;
-  logic           [   AxiAddrW-1:0] out_row_run_q;
-  logic           [   AxiAddrW-1:0] tile_in_base_q;
+  // tile geometry
+  logic           [            7:0] tile_w;
+  logic           [            7:0] tile_h;
+  logic                             tile_last_x;
+  logic                             tile_last_y;
+  coord_t                           origin_x;
+  coord_t                           origin_y;
+  coord_t                           window_x;
+  coord_t                           window_y;
+  logic           [           15:0] cols;
+  logic           [           15:0] rows;
+  logic           [   AxiAddrW-1:0] tile_in_base;
+  logic           [   AxiAddrW-1:0] tile_out_base;
+  logic           [   AxiAddrW-1:0] tile_ofs_base;
 
-  // output-channel group, slice and chunk
+  // phase and unit of output-channel groups
+  logic                             phase_ofs_q;
+  logic                             window_pending_q;
+  logic                             ofs_pending_q;
   logic           [        OgW-1:0] og_q;
+  logic                             par_sub_q;
+  logic                             sub_q;
   logic           [   AxiAddrW-1:0] store_base_q;
   logic           [   AxiAddrW-1:0] par_addr_q;
   logic           [   AxiAddrW-1:0] wgt_addr_q;
+
+  // slice and chunk
   logic           [GroupCountW-1:0] slice_q;
   logic           [   AxiAddrW-1:0] act_base_q;
+  logic           [   AxiAddrW-1:0] slice_base_q;
   logic           [BlockCountW-1:0] blocks_left_q;
   logic           [GroupCountW-1:0] chunk_group_q;
   logic           [       TapW-1:0] chunk_tap_q;
@@ -102,17 +111,26 @@ module kb_cmd_walker
   logic                             w_next_q;
   logic                             w_cur_q;
   logic                             p_next_q;
-  logic                             p_cur_q;
+  logic                             p_first_q;
   logic                             c_next_q;
 
   // derived per step
   logic                             is_dw;
+  logic                             multi_slice;
+  logic           [        OgW-1:0] og_last;
+  logic                             unit_pair;
+  logic                             unit_both;
+  logic                             unit_two;
+  logic                             unit_final;
+  logic                             unit_done;
+  logic                             tile_final_unit;
+  logic           [        OgW-1:0] og_post;
+  logic                             og_post_final;
   logic                             dw_og_single;
   logic                             dw_slice_final;
   logic           [       ChunkW:0] dw_units;
   logic                             slice_final;
   logic                             a_release;
-  logic                             og_final;
   logic                             act_needed;
   kb_chunk_plan_t                   plan;
   logic           [     ChunkW-1:0] chunk_size;
@@ -122,14 +140,11 @@ module kb_cmd_walker
   logic           [GroupCountW-1:0] slice_groups;
   logic           [            1:0] og_groups;
   logic           [            4:0] og_last_bytes;
-  logic           [       DimW-1:0] out_left_w;
-  logic           [       DimW-1:0] out_left_h;
-  coord_t                           last_x;
-  coord_t                           last_y;
-  coord_t                           image_last_x;
-  coord_t                           image_last_y;
   logic           [            7:0] store_w;
   logic           [            7:0] store_h;
+  logic           [           15:0] run_elems;
+  logic           [            4:0] run_last_bytes;
+  logic           [            2:0] groups;
 
   // handshakes
   logic                             start;
@@ -137,35 +152,104 @@ module kb_cmd_walker
   logic                             par_taken;
   logic                             act_taken;
   logic                             wgt_taken;
+  logic                             ofs_taken;
   logic                             compute_taken;
   logic                             post_taken;
   logic                             store_taken;
 
-  assign og_final = (og_q == layer_q.og_last);
-  assign act_needed = is_dw || (layer_q.slice_last != '0) || (og_q == '0);
+  kb_cmd_tile u_tile (
+      .clk_i        (clk_i),
+      .start_i      (start),
+      .start_layer_i(decode_walk_layer_i),
+      .layer_i      (layer_q),
+      .size_i       (state_q == WTileSize),
+      .reach_i      (state_q == WTileReach),
+      .window_i     (state_q == WTileWindow),
+      .base_i       (state_q == WTileBase),
+      .next_i       (state_q == WNextTile),
+      .tile_w_o     (tile_w),
+      .tile_h_o     (tile_h),
+      .last_x_o     (tile_last_x),
+      .last_y_o     (tile_last_y),
+      .origin_x_o   (origin_x),
+      .origin_y_o   (origin_y),
+      .window_x_o   (window_x),
+      .window_y_o   (window_y),
+      .cols_o       (cols),
+      .rows_o       (rows),
+      .in_base_o    (tile_in_base),
+      .out_base_o   (tile_out_base),
+      .ofs_base_o   (tile_ofs_base)
+  );
+
+  // Output-channel groups run in units. A unit is one group, two groups drained together by
+  // one offset-mode POST (c_both), or a deformable pair that interleaves two groups in one
+  // chunk stream and posts them one after the other. The groups of a c_both unit always take
+  // C0 and P0, then C1 and P1, so that the POST needs no buffer names of its own.
+  assign is_dw = (layer_q.op == OpDwConv);
+  assign multi_slice = (layer_q.slice_last != '0);
+  assign groups = 3'd1 << layer_q.groups_log2;
+  assign og_last = phase_ofs_q ? OgW'(groups - 1'b1) : layer_q.og_last;
+  assign unit_both = (phase_ofs_q || layer_q.out_offsets) && (layer_q.groups_log2 != '0);
+  assign unit_pair = layer_q.deform && !phase_ofs_q && (og_q != og_last);
+  assign unit_two = unit_both || unit_pair;
+  assign unit_final = ((og_q + OgW'(unit_two)) == og_last);
+  assign tile_final_unit = unit_final && !phase_ofs_q && (!unit_both || sub_q);
+  assign og_post = og_q + OgW'(unit_pair && sub_q);
+  assign og_post_final = (og_post == og_last);
+  assign act_needed = is_dw || multi_slice || window_pending_q;
 
   // A depthwise output-channel group reads only its own two input groups, so every group
   // loads its own window, as one slice or as one slice per input group.
-  assign is_dw = (layer_q.op == OpDwConv);
-  assign dw_og_single = og_final && layer_q.last_og_single;
+  assign dw_og_single = og_post_final && layer_q.last_og_single;
   assign dw_slice_final = dw_og_single || (layer_q.slice_groups != GroupCountW'(1)) || slice_q[0];
   assign slice_final = is_dw ? dw_slice_final : (slice_q == layer_q.slice_last);
-  assign a_release = chunk_last_q && (is_dw || (layer_q.slice_last != '0) || og_final);
+  assign a_release = chunk_last_q && (is_dw || multi_slice || tile_final_unit);
 
   always_comb begin
     if (is_dw) begin
       plan = dw_og_single ? layer_q.last_plan : layer_q.full_plan;
       slice_groups = dw_og_single ? layer_q.last_slice_groups : layer_q.slice_groups;
+    end else if (unit_pair) begin
+      plan = slice_final ? layer_q.pair_last_plan : layer_q.pair_full_plan;
+      slice_groups = slice_final ? layer_q.last_slice_groups : layer_q.slice_groups;
     end else begin
       plan = slice_final ? layer_q.last_plan : layer_q.full_plan;
       slice_groups = slice_final ? layer_q.last_slice_groups : layer_q.slice_groups;
     end
   end
 
-  assign og_groups = (og_final && layer_q.last_og_single) ? 2'd1 : 2'd2;
-  assign og_last_bytes = og_final ? layer_q.out_last_bytes : 5'(ElemBytes);
-  assign store_w = tile_w_q >> layer_q.pool_x;
-  assign store_h = tile_h_q >> layer_q.pool_y;
+  // channels of the posted group, the offset convolution having 27 x G of them
+  always_comb begin
+    og_groups = (og_post_final && layer_q.last_og_single) ? 2'd1 : 2'd2;
+    og_last_bytes = og_post_final ? layer_q.out_last_bytes : 5'(ElemBytes);
+    if (phase_ofs_q) begin
+      og_groups = 2'd2;
+      og_last_bytes = (layer_q.groups_log2 == '0) ? 5'd11 : 5'(ElemBytes);
+    end
+  end
+
+  assign store_w = tile_w >> layer_q.pool_x;
+  assign store_h = tile_h >> layer_q.pool_y;
+
+  // Record bytes that one offset-output POST writes per pixel: G = 1 and 2 write whole records,
+  // G = 4 splits at byte 20 of record 2, where the first POST's last channel ends.
+  always_comb begin
+    unique case (layer_q.groups_log2)
+      2'd0: begin
+        run_elems      = 16'd3;
+        run_last_bytes = 5'(ElemBytes);
+      end
+      2'd1: begin
+        run_elems      = 16'd6;
+        run_last_bytes = 5'(ElemBytes);
+      end
+      default: begin
+        run_elems      = og_q[1] ? 16'd5 : 16'd8;
+        run_last_bytes = og_q[1] ? 5'd12 : 5'd4;
+      end
+    endcase
+  end
 
   // chunk split
   assign chunk_last = (blocks_left_q <= BlockCountW'(plan.chunk_blocks));
@@ -174,18 +258,10 @@ module kb_cmd_walker
   assign tap_wrap = (tap_sum >= {1'b0, layer_q.taps});
   assign dw_units = {1'b0, chunk_size_q} + (ChunkW + 1)'(wgt_addr_q[DwBlockShift]);
 
-  // tile edges
-  assign out_left_w = layer_q.out_w - ox0_q;
-  assign out_left_h = layer_q.out_h - oy0_q;
-  assign last_x = origin_x_q + reach_x_q;
-  assign last_y = origin_y_q + reach_y_q;
-  assign image_last_x = coord_t'(layer_q.in_w) - 1'b1;
-  assign image_last_y = coord_t'(layer_q.in_h) - 1'b1;
-
   // layer start, or its decode error once every earlier layer has completed
-  assign report = (state_q == WIdle) && decode_walk_valid_i && sched_walk_run_i
+  assign report = (state_q == WIdle) && !error_q && decode_walk_valid_i && sched_walk_run_i
       && host_cmd_enable_i && sched_walk_idle_i && (decode_walk_layer_i.error != ErrNone);
-  assign start = (state_q == WIdle) && decode_walk_valid_i && sched_walk_run_i
+  assign start = (state_q == WIdle) && !error_q && decode_walk_valid_i && sched_walk_run_i
       && host_cmd_enable_i && (decode_walk_layer_i.error == ErrNone) && sched_walk_room_i
       && (sched_walk_idle_i || !decode_walk_layer_i.fence);
 
@@ -198,21 +274,25 @@ module kb_cmd_walker
   assign par_taken = (state_q == WLoadPar) && sched_walk_load_ready_i[LoadPof];
   assign act_taken = (state_q == WLoadAct) && sched_walk_load_ready_i[LoadAct];
   assign wgt_taken = (state_q == WLoadWgt) && sched_walk_load_ready_i[LoadWgt];
+  assign ofs_taken = (state_q == WLoadOfs) && sched_walk_load_ready_i[LoadPof];
   assign compute_taken = (state_q == WCompute) && sched_walk_compute_ready_i;
   assign post_taken = (state_q == WPost) && sched_walk_post_ready_i;
   assign store_taken = (state_q == WStore) && sched_walk_store_ready_i;
+  assign unit_done = (post_taken && phase_ofs_q) || (store_taken && !(unit_pair && !sub_q));
 
   // loop nest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WIdle;
+      error_q <= 1'b0;
     end else if (cmd_all_clear_i) begin
       state_q <= WIdle;
+      error_q <= 1'b0;
     end else begin
       unique case (state_q)
         WIdle: begin
           if (report) begin
-            state_q <= WError;
+            error_q <= 1'b1;
           end else if (start) begin
             state_q <= WTileSize;
           end
@@ -220,20 +300,27 @@ module kb_cmd_walker
         WTileSize:   state_q <= WTileReach;
         WTileReach:  state_q <= WTileWindow;
         WTileWindow: state_q <= WTileBase;
-        WTileBase:   state_q <= WLoadPar;
+        WTileBase:   state_q <= WUnit;
+        WUnit:       state_q <= WLoadPar;
         WLoadPar: begin
-          if (par_taken) begin
-            state_q <= act_needed ? WLoadAct : WChunk;
+          if (par_taken && (!unit_two || par_sub_q)) begin
+            state_q <= act_needed ? WLoadAct : WSlice;
           end
         end
         WLoadAct: begin
           if (act_taken) begin
-            state_q <= WChunk;
+            state_q <= WSlice;
           end
         end
-        WChunk: state_q <= WLoadWgt;
+        WSlice:      state_q <= WChunk;
+        WChunk:      state_q <= WLoadWgt;
         WLoadWgt: begin
           if (wgt_taken) begin
+            state_q <= ofs_pending_q ? WLoadOfs : WCompute;
+          end
+        end
+        WLoadOfs: begin
+          if (ofs_taken) begin
             state_q <= WCompute;
           end
         end
@@ -243,6 +330,8 @@ module kb_cmd_walker
               state_q <= WChunk;
             end else if (!slice_final) begin
               state_q <= WLoadAct;
+            end else if (unit_both && !sub_q) begin
+              state_q <= multi_slice ? WLoadAct : WSlice;
             end else begin
               state_q <= WPost;
             end
@@ -250,17 +339,15 @@ module kb_cmd_walker
         end
         WPost: begin
           if (post_taken) begin
-            state_q <= WStore;
+            state_q <= phase_ofs_q ? WUnit : WStore;
           end
         end
         WStore: begin
           if (store_taken) begin
-            state_q <= og_final ? WNextTile : WLoadPar;
+            state_q <= !unit_done ? WPost : (unit_final ? WNextTile : WUnit);
           end
         end
-        WNextTile: state_q <= (tile_last_x_q && tile_last_y_q) ? WIdle : WTileSize;
-        WError:    state_q <= WError;
-        default:   state_q <= WIdle;
+        default:     state_q <= (tile_last_x && tile_last_y) ? WIdle : WTileSize;
       endcase
     end
   end
@@ -271,93 +358,65 @@ module kb_cmd_walker
     end
   end
 
-  // tile origin, kept as running sums so no stride is multiplied per tile
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      ox0_q         <= '0;
-      oy0_q         <= '0;
-      origin_x_q    <= -coord_t'(decode_walk_layer_i.pad_left);
-      origin_y_q    <= -coord_t'(decode_walk_layer_i.pad_top);
-      col_run_q     <= -decode_walk_layer_i.pad_col_offset;
-      row_run_q     <= -decode_walk_layer_i.pad_row_offset;
-      out_col_run_q <= '0;
-      out_row_run_q <= '0;
-    end else if ((state_q == WNextTile) && !tile_last_x_q) begin
-      ox0_q         <= ox0_q + DimW'(layer_q.tile_w);
-      origin_x_q    <= origin_x_q + (coord_t'(layer_q.tile_w) <<< (layer_q.stride_w == 2'd2));
-      col_run_q     <= col_run_q + layer_q.tile_col_step;
-      out_col_run_q <= out_col_run_q + layer_q.out_col_step;
-    end else if (state_q == WNextTile) begin
-      ox0_q         <= '0;
-      oy0_q         <= oy0_q + DimW'(layer_q.tile_h);
-      origin_x_q    <= -coord_t'(layer_q.pad_left);
-      origin_y_q    <= origin_y_q + (coord_t'(layer_q.tile_h) <<< (layer_q.stride_h == 2'd2));
-      col_run_q     <= -layer_q.pad_col_offset;
-      row_run_q     <= row_run_q + layer_q.tile_row_step;
-      out_col_run_q <= '0;
-      out_row_run_q <= out_row_run_q + layer_q.out_row_step;
-    end
-  end
-
-  // tile size, clipped at the right and bottom edges
-  always_ff @(posedge clk_i) begin
-    if (state_q == WTileSize) begin
-      tile_last_x_q <= (out_left_w <= DimW'(layer_q.tile_w));
-      tile_last_y_q <= (out_left_h <= DimW'(layer_q.tile_h));
-      tile_w_q      <= (out_left_w <= DimW'(layer_q.tile_w)) ? out_left_w[7:0] : layer_q.tile_w;
-      tile_h_q      <= (out_left_h <= DimW'(layer_q.tile_h)) ? out_left_h[7:0] : layer_q.tile_h;
-    end
-  end
-
-  // input window of the tile
-  always_ff @(posedge clk_i) begin
-    if (state_q == WTileReach) begin
-      reach_x_q  <= ((coord_t'(tile_w_q) - 1'b1) <<< (layer_q.stride_w == 2'd2))
-          + coord_t'(layer_q.reach_w);
-      reach_y_q  <= ((coord_t'(tile_h_q) - 1'b1) <<< (layer_q.stride_h == 2'd2))
-          + coord_t'(layer_q.reach_h);
-      window_x_q <= (origin_x_q < 0) ? '0 : origin_x_q;
-      window_y_q <= (origin_y_q < 0) ? '0 : origin_y_q;
-    end
-  end
-
+  // Phases of a tile: a fused deformable tile first runs its offset convolution, whose
+  // weights and parameters have their own bases, and then the deformable convolution.
   always_ff @(posedge clk_i) begin
     if (state_q == WTileWindow) begin
-      cols_q <= '0;
-      rows_q <= '0;
-      if ((last_x >= window_x_q) && (image_last_x >= window_x_q)) begin
-        cols_q <= 16'(((last_x < image_last_x) ? last_x : image_last_x) - window_x_q + 1'b1);
+      phase_ofs_q <= layer_q.deform && !layer_q.ofs_mem;
+      window_pending_q <= 1'b1;
+      ofs_pending_q <= layer_q.ofs_mem;
+      og_q <= '0;
+      par_addr_q <= (layer_q.deform && !layer_q.ofs_mem) ? layer_q.ofs_par_base : layer_q.par_base;
+      wgt_addr_q <= (layer_q.deform && !layer_q.ofs_mem) ? layer_q.ofs_wgt_base : layer_q.wgt_base;
+    end else begin
+      if (act_taken) begin
+        window_pending_q <= 1'b0;
       end
-      if ((last_y >= window_y_q) && (image_last_y >= window_y_q)) begin
-        rows_q <= 16'(((last_y < image_last_y) ? last_y : image_last_y) - window_y_q + 1'b1);
+      if (ofs_taken) begin
+        ofs_pending_q <= 1'b0;
+      end
+      if (par_taken) begin
+        par_addr_q <= par_addr_q + AxiAddrW'(ParBytes);
+      end
+      if (wgt_taken) begin
+        wgt_addr_q <= wgt_addr_q + (AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift));
+      end
+      if (unit_done && unit_final && phase_ofs_q) begin
+        phase_ofs_q <= 1'b0;
+        og_q        <= '0;
+        par_addr_q  <= layer_q.par_base;
+        wgt_addr_q  <= layer_q.wgt_base;
+      end else if (unit_done) begin
+        og_q <= og_q + OgW'(unit_two) + 1'b1;
+        // the second group of a pair took its blocks beside the first group's
+        if (unit_pair) begin
+          wgt_addr_q <= wgt_addr_q + layer_q.og_wgt_stride;
+        end
       end
     end
   end
 
-  // tile base addresses, one addition per cycle
   always_ff @(posedge clk_i) begin
-    if (state_q == WTileWindow) begin
-      tile_in_base_q <= layer_q.in_base + ((origin_x_q < 0) ? '0 : col_run_q);
-    end else if (state_q == WTileBase) begin
-      tile_in_base_q <= tile_in_base_q + ((origin_y_q < 0) ? '0 : row_run_q);
+    if (state_q == WUnit) begin
+      par_sub_q <= 1'b0;
+      sub_q     <= 1'b0;
+    end else begin
+      if (par_taken) begin
+        par_sub_q <= 1'b1;
+      end
+      if ((compute_taken && chunk_last_q && slice_final && unit_both) || (store_taken && unit_pair))
+          begin
+        sub_q <= 1'b1;
+      end
     end
   end
 
-  // output-channel groups of the tile
   always_ff @(posedge clk_i) begin
-    if (state_q == WTileWindow) begin
-      og_q         <= '0;
-      store_base_q <= layer_q.out_base + out_col_run_q;
-      par_addr_q   <= layer_q.par_base;
-      wgt_addr_q   <= layer_q.wgt_base;
-    end else if (state_q == WTileBase) begin
-      store_base_q <= store_base_q + out_row_run_q;
+    if ((state_q == WUnit) && (og_q == '0)) begin
+      store_base_q <= tile_out_base;
     end else if (store_taken) begin
-      og_q         <= og_q + 1'b1;
-      store_base_q <= store_base_q + AxiAddrW'({layer_q.out_group_stride, 1'b0});
-      par_addr_q   <= par_addr_q + AxiAddrW'(ParBytes);
-    end else if (wgt_taken) begin
-      wgt_addr_q <= wgt_addr_q + (AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift));
+      store_base_q <= store_base_q + (layer_q.out_offsets ? AxiAddrW'(RecordSplitBytes)
+          : AxiAddrW'({layer_q.out_group_stride, 1'b0}));
     end
   end
 
@@ -367,24 +426,33 @@ module kb_cmd_walker
     end
   end
 
-  // slices, then chunks of each slice
+  // slices of each output-channel group
   always_ff @(posedge clk_i) begin
-    if (par_taken) begin
-      slice_q <= '0;
+    if ((par_taken && (!unit_two || par_sub_q))
+        || (compute_taken && chunk_last_q && slice_final && unit_both && !sub_q)) begin
+      slice_q      <= '0;
+      slice_base_q <= layer_q.in_base;
       if (!is_dw || (og_q == '0)) begin
-        act_base_q <= tile_in_base_q;
+        act_base_q <= tile_in_base;
       end
     end else if (compute_taken && chunk_last_q && (is_dw || !slice_final)) begin
-      slice_q    <= slice_q + 1'b1;
-      act_base_q <= act_base_q + layer_q.slice_step;
+      slice_q      <= slice_q + 1'b1;
+      slice_base_q <= slice_base_q + layer_q.slice_step;
+      act_base_q   <= act_base_q + layer_q.slice_step;
     end
   end
 
+  // chunks of each slice
   always_ff @(posedge clk_i) begin
-    if (par_taken || (compute_taken && chunk_last_q)) begin
+    if (state_q == WSlice) begin
+      blocks_left_q <= plan.blocks;
       chunk_first_q <= 1'b1;
       chunk_group_q <= '0;
       chunk_tap_q   <= '0;
+    end else if (state_q == WChunk) begin
+      chunk_size_q  <= chunk_size;
+      chunk_last_q  <= chunk_last;
+      blocks_left_q <= blocks_left_q - BlockCountW'(chunk_size);
     end else if (compute_taken) begin
       chunk_first_q <= 1'b0;
       chunk_tap_q <= tap_wrap ? TapW'(tap_sum - {1'b0, layer_q.taps}) : TapW'(tap_sum);
@@ -393,37 +461,24 @@ module kb_cmd_walker
     end
   end
 
-  // the single slice reuses the window of the first output-channel group
-  always_ff @(posedge clk_i) begin
-    if (act_taken) begin
-      blocks_left_q <= plan.blocks;
-    end else if (par_taken && !act_needed) begin
-      blocks_left_q <= layer_q.last_plan.blocks;
-    end else if (state_q == WChunk) begin
-      chunk_size_q  <= chunk_size;
-      chunk_last_q  <= chunk_last;
-      blocks_left_q <= blocks_left_q - BlockCountW'(chunk_size);
-    end
-  end
-
   // buffer alternation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_next_q <= 1'b0;
-      a_cur_q  <= 1'b0;
-      w_next_q <= 1'b0;
-      w_cur_q  <= 1'b0;
-      p_next_q <= 1'b0;
-      p_cur_q  <= 1'b0;
-      c_next_q <= 1'b0;
+      a_next_q  <= 1'b0;
+      a_cur_q   <= 1'b0;
+      w_next_q  <= 1'b0;
+      w_cur_q   <= 1'b0;
+      p_next_q  <= 1'b0;
+      p_first_q <= 1'b0;
+      c_next_q  <= 1'b0;
     end else if (cmd_all_clear_i) begin
-      a_next_q <= 1'b0;
-      a_cur_q  <= 1'b0;
-      w_next_q <= 1'b0;
-      w_cur_q  <= 1'b0;
-      p_next_q <= 1'b0;
-      p_cur_q  <= 1'b0;
-      c_next_q <= 1'b0;
+      a_next_q  <= 1'b0;
+      a_cur_q   <= 1'b0;
+      w_next_q  <= 1'b0;
+      w_cur_q   <= 1'b0;
+      p_next_q  <= 1'b0;
+      p_first_q <= 1'b0;
+      c_next_q  <= 1'b0;
     end else begin
       if (act_taken) begin
         a_cur_q  <= a_next_q;
@@ -434,10 +489,12 @@ module kb_cmd_walker
         w_next_q <= !w_next_q;
       end
       if (par_taken) begin
-        p_cur_q  <= p_next_q;
         p_next_q <= !p_next_q;
       end
-      if (store_taken) begin
+      if (par_taken && !par_sub_q) begin
+        p_first_q <= p_next_q;
+      end
+      if (unit_done && !unit_two) begin
         c_next_q <= !c_next_q;
       end
     end
@@ -460,13 +517,34 @@ module kb_cmd_walker
         walk_sched_load_o.box.count3          = 16'd1;
         walk_sched_load_o.box.stride0         = 32'(ElemBytes);
         walk_sched_load_o.map.dst             = DstPar;
-        walk_sched_load_o.map.buffer          = p_next_q;
+        walk_sched_load_o.map.buffer          = unit_both ? par_sub_q : p_next_q;
+      end
+      WLoadOfs: begin
+        // record r = pixel x G + group at on-chip words 4r to 4r + 2
+        walk_sched_load_valid_o[LoadPof] = 1'b1;
+        walk_sched_load_o.box.base = tile_ofs_base;
+        walk_sched_load_o.box.elem_bytes = 5'(ElemBytes);
+        walk_sched_load_o.box.elem_last_bytes = 5'(ElemBytes);
+        walk_sched_load_o.box.group_dim = 2'd3;
+        walk_sched_load_o.box.count0 = 16'(RecordElems);
+        walk_sched_load_o.box.stride0 = 32'(ElemBytes);
+        walk_sched_load_o.box.count1 = 16'(groups);
+        walk_sched_load_o.box.stride1 = 32'(RecordBytes);
+        walk_sched_load_o.box.count2 = 16'(tile_w);
+        walk_sched_load_o.box.stride2 = layer_q.ofs_pixel_stride;
+        walk_sched_load_o.box.count3 = 16'(tile_h);
+        walk_sched_load_o.box.stride3 = layer_q.ofs_row_stride;
+        walk_sched_load_o.map.dst = DstOfs;
+        walk_sched_load_o.map.word_stride1 = 11'(RecordPitch);
+        walk_sched_load_o.map.word_stride2 = 11'(RecordPitch) << layer_q.groups_log2;
+        walk_sched_load_o.map.word_stride3    = 11'(11'(tile_w) * (11'(RecordPitch)
+            << layer_q.groups_log2));
       end
       WLoadAct: begin
         walk_sched_load_valid_o[LoadAct] = 1'b1;
         walk_sched_load_o.box.base = act_base_q;
         walk_sched_load_o.box.elem_bytes = 5'(ElemBytes);
-        walk_sched_load_o.box.elem_last_bytes = (slice_final && (!is_dw || og_final)) ?
+        walk_sched_load_o.box.elem_last_bytes = (slice_final && (!is_dw || og_post_final)) ?
             layer_q.in_last_bytes : 5'(ElemBytes);
         walk_sched_load_o.box.count3 = 16'd1;
         walk_sched_load_o.map.dst = DstAct;
@@ -477,17 +555,17 @@ module kb_cmd_walker
           walk_sched_load_o.box.group_dim = 2'd0;
           walk_sched_load_o.box.count0    = 16'(slice_groups);
           walk_sched_load_o.box.stride0   = layer_q.in_group_stride;
-          walk_sched_load_o.box.count1    = cols_q;
+          walk_sched_load_o.box.count1    = cols;
           walk_sched_load_o.box.stride1   = layer_q.in_pixel_stride;
-          walk_sched_load_o.box.count2    = rows_q;
+          walk_sched_load_o.box.count2    = rows;
           walk_sched_load_o.box.stride2   = layer_q.in_row_stride;
           walk_sched_load_o.map.x_dim     = 2'd1;
           walk_sched_load_o.map.y_dim     = 2'd2;
         end else begin
           walk_sched_load_o.box.group_dim = 2'd2;
-          walk_sched_load_o.box.count0    = cols_q;
+          walk_sched_load_o.box.count0    = cols;
           walk_sched_load_o.box.stride0   = layer_q.in_pixel_stride;
-          walk_sched_load_o.box.count1    = rows_q;
+          walk_sched_load_o.box.count1    = rows;
           walk_sched_load_o.box.stride1   = layer_q.in_row_stride;
           walk_sched_load_o.box.count2    = 16'(slice_groups);
           walk_sched_load_o.box.stride2   = layer_q.in_group_stride;
@@ -508,6 +586,12 @@ module kb_cmd_walker
         walk_sched_load_o.box.stride0         = 32'(ElemBytes);
         walk_sched_load_o.map.dst             = DstWgt;
         walk_sched_load_o.map.buffer          = w_next_q;
+        // the pair's second group takes the same blocks of the next output-channel group
+        if (unit_pair) begin
+          walk_sched_load_o.box.count1       = 16'd2;
+          walk_sched_load_o.box.stride1      = layer_q.og_wgt_stride[31:0];
+          walk_sched_load_o.map.word_stride1 = 11'(chunk_size_q) << BlockElemShift;
+        end
         // Depthwise vectors of 16 bytes are read in aligned pairs, because the DMA writes
         // the weight bank in whole 32-byte words. A chunk of one group therefore reads one
         // vector of its neighbour, which for the last group of the layer lies past the weights.
@@ -522,48 +606,61 @@ module kb_cmd_walker
 
   // compute instruction
   always_comb begin
-    walk_sched_compute_valid_o       = (state_q == WCompute);
-    walk_sched_compute_o             = '0;
-    walk_sched_compute_o.op          = layer_q.op;
-    walk_sched_compute_o.int4        = layer_q.int4;
-    walk_sched_compute_o.kernel_h    = layer_q.kernel_h;
-    walk_sched_compute_o.kernel_w    = layer_q.kernel_w;
-    walk_sched_compute_o.stride_h    = layer_q.stride_h;
-    walk_sched_compute_o.stride_w    = layer_q.stride_w;
-    walk_sched_compute_o.dil_h       = layer_q.dil_h;
-    walk_sched_compute_o.dil_w       = layer_q.dil_w;
-    walk_sched_compute_o.tile_w      = tile_w_q;
-    walk_sched_compute_o.tile_h      = tile_h_q;
-    walk_sched_compute_o.origin_y    = PosW'(origin_y_q);
-    walk_sched_compute_o.origin_x    = PosW'(origin_x_q);
-    walk_sched_compute_o.window_y    = PosW'(window_y_q);
-    walk_sched_compute_o.window_x    = PosW'(window_x_q);
-    walk_sched_compute_o.in_h        = layer_q.in_h;
-    walk_sched_compute_o.in_w        = layer_q.in_w;
-    walk_sched_compute_o.half_width  = layer_q.half_width;
-    walk_sched_compute_o.plane       = layer_q.plane;
-    walk_sched_compute_o.pad_value   = layer_q.pad_value;
-    walk_sched_compute_o.a_buffer    = a_cur_q;
-    walk_sched_compute_o.w_buffer    = w_cur_q;
-    walk_sched_compute_o.c_buffer    = c_next_q;
-    walk_sched_compute_o.first_group = GroupW'(chunk_group_q);
-    walk_sched_compute_o.first_tap   = chunk_tap_q;
-    walk_sched_compute_o.blocks      = chunk_size_q;
-    walk_sched_compute_o.c_first     = (slice_q == '0) && chunk_first_q;
-    walk_sched_compute_o.c_last      = slice_final && chunk_last_q;
-    walk_sched_compute_o.a_last      = a_release;
-    walk_sched_compute_o.group_odd   = chunk_odd_q;
-    walk_sched_compute_o.group_last  = GroupW'(slice_groups - 1'b1);
+    walk_sched_compute_valid_o              = (state_q == WCompute);
+    walk_sched_compute_o                    = '0;
+    walk_sched_compute_o.op                 = layer_q.op;
+    walk_sched_compute_o.int4               = layer_q.int4;
+    walk_sched_compute_o.kernel_h           = layer_q.kernel_h;
+    walk_sched_compute_o.kernel_w           = layer_q.kernel_w;
+    walk_sched_compute_o.stride_h           = layer_q.stride_h;
+    walk_sched_compute_o.stride_w           = layer_q.stride_w;
+    walk_sched_compute_o.dil_h              = layer_q.dil_h;
+    walk_sched_compute_o.dil_w              = layer_q.dil_w;
+    walk_sched_compute_o.tile_w             = tile_w;
+    walk_sched_compute_o.tile_h             = tile_h;
+    walk_sched_compute_o.origin_y           = PosW'(origin_y);
+    walk_sched_compute_o.origin_x           = PosW'(origin_x);
+    walk_sched_compute_o.window_y           = PosW'(window_y);
+    walk_sched_compute_o.window_x           = PosW'(window_x);
+    walk_sched_compute_o.in_h               = layer_q.in_h;
+    walk_sched_compute_o.in_w               = layer_q.in_w;
+    walk_sched_compute_o.half_width         = layer_q.half_width;
+    walk_sched_compute_o.plane              = layer_q.plane;
+    walk_sched_compute_o.pad_value          = layer_q.pad_value;
+    walk_sched_compute_o.a_buffer           = a_cur_q;
+    walk_sched_compute_o.w_buffer           = w_cur_q;
+    walk_sched_compute_o.c_buffer           = unit_both ? sub_q : c_next_q;
+    walk_sched_compute_o.first_group        = GroupW'(chunk_group_q);
+    walk_sched_compute_o.first_tap          = chunk_tap_q;
+    walk_sched_compute_o.blocks             = chunk_size_q;
+    walk_sched_compute_o.c_first            = (slice_q == '0) && chunk_first_q;
+    walk_sched_compute_o.c_last             = slice_final && chunk_last_q;
+    walk_sched_compute_o.a_last             = a_release;
+    walk_sched_compute_o.group_odd          = chunk_odd_q;
+    walk_sched_compute_o.group_last         = GroupW'(slice_groups - 1'b1);
+    walk_sched_compute_o.offset_groups_log2 = layer_q.groups_log2;
+    if (layer_q.deform && !phase_ofs_q) begin
+      walk_sched_compute_o.deform_phase      = 1'b1;
+      walk_sched_compute_o.mask_en           = layer_q.mask_en;
+      walk_sched_compute_o.pair              = unit_pair;
+      walk_sched_compute_o.ofs_group_size    = layer_q.ofs_group_size;
+      walk_sched_compute_o.o_last            = tile_final_unit && slice_final && chunk_last_q;
+      walk_sched_compute_o.line_base         = slice_base_q[AxiAddrW-1:LineAlignW];
+      walk_sched_compute_o.line_row_stride   = layer_q.in_row_stride[31:LineAlignW];
+      walk_sched_compute_o.line_group_stride = layer_q.in_group_stride[31:LineAlignW];
+      walk_sched_compute_o.window_h          = HalfWidthW'(rows);
+      walk_sched_compute_o.window_w          = HalfWidthW'(cols);
+    end
   end
 
-  // post-processing of one output-channel group
+  // post-processing of one output-channel group, or of two in offset mode
   always_comb begin
     walk_sched_post_valid_o               = (state_q == WPost);
     walk_sched_post_o                     = '0;
-    walk_sched_post_o.c_buffer            = c_next_q;
-    walk_sched_post_o.p_buffer            = p_cur_q;
-    walk_sched_post_o.tile_w              = tile_w_q;
-    walk_sched_post_o.tile_h              = tile_h_q;
+    walk_sched_post_o.c_buffer            = !unit_both && (c_next_q ^ (unit_pair && sub_q));
+    walk_sched_post_o.p_buffer            = !unit_both && (p_first_q ^ (unit_pair && sub_q));
+    walk_sched_post_o.tile_w              = tile_w;
+    walk_sched_post_o.tile_h              = tile_h;
     walk_sched_post_o.groups              = og_groups;
     walk_sched_post_o.last_group_channels = og_last_bytes;
     walk_sched_post_o.pixel_major         = layer_q.pixel_major;
@@ -572,19 +669,35 @@ module kb_cmd_walker
     walk_sched_post_o.out_zero_point      = layer_q.out_zero_point;
     walk_sched_post_o.clip_min            = layer_q.clip_min;
     walk_sched_post_o.clip_max            = layer_q.clip_max;
-    walk_sched_post_o.og_index            = og_q[1:0];
+    walk_sched_post_o.og_index            = og_post[1:0];
+    walk_sched_post_o.offsets_mode        = phase_ofs_q || layer_q.out_offsets;
+    walk_sched_post_o.offsets_store       = layer_q.out_offsets;
+    walk_sched_post_o.c_both              = unit_both;
+    walk_sched_post_o.offset_groups_log2  = layer_q.groups_log2;
+    walk_sched_post_o.o_first             = phase_ofs_q && (og_q == '0);
+    walk_sched_post_o.o_last              = phase_ofs_q && unit_final;
   end
 
   // store of the post-processor's stream
   always_comb begin
-    walk_sched_store_valid_o                     = (state_q == WStore);
-    walk_sched_store_o                           = '0;
-    walk_sched_store_o.desc_last                 = og_final && tile_last_x_q && tile_last_y_q;
-    walk_sched_store_o.store.box.base            = store_base_q;
-    walk_sched_store_o.store.box.elem_bytes      = 5'(ElemBytes);
+    walk_sched_store_valid_o = (state_q == WStore);
+    walk_sched_store_o = '0;
+    walk_sched_store_o.desc_last                 = tile_final_unit && tile_last_x && tile_last_y
+        && (!unit_pair || sub_q);
+    walk_sched_store_o.store.box.base = store_base_q;
+    walk_sched_store_o.store.box.elem_bytes = 5'(ElemBytes);
     walk_sched_store_o.store.box.elem_last_bytes = og_last_bytes;
-    walk_sched_store_o.store.box.count3          = 16'd1;
-    if (layer_q.pixel_major) begin
+    walk_sched_store_o.store.box.count3 = 16'd1;
+    if (layer_q.out_offsets) begin
+      walk_sched_store_o.store.box.elem_last_bytes = run_last_bytes;
+      walk_sched_store_o.store.box.group_dim       = 2'd0;
+      walk_sched_store_o.store.box.count0          = run_elems;
+      walk_sched_store_o.store.box.stride0         = 32'(ElemBytes);
+      walk_sched_store_o.store.box.count1          = 16'(store_w);
+      walk_sched_store_o.store.box.stride1         = layer_q.out_pixel_stride;
+      walk_sched_store_o.store.box.count2          = 16'(store_h);
+      walk_sched_store_o.store.box.stride2         = layer_q.out_row_stride;
+    end else if (layer_q.pixel_major) begin
       walk_sched_store_o.store.box.group_dim = 2'd0;
       walk_sched_store_o.store.box.count0    = 16'(og_groups);
       walk_sched_store_o.store.box.stride0   = layer_q.out_group_stride;
@@ -603,9 +716,9 @@ module kb_cmd_walker
     end
   end
 
-  assign walk_busy_o = (state_q != WIdle) && (state_q != WError);
+  assign walk_busy_o = (state_q != WIdle);
 
-  // fields only needed when the layer starts
+  // fields only needed when the layer starts or by the tile geometry
   // verilator lint_off UNUSEDSIGNAL
   logic unused_layer_fields;
   assign unused_layer_fields = ^{
@@ -613,7 +726,32 @@ module kb_cmd_walker
     layer_q.irq_en,
     layer_q.fence,
     layer_q.pad_top,
-    layer_q.pad_row_offset
+    layer_q.pad_left,
+    layer_q.pad_row_offset,
+    layer_q.pad_col_offset,
+    layer_q.margin,
+    layer_q.out_w,
+    layer_q.out_h,
+    layer_q.tile_col_step,
+    layer_q.tile_row_step,
+    layer_q.out_col_step,
+    layer_q.out_row_step,
+    layer_q.ofs_col_step,
+    layer_q.ofs_row_step,
+    layer_q.out_base,
+    layer_q.ofs_base,
+    layer_q.reach_w,
+    layer_q.reach_h,
+    layer_q.og_wgt_stride[AxiAddrW-1:32],
+    layer_q.in_row_stride[LineAlignW-1:0],
+    layer_q.in_group_stride[LineAlignW-1:0],
+    slice_base_q[LineAlignW-1:0],
+    rows[15:HalfWidthW],
+    origin_x[CoordW-1:PosW],
+    origin_y[CoordW-1:PosW],
+    window_x[CoordW-1:PosW],
+    window_y[CoordW-1:PosW],
+    cols[15:HalfWidthW]
   };
   // verilator lint_on UNUSEDSIGNAL
 

@@ -11,5 +11,8 @@ bind kb_cmd_walker kb_cmd_walker_chk u_kb_cmd_walker_chk (
     .walk_sched_compute_valid_o(walk_sched_compute_valid_o),
     .walk_sched_compute_o      (walk_sched_compute_o),
     .walk_sched_post_valid_o   (walk_sched_post_valid_o),
-    .walk_sched_store_valid_o  (walk_sched_store_valid_o)
+    .walk_sched_post_o         (walk_sched_post_o),
+    .walk_sched_store_valid_o  (walk_sched_store_valid_o),
+    .walk_sched_store_o        (walk_sched_store_o),
+    .layer_q                   (layer_q)
 );

@@ -1,0 +1,175 @@
+module kb_cmd_tile
+  import kb_pkg::*;
+  import kb_cmd_pkg::*;
+#(
+    localparam int unsigned CoordW = 16
+) (
+    input  logic                       clk_i,
+    input  logic                       start_i,
+    // the tile reads only the geometry fields of the layer
+    // verilator lint_off UNUSEDSIGNAL
+    input  kb_layer_t                  start_layer_i,
+    input  kb_layer_t                  layer_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                       size_i,
+    input  logic                       reach_i,
+    input  logic                       window_i,
+    input  logic                       base_i,
+    input  logic                       next_i,
+    output logic        [         7:0] tile_w_o,
+    output logic        [         7:0] tile_h_o,
+    output logic                       last_x_o,
+    output logic                       last_y_o,
+    output logic signed [  CoordW-1:0] origin_x_o,
+    output logic signed [  CoordW-1:0] origin_y_o,
+    output logic signed [  CoordW-1:0] window_x_o,
+    output logic signed [  CoordW-1:0] window_y_o,
+    output logic        [        15:0] cols_o,
+    output logic        [        15:0] rows_o,
+    output logic        [AxiAddrW-1:0] in_base_o,
+    output logic        [AxiAddrW-1:0] out_base_o,
+    output logic        [AxiAddrW-1:0] ofs_base_o
+);
+
+  typedef logic signed [CoordW-1:0] coord_t;
+
+  logic   [    DimW-1:0] ox0_q;
+  logic   [    DimW-1:0] oy0_q;
+  logic   [         7:0] tile_w_q;
+  logic   [         7:0] tile_h_q;
+  logic                  last_x_q;
+  logic                  last_y_q;
+  coord_t                origin_x_q;
+  coord_t                origin_y_q;
+  coord_t                reach_x_q;
+  coord_t                reach_y_q;
+  coord_t                corner_x_q;
+  coord_t                corner_y_q;
+  coord_t                window_x_q;
+  coord_t                window_y_q;
+  logic   [        15:0] cols_q;
+  logic   [        15:0] rows_q;
+  logic   [AxiAddrW-1:0] col_run_q;
+  logic   [AxiAddrW-1:0] row_run_q;
+  logic   [AxiAddrW-1:0] out_col_run_q;
+  logic   [AxiAddrW-1:0] out_row_run_q;
+  logic   [AxiAddrW-1:0] ofs_col_run_q;
+  logic   [AxiAddrW-1:0] ofs_row_run_q;
+  logic   [AxiAddrW-1:0] in_base_q;
+  logic   [AxiAddrW-1:0] out_base_q;
+  logic   [AxiAddrW-1:0] ofs_base_q;
+
+  logic   [    DimW-1:0] out_left_w;
+  logic   [    DimW-1:0] out_left_h;
+  coord_t                last_x;
+  coord_t                last_y;
+  coord_t                image_last_x;
+  coord_t                image_last_y;
+
+  assign out_left_w = layer_i.out_w - ox0_q;
+  assign out_left_h = layer_i.out_h - oy0_q;
+  assign last_x = corner_x_q + reach_x_q;
+  assign last_y = corner_y_q + reach_y_q;
+  assign image_last_x = coord_t'(layer_i.in_w) - 1'b1;
+  assign image_last_y = coord_t'(layer_i.in_h) - 1'b1;
+
+  // tile origin, kept as running sums so no stride is multiplied per tile
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      ox0_q         <= '0;
+      oy0_q         <= '0;
+      origin_x_q    <= -coord_t'(start_layer_i.pad_left);
+      origin_y_q    <= -coord_t'(start_layer_i.pad_top);
+      col_run_q     <= -start_layer_i.pad_col_offset;
+      row_run_q     <= -start_layer_i.pad_row_offset;
+      out_col_run_q <= '0;
+      out_row_run_q <= '0;
+      ofs_col_run_q <= '0;
+      ofs_row_run_q <= '0;
+    end else if (next_i && !last_x_q) begin
+      ox0_q         <= ox0_q + DimW'(layer_i.tile_w);
+      origin_x_q    <= origin_x_q + (coord_t'(layer_i.tile_w) <<< (layer_i.stride_w == 2'd2));
+      col_run_q     <= col_run_q + layer_i.tile_col_step;
+      out_col_run_q <= out_col_run_q + layer_i.out_col_step;
+      ofs_col_run_q <= ofs_col_run_q + layer_i.ofs_col_step;
+    end else if (next_i) begin
+      ox0_q         <= '0;
+      oy0_q         <= oy0_q + DimW'(layer_i.tile_h);
+      origin_x_q    <= -coord_t'(layer_i.pad_left);
+      origin_y_q    <= origin_y_q + (coord_t'(layer_i.tile_h) <<< (layer_i.stride_h == 2'd2));
+      col_run_q     <= -layer_i.pad_col_offset;
+      row_run_q     <= row_run_q + layer_i.tile_row_step;
+      out_col_run_q <= '0;
+      out_row_run_q <= out_row_run_q + layer_i.out_row_step;
+      ofs_col_run_q <= '0;
+      ofs_row_run_q <= ofs_row_run_q + layer_i.ofs_row_step;
+    end
+  end
+
+  // tile size, clipped at the right and bottom edges
+  always_ff @(posedge clk_i) begin
+    if (size_i) begin
+      last_x_q <= (out_left_w <= DimW'(layer_i.tile_w));
+      last_y_q <= (out_left_h <= DimW'(layer_i.tile_h));
+      tile_w_q <= (out_left_w <= DimW'(layer_i.tile_w)) ? out_left_w[7:0] : layer_i.tile_w;
+      tile_h_q <= (out_left_h <= DimW'(layer_i.tile_h)) ? out_left_h[7:0] : layer_i.tile_h;
+    end
+  end
+
+  // input window of the tile, widened by the margin of a deformable layer
+  always_ff @(posedge clk_i) begin
+    if (reach_i) begin
+      reach_x_q <= ((coord_t'(tile_w_q) - 1'b1) <<< (layer_i.stride_w == 2'd2))
+          + coord_t'(layer_i.reach_w);
+      reach_y_q <= ((coord_t'(tile_h_q) - 1'b1) <<< (layer_i.stride_h == 2'd2))
+          + coord_t'(layer_i.reach_h);
+      corner_x_q <= origin_x_q - coord_t'(layer_i.margin);
+      corner_y_q <= origin_y_q - coord_t'(layer_i.margin);
+      window_x_q <= (origin_x_q < coord_t'(layer_i.margin)) ? '0
+          : origin_x_q - coord_t'(layer_i.margin);
+      window_y_q <= (origin_y_q < coord_t'(layer_i.margin)) ? '0
+          : origin_y_q - coord_t'(layer_i.margin);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_i) begin
+      cols_q <= '0;
+      rows_q <= '0;
+      if ((last_x >= window_x_q) && (image_last_x >= window_x_q)) begin
+        cols_q <= 16'(((last_x < image_last_x) ? last_x : image_last_x) - window_x_q + 1'b1);
+      end
+      if ((last_y >= window_y_q) && (image_last_y >= window_y_q)) begin
+        rows_q <= 16'(((last_y < image_last_y) ? last_y : image_last_y) - window_y_q + 1'b1);
+      end
+    end
+  end
+
+  // tile base addresses, one addition per cycle
+  always_ff @(posedge clk_i) begin
+    if (window_i) begin
+      in_base_q  <= layer_i.in_base + ((corner_x_q < 0) ? '0 : col_run_q);
+      out_base_q <= layer_i.out_base + out_col_run_q;
+      ofs_base_q <= layer_i.ofs_base + ofs_col_run_q;
+    end else if (base_i) begin
+      in_base_q  <= in_base_q + ((corner_y_q < 0) ? '0 : row_run_q);
+      out_base_q <= out_base_q + out_row_run_q;
+      ofs_base_q <= ofs_base_q + ofs_row_run_q;
+    end
+  end
+
+  assign tile_w_o   = tile_w_q;
+  assign tile_h_o   = tile_h_q;
+  assign last_x_o   = last_x_q;
+  assign last_y_o   = last_y_q;
+  assign origin_x_o = origin_x_q;
+  assign origin_y_o = origin_y_q;
+  assign window_x_o = window_x_q;
+  assign window_y_o = window_y_q;
+  assign cols_o     = cols_q;
+  assign rows_o     = rows_q;
+  assign in_base_o  = in_base_q;
+  assign out_base_o = out_base_q;
+  assign ofs_base_o = ofs_base_q;
+
+endmodule
