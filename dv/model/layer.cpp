@@ -375,17 +375,41 @@ std::vector<ByteRange> Layer::output_ranges() const {
 }
 
 void Layer::mark_input_reads(std::vector<uint8_t>& marks) const {
-  marks.assign(static_cast<size_t>(d_.in_w) * d_.in_h, 0);
+  const unsigned channel_groups = (d_.in_c + 15) / 16;
+  marks.assign(static_cast<size_t>(d_.in_w) * d_.in_h * channel_groups, 0);
+  auto mark = [&](int x, int y, unsigned first, unsigned count) {
+    if (y < 0 || x < 0 || y >= static_cast<int>(d_.in_h) || x >= static_cast<int>(d_.in_w)) return;
+    for (unsigned group = first; group < first + count; ++group)
+      marks[(static_cast<size_t>(y) * d_.in_w + x) * channel_groups + group] = 1;
+  };
   const bool deformable = d_.mode() == Opcode::kDeformable;
+  const unsigned groups = d_.groups();
   for (unsigned oy = 0; oy < d_.out_h; ++oy)
     for (unsigned ox = 0; ox < d_.out_w; ++ox)
       for (unsigned ky = 0; ky < d_.kernel_h; ++ky)
         for (unsigned kx = 0; kx < d_.kernel_w; ++kx) {
           const int py = static_cast<int>(oy * d_.stride_h + ky * d_.dil_h) - static_cast<int>(d_.pad_top);
           const int px = static_cast<int>(ox * d_.stride_w + kx * d_.dil_w) - static_cast<int>(d_.pad_left);
-          if (deformable) continue;
-          if (py >= 0 && px >= 0 && py < static_cast<int>(d_.in_h) && px < static_cast<int>(d_.in_w))
-            marks[static_cast<size_t>(py) * d_.in_w + px] = 1;
+          // the fused offset convolution reads the plain taps
+          if (!deformable || !d_.offset_src_mem) mark(px, py, 0, channel_groups);
+          if (!deformable) continue;
+
+          // a sample needs every corner inside the image whose weight is not zero, in the
+          // channel groups of its offset group
+          const unsigned t = ky * 3 + kx;
+          const unsigned per_group = channel_groups / groups;
+          for (unsigned g = 0; g < groups; ++g) {
+            const OffsetRecord& record = data_.offsets[(static_cast<size_t>(oy) * d_.out_w + ox) * groups + g];
+            BilinearInput position;
+            position.py_fixed = 64 * py + record.dy[t];
+            position.px_fixed = 64 * px + record.dx[t];
+            position.scale = d_.mask_en ? record.mask[t] : 256;
+            const BilinearCorners corners = bilinear_corners(position, d_.in_w, d_.in_h);
+            for (unsigned corner = 0; corner < 4; ++corner)
+              if (corners.weight[corner] != 0)
+                mark(corners.x0 + static_cast<int>(corner & 1), corners.y0 + static_cast<int>(corner >> 1),
+                     g * per_group, per_group);
+          }
         }
 }
 
@@ -417,12 +441,13 @@ bool Layer::reads(uint64_t low, uint64_t high) const {
 
   std::vector<uint8_t> marks;
   mark_input_reads(marks);
+  const unsigned channel_groups = (d_.in_c + 15) / 16;
   for (unsigned y = 0; y < d_.in_h; ++y)
-    for (unsigned x = 0; x < d_.in_w; ++x) {
-      if (!marks[static_cast<size_t>(y) * d_.in_w + x]) continue;
-      for (unsigned g = 0; g < (d_.in_c + 15) / 16; ++g)
-        if (overlaps(low, high, input_address(x, y, g), std::min(16u, d_.in_c - 16 * g))) return true;
-    }
+    for (unsigned x = 0; x < d_.in_w; ++x)
+      for (unsigned g = 0; g < channel_groups; ++g)
+        if (marks[(static_cast<size_t>(y) * d_.in_w + x) * channel_groups + g] &&
+            overlaps(low, high, input_address(x, y, g), std::min(16u, d_.in_c - 16 * g)))
+          return true;
   return false;
 }
 
