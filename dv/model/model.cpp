@@ -42,9 +42,16 @@ uint32_t Model::read(uint16_t address, bool* slverr) const {
     case reg::kRingTail: value = tail_; break;
     case reg::kErrCode: value = err_code_; break;
     case reg::kErrIndex: value = err_index_; break;
+    // the counters depend on timing, so tests read them without comparing
     case reg::kPerfCycles:
     case reg::kPerfMac:
-    case reg::kPerfCtrl: value = 0; break;
+    case reg::kPerfCtrl:
+    case reg::kPerfStallEmpty:
+    case reg::kPerfStallMiss:
+    case reg::kPerfStallWeight:
+    case reg::kPerfStallHazard:
+    case reg::kPerfReadsPeak:
+    case reg::kPerfReadsSum: value = 0; break;
     default: refused = true; break;
   }
   if (slverr != nullptr) *slverr = refused;

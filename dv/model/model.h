@@ -26,6 +26,12 @@ constexpr uint16_t kErrIndex = 0x02c;
 constexpr uint16_t kPerfCycles = 0x030;
 constexpr uint16_t kPerfMac = 0x034;
 constexpr uint16_t kPerfCtrl = 0x038;
+constexpr uint16_t kPerfStallEmpty = 0x03c;
+constexpr uint16_t kPerfStallMiss = 0x040;
+constexpr uint16_t kPerfStallWeight = 0x044;
+constexpr uint16_t kPerfStallHazard = 0x048;
+constexpr uint16_t kPerfReadsPeak = 0x04c;
+constexpr uint16_t kPerfReadsSum = 0x050;
 
 constexpr uint32_t kIdValue = 0x4b420100;
 constexpr uint32_t kCtrlEnable = 1u << 0;
