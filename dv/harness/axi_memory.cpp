@@ -25,6 +25,13 @@ void AxiMemory::add_error_range(uint64_t low, uint64_t high, bool reads, bool wr
   error_ranges_.push_back({low, high, reads, writes, response});
 }
 
+uint16_t AxiMemory::read_ids_in_use() const {
+  uint16_t in_use = 0;
+  for (unsigned id = 0; id < kIds; ++id)
+    if (!reads_[id].empty()) in_use |= static_cast<uint16_t>(1u << id);
+  return in_use;
+}
+
 void AxiMemory::reset() {
   for (auto& queue : reads_) queue.clear();
   for (auto& queue : responses_) queue.clear();
@@ -132,8 +139,10 @@ void AxiMemory::accept_read(const AxiManagerPins& manager, uint64_t cycle) {
                                        : latency(config_.read_latency_min, config_.read_latency_max);
   reads_[manager.arid & (kIds - 1)].push_back(
       {manager.araddr, manager.arlen, 0, cycle + delay, cycle});
+  read_requests_.push_back({manager.araddr, manager.arlen, manager.arid, ar_request_cycle_, cycle});
   ++reads_in_flight_;
   ++statistics_.read_bursts;
+  statistics_.requested_read_beats += manager.arlen + 1u;
   if (reads_in_flight_ > statistics_.max_reads_in_flight)
     statistics_.max_reads_in_flight = reads_in_flight_;
   if (read_observer_) read_observer_(manager.araddr, manager.arlen, manager.arid);
@@ -213,7 +222,7 @@ void AxiMemory::commit_write(WriteBurst& burst, uint64_t cycle) {
 void AxiMemory::drive_read(uint64_t cycle) {
   if (out_.rvalid) return;
   out_.rvalid = false;
-  if (reads_paused_) return;
+  if (reads_paused_ || hold_release_) return;
   if (!config_.fixed && random_.chance(config_.r_gap_percent)) return;
 
   // random mode picks any ready ID beat by beat, fixed mode the oldest
@@ -272,6 +281,12 @@ void AxiMemory::clock(const AxiManagerPins& manager, bool in_reset, uint64_t cyc
 
   check_stability(manager);
   ++statistics_.cycles;
+  const bool ar_waiting = previous_valid_ && previous_.arvalid && !out_previous_arready_;
+  if (manager.arvalid && !ar_waiting) ar_request_cycle_ = cycle;
+  if (hold_release_ && hold_release_()) {
+    hold_release_ = nullptr;
+    hold_released_cycle_ = cycle;
+  }
 
   // handshakes at this edge; a read that ends here frees its ID for an AR at the same edge
   if (out_.rvalid && manager.rready) {

@@ -94,9 +94,19 @@ struct AxiStatistics {
   uint64_t reads_in_flight_sum = 0;
   uint64_t late_first_beats = 0;
   uint64_t interleaved_beats = 0;
+  uint64_t requested_read_beats = 0;
   uint64_t first_ar_cycle = 0;
   uint64_t last_b_cycle = 0;
   bool seen_ar = false;
+};
+
+// one accepted AR, with the cycle in which its arvalid rose
+struct AxiReadRequest {
+  uint64_t address;
+  unsigned length;
+  unsigned id;
+  uint64_t request_cycle;
+  uint64_t accept_cycle;
 };
 
 class AxiMemory {
@@ -117,6 +127,20 @@ class AxiMemory {
 
   // holds every read response back while set, so reads pile up in flight
   void pause_reads(bool pause) { reads_paused_ = pause; }
+  // holds read responses back from now until release() holds at a clock edge; beats
+  // already on the bus complete
+  void hold_reads_until(std::function<bool()> release) {
+    hold_release_ = std::move(release);
+    hold_released_cycle_ = 0;
+  }
+  bool reads_held() const { return static_cast<bool>(hold_release_); }
+  uint64_t hold_released_cycle() const { return hold_released_cycle_; }
+
+  // every accepted AR since the last clear
+  const std::vector<AxiReadRequest>& read_requests() const { return read_requests_; }
+  void clear_read_requests() { read_requests_.clear(); }
+  // IDs whose bursts are still outstanding
+  uint16_t read_ids_in_use() const;
 
   void reset();
   const AxiSubordinatePins& outputs() const { return out_; }
@@ -186,6 +210,10 @@ class AxiMemory {
   AxiMemoryConfig config_;
   std::vector<ErrorRange> error_ranges_;
   bool reads_paused_ = false;
+  std::function<bool()> hold_release_;
+  uint64_t hold_released_cycle_ = 0;
+  std::vector<AxiReadRequest> read_requests_;
+  uint64_t ar_request_cycle_ = 0;
   std::function<void(uint64_t, unsigned, unsigned)> read_observer_;
 
   std::array<std::deque<ReadBurst>, kIds> reads_;
