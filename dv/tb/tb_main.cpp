@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "registry.h"
+#include "sampler_monitor.h"
 
 namespace kb {
 
@@ -43,6 +44,13 @@ bool in_group(const kb::TestCase& test, const std::string& group) {
   while (groups >> word)
     if (word == group) return true;
   return false;
+}
+
+std::string plusarg_value(const std::vector<std::string>& plusargs, const std::string& name) {
+  const std::string prefix = "+" + name + "=";
+  for (const auto& argument : plusargs)
+    if (argument.compare(0, prefix.size(), prefix) == 0) return argument.substr(prefix.size());
+  return "";
 }
 
 std::vector<std::string> split(const std::string& text) {
@@ -128,11 +136,13 @@ int main(int argc, char** argv) {
     context.options.trace_file = context.plusarg("trace");
     std::printf("test %s seed %" PRIu64 "\n", test->name.c_str(), context.options.seed);
     std::fflush(stdout);
+    kb::SamplerMonitor::instance().begin(&context.log);
     try {
       test->body(context);
     } catch (const std::exception& exception) {
       context.log.error("exception: %s", exception.what());
     }
+    kb::SamplerMonitor::instance().end();
     if (context.log.failed()) {
       ++failed;
       std::printf("FAIL %s seed %" PRIu64 ": %s\n", test->name.c_str(), context.options.seed,
@@ -143,6 +153,17 @@ int main(int argc, char** argv) {
       std::printf("PASS %s\n", test->name.c_str());
     }
     std::fflush(stdout);
+  }
+  // the blended samples for the double-precision check
+  const kb::SamplerMonitor& sampler = kb::SamplerMonitor::instance();
+  std::printf("sampler monitor: %llu outputs paired with their inputs, %llu samples checked, %llu channels "
+              "of blended samples kept\n",
+              static_cast<unsigned long long>(sampler.paired()), static_cast<unsigned long long>(sampler.checked()),
+              static_cast<unsigned long long>(sampler.recorded()));
+  const std::string sampler_out = plusarg_value(plusargs, "sampler_out");
+  if (!sampler_out.empty() && !sampler.write_table(sampler_out)) {
+    std::printf("FAIL sampler table: cannot write %s\n", sampler_out.c_str());
+    ++failed;
   }
   std::printf("top: %u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

@@ -1,0 +1,81 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "log.h"
+
+namespace kb {
+
+// checks every sample that leaves the interpolator against the integer arithmetic of the
+// specification and keeps the blended ones for the double-precision check
+class SamplerMonitor {
+ public:
+  static SamplerMonitor& instance();
+
+  void begin(Log* log);
+  void end();
+
+  uint64_t paired() const { return paired_; }
+  uint64_t checked() const { return checked_; }
+  unsigned errors() const { return errors_; }
+  uint64_t recorded() const { return table_.size() / kColumns; }
+  // rows of py, px, scale, four corner values, four inside flags and the result, one a channel
+  bool write_table(const std::string& path) const;
+
+  static constexpr unsigned kColumns = 12;
+  static constexpr unsigned kLatency = 2;
+  static constexpr unsigned kChannels = 16;
+
+  struct Input {
+    uint64_t cycle = 0;
+    uint32_t tag = 0;
+    uint8_t corner[4][kChannels] = {};
+    unsigned corner_valid = 0;
+    unsigned frac_y = 0;
+    unsigned frac_x = 0;
+    unsigned mask = 0;
+    bool mask_en = false;
+    bool integer_pos = false;
+    bool int4 = false;
+    bool pad = false;
+    int pad_value = 0;
+  };
+
+  struct Output {
+    uint32_t tag = 0;
+    bool int4 = false;
+    uint8_t data[2 * kChannels] = {};
+  };
+
+  void edge(bool reset, bool clear, bool in_valid, const Input& input, bool out_valid, const Output& output);
+
+ private:
+  struct Sample {
+    Input input;
+    int8_t value[kChannels] = {};
+  };
+
+  void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  Sample blend(const Input& input) const;
+  void record(const Sample& sample, const uint8_t* result);
+  void complete(const Input& input, const Output& output);
+  void drop();
+
+  Log* log_ = nullptr;
+  uint64_t cycle_ = 0;
+  uint64_t quiet_until_ = 0;
+  uint64_t paired_ = 0;
+  uint64_t checked_ = 0;
+  unsigned errors_ = 0;
+  std::vector<Input> pending_;
+  bool staged_valid_ = false;
+  Sample staged_;
+  // live samples of the last pass by pixel, both halves, for the replay pass
+  bool replay_valid_[128] = {};
+  Sample replay_[128][2];
+  std::vector<int32_t> table_;
+};
+
+}  // namespace kb
