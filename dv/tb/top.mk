@@ -1,5 +1,6 @@
 TOP_TB_LISTS := rtl/kb_top.f rtl/kb_sim.f
-TOP_TB_SOURCES := $(sort $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp)) dv/tb/tb_main.cpp
+TOP_TB_SOURCES := dv/tb/kb_interp_mon.sv \
+  $(sort $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp)) dv/tb/tb_main.cpp
 TOP_TB_OPTIONS := -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -I$(CURDIR)/dv/model \
   -CFLAGS -I$(CURDIR)/dv/tests -MAKEFLAGS OPT_FAST=-O2
 TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases
@@ -8,9 +9,10 @@ TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases
 $(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top)))
 $(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt)))
 $(eval $(call kb_verilator_harness_test,test-top-long,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@long $(call TOP_TB_ARGUMENTS,test-top-long)))
-# the CI set without the tests of modes not yet built, stopping at the first failure, for the
-# mutant runs
-$(eval $(call kb_verilator_harness_test,test-top-built,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci +skip=@pending +stop_on_fail $(call TOP_TB_ARGUMENTS,test-top-built)))
+# the CI set without the known failures, stopping at the first failure, for the mutant runs;
+# a test joins it as soon as it leaves the known-failure list
+TOP_KNOWN_FAILING := $(shell sed -e 's/\#.*//' dv/known_failures.txt | awk 'NF { print $$1 }' | paste -sd, -)
+$(eval $(call kb_verilator_harness_test,test-top-built,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci +skip=$(TOP_KNOWN_FAILING) +stop_on_fail $(call TOP_TB_ARGUMENTS,test-top-built)))
 TEST_TARGETS := $(filter-out test-top-long test-top-built,$(TEST_TARGETS))
 
 # reference model against onnxruntime and double-precision sampling
@@ -27,3 +29,20 @@ test-refmodel:
 	  python3 dv/scripts/check_vectors.py $(TOP_VECTORS)/vectors; } 2>&1 \
 	  | tee $(BUILD)/logs/test-refmodel.log
 	@python3 mk/summary.py --check $(BUILD)/logs/test-refmodel.log
+
+# the deformable tests with the interpolator's samples kept, against double precision
+SAMPLER_DIR := $(BUILD)/test-sampler
+TEST_TARGETS += test-sampler
+.PHONY: test-sampler
+test-sampler:
+	@mkdir -p $(BUILD)/logs $(SAMPLER_DIR)
+	@rm -f $(BUILD)/logs/test-sampler.log $(SAMPLER_DIR)/samples.npy
+	@echo "verilator test-sampler"
+	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) --top-module kb_top \
+	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_TB_OPTIONS) --Mdir $(SAMPLER_DIR)/obj -o sim \
+	  > $(BUILD)/logs/test-sampler.build.log 2>&1 || { tail -n 40 $(BUILD)/logs/test-sampler.build.log; false; }
+	@$(SAMPLER_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) +test=@sampler +sampler_out=$(SAMPLER_DIR)/samples.npy \
+	  $(call TOP_TB_ARGUMENTS,test-sampler) 2>&1 | tee $(SAMPLER_DIR)/tests.log
+	@python3 dv/scripts/check_sampler.py --tests $(SAMPLER_DIR)/tests.log $(SAMPLER_DIR)/samples.npy \
+	  2>&1 | tee $(BUILD)/logs/test-sampler.log
+	@python3 mk/summary.py --check $(BUILD)/logs/test-sampler.log
