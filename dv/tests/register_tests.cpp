@@ -18,7 +18,7 @@ KB_TEST(reg_reset_values, "ci") {
   for (uint16_t address : kAllRegisters) session.read(address);
 
   // unmapped offsets and the ignored low address bits
-  for (uint16_t address : {0x03c, 0x040, 0x0fc, 0x100, 0x800, 0xffc}) session.read(static_cast<uint16_t>(address));
+  for (uint16_t address : {0x054, 0x058, 0x0fc, 0x100, 0x800, 0xffc}) session.read(static_cast<uint16_t>(address));
   for (uint16_t address : {0x001, 0x002, 0x003, 0x027}) session.read(static_cast<uint16_t>(address));
   if (session.tb.irq()) context.log.error("irq_o high after reset");
 }
@@ -34,7 +34,7 @@ KB_TEST(reg_access, "ci") {
     session.write(address, 0xffffffff);
     session.read(address);
   }
-  for (uint16_t address : {0x03c, 0x200, 0xffc}) session.write(static_cast<uint16_t>(address), 0x12345678);
+  for (uint16_t address : {0x054, 0x200, 0xffc}) session.write(static_cast<uint16_t>(address), 0x12345678);
 
   // writable fields and bits that read as zero
   session.write(reg::kIntEnable, 0xffffffff);
@@ -174,4 +174,109 @@ KB_TEST(reg_perf_counters, "ci") {
   session.write(reg::kPerfCtrl, 1);
   session.read(reg::kPerfCycles);
   session.read(reg::kPerfMac);
+}
+
+namespace {
+
+const uint16_t kStallRegisters[] = {reg::kPerfStallEmpty, reg::kPerfStallMiss,  reg::kPerfStallWeight,
+                                    reg::kPerfStallHazard, reg::kPerfReadsPeak, reg::kPerfReadsSum};
+
+struct Counters {
+  uint32_t cycles;
+  uint32_t steps;
+  uint32_t stall[4];
+  uint32_t reads_peak;
+  uint32_t reads_sum;
+};
+
+Counters read_counters(Session& session) {
+  Counters counters;
+  counters.cycles = session.read(reg::kPerfCycles, false);
+  counters.steps = session.read(reg::kPerfMac, false);
+  for (unsigned index = 0; index < 4; ++index) counters.stall[index] = session.read(kStallRegisters[index], false);
+  counters.reads_peak = session.read(reg::kPerfReadsPeak, false);
+  counters.reads_sum = session.read(reg::kPerfReadsSum, false);
+  return counters;
+}
+
+// stall and read counters after layers run from cleared counters and memory statistics
+void check_counters(TestContext& context, Session& session, const char* label) {
+  const Counters counters = read_counters(session);
+  const AxiStatistics& statistics = session.tb.axi.statistics();
+  context.log.note("%s: PERF_CYCLES %u PERF_MAC %u stalls empty %u miss %u weight %u hazard %u, reads peak %u sum %u",
+                   label, counters.cycles, counters.steps, counters.stall[0], counters.stall[1], counters.stall[2],
+                   counters.stall[3], counters.reads_peak, counters.reads_sum);
+  uint64_t stalled = 0;
+  for (uint32_t stall : counters.stall) stalled += stall;
+  if (counters.cycles == 0 || stalled + counters.steps > counters.cycles)
+    context.log.error("%s: %llu stall cycles and %u steps exceed PERF_CYCLES %u", label,
+                      static_cast<unsigned long long>(stalled), counters.steps, counters.cycles);
+  if (counters.stall[0] == 0) context.log.error("%s: PERF_STALL_EMPTY is 0, but the first loads keep the queue empty", label);
+  if (counters.reads_peak == 0 || counters.reads_peak > 16 || counters.reads_peak > statistics.max_reads_in_flight)
+    context.log.error("%s: PERF_READS_PEAK %u, the memory saw at most %u reads in flight", label,
+                      counters.reads_peak, statistics.max_reads_in_flight);
+  if (counters.reads_sum < counters.reads_peak || counters.reads_sum > statistics.reads_in_flight_sum ||
+      uint64_t{counters.reads_sum} > uint64_t{counters.reads_peak} * counters.cycles)
+    context.log.error("%s: PERF_READS_SUM %u against a peak of %u over %u cycles, the memory counted %llu", label,
+                      counters.reads_sum, counters.reads_peak, counters.cycles,
+                      static_cast<unsigned long long>(statistics.reads_in_flight_sum));
+}
+
+void clear_counters(Session& session) {
+  session.tb.axi.clear_statistics();
+  session.write(reg::kPerfCtrl, 1);
+  for (uint16_t address : kStallRegisters) session.read(address);
+}
+
+}  // namespace
+
+// reset values, read-only access and PERF_CTRL of the stall and read counters, and plausible
+// values after a standard layer
+KB_TEST(reg_perf_stalls, "ci") {
+  Session session(context);
+  session.tb.reset();
+  session.model.reset();
+  for (uint16_t address : kStallRegisters) {
+    session.read(address);
+    session.write(address, 0xffffffff);
+    session.read(address);
+  }
+
+  session.start();
+  clear_counters(session);
+  LayerShape shape;
+  shape.in_w = 12;
+  shape.in_h = 9;
+  shape.in_c = 40;
+  shape.out_c = 40;
+  shape.tile_w = 7;
+  shape.tile_h = 5;
+  run_layers(session, {shape}, "layer");
+  check_counters(context, session, "standard layer");
+  clear_counters(session);
+}
+
+// the same after deformable layers whose samples miss the window, so gather lines are read
+KB_TEST(reg_perf_stalls_deformable, "ci deform") {
+  Session session(context);
+  session.start();
+  clear_counters(session);
+  LayerShape shape;
+  shape.mode = Opcode::kDeformable;
+  shape.in_w = 14;
+  shape.in_h = 10;
+  shape.in_c = 32;
+  shape.out_c = 64;
+  shape.mask_en = true;
+  shape.offset_src_mem = true;
+  shape.offset_pixels = 4;
+  shape.margin = 1;
+  shape.tile_w = 7;
+  shape.tile_h = 5;
+  LayerShape fused = shape;
+  fused.offset_src_mem = false;
+  fused.int4 = true;
+  run_layers(session, {shape, fused}, "deformable layers");
+  check_counters(context, session, "deformable layers");
+  clear_counters(session);
 }
