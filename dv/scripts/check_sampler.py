@@ -65,8 +65,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("samples", help=".npy table of samples")
     parser.add_argument("--tests", help="log of the run that wrote the table, whose counts are added")
+    parser.add_argument("--status", type=int, default=0, help="exit status of that run")
     arguments = parser.parse_args()
     passed, failed = test_counts(arguments.tests) if arguments.tests else (0, 0)
+    if arguments.status != 0 and failed == 0:
+        print("FAIL sampler run: exit status %d" % arguments.status)
+        failed += 1
     try:
         good = check_table(arguments.samples)
     except (OSError, ValueError) as error:

@@ -41,8 +41,10 @@ test-sampler:
 	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) --top-module kb_top \
 	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_TB_OPTIONS) --Mdir $(SAMPLER_DIR)/obj -o sim \
 	  > $(BUILD)/logs/test-sampler.build.log 2>&1 || { tail -n 40 $(BUILD)/logs/test-sampler.build.log; false; }
-	@$(SAMPLER_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) +test=@sampler +sampler_out=$(SAMPLER_DIR)/samples.npy \
-	  $(call TOP_TB_ARGUMENTS,test-sampler) 2>&1 | tee $(SAMPLER_DIR)/tests.log
-	@python3 dv/scripts/check_sampler.py --tests $(SAMPLER_DIR)/tests.log $(SAMPLER_DIR)/samples.npy \
-	  2>&1 | tee $(BUILD)/logs/test-sampler.log
+	@# the accuracy is reported also when a test fails, and the check counts the failure
+	@status=0; $(SAMPLER_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) +test=@sampler \
+	  +sampler_out=$(SAMPLER_DIR)/samples.npy $(call TOP_TB_ARGUMENTS,test-sampler) \
+	  > $(SAMPLER_DIR)/tests.log 2>&1 || status=$$?; \
+	  { cat $(SAMPLER_DIR)/tests.log; python3 dv/scripts/check_sampler.py --tests $(SAMPLER_DIR)/tests.log \
+	  --status $$status $(SAMPLER_DIR)/samples.npy; } 2>&1 | tee $(BUILD)/logs/test-sampler.log
 	@python3 mk/summary.py --check $(BUILD)/logs/test-sampler.log
