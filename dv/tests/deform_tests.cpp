@@ -142,6 +142,13 @@ bool run_shapes(Session& session, const std::vector<LayerShape>& shapes, const c
 
 int fraction(Random& random) { return 1 + static_cast<int>(random.below(63)); }
 
+struct Variant {
+  bool mask;
+  bool int4;
+};
+
+const Variant kVariants[] = {{true, false}, {false, false}, {true, true}, {false, true}};
+
 }  // namespace
 
 KB_TEST(deform_memory_offsets, "ci deform sampler") {
@@ -214,8 +221,8 @@ KB_TEST(deform_zero_fraction_right_edge, "ci deform sampler") {
   Session session(context);
   session.start();
   std::vector<Descriptor> layers;
-  for (bool mask : {true, false}) {
-    const Descriptor d = session.build(directed(mask));
+  for (const Variant& variant : kVariants) {
+    const Descriptor d = session.build(directed(variant.mask, variant.int4));
     const int last = static_cast<int>(d.in_w) - 1;
     for (unsigned y = 0; y < d.out_h; ++y)
       for (unsigned x = d.out_w - 2; x < d.out_w; ++x)
@@ -234,8 +241,8 @@ KB_TEST(deform_negative_x, "ci deform sampler") {
   Session session(context);
   session.start();
   std::vector<Descriptor> layers;
-  for (bool mask : {true, false}) {
-    const Descriptor d = session.build(directed(mask));
+  for (const Variant& variant : kVariants) {
+    const Descriptor d = session.build(directed(variant.mask, variant.int4));
     for (unsigned y = 0; y < d.out_h; ++y)
       for (unsigned x = 0; x < 2; ++x)
         for (unsigned tap = 0; tap < 9; ++tap) {
@@ -253,8 +260,8 @@ KB_TEST(deform_negative_y, "ci deform sampler") {
   Session session(context);
   session.start();
   std::vector<Descriptor> layers;
-  for (bool mask : {true, false}) {
-    const Descriptor d = session.build(directed(mask));
+  for (const Variant& variant : kVariants) {
+    const Descriptor d = session.build(directed(variant.mask, variant.int4));
     for (unsigned y = 0; y < 2; ++y)
       for (unsigned x = 0; x < d.out_w; ++x)
         for (unsigned tap = 0; tap < 9; ++tap) {
@@ -272,8 +279,8 @@ KB_TEST(deform_nine_taps_miss, "ci deform sampler") {
   Session session(context);
   session.start();
   std::vector<Descriptor> layers;
-  for (bool mask : {true, false}) {
-    const Descriptor d = session.build(directed(mask));
+  for (const Variant& variant : kVariants) {
+    const Descriptor d = session.build(directed(variant.mask, variant.int4));
     for (unsigned tap = 0; tap < 9; ++tap) {
       set_offset(session, d, 3, 2, 0, tap, fraction(session.random), 64 * 12 + fraction(session.random), 255);
       set_offset(session, d, 12, 9, 0, tap, -64 * 9 + fraction(session.random), fraction(session.random), 77);
