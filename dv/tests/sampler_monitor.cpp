@@ -24,9 +24,10 @@ uint8_t byte_of(const svBitVecVal* words, unsigned index) {
   return static_cast<uint8_t>(words[index / 4] >> (8 * (index % 4)));
 }
 
-// a fractional or masked sample goes through the blend, every other one is an integer read
+// a fractional or masked sample goes through the blend, every other one is an integer read or
+// the pad value
 bool blended(const SamplerMonitor::Input& input) {
-  return input.frac_y != 0 || input.frac_x != 0 || input.mask_en;
+  return !input.pad && (input.frac_y != 0 || input.frac_x != 0 || input.mask_en);
 }
 
 }  // namespace
