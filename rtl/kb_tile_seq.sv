@@ -32,12 +32,14 @@ module kb_tile_seq
   logic feed_cmd_ready;
   logic compute_accept;
   logic compute_depthwise;
+  logic compute_pair;
 
   // The walker and the feeder take each compute in the same cycle.
   assign cmd_seq_compute_ready_o = walk_cmd_ready && feed_cmd_ready;
   assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o;
   assign compute_depthwise = (cmd_seq_compute_i.op == OpDwConv);
-  assign seq_agen_deform_o = '0;
+  assign compute_pair = (cmd_seq_compute_i.op == OpDeform) && cmd_seq_compute_i.deform_phase
+      && cmd_seq_compute_i.pair;
 
   kb_tile_seq_walk u_walk (
       .clk_i                (clk_i),
@@ -48,6 +50,7 @@ module kb_tile_seq
       .walk_cmd_ready_o     (walk_cmd_ready),
       .seq_agen_step_valid_o(seq_agen_step_valid_o),
       .seq_agen_step_o      (seq_agen_step_o),
+      .seq_agen_deform_o    (seq_agen_deform_o),
       .seq_agen_step_ready_i(seq_agen_step_ready_i)
   );
 
@@ -62,6 +65,7 @@ module kb_tile_seq
       .cmd_feed_blocks_i      (cmd_seq_compute_i.blocks),
       .cmd_feed_depthwise_i   (compute_depthwise),
       .cmd_feed_group_odd_i   (cmd_seq_compute_i.group_odd),
+      .cmd_feed_pair_i        (compute_pair),
       .cmd_feed_kernel_h_i    (cmd_seq_compute_i.kernel_h),
       .cmd_feed_kernel_w_i    (cmd_seq_compute_i.kernel_w),
       .feed_cmd_ready_o       (feed_cmd_ready),

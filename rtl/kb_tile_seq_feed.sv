@@ -11,6 +11,7 @@ module kb_tile_seq_feed
     input  logic [         5:0] cmd_feed_blocks_i,
     input  logic                cmd_feed_depthwise_i,
     input  logic                cmd_feed_group_odd_i,
+    input  logic                cmd_feed_pair_i,
     input  logic [         2:0] cmd_feed_kernel_h_i,
     input  logic [         2:0] cmd_feed_kernel_w_i,
     output logic                feed_cmd_ready_o,
@@ -51,6 +52,7 @@ module kb_tile_seq_feed
     logic [BlocksW-1:0] blocks;
     logic               depthwise;
     logic               group_odd;
+    logic               pair;
     logic [TapW-1:0]    last_tap;
   } feed_cmd_t;
 
@@ -75,6 +77,8 @@ module kb_tile_seq_feed
   logic                          rd_busy_q;
   logic        [       RowW-1:0] rd_row_q;
   logic        [     BlockW-1:0] rd_block_q;
+  logic                          rd_upper_q;
+  logic        [     BlockW-1:0] rd_block_addr;
   logic                          rd_last_row;
   logic                          rd_last_block;
   logic        [    BlocksW-1:0] dw_unit;
@@ -95,6 +99,7 @@ module kb_tile_seq_feed
   assign queue_in.blocks    = cmd_feed_blocks_i;
   assign queue_in.depthwise = cmd_feed_depthwise_i;
   assign queue_in.group_odd = cmd_feed_group_odd_i;
+  assign queue_in.pair      = cmd_feed_pair_i;
   assign queue_in.last_tap  = TapW'(cmd_feed_kernel_h_i * cmd_feed_kernel_w_i) - 1'b1;
 
   kb_fifo #(
@@ -142,7 +147,8 @@ module kb_tile_seq_feed
   assign load_start = queue_valid && !pending_q && (copy_wait_q == '0);
   assign rd_issue = load_start || rd_busy_q;
   assign rd_last_row = (rd_row_q == '1);
-  assign rd_last_block = ({1'b0, rd_block_q} == queue_head.blocks - 1'b1);
+  assign rd_last_block = ({1'b0, rd_block_q} == queue_head.blocks - 1'b1)
+      && (rd_upper_q || !queue_head.pair);
   assign queue_pop = rd_issue && rd_last_row && rd_last_block;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,15 +171,29 @@ module kb_tile_seq_feed
     end
   end
 
+  // A pair's chunk holds the first group's blocks and then the second group's, and their
+  // passes alternate, so block k is followed by block n + k.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_block_q <= '0;
+      rd_upper_q <= 1'b0;
     end else if (cmd_all_clear_i) begin
       rd_block_q <= '0;
+      rd_upper_q <= 1'b0;
     end else if (rd_issue && rd_last_row) begin
-      rd_block_q <= rd_last_block ? '0 : rd_block_q + 1'b1;
+      if (rd_last_block) begin
+        rd_block_q <= '0;
+        rd_upper_q <= 1'b0;
+      end else if (queue_head.pair && !rd_upper_q) begin
+        rd_upper_q <= 1'b1;
+      end else begin
+        rd_block_q <= rd_block_q + 1'b1;
+        rd_upper_q <= 1'b0;
+      end
     end
   end
+
+  assign rd_block_addr = rd_upper_q ? rd_block_q + BlockW'(queue_head.blocks) : rd_block_q;
 
   // Depthwise vectors sit two to a word in block order, the first one in the high half when
   // the compute starts with an odd group. The group turns over with the tap count.
@@ -202,7 +222,7 @@ module kb_tile_seq_feed
   assign seq_wspad_rd_valid_o = rd_issue;
   assign seq_wspad_rd_buffer_o = queue_head.w_buffer;
   assign seq_wspad_rd_addr_o   = queue_head.depthwise ?
-      WgtAddrW'(dw_unit[BlocksW-1:1]) : {rd_block_q, rd_row_q};
+      WgtAddrW'(dw_unit[BlocksW-1:1]) : {rd_block_addr, rd_row_q};
 
   // shadow writes, straight from the bank output
   assign wr_d.row = rd_row_q;

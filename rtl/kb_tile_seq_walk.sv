@@ -1,21 +1,24 @@
 module kb_tile_seq_walk
   import kb_pkg::*;
+  import kb_gather_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        cmd_all_clear_i,
-    input  logic        cmd_walk_valid_i,
-    input  kb_compute_t cmd_walk_i,
-    output logic        walk_cmd_ready_o,
-    output logic        seq_agen_step_valid_o,
-    output kb_step_t    seq_agen_step_o,
-    input  logic        seq_agen_step_ready_i
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            cmd_all_clear_i,
+    input  logic            cmd_walk_valid_i,
+    input  kb_compute_t     cmd_walk_i,
+    output logic            walk_cmd_ready_o,
+    output logic            seq_agen_step_valid_o,
+    output kb_step_t        seq_agen_step_o,
+    output kb_deform_step_t seq_agen_deform_o,
+    input  logic            seq_agen_step_ready_i
 );
 
   localparam int unsigned KernelMax = 7;
   localparam int unsigned KernelW = 3;
   localparam int unsigned TileDimW = 8;
   localparam int unsigned BlocksW = 6;
+  localparam int unsigned ThresholdW = GroupW + 2;
 
   typedef struct packed {
     logic                   int4;
@@ -44,6 +47,17 @@ module kb_tile_seq_walk
     logic                   c_last;
     logic                   a_last;
     logic [GroupW-1:0]      group_last;
+    logic                   pair;
+    logic                   int4_deform;
+    logic                   o_last;
+    logic [1:0]             offset_groups_log2;
+    logic [GroupW-1:0]      ofs_size;
+    logic [ThresholdW-1:0]  ofs_size3;
+    logic [HalfWidthW-1:0]  window_h;
+    logic [HalfWidthW-1:0]  window_w;
+    logic [LineAddrW-1:0]   line_base;
+    logic [StrideW-1:0]     line_row_stride;
+    logic [StrideW-1:0]     line_group_stride;
   } walk_cmd_t;
 
   typedef struct packed {
@@ -70,6 +84,8 @@ module kb_tile_seq_walk
     logic [GroupW-1:0]      group;
     logic                   pass_start;
     logic                   first_block;
+    logic                   replay;
+    logic                   half;
   } walk_state_t;
 
   // A chunk may start in the middle of the kernel, so the first tap is split into its row and
@@ -88,34 +104,42 @@ module kb_tile_seq_walk
     return {ky, KernelW'(tap - row_start)};
   endfunction
 
-  logic                        next_valid_q;
-  walk_next_t                  next_q;
-  walk_next_t                  next_d;
-  logic                        next_accept;
+  logic                         next_valid_q;
+  walk_next_t                   next_q;
+  walk_next_t                   next_d;
+  logic                         next_accept;
 
-  logic                        walk_valid_q;
-  walk_cmd_t                   walk_cmd_q;
-  walk_state_t                 walk_q;
-  walk_state_t                 walk_d;
-  logic                        walk_advance;
-  logic                        walk_load;
-  logic                        walk_enable;
+  logic                         walk_valid_q;
+  walk_cmd_t                    walk_cmd_q;
+  walk_state_t                  walk_q;
+  walk_state_t                  walk_d;
+  logic                         walk_advance;
+  logic                         walk_load;
+  logic                         walk_enable;
 
-  logic                        last_col;
-  logic                        last_row;
-  logic                        last_block;
-  logic                        last_step;
-  logic                        last_kx;
-  logic                        last_ky;
+  logic                         last_col;
+  logic                         last_row;
+  logic                         last_block;
+  logic                         last_kx;
+  logic                         last_ky;
+  logic                         stage_low;
+  logic                         pass_last;
+  logic                         pair_live;
+  logic                         last_step;
 
-  logic        [2*KernelW-1:0] load_offset_y;
-  logic        [2*KernelW-1:0] load_offset_x;
-  logic signed [     PosW-1:0] load_base_y;
-  logic signed [     PosW-1:0] load_base_x;
-  logic signed [     PosW-1:0] stride_y;
-  logic signed [     PosW-1:0] stride_x;
-  logic signed [     PosW-1:0] dil_y;
-  logic signed [     PosW-1:0] dil_x;
+  logic        [ 2*KernelW-1:0] load_offset_y;
+  logic        [ 2*KernelW-1:0] load_offset_x;
+  logic signed [      PosW-1:0] load_base_y;
+  logic signed [      PosW-1:0] load_base_x;
+  logic signed [      PosW-1:0] stride_y;
+  logic signed [      PosW-1:0] stride_x;
+  logic signed [      PosW-1:0] dil_y;
+  logic signed [      PosW-1:0] dil_x;
+
+  logic        [    GroupW-1:0] step_group;
+  logic        [ThresholdW-1:0] step_group_wide;
+  logic        [           1:0] ofs_group;
+  logic        [           1:0] ofs_group_mask;
 
   // next compute
   assign walk_cmd_ready_o = !next_valid_q;
@@ -148,6 +172,18 @@ module kb_tile_seq_walk
     next_d.cmd.c_last = cmd_walk_i.c_last;
     next_d.cmd.a_last = cmd_walk_i.a_last;
     next_d.cmd.group_last = cmd_walk_i.group_last;
+    next_d.cmd.pair = next_d.cmd.deform && cmd_walk_i.pair;
+    next_d.cmd.int4_deform = next_d.cmd.deform && cmd_walk_i.int4;
+    next_d.cmd.o_last = next_d.cmd.deform && cmd_walk_i.o_last;
+    next_d.cmd.offset_groups_log2 = cmd_walk_i.offset_groups_log2;
+    next_d.cmd.ofs_size = cmd_walk_i.ofs_group_size;
+    next_d.cmd.ofs_size3 = ThresholdW'(cmd_walk_i.ofs_group_size)
+        + ThresholdW'({cmd_walk_i.ofs_group_size, 1'b0});
+    next_d.cmd.window_h = cmd_walk_i.window_h;
+    next_d.cmd.window_w = cmd_walk_i.window_w;
+    next_d.cmd.line_base = cmd_walk_i.line_base;
+    next_d.cmd.line_row_stride = cmd_walk_i.line_row_stride;
+    next_d.cmd.line_group_stride = cmd_walk_i.line_group_stride;
     next_d.first_group = cmd_walk_i.first_group;
     next_d.first_tap = cmd_walk_i.first_tap;
     next_d.blocks = cmd_walk_i.blocks;
@@ -174,9 +210,15 @@ module kb_tile_seq_walk
   assign last_col = (walk_q.cols_left == '0);
   assign last_row = (walk_q.rows_left == '0);
   assign last_block = (walk_q.blocks_left == '0);
-  assign last_step = last_col && last_row && last_block;
   assign last_kx = (walk_q.kx == walk_cmd_q.kernel_w - 1'b1);
   assign last_ky = (walk_q.ky == walk_cmd_q.kernel_h - 1'b1);
+
+  // A deformable INT4 pixel takes two steps, the even group's first. A pair repeats every
+  // pass from the replay memory for its second output-channel group.
+  assign stage_low = walk_cmd_q.int4_deform && !walk_q.half;
+  assign pass_last = last_col && last_row && !stage_low;
+  assign pair_live = walk_cmd_q.pair && !walk_q.replay;
+  assign last_step = pass_last && last_block && !pair_live;
 
   assign walk_advance = walk_valid_q && seq_agen_step_ready_i;
   assign walk_load = next_valid_q && (!walk_valid_q || (walk_advance && last_step));
@@ -193,10 +235,9 @@ module kb_tile_seq_walk
   assign dil_y = $signed(PosW'(walk_cmd_q.dil_h));
   assign dil_x = $signed(PosW'(walk_cmd_q.dil_w));
 
-  // step walk: pixels in raster order, then taps, then groups
+  // step walk: pixels in raster order, then the replay pass, then taps, then groups
   always_comb begin
     walk_d = walk_q;
-    walk_d.pass_start = 1'b0;
     if (walk_load) begin
       walk_d.pos_y = load_base_y;
       walk_d.pos_x = load_base_x;
@@ -212,22 +253,41 @@ module kb_tile_seq_walk
       walk_d.group = next_q.first_group;
       walk_d.pass_start = 1'b1;
       walk_d.first_block = 1'b1;
+      walk_d.replay = 1'b0;
+      walk_d.half = 1'b0;
+    end else if (stage_low) begin
+      walk_d.half = 1'b1;
     end else if (!last_col) begin
+      walk_d.half = 1'b0;
+      walk_d.pass_start = 1'b0;
       walk_d.cols_left = walk_q.cols_left - 1'b1;
       walk_d.pixel = walk_q.pixel + 1'b1;
       walk_d.pos_x = walk_q.pos_x + stride_x;
     end else if (!last_row) begin
+      walk_d.half = 1'b0;
+      walk_d.pass_start = 1'b0;
       walk_d.cols_left = walk_cmd_q.tile_w - 1'b1;
       walk_d.rows_left = walk_q.rows_left - 1'b1;
       walk_d.pixel = walk_q.pixel + 1'b1;
       walk_d.pos_x = walk_q.base_x;
       walk_d.pos_y = walk_q.pos_y + stride_y;
+    end else if (pair_live) begin
+      walk_d.half = 1'b0;
+      walk_d.pass_start = 1'b1;
+      walk_d.replay = 1'b1;
+      walk_d.cols_left = walk_cmd_q.tile_w - 1'b1;
+      walk_d.rows_left = walk_cmd_q.tile_h - 1'b1;
+      walk_d.pixel = '0;
+      walk_d.pos_x = walk_q.base_x;
+      walk_d.pos_y = walk_q.base_y;
     end else begin
+      walk_d.half = 1'b0;
+      walk_d.pass_start = 1'b1;
+      walk_d.replay = 1'b0;
       walk_d.cols_left = walk_cmd_q.tile_w - 1'b1;
       walk_d.rows_left = walk_cmd_q.tile_h - 1'b1;
       walk_d.blocks_left = walk_q.blocks_left - 1'b1;
       walk_d.pixel = '0;
-      walk_d.pass_start = 1'b1;
       walk_d.first_block = 1'b0;
       if (!last_kx) begin
         walk_d.kx = walk_q.kx + 1'b1;
@@ -276,25 +336,36 @@ module kb_tile_seq_walk
     end
   end
 
+  // The odd step of a deformable INT4 pixel names the odd group, which the even first group
+  // of an INT4 block leaves free in bit 0.
+  assign step_group = walk_q.group | GroupW'(walk_q.half);
+
+  // offset group of the step's channel group, by comparison with its multiples
+  assign step_group_wide = ThresholdW'(step_group);
+  assign ofs_group_mask = {walk_cmd_q.offset_groups_log2[1], walk_cmd_q.offset_groups_log2 != 2'd0};
+  assign ofs_group = ofs_group_mask & (2'(step_group_wide >= ThresholdW'(walk_cmd_q.ofs_size))
+      + 2'(step_group_wide >= ThresholdW'({walk_cmd_q.ofs_size, 1'b0}))
+      + 2'(step_group_wide >= walk_cmd_q.ofs_size3));
+
   // step out
   assign seq_agen_step_valid_o = walk_valid_q;
 
   always_comb begin
     seq_agen_step_o.tag.pixel = walk_q.pixel;
-    seq_agen_step_o.tag.c_buffer = walk_cmd_q.c_buffer;
-    seq_agen_step_o.tag.pass_start = walk_q.pass_start;
-    seq_agen_step_o.tag.first_pass = walk_q.first_block && walk_cmd_q.c_first;
-    seq_agen_step_o.tag.c_done = last_step && walk_cmd_q.c_last;
+    seq_agen_step_o.tag.c_buffer = walk_cmd_q.c_buffer ^ walk_q.replay;
+    seq_agen_step_o.tag.pass_start = walk_q.pass_start && !stage_low;
+    seq_agen_step_o.tag.first_pass = walk_q.first_block && walk_cmd_q.c_first && !stage_low;
+    seq_agen_step_o.tag.c_done = pass_last && last_block && walk_cmd_q.c_last;
     seq_agen_step_o.tag.a_done = last_step && walk_cmd_q.a_last;
     seq_agen_step_o.tag.a_buffer = walk_cmd_q.a_buffer;
     seq_agen_step_o.tag.instr_last = last_step;
-    seq_agen_step_o.tag.stage_low = 1'b0;
-    seq_agen_step_o.tag.replay = 1'b0;
-    seq_agen_step_o.tag.replay_write = 1'b0;
-    seq_agen_step_o.tag.acc_map_low = 1'b0;
+    seq_agen_step_o.tag.stage_low = stage_low;
+    seq_agen_step_o.tag.replay = walk_q.replay;
+    seq_agen_step_o.tag.replay_write = pair_live;
+    seq_agen_step_o.tag.acc_map_low = walk_cmd_q.int4_deform;
     seq_agen_step_o.pos_y = walk_q.pos_y;
     seq_agen_step_o.pos_x = walk_q.pos_x;
-    seq_agen_step_o.group = walk_q.group;
+    seq_agen_step_o.group = step_group;
     seq_agen_step_o.tap = walk_q.tap;
     seq_agen_step_o.int4 = walk_cmd_q.int4;
     seq_agen_step_o.deform = walk_cmd_q.deform;
@@ -306,25 +377,25 @@ module kb_tile_seq_walk
     seq_agen_step_o.half_width = walk_cmd_q.half_width;
     seq_agen_step_o.plane = walk_cmd_q.plane;
     seq_agen_step_o.pad_value = walk_cmd_q.pad_value;
-    seq_agen_step_o.second_absent = walk_cmd_q.int4 && (walk_q.group == walk_cmd_q.group_last);
+    seq_agen_step_o.second_absent = walk_cmd_q.int4 && (walk_q.group == walk_cmd_q.group_last)
+        && (!walk_cmd_q.deform || walk_q.half);
+  end
+
+  always_comb begin
+    seq_agen_deform_o.offset_groups_log2 = walk_cmd_q.offset_groups_log2;
+    seq_agen_deform_o.ofs_group = ofs_group;
+    seq_agen_deform_o.o_done = last_step && walk_cmd_q.o_last;
+    seq_agen_deform_o.window_h = walk_cmd_q.window_h;
+    seq_agen_deform_o.window_w = walk_cmd_q.window_w;
+    seq_agen_deform_o.in_base = walk_cmd_q.line_base;
+    seq_agen_deform_o.in_row_stride = walk_cmd_q.line_row_stride;
+    seq_agen_deform_o.in_group_stride = walk_cmd_q.line_group_stride;
   end
 
   // the feeder takes the weight fields
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{
-    cmd_walk_i.offset_groups_log2,
-    cmd_walk_i.w_buffer,
-    cmd_walk_i.group_odd,
-    cmd_walk_i.pair,
-    cmd_walk_i.ofs_group_size,
-    cmd_walk_i.o_last,
-    cmd_walk_i.line_base,
-    cmd_walk_i.line_row_stride,
-    cmd_walk_i.line_group_stride,
-    cmd_walk_i.window_h,
-    cmd_walk_i.window_w
-  };
+  assign unused_inputs = ^{cmd_walk_i.w_buffer, cmd_walk_i.group_odd};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
