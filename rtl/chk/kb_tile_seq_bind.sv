@@ -9,6 +9,7 @@ bind kb_tile_seq kb_tile_seq_chk #(
     .cmd_seq_compute_ready_o(cmd_seq_compute_ready_o),
     .seq_agen_step_valid_o  (seq_agen_step_valid_o),
     .seq_agen_step_o        (seq_agen_step_o),
+    .seq_agen_deform_o      (seq_agen_deform_o),
     .seq_agen_step_ready_i  (seq_agen_step_ready_i),
     .seq_wspad_rd_valid_o   (seq_wspad_rd_valid_o),
     .seq_wspad_rd_buffer_o  (seq_wspad_rd_buffer_o),

@@ -1,30 +1,32 @@
 module kb_tile_seq_chk
   import kb_pkg::*;
+  import kb_gather_pkg::*;
 #(
     parameter int unsigned PopToCopy = 3
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       cmd_all_clear_i,
-    input logic                       cmd_seq_compute_valid_i,
-    input kb_compute_t                cmd_seq_compute_i,
-    input logic                       cmd_seq_compute_ready_o,
-    input logic                       seq_agen_step_valid_o,
-    input kb_step_t                   seq_agen_step_o,
-    input logic                       seq_agen_step_ready_i,
-    input logic                       seq_wspad_rd_valid_o,
-    input logic                       seq_wspad_rd_buffer_o,
-    input logic        [WgtAddrW-1:0] seq_wspad_rd_addr_o,
-    input logic        [WgtWordW-1:0] wspad_seq_rd_data_i,
-    input logic                       seq_mac_shadow_we_o,
-    input logic        [         3:0] seq_mac_shadow_row_o,
-    input logic        [WgtWordW-1:0] seq_mac_shadow_data_o,
-    input logic                       mac_seq_swap_i,
-    input logic                       seq_gather_wgt_ready_o,
-    input logic                       gather_seq_pass_pop_i,
-    input logic                       seq_cmd_w_free_o,
-    input logic                       seq_cmd_w_free_buffer_o
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           cmd_all_clear_i,
+    input logic                           cmd_seq_compute_valid_i,
+    input kb_compute_t                    cmd_seq_compute_i,
+    input logic                           cmd_seq_compute_ready_o,
+    input logic                           seq_agen_step_valid_o,
+    input kb_step_t                       seq_agen_step_o,
+    input kb_deform_step_t                seq_agen_deform_o,
+    input logic                           seq_agen_step_ready_i,
+    input logic                           seq_wspad_rd_valid_o,
+    input logic                           seq_wspad_rd_buffer_o,
+    input logic            [WgtAddrW-1:0] seq_wspad_rd_addr_o,
+    input logic            [WgtWordW-1:0] wspad_seq_rd_data_i,
+    input logic                           seq_mac_shadow_we_o,
+    input logic            [         3:0] seq_mac_shadow_row_o,
+    input logic            [WgtWordW-1:0] seq_mac_shadow_data_o,
+    input logic                           mac_seq_swap_i,
+    input logic                           seq_gather_wgt_ready_o,
+    input logic                           gather_seq_pass_pop_i,
+    input logic                           seq_cmd_w_free_o,
+    input logic                           seq_cmd_w_free_buffer_o
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -38,10 +40,14 @@ module kb_tile_seq_chk
   localparam int unsigned ComputeSlots = 1 << SeqW;
   localparam int unsigned HalfW = WgtWordW / 2;
   localparam int unsigned ByteW = 8;
+  localparam int unsigned MirrorSlots = 2 * TilePixels;
+  localparam int unsigned MirrorW = $clog2(MirrorSlots);
+  localparam int unsigned MirrorCountW = MirrorW + 1;
 
   typedef struct packed {
     logic [SeqW-1:0]   compute;
     logic [BlockW-1:0] block;
+    logic              replay;
   } pass_id_t;
 
   typedef struct packed {
@@ -49,8 +55,27 @@ module kb_tile_seq_chk
     logic [5:0] blocks;
     logic       depthwise;
     logic       group_odd;
+    logic       pair;
     logic [6:0] taps;
   } feed_ref_t;
+
+  // what a replay step repeats of its live step, with the accumulator buffer inverted
+  typedef struct packed {
+    logic [PixelW-1:0]      pixel;
+    logic                   c_buffer;
+    logic                   pass_start;
+    logic                   first_pass;
+    logic                   a_buffer;
+    logic                   stage_low;
+    logic                   acc_map_low;
+    logic signed [PosW-1:0] pos_y;
+    logic signed [PosW-1:0] pos_x;
+    logic [GroupW-1:0]      group;
+    logic [TapW-1:0]        tap;
+    logic                   int4;
+    logic                   second_absent;
+    logic [1:0]             ofs_group;
+  } mirror_t;
 
   typedef struct packed {
     logic [RowW-1:0] row;
@@ -78,6 +103,25 @@ module kb_tile_seq_chk
   logic       [  PassPtrW:0] pass_rd_q;
   logic       [  PixelW-1:0] last_pixel_q;
 
+  // deformable steps
+  // the pass tags and the offset group of the two steps may differ
+  // verilator lint_off UNUSEDSIGNAL
+  mirror_t                   low_step_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      low_replay_q;
+  logic                      low_replay_write_q;
+  logic                      low_pending_q;
+  logic                      step_first;
+  logic                      last_live_q;
+  logic                      last_replay_q;
+  mirror_t                   step_mirror;
+  mirror_t                   mirror_q           [ MirrorSlots];
+  logic       [   MirrorW:0] mirror_len_q;
+  logic       [ MirrorW-1:0] mirror_wr_q;
+  logic       [ MirrorW-1:0] mirror_rd_q;
+  logic       [ MirrorW-1:0] mirror_wr;
+  logic       [ MirrorW-1:0] mirror_rd;
+
   // read order model
   logic       [    SeqW-1:0] read_seq_q;
   logic       [  BlockW-1:0] read_block_q;
@@ -85,6 +129,8 @@ module kb_tile_seq_chk
   logic       [         6:0] read_tap_q;
   logic                      read_second_q;
   logic       [         5:0] read_unit;
+  logic       [  BlockW-1:0] read_bank_block;
+  logic       [         6:0] read_passes;
   logic       [WgtAddrW-1:0] read_addr;
   logic                      read_last_row;
   logic                      read_last_block;
@@ -112,9 +158,14 @@ module kb_tile_seq_chk
   // expected read of the compute in the feeder
   assign read_cmd = accept_q[read_seq_q];
   assign read_unit = 6'(read_block_q) + 6'(read_cmd.group_odd);
-  assign read_addr = read_cmd.depthwise ? WgtAddrW'(read_unit[5:1]) : {read_block_q, read_row_q};
+
+  // A pair's passes k of the first group and n + k of the second alternate.
+  assign read_bank_block = !read_cmd.pair ? read_block_q
+      : read_block_q[0] ? BlockW'(read_cmd.blocks) + (read_block_q >> 1) : read_block_q >> 1;
+  assign read_passes = read_cmd.pair ? {read_cmd.blocks, 1'b0} : 7'(read_cmd.blocks);
+  assign read_addr = read_cmd.depthwise ? WgtAddrW'(read_unit[5:1]) : {read_bank_block, read_row_q};
   assign read_last_row = (read_row_q == '1);
-  assign read_last_block = (6'(read_block_q) + 1'b1 == read_cmd.blocks);
+  assign read_last_block = (7'(read_block_q) + 1'b1 == read_passes);
   assign read_final = seq_wspad_rd_valid_o && read_last_row && read_last_block;
   assign load_start = seq_wspad_rd_valid_o && (read_row_q == '0);
 
@@ -179,6 +230,16 @@ module kb_tile_seq_chk
                    && (cmd_seq_compute_i.kernel_h == cmd_seq_compute_i.kernel_w)
                    && (cmd_seq_compute_i.kernel_h inside {3'd3, 3'd5}));
 
+  a_compute_pair :
+  assert property (cmd_seq_compute_valid_i && cmd_seq_compute_i.pair
+                   |-> cmd_seq_compute_i.op == OpDeform && cmd_seq_compute_i.deform_phase
+                   && cmd_seq_compute_i.blocks <= 6'd16);
+
+  a_compute_int4_deform :
+  assert property (cmd_seq_compute_valid_i && cmd_seq_compute_i.int4
+                   && cmd_seq_compute_i.deform_phase
+                   |-> !cmd_seq_compute_i.first_group[0]);
+
   a_compute_group_odd :
   assert property (cmd_seq_compute_valid_i && (cmd_seq_compute_i.op != OpDwConv)
                    |-> !cmd_seq_compute_i.group_odd);
@@ -190,13 +251,89 @@ module kb_tile_seq_chk
   a_step_known :
   assert property (seq_agen_step_valid_o |-> !$isunknown(seq_agen_step_o));
 
-  a_step_pixel_zero_at_pass_start :
-  assert property (seq_agen_step_valid_o && seq_agen_step_o.tag.pass_start
-                   |-> seq_agen_step_o.tag.pixel == '0);
+  a_step_pass_start_at_pixel_zero :
+  assert property (seq_agen_step_valid_o && !seq_agen_step_o.tag.stage_low
+                   |-> seq_agen_step_o.tag.pass_start == (seq_agen_step_o.tag.pixel == '0));
 
   a_step_pixel_order :
-  assert property (step_fire && !seq_agen_step_o.tag.pass_start
+  assert property (step_fire && !step_first && !low_pending_q
                    |-> seq_agen_step_o.tag.pixel == last_pixel_q + 1'b1);
+
+  // deformable INT4: the even group's step, then the odd group's step of the same pixel
+  a_acc_map_low :
+  assert property (seq_agen_step_valid_o
+                   |-> seq_agen_step_o.tag.acc_map_low
+                   == (seq_agen_step_o.int4 && seq_agen_step_o.deform));
+
+  a_stage_low_tags :
+  assert property (seq_agen_step_valid_o && seq_agen_step_o.tag.stage_low
+                   |-> seq_agen_step_o.tag.acc_map_low && !seq_agen_step_o.tag.pass_start
+                   && !seq_agen_step_o.tag.first_pass && !seq_agen_step_o.tag.c_done
+                   && !seq_agen_step_o.tag.a_done && !seq_agen_step_o.tag.instr_last
+                   && !seq_agen_step_o.second_absent && !seq_agen_step_o.group[0]
+                   && !seq_agen_deform_o.o_done);
+
+  a_stage_low_partner :
+  assert property (step_fire && low_pending_q
+                   |-> !seq_agen_step_o.tag.stage_low
+                   && step_mirror.pixel == low_step_q.pixel
+                   && step_mirror.c_buffer == low_step_q.c_buffer
+                   && step_mirror.group == (low_step_q.group | GroupW'(1))
+                   && step_mirror.tap == low_step_q.tap
+                   && step_mirror.pos_y == low_step_q.pos_y
+                   && step_mirror.pos_x == low_step_q.pos_x
+                   && step_mirror.a_buffer == low_step_q.a_buffer
+                   && step_mirror.acc_map_low == low_step_q.acc_map_low
+                   && step_mirror.int4 == low_step_q.int4
+                   && seq_agen_step_o.tag.replay == low_replay_q
+                   && seq_agen_step_o.tag.replay_write == low_replay_write_q);
+
+  a_stage_low_before_partner :
+  assert property (step_fire && seq_agen_step_o.tag.acc_map_low && !seq_agen_step_o.tag.stage_low
+                   |-> low_pending_q);
+
+  // pairs: every live pass is followed by its replay pass, which repeats it step by step
+  a_replay_tags :
+  assert property (seq_agen_step_valid_o
+                   && (seq_agen_step_o.tag.replay || seq_agen_step_o.tag.replay_write)
+                   |-> seq_agen_step_o.deform
+                   && !(seq_agen_step_o.tag.replay && seq_agen_step_o.tag.replay_write));
+
+  a_replay_after_live :
+  assert property (step_fire && step_first && last_live_q |-> seq_agen_step_o.tag.replay);
+
+  a_replay_pass_whole :
+  assert property (step_fire && step_first && last_replay_q
+                   |-> MirrorCountW'(mirror_rd_q) + 1'b1 == MirrorCountW'(mirror_len_q));
+
+  a_live_contiguous :
+  assert property (step_fire && !step_first && last_live_q |-> seq_agen_step_o.tag.replay_write);
+
+  a_replay_contiguous :
+  assert property (step_fire && seq_agen_step_o.tag.replay
+                   |-> (step_first ? last_live_q : last_replay_q));
+
+  a_replay_mirror :
+  assert property (step_fire && seq_agen_step_o.tag.replay
+                   |-> MirrorCountW'(mirror_rd) < MirrorCountW'(mirror_len_q)
+                   && step_mirror == mirror_q[mirror_rd]);
+
+  a_replay_last :
+  assert property (step_fire && seq_agen_step_o.tag.replay && seq_agen_step_o.tag.instr_last
+                   |-> MirrorCountW'(mirror_rd) + 1'b1 == MirrorCountW'(mirror_len_q));
+
+  a_live_not_last :
+  assert property (seq_agen_step_valid_o && seq_agen_step_o.tag.replay_write
+                   |-> !seq_agen_step_o.tag.instr_last);
+
+  a_o_done_last :
+  assert property (seq_agen_step_valid_o && seq_agen_deform_o.o_done
+                   |-> seq_agen_step_o.tag.instr_last && seq_agen_step_o.deform);
+
+  a_ofs_group_range :
+  assert property (seq_agen_step_valid_o && seq_agen_step_o.deform
+                   |-> 3'(seq_agen_deform_o.ofs_group)
+                   < (3'd1 << seq_agen_deform_o.offset_groups_log2));
 
   a_step_second_absent :
   assert property (seq_agen_step_valid_o && seq_agen_step_o.second_absent |-> seq_agen_step_o.int4);
@@ -270,10 +407,83 @@ module kb_tile_seq_chk
   c_depthwise_second :
   cover property (load_start && read_cmd.depthwise && read_second_q);
 
+  c_pair_second_group :
+  cover property (load_start && read_cmd.pair && read_block_q[0]);
+
+  c_stage_low_pass_start :
+  cover property (step_fire && low_pending_q && seq_agen_step_o.tag.pass_start);
+
+  c_replay_one_pixel :
+  cover property (step_fire && step_first && last_replay_q && mirror_len_q == MirrorCountW'(1));
+
   // reference model of computes, passes and reads
   always_comb begin
     walk_pass.compute = walk_new_compute_q ? walk_seq_q + 1'b1 : walk_seq_q;
     walk_pass.block   = walk_new_compute_q ? '0 : walk_block_q + 1'b1;
+    walk_pass.replay  = seq_agen_step_o.tag.replay;
+  end
+
+  // the first step of a pass is its pixel 0, the even group's step in deformable INT4
+  assign step_first = (seq_agen_step_o.tag.pixel == '0)
+      && (seq_agen_step_o.tag.stage_low || !seq_agen_step_o.tag.acc_map_low);
+  assign mirror_wr = step_first ? '0 : mirror_wr_q + 1'b1;
+  assign mirror_rd = step_first ? '0 : mirror_rd_q + 1'b1;
+
+  always_comb begin
+    step_mirror.pixel = seq_agen_step_o.tag.pixel;
+    step_mirror.c_buffer = seq_agen_step_o.tag.c_buffer ^ seq_agen_step_o.tag.replay;
+    step_mirror.pass_start = seq_agen_step_o.tag.pass_start;
+    step_mirror.first_pass = seq_agen_step_o.tag.first_pass;
+    step_mirror.a_buffer = seq_agen_step_o.tag.a_buffer;
+    step_mirror.stage_low = seq_agen_step_o.tag.stage_low;
+    step_mirror.acc_map_low = seq_agen_step_o.tag.acc_map_low;
+    step_mirror.pos_y = seq_agen_step_o.pos_y;
+    step_mirror.pos_x = seq_agen_step_o.pos_x;
+    step_mirror.group = seq_agen_step_o.group;
+    step_mirror.tap = seq_agen_step_o.tap;
+    step_mirror.int4 = seq_agen_step_o.int4;
+    step_mirror.second_absent = seq_agen_step_o.second_absent;
+    step_mirror.ofs_group = seq_agen_deform_o.ofs_group;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_fire && seq_agen_step_o.tag.replay_write) begin
+      mirror_q[mirror_wr] <= step_mirror;
+    end
+    if (step_fire && seq_agen_step_o.tag.stage_low) begin
+      low_step_q <= step_mirror;
+      low_replay_q <= seq_agen_step_o.tag.replay;
+      low_replay_write_q <= seq_agen_step_o.tag.replay_write;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_pending_q <= 1'b0;
+      last_live_q   <= 1'b0;
+      last_replay_q <= 1'b0;
+      mirror_len_q  <= '0;
+      mirror_wr_q   <= '0;
+      mirror_rd_q   <= '0;
+    end else if (cmd_all_clear_i) begin
+      low_pending_q <= 1'b0;
+      last_live_q   <= 1'b0;
+      last_replay_q <= 1'b0;
+      mirror_len_q  <= '0;
+      mirror_wr_q   <= '0;
+      mirror_rd_q   <= '0;
+    end else if (step_fire) begin
+      low_pending_q <= seq_agen_step_o.tag.stage_low;
+      last_live_q   <= seq_agen_step_o.tag.replay_write;
+      last_replay_q <= seq_agen_step_o.tag.replay;
+      if (seq_agen_step_o.tag.replay_write) begin
+        mirror_wr_q  <= mirror_wr;
+        mirror_len_q <= MirrorCountW'(mirror_wr) + 1'b1;
+      end
+      if (seq_agen_step_o.tag.replay) begin
+        mirror_rd_q <= mirror_rd;
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -283,6 +493,7 @@ module kb_tile_seq_chk
           blocks: cmd_seq_compute_i.blocks,
           depthwise: cmd_seq_compute_i.op == OpDwConv,
           group_odd: cmd_seq_compute_i.group_odd,
+          pair: cmd_seq_compute_i.pair,
           taps: 7'(cmd_seq_compute_i.kernel_h) * 7'(cmd_seq_compute_i.kernel_w)
       };
     end
@@ -397,6 +608,7 @@ module kb_tile_seq_chk
       if (load_start) begin
         loaded_q.compute <= read_seq_q;
         loaded_q.block   <= read_block_q;
+        loaded_q.replay  <= read_cmd.pair && read_block_q[0];
         loaded_pending_q <= 1'b1;
       end else if (gather_seq_pass_pop_i) begin
         loaded_pending_q <= 1'b0;
