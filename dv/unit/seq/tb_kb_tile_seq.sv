@@ -1,0 +1,603 @@
+module tb_kb_tile_seq;
+  import kb_pkg::*;
+  import kb_gather_pkg::*;
+
+  localparam int PopToCopy = 3;
+  localparam int Computes = 360;
+  localparam int ClearCompute = 90;
+  localparam int ResetCompute = 200;
+  localparam int WatchdogCycles = 3_000_000;
+  localparam int BlockRows = 16;
+
+  typedef enum int {
+    KindConvInt8,
+    KindConvInt4,
+    KindMatmul,
+    KindOffsetConv,
+    KindDeformInt8,
+    KindDeformInt8Pair,
+    KindDeformInt4,
+    KindDeformInt4Pair,
+    Kinds
+  } kind_e;
+
+  typedef struct {
+    kb_compute_t cmd;
+    int          kind;
+    bit          one_pixel;
+    bit          odd_groups;
+  } job_t;
+
+  typedef struct {
+    kb_step_t        step;
+    kb_deform_step_t deform;
+    bit              deform_checked;
+    bit              w_buffer;
+    int              block;
+    bit              weights_checked;
+    string           group;
+  } expect_t;
+
+  typedef struct {
+    expect_t entry;
+    int      age;
+  } flight_t;
+
+  logic clk;
+  logic rst_n;
+  logic clear;
+  logic cmd_valid;
+  kb_compute_t cmd;
+  logic cmd_ready;
+  logic step_valid;
+  kb_step_t step;
+  kb_deform_step_t step_deform;
+  logic step_ready;
+  logic rd_valid;
+  logic rd_buffer;
+  logic [WgtAddrW-1:0] rd_addr;
+  logic [WgtWordW-1:0] rd_data;
+  logic shadow_we;
+  logic [3:0] shadow_row;
+  logic [WgtWordW-1:0] shadow_data;
+  logic swap;
+  logic wgt_ready;
+  logic pass_pop;
+  logic w_free;
+  logic w_free_buffer;
+
+  job_t jobs_q[$];
+  expect_t expect_q[$];
+  expect_t queue_q[$];
+  flight_t flight_q[$];
+  bit free_q[$];
+  logic [WgtWordW-1:0] shadow[BlockRows];
+  logic [WgtWordW-1:0] active[BlockRows];
+  bit pop_now;
+  bit cmd_taken;
+  int queue_limit;
+  int pop_percent;
+  int accepted;
+  int drain_cycles;
+
+  string check_order[$];
+  int check_count[string];
+  int check_errors[string];
+  int kind_jobs[Kinds];
+  int one_pixel_jobs;
+  int odd_group_jobs;
+  int weight_waits;
+
+  string kind_names[Kinds] = '{
+      "conv_int8",
+      "conv_int4",
+      "matmul",
+      "offset_conv",
+      "deform_int8",
+      "deform_int8_pair",
+      "deform_int4",
+      "deform_int4_pair"
+  };
+
+  kb_tile_seq #(
+      .PopToCopy(PopToCopy)
+  ) u_dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .cmd_all_clear_i        (clear),
+      .cmd_seq_compute_valid_i(cmd_valid),
+      .cmd_seq_compute_i      (cmd),
+      .cmd_seq_compute_ready_o(cmd_ready),
+      .seq_agen_step_valid_o  (step_valid),
+      .seq_agen_step_o        (step),
+      .seq_agen_deform_o      (step_deform),
+      .seq_agen_step_ready_i  (step_ready),
+      .seq_wspad_rd_valid_o   (rd_valid),
+      .seq_wspad_rd_buffer_o  (rd_buffer),
+      .seq_wspad_rd_addr_o    (rd_addr),
+      .wspad_seq_rd_data_i    (rd_data),
+      .seq_mac_shadow_we_o    (shadow_we),
+      .seq_mac_shadow_row_o   (shadow_row),
+      .seq_mac_shadow_data_o  (shadow_data),
+      .mac_seq_swap_i         (swap),
+      .seq_gather_wgt_ready_o (wgt_ready),
+      .gather_seq_pass_pop_i  (pass_pop),
+      .seq_cmd_w_free_o       (w_free),
+      .seq_cmd_w_free_buffer_o(w_free_buffer)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // cycle watchdog, so a hang fails the test
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in %0d cycles", WatchdogCycles);
+  end
+
+  function automatic void count(string name, bit ok);
+    if (!check_count.exists(name)) begin
+      check_order.push_back(name);
+      check_count[name]  = 0;
+      check_errors[name] = 0;
+    end
+    check_count[name]++;
+    if (!ok) begin
+      check_errors[name]++;
+    end
+  endfunction
+
+  // every weight word names its own bank and address
+  function automatic logic [WgtWordW-1:0] weight_word(bit buffer, int addr);
+    logic [WgtWordW-1:0] word;
+    for (int i = 0; i < WgtWordW / 32; i++) begin
+      word[32*i+:32] = {buffer, 3'(i), 12'(addr), 16'(addr * 40503 + i * 97 + int'(buffer) * 7)};
+    end
+    return word;
+  endfunction
+
+  // Expected steps of one compute, from the loop order of the microarchitecture: blocks with
+  // the tap fastest, for each block a live pass and, in a pair, its replay pass for the
+  // second group, pixels in raster order, and in deformable INT4 the even group's step of a
+  // pixel ahead of the odd group's.
+  function automatic void expand(job_t job);
+    kb_compute_t c;
+    bit deform;
+    bit pair;
+    bit staged;
+    int taps;
+    int pixels;
+    int tap;
+    int group;
+    int groups_log2;
+    int passes;
+    int halves;
+    int ky;
+    int kx;
+    int channel_group;
+    int offset_group;
+    bit low;
+    bit pass_end;
+    bit block_end;
+    bit final_step;
+    expect_t e;
+    c = job.cmd;
+    deform = (c.op == OpDeform) && c.deform_phase;
+    pair = deform && c.pair;
+    staged = deform && c.int4;
+    taps = int'(c.kernel_h) * int'(c.kernel_w);
+    pixels = int'(c.tile_w) * int'(c.tile_h);
+    tap = int'(c.first_tap);
+    group = int'(c.first_group);
+    groups_log2 = int'(c.offset_groups_log2);
+    passes = pair ? 2 : 1;
+    halves = staged ? 2 : 1;
+    for (int b = 0; b < int'(c.blocks); b++) begin
+      ky = tap / int'(c.kernel_w);
+      kx = tap % int'(c.kernel_w);
+      for (int rep = 0; rep < passes; rep++) begin
+        for (int p = 0; p < pixels; p++) begin
+          for (int h = 0; h < halves; h++) begin
+            low = staged && (h == 0);
+            pass_end = (p == pixels - 1) && !low;
+            block_end = pass_end && (b == int'(c.blocks) - 1);
+            final_step = block_end && (rep == passes - 1);
+            channel_group = group + (staged ? h : 0);
+            offset_group = channel_group / ((c.ofs_group_size == 0) ? 1 : int'(c.ofs_group_size));
+            if (offset_group > (1 << groups_log2) - 1) begin
+              offset_group = (1 << groups_log2) - 1;
+            end
+            e.step = '0;
+            e.deform = '0;
+            e.step.tag.pixel = PixelW'(p);
+            e.step.tag.c_buffer = c.c_buffer ^ (rep == 1);
+            e.step.tag.pass_start = (p == 0) && !low;
+            e.step.tag.first_pass = (b == 0) && c.c_first && !low;
+            e.step.tag.c_done = block_end && c.c_last;
+            e.step.tag.a_done = final_step && c.a_last;
+            e.step.tag.a_buffer = c.a_buffer;
+            e.step.tag.instr_last = final_step;
+            e.step.tag.stage_low = low;
+            e.step.tag.replay = (rep == 1);
+            e.step.tag.replay_write = pair && (rep == 0);
+            e.step.tag.acc_map_low = staged;
+            e.step.pos_y = c.origin_y + PosW'((p / int'(c.tile_w)) * int'(c.stride_h)
+                + ky * int'(c.dil_h));
+            e.step.pos_x = c.origin_x + PosW'((p % int'(c.tile_w)) * int'(c.stride_w)
+                + kx * int'(c.dil_w));
+            e.step.group = GroupW'(channel_group);
+            e.step.tap = TapW'(tap);
+            e.step.int4 = c.int4;
+            e.step.deform = deform;
+            e.step.mask_en = c.mask_en;
+            e.step.window_y = c.window_y;
+            e.step.window_x = c.window_x;
+            e.step.in_h = c.in_h;
+            e.step.in_w = c.in_w;
+            e.step.half_width = c.half_width;
+            e.step.plane = c.plane;
+            e.step.pad_value = c.pad_value;
+            e.step.second_absent = c.int4 && (group == int'(c.group_last)) && (!deform || h == 1);
+            e.deform.offset_groups_log2 = c.offset_groups_log2;
+            e.deform.ofs_group = 2'(offset_group);
+            e.deform.o_done = final_step && deform && c.o_last;
+            e.deform.window_h = c.window_h;
+            e.deform.window_w = c.window_w;
+            e.deform.in_base = c.line_base;
+            e.deform.in_row_stride = c.line_row_stride;
+            e.deform.in_group_stride = c.line_group_stride;
+            e.deform_checked = deform;
+            e.w_buffer = c.w_buffer;
+            e.block = (rep == 1) ? int'(c.blocks) + b : b;
+            e.weights_checked = !low;
+            e.group = {
+              kind_names[job.kind],
+              job.one_pixel ? ".one_pixel" : "",
+              job.odd_groups ? ".odd_groups" : ""
+            };
+            expect_q.push_back(e);
+          end
+        end
+      end
+      tap++;
+      if (tap == taps) begin
+        tap = 0;
+        group += c.int4 ? 2 : 1;
+      end
+    end
+  endfunction
+
+  // A compute as the command processor would issue it: a chunk of consecutive blocks of one
+  // output-channel group, or of a pair in the deformable phase.
+  function automatic job_t random_job();
+    job_t job;
+    kb_compute_t c;
+    int kind;
+    int groups;
+    int groups_log2;
+    int taps;
+    int total;
+    int blocks_max;
+    int start;
+    int tile_w;
+    c = '0;
+    kind = $urandom_range(Kinds - 1);
+    c.op = OpConv;
+    c.int4 = kind inside {KindConvInt4, KindDeformInt4, KindDeformInt4Pair};
+    c.kernel_h = 3'($urandom_range(7, 1));
+    c.kernel_w = 3'($urandom_range(7, 1));
+    c.stride_h = 2'($urandom_range(2, 1));
+    c.stride_w = 2'($urandom_range(2, 1));
+    c.dil_h = 3'($urandom_range(4, 1));
+    c.dil_w = 3'($urandom_range(4, 1));
+    groups = $urandom_range(6, 1);
+    groups_log2 = 0;
+    if (kind == KindMatmul) begin
+      c.op = OpMatmul;
+      c.int4 = 1'($urandom_range(1));
+      {c.kernel_h, c.kernel_w, c.stride_h, c.stride_w, c.dil_h, c.dil_w} = {
+        3'd1, 3'd1, 2'd1, 2'd1, 3'd1, 3'd1
+      };
+    end
+    if (kind >= KindOffsetConv) begin
+      c.op = OpDeform;
+      c.deform_phase = (kind != KindOffsetConv);
+      c.kernel_h = 3'd3;
+      c.kernel_w = 3'd3;
+    end
+    if (c.deform_phase) begin
+      groups_log2 = $urandom_range(2);
+      groups = (1 << groups_log2) * $urandom_range(3, 1);
+      if (c.int4 && (groups_log2 == 0) && ($urandom_range(1) == 0)) begin
+        groups = 2 * $urandom_range(2) + 1;
+      end
+      c.pair = kind inside {KindDeformInt8Pair, KindDeformInt4Pair};
+      c.mask_en = 1'($urandom_range(1));
+      c.offset_groups_log2 = 2'(groups_log2);
+      c.ofs_group_size = GroupW'(groups >> groups_log2);
+      c.o_last = 1'($urandom_range(1));
+      c.line_base = LineAddrW'({$urandom, $urandom});
+      c.line_row_stride = LineStrideW'($urandom);
+      c.line_group_stride = LineStrideW'($urandom);
+      c.window_h = HalfWidthW'($urandom);
+      c.window_w = HalfWidthW'($urandom);
+    end
+    taps = int'(c.kernel_h) * int'(c.kernel_w);
+    total = taps * (c.int4 ? (groups + 1) / 2 : groups);
+    blocks_max = c.pair ? 16 : 32;
+    if (blocks_max > total) begin
+      blocks_max = total;
+    end
+    c.blocks = 6'($urandom_range(blocks_max, 1));
+    start = $urandom_range(total - int'(c.blocks));
+    c.first_tap = TapW'(start % taps);
+    c.first_group = GroupW'((start / taps) * (c.int4 ? 2 : 1));
+    c.group_last = GroupW'(groups - 1);
+
+    // tiles of one pixel in a sixth of the computes, else up to 128 pixels
+    if ($urandom_range(5) == 0) begin
+      c.tile_w = 8'd1;
+      c.tile_h = 8'd1;
+    end else begin
+      tile_w   = $urandom_range(16, 1);
+      c.tile_w = 8'(tile_w);
+      c.tile_h = 8'($urandom_range(TilePixels / tile_w, 1));
+      if ($urandom_range(3) == 0) begin
+        c.tile_h = 8'(TilePixels / tile_w);
+      end
+    end
+    c.origin_y = PosW'($urandom_range(240)) - PosW'(8);
+    c.origin_x = PosW'($urandom_range(240)) - PosW'(8);
+    c.window_y = PosW'($urandom_range(240)) - PosW'(12);
+    c.window_x = PosW'($urandom_range(240)) - PosW'(12);
+    c.in_h = DimW'($urandom_range(400, 1));
+    c.in_w = DimW'($urandom_range(400, 1));
+    c.half_width = HalfWidthW'($urandom);
+    c.plane = PlaneW'($urandom);
+    c.pad_value = c.deform_phase ? 8'd0 : 8'($urandom);
+    c.a_buffer = 1'($urandom_range(1));
+    c.w_buffer = 1'($urandom_range(1));
+    c.c_buffer = 1'($urandom_range(1));
+    c.c_first = 1'($urandom_range(1));
+    c.c_last = 1'($urandom_range(1));
+    c.a_last = 1'($urandom_range(1));
+    job.cmd = c;
+    job.kind = kind;
+    job.one_pixel = (c.tile_w == 8'd1) && (c.tile_h == 8'd1);
+    job.odd_groups = c.int4 && (groups % 2 == 1)
+        && (int'(c.first_group) + 2 * ((int'(c.first_tap) + int'(c.blocks) - 1) / taps)
+            >= groups - 1);
+    return job;
+  endfunction
+
+  // inputs change on the falling edge
+  task automatic drive();
+    if (cmd_taken) begin
+      cmd_valid = 1'b0;
+      cmd_taken = 1'b0;
+    end
+    if (!cmd_valid && (jobs_q.size() != 0) && ($urandom_range(3) != 0)) begin
+      cmd_valid = 1'b1;
+      cmd = jobs_q[0].cmd;
+    end
+    step_ready = (queue_q.size() < queue_limit) && ($urandom_range(7) != 0);
+    pop_now = (queue_q.size() != 0) && (int'($urandom_range(99)) < pop_percent) &&
+        (!queue_q[0].step.tag.pass_start || wgt_ready);
+    if ((queue_q.size() != 0) && queue_q[0].step.tag.pass_start && !wgt_ready) begin
+      weight_waits++;
+    end
+    pass_pop = pop_now && queue_q[0].step.tag.pass_start;
+    swap = 1'b0;
+    foreach (flight_q[i]) begin
+      if ((flight_q[i].age == PopToCopy) && flight_q[i].entry.step.tag.pass_start) begin
+        swap = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic check_step(expect_t e);
+    bit ok;
+    ok = (step === e.step) && (step_deform.o_done === e.deform.o_done);
+    if (e.deform_checked) begin
+      ok = ok && (step_deform === e.deform);
+    end
+    count({"seq.steps.", e.group}, ok);
+    if (!ok && (check_errors[{"seq.steps.", e.group}] <= 3)) begin
+      $display("seq: ERROR %s step %p, expected %p", e.group, step, e.step);
+      $display("seq: ERROR %s deform %p, expected %p", e.group, step_deform, e.deform);
+    end
+  endtask
+
+  // A step reaches the array PopToCopy cycles after its pop. A pass-start step copies the
+  // shadow block on that edge, before the edge's own shadow write, and every step must then
+  // see its pass's block in the active registers.
+  task automatic array_edge();
+    bit ok;
+    foreach (flight_q[i]) begin
+      if ((flight_q[i].age == PopToCopy - 1) && flight_q[i].entry.step.tag.pass_start) begin
+        active = shadow;
+      end
+    end
+    if (shadow_we) begin
+      shadow[shadow_row] = shadow_data;
+    end
+    foreach (flight_q[i]) begin
+      if ((flight_q[i].age == PopToCopy - 1) && flight_q[i].entry.weights_checked) begin
+        ok = 1'b1;
+        for (int r = 0; r < BlockRows; r++) begin
+          ok = ok && (active[r] === weight_word(flight_q[i].entry.w_buffer,
+                                                flight_q[i].entry.block * BlockRows + r));
+        end
+        count({"seq.weights.", flight_q[i].entry.group}, ok);
+        if (!ok && (check_errors[{"seq.weights.", flight_q[i].entry.group}] <= 3)) begin
+          $display("seq: ERROR %s pixel %0d: active block is not block %0d of W%0d",
+                   flight_q[i].entry.group, flight_q[i].entry.step.tag.pixel,
+                   flight_q[i].entry.block, flight_q[i].entry.w_buffer);
+        end
+      end
+      flight_q[i].age++;
+    end
+    while ((flight_q.size() != 0) && (flight_q[0].age > PopToCopy)) begin
+      void'(flight_q.pop_front());
+    end
+  endtask
+
+  // everything that happens on the rising edge, in one place
+  task automatic edge_commit();
+    expect_t e;
+    bit      buffer;
+    if (cmd_valid && cmd_ready) begin
+      expand(jobs_q[0]);
+      free_q.push_back(jobs_q[0].cmd.w_buffer);
+      kind_jobs[jobs_q[0].kind]++;
+      one_pixel_jobs += int'(jobs_q[0].one_pixel);
+      odd_group_jobs += int'(jobs_q[0].odd_groups);
+      void'(jobs_q.pop_front());
+      accepted++;
+      cmd_taken = 1'b1;
+    end
+    if (step_valid && step_ready) begin
+      if (expect_q.size() == 0) begin
+        count("seq.steps.unexpected", 1'b0);
+      end else begin
+        e = expect_q.pop_front();
+        check_step(e);
+        queue_q.push_back(e);
+      end
+    end
+    array_edge();
+    if (pop_now) begin
+      flight_q.push_back('{entry: queue_q.pop_front(), age: 0});
+    end
+    if (w_free) begin
+      buffer = (free_q.size() != 0) ? free_q.pop_front() : !w_free_buffer;
+      count("seq.w_free", buffer == w_free_buffer);
+    end
+    if (rd_valid) begin
+      rd_data <= weight_word(rd_buffer, int'(rd_addr));
+    end
+  endtask
+
+  task automatic run(int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      jobs_q.push_back(random_job());
+    end
+    while ((jobs_q.size() != 0) || (expect_q.size() != 0) || (queue_q.size() != 0)
+           || (flight_q.size() != 0) || (free_q.size() != 0)) begin
+      @(negedge clk);
+      if ($urandom_range(999) == 0) begin
+        queue_limit = $urandom_range(600, 1);
+        pop_percent = $urandom_range(100, 30);
+      end
+      drive();
+      @(posedge clk);
+      edge_commit();
+    end
+  endtask
+
+  task automatic flush();
+    jobs_q.delete();
+    expect_q.delete();
+    queue_q.delete();
+    flight_q.delete();
+    free_q.delete();
+    cmd_valid = 1'b0;
+    cmd_taken = 1'b0;
+    step_ready = 1'b0;
+    pass_pop = 1'b0;
+    swap = 1'b0;
+    pop_now = 1'b0;
+  endtask
+
+  // Runs jobs until a given number have been accepted, then stops in mid-traffic.
+  task automatic run_until(int jobs, int stop_at);
+    fork
+      run(jobs);
+      begin
+        while (accepted < stop_at) begin
+          @(posedge clk);
+        end
+        @(negedge clk);
+      end
+    join_any
+    disable fork;
+  endtask
+
+  initial begin
+    int seed;
+    int passed;
+    int failed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    clear = 1'b0;
+    cmd = '0;
+    rd_data = '0;
+    accepted = 0;
+    one_pixel_jobs = 0;
+    odd_group_jobs = 0;
+    weight_waits = 0;
+    queue_limit = 512;
+    pop_percent = 80;
+    foreach (kind_jobs[k]) begin
+      kind_jobs[k] = 0;
+    end
+    foreach (shadow[r]) begin
+      shadow[r] = '0;
+      active[r] = '0;
+    end
+    flush();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // traffic, a clear of every engine in mid-traffic, traffic again from the next cycle
+    run_until(Computes, ClearCompute);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    flush();
+    run_until(Computes, ResetCompute);
+
+    // a reset in mid-traffic, then traffic up to the full count
+    flush();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run(Computes - accepted);
+
+    // nothing more may come out once the expected stream is done
+    drain_cycles = 0;
+    repeat (200) begin
+      @(negedge clk);
+      drive();
+      @(posedge clk);
+      drain_cycles += int'(step_valid || rd_valid || w_free);
+    end
+    count("seq.idle_after_last_compute", drain_cycles == 0);
+
+    passed = 0;
+    failed = 0;
+    foreach (check_order[i]) begin
+      if (check_errors[check_order[i]] == 0) begin
+        $display("PASS %s (%0d checks)", check_order[i], check_count[check_order[i]]);
+        passed++;
+      end else begin
+        $display("FAIL %s (%0d of %0d checks wrong)", check_order[i], check_errors[check_order[i]],
+                 check_count[check_order[i]]);
+        failed++;
+      end
+    end
+    foreach (kind_jobs[k]) begin
+      $display("seq: %0d computes of kind %s", kind_jobs[k], kind_names[k]);
+    end
+    $display("seq: %0d one-pixel computes, %0d with an odd INT4 group, %0d cycles of weight wait",
+             one_pixel_jobs, odd_group_jobs, weight_waits);
+    $display("seq: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
