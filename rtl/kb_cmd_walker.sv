@@ -95,6 +95,7 @@ module kb_cmd_walker
 
   // slice and chunk
   logic           [GroupCountW-1:0] slice_q;
+  logic           [GroupCountW-1:0] slice_group_q;
   logic           [   AxiAddrW-1:0] act_base_q;
   logic           [   AxiAddrW-1:0] slice_base_q;
   logic           [BlockCountW-1:0] blocks_left_q;
@@ -430,15 +431,17 @@ module kb_cmd_walker
   always_ff @(posedge clk_i) begin
     if ((par_taken && (!unit_two || par_sub_q))
         || (compute_taken && chunk_last_q && slice_final && unit_both && !sub_q)) begin
-      slice_q      <= '0;
-      slice_base_q <= layer_q.in_base;
+      slice_q       <= '0;
+      slice_group_q <= '0;
+      slice_base_q  <= layer_q.in_base;
       if (!is_dw || (og_q == '0)) begin
         act_base_q <= tile_in_base;
       end
     end else if (compute_taken && chunk_last_q && (is_dw || !slice_final)) begin
-      slice_q      <= slice_q + 1'b1;
-      slice_base_q <= slice_base_q + layer_q.slice_step;
-      act_base_q   <= act_base_q + layer_q.slice_step;
+      slice_q       <= slice_q + 1'b1;
+      slice_group_q <= slice_group_q + layer_q.slice_groups;
+      slice_base_q  <= slice_base_q + layer_q.slice_step;
+      act_base_q    <= act_base_q + layer_q.slice_step;
     end
   end
 
@@ -644,6 +647,7 @@ module kb_cmd_walker
       walk_sched_compute_o.mask_en           = layer_q.mask_en;
       walk_sched_compute_o.pair              = unit_pair;
       walk_sched_compute_o.ofs_group_size    = layer_q.ofs_group_size;
+      walk_sched_compute_o.slice_first_group = GroupW'(slice_group_q);
       walk_sched_compute_o.o_last            = tile_final_unit && slice_final && chunk_last_q;
       walk_sched_compute_o.line_base         = slice_base_q[AxiAddrW-1:LineAlignW];
       walk_sched_compute_o.line_row_stride   = layer_q.in_row_stride[31:LineAlignW];

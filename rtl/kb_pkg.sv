@@ -325,6 +325,7 @@ package kb_pkg;
     // deformable phase, line addresses in 16-byte units
     logic                   pair;
     logic [GroupW-1:0]      ofs_group_size;
+    logic [GroupW-1:0]      slice_first_group;
     logic                   o_last;
     logic [LineAddrW-1:0]   line_base;
     logic [LineStrideW-1:0] line_row_stride;

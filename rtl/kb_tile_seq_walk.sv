@@ -21,43 +21,42 @@ module kb_tile_seq_walk
   localparam int unsigned ThresholdW = GroupW + 2;
 
   typedef struct packed {
-    logic                   int4;
-    logic                   deform;
-    logic                   mask_en;
-    logic [KernelW-1:0]     kernel_h;
-    logic [KernelW-1:0]     kernel_w;
-    logic [1:0]             stride_h;
-    logic [1:0]             stride_w;
-    logic [2:0]             dil_h;
-    logic [2:0]             dil_w;
-    logic [TileDimW-1:0]    tile_w;
-    logic [TileDimW-1:0]    tile_h;
-    logic signed [PosW-1:0] origin_y;
-    logic signed [PosW-1:0] origin_x;
-    logic signed [PosW-1:0] window_y;
-    logic signed [PosW-1:0] window_x;
-    logic [DimW-1:0]        in_h;
-    logic [DimW-1:0]        in_w;
-    logic [HalfWidthW-1:0]  half_width;
-    logic [PlaneW-1:0]      plane;
-    logic [7:0]             pad_value;
-    logic                   a_buffer;
-    logic                   c_buffer;
-    logic                   c_first;
-    logic                   c_last;
-    logic                   a_last;
-    logic [GroupW-1:0]      group_last;
-    logic                   pair;
-    logic                   int4_deform;
-    logic                   o_last;
-    logic [1:0]             offset_groups_log2;
-    logic [GroupW-1:0]      ofs_size;
-    logic [ThresholdW-1:0]  ofs_size3;
-    logic [HalfWidthW-1:0]  window_h;
-    logic [HalfWidthW-1:0]  window_w;
-    logic [LineAddrW-1:0]   line_base;
-    logic [StrideW-1:0]     line_row_stride;
-    logic [StrideW-1:0]     line_group_stride;
+    logic                       int4;
+    logic                       deform;
+    logic                       mask_en;
+    logic [KernelW-1:0]         kernel_h;
+    logic [KernelW-1:0]         kernel_w;
+    logic [1:0]                 stride_h;
+    logic [1:0]                 stride_w;
+    logic [2:0]                 dil_h;
+    logic [2:0]                 dil_w;
+    logic [TileDimW-1:0]        tile_w;
+    logic [TileDimW-1:0]        tile_h;
+    logic signed [PosW-1:0]     origin_y;
+    logic signed [PosW-1:0]     origin_x;
+    logic signed [PosW-1:0]     window_y;
+    logic signed [PosW-1:0]     window_x;
+    logic [DimW-1:0]            in_h;
+    logic [DimW-1:0]            in_w;
+    logic [HalfWidthW-1:0]      half_width;
+    logic [PlaneW-1:0]          plane;
+    logic [7:0]                 pad_value;
+    logic                       a_buffer;
+    logic                       c_buffer;
+    logic                       c_first;
+    logic                       c_last;
+    logic                       a_last;
+    logic [GroupW-1:0]          group_last;
+    logic                       pair;
+    logic                       int4_deform;
+    logic                       o_last;
+    logic [1:0]                 offset_groups_log2;
+    logic [2:0][ThresholdW-1:0] ofs_threshold;
+    logic [HalfWidthW-1:0]      window_h;
+    logic [HalfWidthW-1:0]      window_w;
+    logic [LineAddrW-1:0]       line_base;
+    logic [StrideW-1:0]         line_row_stride;
+    logic [StrideW-1:0]         line_group_stride;
   } walk_cmd_t;
 
   typedef struct packed {
@@ -104,42 +103,44 @@ module kb_tile_seq_walk
     return {ky, KernelW'(tap - row_start)};
   endfunction
 
-  logic                         next_valid_q;
-  walk_next_t                   next_q;
-  walk_next_t                   next_d;
-  logic                         next_accept;
+  logic                                         next_valid_q;
+  walk_next_t                                   next_q;
+  walk_next_t                                   next_d;
+  logic                                         next_accept;
 
-  logic                         walk_valid_q;
-  walk_cmd_t                    walk_cmd_q;
-  walk_state_t                  walk_q;
-  walk_state_t                  walk_d;
-  logic                         walk_advance;
-  logic                         walk_load;
-  logic                         walk_enable;
+  logic                                         walk_valid_q;
+  walk_cmd_t                                    walk_cmd_q;
+  walk_state_t                                  walk_q;
+  walk_state_t                                  walk_d;
+  logic                                         walk_advance;
+  logic                                         walk_load;
+  logic                                         walk_enable;
 
-  logic                         last_col;
-  logic                         last_row;
-  logic                         last_block;
-  logic                         last_kx;
-  logic                         last_ky;
-  logic                         stage_low;
-  logic                         pass_last;
-  logic                         pair_live;
-  logic                         last_step;
+  logic                                         last_col;
+  logic                                         last_row;
+  logic                                         last_block;
+  logic                                         last_kx;
+  logic                                         last_ky;
+  logic                                         stage_low;
+  logic                                         pass_last;
+  logic                                         pair_live;
+  logic                                         last_step;
 
-  logic        [ 2*KernelW-1:0] load_offset_y;
-  logic        [ 2*KernelW-1:0] load_offset_x;
-  logic signed [      PosW-1:0] load_base_y;
-  logic signed [      PosW-1:0] load_base_x;
-  logic signed [      PosW-1:0] stride_y;
-  logic signed [      PosW-1:0] stride_x;
-  logic signed [      PosW-1:0] dil_y;
-  logic signed [      PosW-1:0] dil_x;
+  logic        [ 2*KernelW-1:0]                 load_offset_y;
+  logic        [ 2*KernelW-1:0]                 load_offset_x;
+  logic signed [      PosW-1:0]                 load_base_y;
+  logic signed [      PosW-1:0]                 load_base_x;
+  logic signed [      PosW-1:0]                 stride_y;
+  logic signed [      PosW-1:0]                 stride_x;
+  logic signed [      PosW-1:0]                 dil_y;
+  logic signed [      PosW-1:0]                 dil_x;
 
-  logic        [    GroupW-1:0] step_group;
-  logic        [ThresholdW-1:0] step_group_wide;
-  logic        [           1:0] ofs_group;
-  logic        [           1:0] ofs_group_mask;
+  logic        [    GroupW-1:0]                 step_group;
+  logic        [ThresholdW-1:0]                 step_group_wide;
+  logic        [           2:0][ThresholdW-1:0] ofs_multiple;
+  logic        [           2:0][ThresholdW-1:0] ofs_threshold;
+  logic        [           1:0]                 ofs_group;
+  logic        [           1:0]                 ofs_group_mask;
 
   // next compute
   assign walk_cmd_ready_o = !next_valid_q;
@@ -176,9 +177,7 @@ module kb_tile_seq_walk
     next_d.cmd.int4_deform = next_d.cmd.deform && cmd_walk_i.int4;
     next_d.cmd.o_last = next_d.cmd.deform && cmd_walk_i.o_last;
     next_d.cmd.offset_groups_log2 = cmd_walk_i.offset_groups_log2;
-    next_d.cmd.ofs_size = cmd_walk_i.ofs_group_size;
-    next_d.cmd.ofs_size3 = ThresholdW'(cmd_walk_i.ofs_group_size)
-        + ThresholdW'({cmd_walk_i.ofs_group_size, 1'b0});
+    next_d.cmd.ofs_threshold = ofs_threshold;
     next_d.cmd.window_h = cmd_walk_i.window_h;
     next_d.cmd.window_w = cmd_walk_i.window_w;
     next_d.cmd.line_base = cmd_walk_i.line_base;
@@ -340,12 +339,28 @@ module kb_tile_seq_walk
   // of an INT4 block leaves free in bit 0.
   assign step_group = walk_q.group | GroupW'(walk_q.half);
 
+  // Steps count channel groups from the start of their slice, so the multiples of the offset
+  // group size are moved down by the slice's first group when a COMPUTE is taken.
+  assign ofs_multiple[0] = ThresholdW'(cmd_walk_i.ofs_group_size);
+  assign ofs_multiple[1] = ThresholdW'({cmd_walk_i.ofs_group_size, 1'b0});
+  assign ofs_multiple[2] = ofs_multiple[0] + ofs_multiple[1];
+
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      if (ofs_multiple[k] > ThresholdW'(cmd_walk_i.slice_first_group)) begin
+        ofs_threshold[k] = ofs_multiple[k] - ThresholdW'(cmd_walk_i.slice_first_group);
+      end else begin
+        ofs_threshold[k] = '0;
+      end
+    end
+  end
+
   // offset group of the step's channel group, by comparison with its multiples
   assign step_group_wide = ThresholdW'(step_group);
   assign ofs_group_mask = {walk_cmd_q.offset_groups_log2[1], walk_cmd_q.offset_groups_log2 != 2'd0};
-  assign ofs_group = ofs_group_mask & (2'(step_group_wide >= ThresholdW'(walk_cmd_q.ofs_size))
-      + 2'(step_group_wide >= ThresholdW'({walk_cmd_q.ofs_size, 1'b0}))
-      + 2'(step_group_wide >= walk_cmd_q.ofs_size3));
+  assign ofs_group = ofs_group_mask & (2'(step_group_wide >= walk_cmd_q.ofs_threshold[0])
+      + 2'(step_group_wide >= walk_cmd_q.ofs_threshold[1])
+      + 2'(step_group_wide >= walk_cmd_q.ofs_threshold[2]));
 
   // step out
   assign seq_agen_step_valid_o = walk_valid_q;
