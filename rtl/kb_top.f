@@ -2,6 +2,7 @@ rtl/kb_pkg.sv
 rtl/kb_cmd_pkg.sv
 rtl/kb_dma_pkg.sv
 rtl/kb_gather_pkg.sv
+rtl/kb_vpu_pkg.sv
 -f rtl/lib/kb_lib.f
 rtl/kb_host_if.sv
 rtl/kb_cmd_arith.sv
@@ -30,5 +31,7 @@ rtl/kb_interp.sv
 rtl/kb_mac_column.sv
 rtl/kb_mac_array.sv
 rtl/kb_accum.sv
+rtl/kb_sigmoid.sv
+rtl/kb_vpu_pack.sv
 rtl/kb_vpu.sv
 rtl/kb_top.sv

@@ -1,5 +1,6 @@
 module kb_vpu
   import kb_pkg::*;
+  import kb_vpu_pkg::*;
 (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -34,18 +35,25 @@ module kb_vpu
   localparam int unsigned HalfProductW = AccW + MultHalfW;
   localparam int unsigned ProductW = AccW + MultW;
   localparam int unsigned ShiftW = 6;
-  localparam int unsigned SatW = 12;
-  localparam int unsigned ClipW = SatW + 1;
   localparam int unsigned DimCountW = 8;
   localparam int unsigned BaseW = PixelW + 1;
+  localparam int unsigned GroupIndexW = 2;
+  localparam int unsigned GapW = 2;
 
-  // Eight words cover the reads in flight between the read request and the push, so the
-  // drain runs at one word per cycle while the store side keeps up.
+  // The partial result saturates to 18 bits, wide enough for the offsets' 16-bit clamp
+  // after rounding. Any value beyond that clips or clamps the same way.
+  localparam int unsigned SatW = 18;
+  localparam int unsigned ClipW = SatW + 1;
+
+  // Eight words cover the reads in flight between the read request and the push in the
+  // standard drain. Offset stores, rare and short, drain a little below one word per cycle.
   localparam int unsigned StoreDepth = 8;
   localparam int unsigned StoreCountW = $clog2(StoreDepth + 1);
 
   localparam logic signed [SatW-1:0] SatMax = {1'b0, {(SatW - 1) {1'b1}}};
   localparam logic signed [SatW-1:0] SatMin = {1'b1, {(SatW - 1) {1'b0}}};
+  localparam logic signed [ClipW-1:0] OffsetMax = ClipW'(32767);
+  localparam logic signed [ClipW-1:0] OffsetMin = -ClipW'(32768);
 
   // one output channel's parameters, bytes 0-7 of its half word
   typedef struct packed {
@@ -58,84 +66,115 @@ module kb_vpu
   typedef param_t [ArrayCols-1:0] param_buffer_t;
 
   typedef struct packed {
-    logic       group;
-    logic       p_buffer;
-    logic       window_first;
-    logic       window_last;
-    logic       post_last;
-    logic       relu;
-    logic [7:0] zero_point;
-    logic [7:0] clip_min;
-    logic [7:0] clip_max;
+    logic         group;
+    logic         p_buffer;
+    logic         p_release;
+    logic         window_first;
+    logic         window_last;
+    logic         relu;
+    logic [7:0]   zero_point;
+    logic [7:0]   clip_min;
+    logic [7:0]   clip_max;
+    kb_vpu_pack_t pack;
   } meta_t;
 
   // instruction and walker
-  logic                             busy_q;
+  logic                                           busy_q;
 
-  // The offset-mode fields wait for the offset path, and the DMA drops the bytes of a
-  // short last group, so the post-processor reads neither.
+  // The DMA drops the bytes of a short last group, and the first offset writer needs no
+  // action here, so the post-processor reads neither field.
   /* verilator lint_off UNUSEDSIGNAL */
-  kb_post_t                         post_q;
+  kb_post_t                                       post_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             accept;
-  logic                             pool_x;
-  logic                             pool_y;
-  logic           [  DimCountW-1:0] out_last_x;
-  logic           [  DimCountW-1:0] out_last_y;
-  logic           [      BaseW-1:0] row_step;
-  logic                             window_x_q;
-  logic                             window_y_q;
-  logic           [  DimCountW-1:0] out_x_q;
-  logic           [  DimCountW-1:0] out_y_q;
-  logic                             group_q;
-  logic           [      BaseW-1:0] window_base_q;
-  logic           [      BaseW-1:0] row_base_q;
-  logic                             window_x_last;
-  logic                             window_y_last;
-  logic                             window_last;
-  logic                             out_x_last;
-  logic                             out_y_last;
-  logic                             group_last;
-  logic                             final_read;
-  logic                             issue;
-  logic           [     PixelW-1:0] pixel_d0;
-  meta_t                            meta_d0;
+  logic                                           accept;
+  logic                                           offsets;
+  logic                                           to_store;
+  logic                                           pixel_major;
+  logic                                           pool_x;
+  logic                                           pool_y;
+  logic           [     DimCountW-1:0]            out_last_x;
+  logic           [     DimCountW-1:0]            out_last_y;
+  logic           [         BaseW-1:0]            row_step;
+  logic           [ ChannelGroupW-1:0]            channel_first;
+  logic           [ ChannelGroupW-1:0]            channel_stop;
+  logic           [ ChannelGroupW-1:0]            channel_real_last;
+  logic           [   GroupIndexW-1:0]            offset_group_last;
+  logic           [   GroupIndexW-1:0]            group_last_index;
+  logic                                           shifted;
+  logic           [        PhaseW-1:0]            phase_d0;
+  logic           [               1:0]            phase_words;
+  logic                                           phase_tail;
+  logic           [               1:0]            issue_words;
+  logic           [               1:0]            reserve;
+  logic                                           window_x_q;
+  logic                                           window_y_q;
+  logic           [     DimCountW-1:0]            out_x_q;
+  logic           [     DimCountW-1:0]            out_y_q;
+  logic           [   GroupIndexW-1:0]            group_q;
+  logic           [         BaseW-1:0]            window_base_q;
+  logic           [         BaseW-1:0]            row_base_q;
+  logic           [          GapW-1:0]            gap_q;
+  logic                                           window_x_last;
+  logic                                           window_y_last;
+  logic                                           window_last;
+  logic                                           out_x_last;
+  logic                                           out_y_last;
+  logic                                           group_last;
+  logic                                           final_read;
+  logic                                           buffer_release;
+  logic                                           second_buffer;
+  logic                                           issue;
+  logic           [        PixelW-1:0]            pixel_d0;
+  meta_t                                          meta_d0;
 
   // store credits
-  logic           [StoreCountW-1:0] store_reserved_q;
-  logic                             credit_ok;
-  logic                             store_push;
-  logic                             store_pop;
-  kb_store_word_t                   store_word;
+  logic           [   StoreCountW-1:0]            store_reserved_q;
+  logic                                           credit_ok;
+  logic                                           store_push;
+  logic                                           store_pop;
+  kb_store_word_t                                 store_word;
 
   // read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                             store_ready;
-  logic           [StoreCountW-1:0] store_count;
+  logic                                           store_ready;
+  logic           [   StoreCountW-1:0]            store_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // parameter buffers
-  param_buffer_t                    param_q          [    2];
-  logic                             param_write;
+  param_buffer_t                                  param_q           [    2];
+  logic                                           param_write;
 
   // requantization pipeline
-  logic           [            6:1] valid_q;
-  meta_t                            meta_q           [  6:1];
-  logic signed    [       AccW-1:0] biased_q2        [Lanes];
-  logic signed    [ HalfProductW:0] product_low_q3   [Lanes];
-  logic signed    [ HalfProductW:0] product_high_q3  [Lanes];
-  logic signed    [   ProductW-1:0] product_q4       [Lanes];
-  logic signed    [       SatW-1:0] shifted_q5       [Lanes];
-  logic           [      Lanes-1:0] shift_zero_q5;
-  logic           [ByteW*Lanes-1:0] out_q6;
-  logic           [ByteW*Lanes-1:0] pool_q7;
-  logic           [ByteW*Lanes-1:0] pooled_d6;
+  logic           [               7:1]            valid_q;
+  meta_t                                          meta_q            [  7:1];
+  logic signed    [          AccW-1:0]            biased_q2         [Lanes];
+  logic signed    [    HalfProductW:0]            product_low_q3    [Lanes];
+  logic signed    [    HalfProductW:0]            product_high_q3   [Lanes];
+  logic signed    [      ProductW-1:0]            product_q4        [Lanes];
+  logic signed    [          SatW-1:0]            shifted_q5        [Lanes];
+  logic           [         Lanes-1:0]            shift_zero_q5;
+  logic           [         Lanes-1:0][LaneW-1:0] result_q6;
+  logic           [   ByteW*Lanes-1:0]            pooled_d6;
+  logic           [         Lanes-1:0][      7:0] mask_d6;
+  logic           [         Lanes-1:0]            mask_lanes_d6;
+  logic           [         Lanes-1:0][LaneW-1:0] lane_q7;
+
+  // record packing
+  logic                                           pack_valid;
+  logic                                           pack_out_valid;
+  logic                                           pack_out_store;
+  logic                                           pack_out_last;
+  logic                                           pack_out_o_last;
+  logic           [      OfsAddrW-1:0]            pack_out_addr;
+  logic           [StrobesPerWord-1:0]            pack_out_strobe;
+  logic           [      OfsWordW-1:0]            pack_out_data;
 
   // events
-  logic                             c_free_q;
-  logic                             c_free_buffer_q;
-  logic                             p_free_q;
-  logic                             p_free_buffer_q;
+  logic                                           c_free_q;
+  logic                                           c_free_buffer_q;
+  logic                                           p_free_q;
+  logic                                           p_free_buffer_q;
+  logic                                           o_ready_q;
 
   // instruction register
   assign cmd_vpu_post_ready_o = !busy_q || (issue && final_read);
@@ -161,24 +200,64 @@ module kb_vpu
     end
   end
 
-  // window and tile shape
-  assign pool_x = (post_q.pool == Pool1x2) || (post_q.pool == Pool2x2);
-  assign pool_y = (post_q.pool == Pool2x1) || (post_q.pool == Pool2x2);
+  // window and tile shape, offset mode drains pixel by pixel without pooling
+  assign offsets = post_q.offsets_mode;
+  assign to_store = !offsets || post_q.offsets_store;
+  assign pixel_major = post_q.pixel_major || offsets;
+  assign pool_x = !offsets && ((post_q.pool == Pool1x2) || (post_q.pool == Pool2x2));
+  assign pool_y = !offsets && ((post_q.pool == Pool2x1) || (post_q.pool == Pool2x2));
   assign out_last_x = (post_q.tile_w >> pool_x) - 1'b1;
   assign out_last_y = (post_q.tile_h >> pool_y) - 1'b1;
   assign row_step = pool_y ? BaseW'({post_q.tile_w, 1'b0}) : BaseW'(post_q.tile_w);
+
+  // channel groups of 16 that hold real offset channels, 27 x G of them
+  assign channel_first = {post_q.og_index, 1'b0};
+  assign channel_stop = channel_first + (post_q.c_both ? ChannelGroupW'(3) : ChannelGroupW'(1));
+  always_comb begin
+    unique case (post_q.offset_groups_log2)
+      2'd0:    channel_real_last = ChannelGroupW'(1);
+      2'd1:    channel_real_last = ChannelGroupW'(3);
+      default: channel_real_last = ChannelGroupW'(6);
+    endcase
+  end
+  assign offset_group_last = GroupIndexW'(((channel_stop < channel_real_last) ? channel_stop
+      : channel_real_last) - channel_first);
+  assign group_last_index = offsets ? offset_group_last
+      : ((post_q.groups == 2'd2) ? GroupIndexW'(1) : GroupIndexW'(0));
 
   assign window_x_last = window_x_q || !pool_x;
   assign window_y_last = window_y_q || !pool_y;
   assign window_last = window_x_last && window_y_last;
   assign out_x_last = (out_x_q == out_last_x);
   assign out_y_last = (out_y_q == out_last_y);
-  assign group_last = group_q || (post_q.groups != 2'd2);
+  assign group_last = (group_q == group_last_index);
   assign final_read = window_last && out_x_last && out_y_last && group_last;
+  assign second_buffer = post_q.c_both && group_q[1];
+  assign buffer_release = final_read
+      || (post_q.c_both && window_last && out_x_last && out_y_last && (group_q == 2'd1));
 
-  // A window's earlier reads need no credit, because only its last read pushes a word.
-  assign credit_ok = (store_reserved_q != StoreCountW'(StoreDepth));
-  assign issue = busy_q && (!window_last || credit_ok);
+  // words this read will push, and the cycles the next read must wait for them
+  assign shifted = post_q.offsets_store && (post_q.og_index == 2'd2);
+  assign phase_d0 = {shifted, post_q.offset_groups_log2, channel_first + ChannelGroupW'(group_q)};
+  assign phase_words = kb_vpu_phase(phase_d0).words;
+  assign phase_tail = kb_vpu_phase(phase_d0).tail;
+  assign issue_words = offsets ? phase_words + 2'(group_last && phase_tail) : 2'(window_last);
+  assign reserve = to_store ? issue_words : 2'd0;
+
+  assign credit_ok = (store_reserved_q + StoreCountW'(reserve)) <= StoreCountW'(StoreDepth);
+  assign issue = busy_q && (gap_q == '0) && credit_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      gap_q <= '0;
+    end else if (issue) begin
+      gap_q <= (issue_words > 2'd1) ? GapW'(issue_words - 2'd1) : '0;
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - 1'b1;
+    end
+  end
 
   // read walker
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,7 +266,7 @@ module kb_vpu
       window_y_q <= 1'b0;
       out_x_q <= '0;
       out_y_q <= '0;
-      group_q <= 1'b0;
+      group_q <= '0;
       window_base_q <= '0;
       row_base_q <= '0;
     end else if (cmd_all_clear_i) begin
@@ -195,7 +274,7 @@ module kb_vpu
       window_y_q <= 1'b0;
       out_x_q <= '0;
       out_y_q <= '0;
-      group_q <= 1'b0;
+      group_q <= '0;
       window_base_q <= '0;
       row_base_q <= '0;
     end else if (issue) begin
@@ -207,11 +286,11 @@ module kb_vpu
       end else begin
         window_x_q <= 1'b0;
         window_y_q <= 1'b0;
-        if (post_q.pixel_major && !group_last) begin
-          group_q <= 1'b1;
+        if (pixel_major && !group_last) begin
+          group_q <= group_q + 1'b1;
         end else begin
-          if (post_q.pixel_major) begin
-            group_q <= 1'b0;
+          if (pixel_major) begin
+            group_q <= '0;
           end
           if (!out_x_last) begin
             out_x_q <= out_x_q + 1'b1;
@@ -226,8 +305,8 @@ module kb_vpu
             out_y_q <= '0;
             window_base_q <= '0;
             row_base_q <= '0;
-            if (!post_q.pixel_major) begin
-              group_q <= !group_last;
+            if (!pixel_major) begin
+              group_q <= group_last ? '0 : group_q + 1'b1;
             end
           end
         end
@@ -239,19 +318,27 @@ module kb_vpu
       + BaseW'(window_x_q));
 
   assign vpu_acc_rd_valid_o = issue;
-  assign vpu_acc_rd_buffer_o = post_q.c_buffer;
+  assign vpu_acc_rd_buffer_o = post_q.c_buffer ^ second_buffer;
   assign vpu_acc_rd_pixel_o = pixel_d0;
 
   always_comb begin
-    meta_d0.group = group_q;
-    meta_d0.p_buffer = post_q.p_buffer;
+    meta_d0.group = group_q[0];
+    meta_d0.p_buffer = post_q.p_buffer ^ second_buffer;
+    meta_d0.p_release = buffer_release;
     meta_d0.window_first = !window_x_q && !window_y_q;
     meta_d0.window_last = window_last;
-    meta_d0.post_last = final_read;
     meta_d0.relu = post_q.relu;
     meta_d0.zero_point = post_q.out_zero_point;
     meta_d0.clip_min = post_q.clip_min;
     meta_d0.clip_max = post_q.clip_max;
+    meta_d0.pack.offsets = offsets;
+    meta_d0.pack.to_store = to_store;
+    meta_d0.pack.pixel_first = !offsets || (group_q == '0);
+    meta_d0.pack.group_last = group_last;
+    meta_d0.pack.post_last = final_read;
+    meta_d0.pack.o_last = post_q.o_last;
+    meta_d0.pack.phase = phase_d0;
+    meta_d0.pack.pixel = pixel_d0;
   end
 
   // parameter buffers, two channels to a word
@@ -275,7 +362,7 @@ module kb_vpu
     end else if (cmd_all_clear_i) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[5:1], issue};
+      valid_q <= {valid_q[6:1], issue};
     end
   end
 
@@ -283,7 +370,7 @@ module kb_vpu
     if (issue) begin
       meta_q[1] <= meta_d0;
     end
-    for (int s = 2; s <= 6; s++) begin
+    for (int s = 2; s <= 7; s++) begin
       if (valid_q[s-1]) begin
         meta_q[s] <= meta_q[s-1];
       end
@@ -322,28 +409,27 @@ module kb_vpu
     end
   end
 
-  // Rounding shift as (floor(p / 2^(s-1)) + 1) / 2, which equals the rounded quotient. The
-  // partial result saturates to 12 bits, because any value beyond that clips the same way.
+  // rounding shift as (floor(p / 2^(s-1)) + 1) / 2, which equals the rounded quotient
   always_ff @(posedge clk_i) begin
     logic [ShiftW-1:0] amount;
-    logic signed [ProductW-1:0] shifted;
+    logic signed [ProductW-1:0] shifted_value;
     if (valid_q[4]) begin
       for (int l = 0; l < Lanes; l++) begin
         amount = param_q[meta_q[4].p_buffer][Lanes*meta_q[4].group+l].shift[ShiftW-1:0];
         shift_zero_q5[l] <= (amount == '0);
-        shifted = product_q4[l] >>> ((amount == '0) ? amount : amount - 1'b1);
-        if (shifted > ProductW'(SatMax)) begin
+        shifted_value = product_q4[l] >>> ((amount == '0) ? amount : amount - 1'b1);
+        if (shifted_value > ProductW'(SatMax)) begin
           shifted_q5[l] <= SatMax;
-        end else if (shifted < ProductW'(SatMin)) begin
+        end else if (shifted_value < ProductW'(SatMin)) begin
           shifted_q5[l] <= SatMin;
         end else begin
-          shifted_q5[l] <= shifted[SatW-1:0];
+          shifted_q5[l] <= shifted_value[SatW-1:0];
         end
       end
     end
   end
 
-  // round, zero point, ReLU and clip
+  // round, then zero point, ReLU and clip, or the offsets' 16-bit clamp
   always_ff @(posedge clk_i) begin
     logic signed [ClipW-1:0] rounded;
     logic signed [ClipW-1:0] biased;
@@ -358,13 +444,17 @@ module kb_vpu
       if (meta_q[5].relu && (zero_point > low)) begin
         low = zero_point;
       end
+      if (meta_q[5].pack.offsets) begin
+        low  = OffsetMin;
+        high = OffsetMax;
+      end
       for (int l = 0; l < Lanes; l++) begin
         rounded = shift_zero_q5[l] ? ClipW'(shifted_q5[l])
             : (ClipW'(shifted_q5[l]) + ClipW'(1)) >>> 1;
-        biased = rounded + zero_point;
+        biased = meta_q[5].pack.offsets ? rounded : rounded + zero_point;
         result = (biased < low) ? low : biased;
         result = (result > high) ? high : result;
-        out_q6[ByteW*l+:ByteW] <= result[ByteW-1:0];
+        result_q6[l] <= result[LaneW-1:0];
       end
     end
   end
@@ -373,24 +463,66 @@ module kb_vpu
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       if (meta_q[6].window_first
-          || (signed'(out_q6[ByteW*l+:ByteW]) > signed'(pool_q7[ByteW*l+:ByteW]))) begin
-        pooled_d6[ByteW*l+:ByteW] = out_q6[ByteW*l+:ByteW];
+          || (signed'(result_q6[l][ByteW-1:0]) > signed'(lane_q7[l][ByteW-1:0]))) begin
+        pooled_d6[ByteW*l+:ByteW] = result_q6[l][ByteW-1:0];
       end else begin
-        pooled_d6[ByteW*l+:ByteW] = pool_q7[ByteW*l+:ByteW];
+        pooled_d6[ByteW*l+:ByteW] = lane_q7[l][ByteW-1:0];
       end
     end
   end
 
+  // masks through the sigmoid
+  for (genvar l = 0; l < Lanes; l++) begin : g_sigmoid
+    kb_sigmoid u_sigmoid (
+        .value_i(result_q6[l]),
+        .mask_o (mask_d6[l])
+    );
+  end
+
+  assign mask_lanes_d6 = kb_vpu_phase(meta_q[6].pack.phase).mask;
+
   always_ff @(posedge clk_i) begin
     if (valid_q[6]) begin
-      pool_q7 <= pooled_d6;
+      for (int l = 0; l < Lanes; l++) begin
+        if (!meta_q[6].pack.offsets) begin
+          lane_q7[l] <= LaneW'(pooled_d6[ByteW*l+:ByteW]);
+        end else if (mask_lanes_d6[l]) begin
+          lane_q7[l] <= LaneW'(mask_d6[l]);
+        end else begin
+          lane_q7[l] <= result_q6[l];
+        end
+      end
     end
   end
 
+  // words to the store stream or records to the offset buffer
+  assign pack_valid = valid_q[7] && (meta_q[7].pack.offsets || meta_q[7].window_last);
+
+  kb_vpu_pack u_pack (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_all_clear_i  (cmd_all_clear_i),
+      .vpu_pack_valid_i (pack_valid),
+      .vpu_pack_i       (meta_q[7].pack),
+      .vpu_pack_lane_i  (lane_q7),
+      .pack_out_valid_o (pack_out_valid),
+      .pack_out_store_o (pack_out_store),
+      .pack_out_last_o  (pack_out_last),
+      .pack_out_o_last_o(pack_out_o_last),
+      .pack_out_addr_o  (pack_out_addr),
+      .pack_out_strobe_o(pack_out_strobe),
+      .pack_out_data_o  (pack_out_data)
+  );
+
+  assign vpu_agen_ofs_wr_valid_o = pack_out_valid && !pack_out_store;
+  assign vpu_agen_ofs_wr_o.addr = pack_out_addr;
+  assign vpu_agen_ofs_wr_o.data = pack_out_data;
+  assign vpu_agen_ofs_wr_o.strobe = pack_out_strobe;
+
   // store queue
-  assign store_push = valid_q[6] && meta_q[6].window_last;
-  assign store_word.data = pooled_d6;
-  assign store_word.last = meta_q[6].post_last;
+  assign store_push = pack_out_valid && pack_out_store;
+  assign store_word.data = pack_out_data;
+  assign store_word.last = pack_out_last;
 
   kb_fifo #(
       .T    (kb_store_word_t),
@@ -415,37 +547,41 @@ module kb_vpu
       store_reserved_q <= '0;
     end else if (cmd_all_clear_i) begin
       store_reserved_q <= '0;
-    end else if ((issue && window_last) != store_pop) begin
-      store_reserved_q <= store_pop ? store_reserved_q - 1'b1 : store_reserved_q + 1'b1;
+    end else if ((issue && (reserve != '0)) || store_pop) begin
+      store_reserved_q <= store_reserved_q + StoreCountW'(issue ? reserve : 2'd0)
+          - StoreCountW'(store_pop);
     end
   end
 
-  // buffer release events
+  // buffer release events, one per buffer, the second buffer of a pair released last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c_free_q <= 1'b0;
-      p_free_q <= 1'b0;
+      c_free_q  <= 1'b0;
+      p_free_q  <= 1'b0;
+      o_ready_q <= 1'b0;
     end else if (cmd_all_clear_i) begin
-      c_free_q <= 1'b0;
-      p_free_q <= 1'b0;
+      c_free_q  <= 1'b0;
+      p_free_q  <= 1'b0;
+      o_ready_q <= 1'b0;
     end else begin
-      c_free_q <= issue && final_read;
-      p_free_q <= valid_q[4] && meta_q[4].post_last;
+      c_free_q  <= issue && buffer_release;
+      p_free_q  <= valid_q[4] && meta_q[4].p_release;
+      o_ready_q <= pack_out_valid && !pack_out_store && pack_out_last && pack_out_o_last;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_free_buffer_q <= 1'b0;
-    end else if (issue && final_read) begin
-      c_free_buffer_q <= post_q.c_buffer;
+    end else if (issue && buffer_release) begin
+      c_free_buffer_q <= vpu_acc_rd_buffer_o;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p_free_buffer_q <= 1'b0;
-    end else if (valid_q[4] && meta_q[4].post_last) begin
+    end else if (valid_q[4] && meta_q[4].p_release) begin
       p_free_buffer_q <= meta_q[4].p_buffer;
     end
   end
@@ -454,10 +590,6 @@ module kb_vpu
   assign vpu_cmd_c_free_buffer_o = c_free_buffer_q;
   assign vpu_cmd_p_free_o = p_free_q;
   assign vpu_cmd_p_free_buffer_o = p_free_buffer_q;
-
-  // offset mode is not built yet, so the offset buffer is never reported ready
-  assign vpu_cmd_o_ready_o = 1'b0;
-  assign vpu_agen_ofs_wr_valid_o = 1'b0;
-  assign vpu_agen_ofs_wr_o = '0;
+  assign vpu_cmd_o_ready_o = o_ready_q;
 
 endmodule

@@ -6,7 +6,8 @@ MAC_TB_SOURCES := dv/unit/back/kb_back_tb.vlt rtl/kb_pkg.sv rtl/kb_mac_column.sv
 
 $(eval $(call kb_verilator_test,test-mac,tb_kb_mac_array,,$(MAC_TB_SOURCES),,+seed=$(SEED)))
 
-VPU_TB_SOURCES := dv/unit/back/kb_back_tb.vlt rtl/kb_pkg.sv rtl/kb_vpu.sv rtl/chk/kb_vpu_chk.sv \
+VPU_TB_SOURCES := dv/unit/back/kb_back_tb.vlt rtl/kb_pkg.sv rtl/kb_vpu_pkg.sv rtl/kb_sigmoid.sv \
+  rtl/kb_vpu_pack.sv rtl/kb_vpu.sv rtl/chk/kb_vpu_chk.sv \
   rtl/chk/kb_vpu_bind.sv dv/unit/back/tb_kb_vpu.sv
 
 $(eval $(call kb_verilator_test,test-vpu,tb_kb_vpu,$(BACK_TB_LISTS),$(VPU_TB_SOURCES),,+seed=$(SEED)))
