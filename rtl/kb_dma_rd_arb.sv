@@ -45,41 +45,42 @@ module kb_dma_rd_arb
 
   localparam int unsigned CountW = $clog2(ReadIds + 1);
 
-  logic                         desc_valid_q;
-  logic       [   AxiAddrW-1:0] desc_addr_q;
-  logic                         line_valid;
-  line_req_t                    line_in;
-  line_req_t                    line_req;
-  logic                         line_pop;
-  logic                         line_split;
-  logic                         line_second_q;
-  logic                         line_in_ready;
+  logic                                 desc_valid_q;
+  logic               [   AxiAddrW-1:0] desc_addr_q;
+  logic                                 line_valid;
+  line_req_t                            line_in;
+  line_req_t                            line_req;
+  logic                                 line_pop;
+  logic                                 line_split;
+  logic                                 line_second_q;
+  logic                                 line_in_ready;
 
-  logic       [    ReadIds-1:0] busy_q;
-  logic       [    ReadIds-1:0] bulk_q;
-  logic       [    ReadIds-1:0] release_all;
-  logic       [     CountW-1:0] bulk_count;
-  logic                         id_free;
-  logic       [        IdW-1:0] id_pick;
-  logic                         can_issue;
-  logic                         bulk_ok;
-  logic                         grant_line;
-  logic                         grant_desc;
-  logic       [LoadClasses-1:0] grant_load;
-  logic       [            1:0] rr_q;
-  logic       [            1:0] load_pick;
-  logic                         load_any;
+  logic               [    ReadIds-1:0] busy_q;
+  logic               [    ReadIds-1:0] bulk_q;
+  logic               [    ReadIds-1:0] release_all;
+  logic               [     CountW-1:0] bulk_count;
+  logic                                 id_free;
+  logic               [        IdW-1:0] id_pick;
+  logic                                 can_issue;
+  logic                                 bulk_ok;
+  logic                                 grant_line;
+  logic                                 grant_desc;
+  logic               [LoadClasses-1:0] grant_load;
+  logic               [            1:0] rr_q;
+  logic               [            1:0] load_pick;
+  logic                                 load_any;
+  kb_dma_load_burst_t                   load_sel;
 
-  logic                         ar_in_valid;
-  logic                         ar_in_ready;
-  kb_dma_ar_t                   ar_in;
-  logic                         ar_out_valid;
-  logic                         ar_out_ready;
-  kb_dma_ar_t                   ar_out;
-  logic                         ar_shown_q;
-  logic                         ar_drop;
-  logic       [            1:0] ar_count;
-  logic       [            1:0] unused_line_count;
+  logic                                 ar_in_valid;
+  logic                                 ar_in_ready;
+  kb_dma_ar_t                           ar_in;
+  logic                                 ar_out_valid;
+  logic                                 ar_out_ready;
+  kb_dma_ar_t                           ar_out;
+  logic                                 ar_shown_q;
+  logic                                 ar_drop;
+  logic               [            1:0] ar_count;
+  logic               [            1:0] unused_line_count;
 
   // descriptor request register
   assign dma_cmd_desc_ready_o = run_i && !drain_i && !desc_valid_q;
@@ -175,6 +176,17 @@ module kb_dma_rd_arb
     end
   end
 
+  // The pick is below LoadClasses by construction, and the compare keeps the select in
+  // range for synthesis as well.
+  always_comb begin
+    load_sel = '0;
+    for (int c = 0; c < LoadClasses; c++) begin
+      if (load_pick == 2'(c)) begin
+        load_sel = load_i[c];
+      end
+    end
+  end
+
   assign grant_line = can_issue && line_valid;
   assign grant_desc = can_issue && !line_valid && bulk_ok && desc_valid_q;
 
@@ -235,23 +247,23 @@ module kb_dma_rd_arb
     end else begin
       alloc_ctx_o.kind = KindLoad;
       alloc_ctx_o.load_class = load_pick;
-      alloc_ctx_o.slot = load_i[load_pick].burst.tag;
-      alloc_ctx_o.wide = load_i[load_pick].wide;
-      alloc_ctx_o.parity = load_i[load_pick].parity;
-      alloc_ctx_o.i0 = load_i[load_pick].burst.i0;
-      alloc_ctx_o.i0_stop = load_i[load_pick].burst.i0_stop;
-      alloc_ctx_o.i0_last = load_i[load_pick].burst.i0_last;
-      alloc_ctx_o.i1 = load_i[load_pick].burst.i1;
-      alloc_ctx_o.i2 = load_i[load_pick].burst.i2;
-      alloc_ctx_o.i3 = load_i[load_pick].burst.i3;
-      alloc_ctx_o.elem_size = load_i[load_pick].burst.elem_size;
-      alloc_ctx_o.last_size = load_i[load_pick].burst.last_size;
-      alloc_ctx_o.offset = load_i[load_pick].burst.offset;
-      alloc_ctx_o.tail = load_i[load_pick].burst.tail;
-      alloc_ctx_o.tail_slot = {load_pick, load_i[load_pick].burst.tail_slot};
-      alloc_ctx_o.head_slot = {load_pick, load_i[load_pick].burst.head_slot};
-      ar_in.addr = load_i[load_pick].burst.addr;
-      ar_in.len = load_i[load_pick].burst.len;
+      alloc_ctx_o.slot = load_sel.burst.tag;
+      alloc_ctx_o.wide = load_sel.wide;
+      alloc_ctx_o.parity = load_sel.parity;
+      alloc_ctx_o.i0 = load_sel.burst.i0;
+      alloc_ctx_o.i0_stop = load_sel.burst.i0_stop;
+      alloc_ctx_o.i0_last = load_sel.burst.i0_last;
+      alloc_ctx_o.i1 = load_sel.burst.i1;
+      alloc_ctx_o.i2 = load_sel.burst.i2;
+      alloc_ctx_o.i3 = load_sel.burst.i3;
+      alloc_ctx_o.elem_size = load_sel.burst.elem_size;
+      alloc_ctx_o.last_size = load_sel.burst.last_size;
+      alloc_ctx_o.offset = load_sel.burst.offset;
+      alloc_ctx_o.tail = load_sel.burst.tail;
+      alloc_ctx_o.tail_slot = {load_pick, load_sel.burst.tail_slot};
+      alloc_ctx_o.head_slot = {load_pick, load_sel.burst.head_slot};
+      ar_in.addr = load_sel.burst.addr;
+      ar_in.len = load_sel.burst.len;
     end
   end
 

@@ -111,8 +111,18 @@ module kb_dma_rd_ctx
   assign at_stop = ctx.stop;
   assign low_from_split = ctx.tail && (ctx.offset < 0);
   assign split_idx = (ctx.tail && fits) ? ctx.tail_slot : ctx.head_slot;
-  assign split_has = split_valid_q[split_idx];
-  assign split_data = split_data_q[split_idx];
+
+  // six slots, selected by compare so that no index passes the end
+  always_comb begin
+    split_has  = 1'b0;
+    split_data = '0;
+    for (int s = 0; s < SplitSlotsAll; s++) begin
+      if (split_idx == SplitIdxW'(s)) begin
+        split_has  = split_valid_q[s];
+        split_data = split_data_q[s];
+      end
+    end
+  end
 
   // one element per cycle, the beat leaves with the last element that ends in it
   always_comb begin

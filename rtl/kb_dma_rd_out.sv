@@ -89,7 +89,14 @@ module kb_dma_rd_out
   end
 
   // placement terms
-  assign slot = slot_map_i[op_i.load_class][op_i.slot];
+  always_comb begin
+    slot = '0;
+    for (int c = 0; c < LoadClasses; c++) begin
+      if (op_i.load_class == 2'(c)) begin
+        slot = slot_map_i[c][op_i.slot];
+      end
+    end
+  end
   assign index[0] = op_i.i0;
   assign index[1] = op_i.i1;
   assign index[2] = op_i.i2;
