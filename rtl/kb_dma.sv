@@ -120,6 +120,9 @@ module kb_dma
   logic                                                 wr_outstanding;
   logic                                                 wr_pending;
   logic                                                 unused_status;
+  logic                                                 read_start;
+  logic                                                 read_end;
+  logic               [ BulkCountW-1:0]                 reads_q;
 
   // no transfer until the first clock after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,8 +306,20 @@ module kb_dma
   // writes use one ID, and the checker reads the bulk count
   assign unused_status = ^{axi_bid_i, bulk_count};
 
-  // in a drain the abandoned work does not count
-  assign dma_host_reads_o = '0;
+  // Reads in flight on the bus, from the cycle after the address handshake to the cycle of
+  // the last beat. A drain or clear leaves the count alone, because the bus still holds them.
+  assign read_start = axi_arvalid_o && axi_arready_i;
+  assign read_end = axi_rvalid_i && axi_rready_o && axi_rlast_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q <= '0;
+    end else if (read_start != read_end) begin
+      reads_q <= read_start ? reads_q + 1'b1 : reads_q - 1'b1;
+    end
+  end
+
+  assign dma_host_reads_o = 5'(reads_q);
 
   assign dma_cmd_idle_o = !rd_outstanding && !wr_outstanding && !rd_ctx_busy && !rd_out_busy
       && (drain_q || (!rd_pending && !wr_pending && !(|load_busy)));

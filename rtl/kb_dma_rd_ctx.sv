@@ -57,6 +57,7 @@ module kb_dma_rd_ctx
   logic signed   [        SpanW-1:0] end_next;
   logic                              fits;
   logic                              at_stop;
+  logic                              lone_low;
   logic                              low_from_split;
   logic          [    SplitIdxW-1:0] split_idx;
   logic                              split_has;
@@ -109,6 +110,7 @@ module kb_dma_rd_ctx
   assign end_next = end_pos + $signed({2'b00, ctx.size_next});
   assign fits = (end_pos <= BeatEnd);
   assign at_stop = ctx.stop;
+  assign lone_low = at_stop && !(ctx.parity ^ ctx.i0[0]);
   assign low_from_split = ctx.tail && (ctx.offset < 0);
   assign split_idx = (ctx.tail && fits) ? ctx.tail_slot : ctx.head_slot;
 
@@ -157,9 +159,11 @@ module kb_dma_rd_ctx
         split_take = low_from_split;
         // The low half of a weight word waits in the previous-beat register, so both halves
         // must be consecutive beats of one burst, as whole 32-byte aligned words are.
+        // A run that ends on a low half, as a depthwise load of an odd number of groups
+        // does, writes that half alone with the high half zero.
         if (ctx.wide) begin
-          op_next.write  = ctx.parity ^ ctx.i0[0];
-          op_next.window = {head.data, prev};
+          op_next.write  = ctx.parity ^ ctx.i0[0] || lone_low;
+          op_next.window = lone_low ? {{AxiDataW{1'b0}}, head.data} : {head.data, prev};
           op_next.shift  = '0;
         end else begin
           op_next.write = 1'b1;

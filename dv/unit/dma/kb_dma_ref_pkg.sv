@@ -154,8 +154,9 @@ package kb_dma_ref_pkg;
     end
     foreach (wide_halves[word]) begin
       ref_write_t w;
-      if (wide_halves[word] != 2'b11) begin
-        problem = $sformatf("weight word %0d has one half only", word);
+      // a run may end on a low half, which is written with the high half zero
+      if (wide_halves[word] == 2'b10) begin
+        problem = $sformatf("weight word %0d has its high half only", word);
       end
       w.dst  = DstWgt;
       w.bank = load.map.buffer;

@@ -236,23 +236,24 @@ module tb_kb_dma;
     bit              error;
   } write_resp_t;
 
-  read_burst_t             reads             [  $];
-  write_burst_t            writes            [  $];
-  write_resp_t             resps             [  $];
-  bit                      id_busy           [Ids];
-  bit                      id_bulk           [Ids];
+  read_burst_t             reads                [  $];
+  write_burst_t            writes               [  $];
+  write_resp_t             resps                [  $];
+  bit                      id_busy              [Ids];
+  bit                      id_bulk              [Ids];
   int unsigned             ids_out;
   int unsigned             ids_out_max;
-  int unsigned             line_pending      [longint unsigned];
+  int unsigned             line_pending         [longint unsigned];
   longint unsigned         last_resp_at;
   bit                      read_error_armed;
+  bit                      read_error_line_only;
 
   // store data and expected memory bytes
-  bit              [127:0] vpu_queue         [  $];
-  byte unsigned            store_expect_bytes[longint unsigned];
-  int unsigned             store_owner       [longint unsigned];
-  int unsigned             store_left        [int unsigned];
-  int unsigned             stores_open       [  $];
+  bit              [127:0] vpu_queue            [  $];
+  byte unsigned            store_expect_bytes   [longint unsigned];
+  int unsigned             store_owner          [longint unsigned];
+  int unsigned             store_left           [int unsigned];
+  int unsigned             stores_open          [  $];
   int unsigned             store_serial;
   int unsigned             stores_done;
   longint unsigned         store_next;
@@ -362,7 +363,8 @@ module tb_kb_dma;
             rdata[8*b+:8] <= mem.read(beat_addr + b);
           end
           rresp <= 2'b00;
-          if (read_error_armed && reads[pick].addr < StoreRegion) begin
+          if (read_error_armed && reads[pick].addr < StoreRegion
+              && (!read_error_line_only || !id_bulk[reads[pick].id])) begin
             rresp <= chance(50) ? 2'b10 : 2'b11;
             read_error_armed = 1'b0;
           end
@@ -429,6 +431,13 @@ module tb_kb_dma;
           bvalid <= 1'b0;
         end
       end
+    end
+  end
+
+  // reads in flight as the DMA reports them, settled after the clock edge
+  always @(negedge clk) begin
+    if (rst_n && (int'(reads_in_flight) != ids_out)) begin
+      fail($sformatf("%0d reads in flight reported, %0d on the bus", reads_in_flight, ids_out));
     end
   end
 
@@ -1255,6 +1264,29 @@ module tb_kb_dma;
     end_test();
   endtask
 
+  // odd numbers of 16-byte units, so every run ends on a lone low half
+  task automatic test_weight_half_words();
+    begin_test("weight_half_words");
+    bus_default();
+    for (int i = 0; i < 8; i++) begin
+      kb_load_t ld;
+      longint unsigned base;
+      int unsigned unit_total;
+      int unsigned rows;
+      int unsigned word_base;
+      unit_total = 2 * urange(0, 40) + 1;
+      base = 40'h04_8000_0000 + (longint'(i) << 16) + 32 * urange(0, 200);
+      rows = urange(1, 3);
+      word_base = 2 * urange(0, 50);
+      ld = weight_box(base, unit_total, rows, word_base, i[0]);
+      ld.map.word_stride1 = 11'(unit_total + 1);
+      ld.box.stride1 = unit_total * 16 + 16 + 32 * urange(0, 3);
+      issue_load(LoadWgt, ld);
+    end
+    wait_all(200000);
+    end_test();
+  endtask
+
   task automatic test_zero_counts();
     begin_test("zero_counts");
     bus_default();
@@ -1330,6 +1362,35 @@ module tb_kb_dma;
     forget_expectations();
     clear_block();
     writes_forbidden = 1'b0;
+    issue_load(LoadAct, act_box(load_base(1), 7, 7, 7, 10, 3, 1, 1'b1));
+    wait_all(100000);
+    end_test();
+  endtask
+
+  // an error response on a gather line drains and clears like any other read error
+  task automatic test_line_error();
+    begin_test("line_error_drain");
+    bus_default();
+    error_count = 0;
+    fork
+      issue_load(LoadAct, act_box(load_base(1), 16, 16, 40, 24, 6, 2, 1'b0));
+      for (int i = 0; i < 8; i++) begin
+        issue_line(LineRegion + (longint'(i) << 12) + 40'h5a0, 1'b1, 30 + i);
+      end
+    join
+    read_error_line_only = 1'b1;
+    read_error_armed = 1'b1;
+    for (int n = 0; n < 20000 && error_count == 0; n++) @(posedge clk);
+    if (error_count != 1) fail("no read error reported");
+    if (error_was_write) fail("read error reported as a write error");
+    writes_forbidden = 1'b1;
+    wait_idle(20000);
+    read_error_line_only = 1'b0;
+    read_error_armed = 1'b0;
+    forget_expectations();
+    clear_block();
+    writes_forbidden = 1'b0;
+    issue_line(LineRegion + 40'h7ff0, 1'b1, 2);
     issue_load(LoadAct, act_box(load_base(1), 7, 7, 7, 10, 3, 1, 1'b1));
     wait_all(100000);
     end_test();
@@ -1512,6 +1573,7 @@ module tb_kb_dma;
     cycle  = 0;
     bus_default();
     read_error_armed = 1'b0;
+    read_error_line_only = 1'b0;
     inject_write_error = 1'b0;
     writes_forbidden = 1'b0;
     store_next = StoreRegion;
@@ -1524,10 +1586,12 @@ module tb_kb_dma;
     if (selected("load_page_splits")) test_page_splits();
     if (selected("all_destinations")) test_destinations();
     if (selected("weight_assembly")) test_weights();
+    if (selected("weight_half_words")) test_weight_half_words();
     if (selected("zero_counts")) test_zero_counts();
     if (selected("gather_lines")) test_lines();
     if (selected("stores")) test_stores();
     if (selected("read_error_drain")) test_read_error();
+    if (selected("line_error_drain")) test_line_error();
     if (selected("write_error_drain")) test_write_error();
     if (selected("abort_16_reads")) test_abort();
     if (selected("reset_mid_traffic")) test_reset_traffic();
