@@ -27,7 +27,7 @@ module kb_host_if
   localparam int unsigned SizeW = 4;
   localparam int unsigned EntriesW = RingIdxW + 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SelNone,
     SelId,
     SelCtrl,
@@ -43,7 +43,13 @@ module kb_host_if
     SelErrIndex,
     SelPerfCycles,
     SelPerfMac,
-    SelPerfCtrl
+    SelPerfCtrl,
+    SelPerfStallEmpty,
+    SelPerfStallMiss,
+    SelPerfStallWeight,
+    SelPerfStallHazard,
+    SelPerfReadsPeak,
+    SelPerfReadsSum
   } reg_sel_e;
 
   // access phases
@@ -78,6 +84,12 @@ module kb_host_if
   logic     [RingIdxW-1:0] err_index_q;
   logic     [ApbDataW-1:0] perf_cycles_q;
   logic     [ApbDataW-1:0] perf_mac_q;
+  logic     [ApbDataW-1:0] perf_stall_empty_q;
+  logic     [ApbDataW-1:0] perf_stall_miss_q;
+  logic     [ApbDataW-1:0] perf_stall_weight_q;
+  logic     [ApbDataW-1:0] perf_stall_hazard_q;
+  logic     [         4:0] perf_reads_peak_q;
+  logic     [ApbDataW-1:0] perf_reads_sum_q;
   logic                    irq_q;
 
   // values after byte strobes
@@ -111,22 +123,28 @@ module kb_host_if
     unique case ({
       apb_paddr_i[ApbAddrW-1:2], 2'b00
     })
-      RegId:         sel = SelId;
-      RegCtrl:       sel = SelCtrl;
-      RegStatus:     sel = SelStatus;
-      RegIntStatus:  sel = SelIntStatus;
-      RegIntEnable:  sel = SelIntEnable;
-      RegRingBaseLo: sel = SelRingBaseLo;
-      RegRingBaseHi: sel = SelRingBaseHi;
-      RegRingSize:   sel = SelRingSize;
-      RegRingHead:   sel = SelRingHead;
-      RegRingTail:   sel = SelRingTail;
-      RegErrCode:    sel = SelErrCode;
-      RegErrIndex:   sel = SelErrIndex;
-      RegPerfCycles: sel = SelPerfCycles;
-      RegPerfMac:    sel = SelPerfMac;
-      RegPerfCtrl:   sel = SelPerfCtrl;
-      default:       sel = SelNone;
+      RegId:              sel = SelId;
+      RegCtrl:            sel = SelCtrl;
+      RegStatus:          sel = SelStatus;
+      RegIntStatus:       sel = SelIntStatus;
+      RegIntEnable:       sel = SelIntEnable;
+      RegRingBaseLo:      sel = SelRingBaseLo;
+      RegRingBaseHi:      sel = SelRingBaseHi;
+      RegRingSize:        sel = SelRingSize;
+      RegRingHead:        sel = SelRingHead;
+      RegRingTail:        sel = SelRingTail;
+      RegErrCode:         sel = SelErrCode;
+      RegErrIndex:        sel = SelErrIndex;
+      RegPerfCycles:      sel = SelPerfCycles;
+      RegPerfMac:         sel = SelPerfMac;
+      RegPerfCtrl:        sel = SelPerfCtrl;
+      RegPerfStallEmpty:  sel = SelPerfStallEmpty;
+      RegPerfStallMiss:   sel = SelPerfStallMiss;
+      RegPerfStallWeight: sel = SelPerfStallWeight;
+      RegPerfStallHazard: sel = SelPerfStallHazard;
+      RegPerfReadsPeak:   sel = SelPerfReadsPeak;
+      RegPerfReadsSum:    sel = SelPerfReadsSum;
+      default:            sel = SelNone;
     endcase
   end
 
@@ -152,32 +170,40 @@ module kb_host_if
   always_comb begin
     read_value = '0;
     unique case (sel)
-      SelId:         read_value = IdValue;
-      SelCtrl:       read_value[0] = enable_q;
+      SelId:              read_value = IdValue;
+      SelCtrl:            read_value[0] = enable_q;
       SelStatus: begin
         read_value[0] = busy;
         read_value[1] = cmd_host_status_i.halted;
         read_value[2] = cmd_host_status_i.aborting;
       end
-      SelIntStatus:  read_value[IntW-1:0] = int_status_q;
-      SelIntEnable:  read_value[IntW-1:0] = int_enable_q;
-      SelRingBaseLo: read_value = base_lo_word;
-      SelRingBaseHi: read_value = base_hi_word;
-      SelRingSize:   read_value = size_word;
-      SelRingHead:   read_value[RingIdxW-1:0] = cmd_host_status_i.head;
-      SelRingTail:   read_value = tail_word;
-      SelErrCode:    read_value[7:0] = err_code_q;
-      SelErrIndex:   read_value[RingIdxW-1:0] = err_index_q;
-      SelPerfCycles: read_value = perf_cycles_q;
-      SelPerfMac:    read_value = perf_mac_q;
-      default:       read_value = '0;
+      SelIntStatus:       read_value[IntW-1:0] = int_status_q;
+      SelIntEnable:       read_value[IntW-1:0] = int_enable_q;
+      SelRingBaseLo:      read_value = base_lo_word;
+      SelRingBaseHi:      read_value = base_hi_word;
+      SelRingSize:        read_value = size_word;
+      SelRingHead:        read_value[RingIdxW-1:0] = cmd_host_status_i.head;
+      SelRingTail:        read_value = tail_word;
+      SelErrCode:         read_value[7:0] = err_code_q;
+      SelErrIndex:        read_value[RingIdxW-1:0] = err_index_q;
+      SelPerfCycles:      read_value = perf_cycles_q;
+      SelPerfMac:         read_value = perf_mac_q;
+      SelPerfStallEmpty:  read_value = perf_stall_empty_q;
+      SelPerfStallMiss:   read_value = perf_stall_miss_q;
+      SelPerfStallWeight: read_value = perf_stall_weight_q;
+      SelPerfStallHazard: read_value = perf_stall_hazard_q;
+      SelPerfReadsPeak:   read_value[4:0] = perf_reads_peak_q;
+      SelPerfReadsSum:    read_value = perf_reads_sum_q;
+      default:            read_value = '0;
     endcase
   end
 
   // access checks
   assign read_only = (sel == SelId) || (sel == SelStatus) || (sel == SelRingHead)
       || (sel == SelErrCode) || (sel == SelErrIndex) || (sel == SelPerfCycles)
-      || (sel == SelPerfMac);
+      || (sel == SelPerfMac) || (sel == SelPerfStallEmpty) || (sel == SelPerfStallMiss)
+      || (sel == SelPerfStallWeight) || (sel == SelPerfStallHazard) || (sel == SelPerfReadsPeak)
+      || (sel == SelPerfReadsSum);
   assign ring_write = (sel == SelRingBaseLo) || (sel == SelRingBaseHi) || (sel == SelRingSize);
   assign tail_refused = (sel == SelRingTail) && (tail_merged >= ApbDataW'(entries));
 
@@ -372,6 +398,67 @@ module kb_host_if
     end
   end
 
+  // stall causes and reads in flight, counted while busy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_stall_empty_q <= '0;
+    end else if (perf_clear) begin
+      perf_stall_empty_q <= '0;
+    end else if (busy && gather_host_stall_i.empty) begin
+      perf_stall_empty_q <= perf_stall_empty_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_stall_miss_q <= '0;
+    end else if (perf_clear) begin
+      perf_stall_miss_q <= '0;
+    end else if (busy && gather_host_stall_i.miss) begin
+      perf_stall_miss_q <= perf_stall_miss_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_stall_weight_q <= '0;
+    end else if (perf_clear) begin
+      perf_stall_weight_q <= '0;
+    end else if (busy && gather_host_stall_i.weight) begin
+      perf_stall_weight_q <= perf_stall_weight_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_stall_hazard_q <= '0;
+    end else if (perf_clear) begin
+      perf_stall_hazard_q <= '0;
+    end else if (busy && gather_host_stall_i.hazard) begin
+      perf_stall_hazard_q <= perf_stall_hazard_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_reads_peak_q <= '0;
+    end else if (perf_clear) begin
+      perf_reads_peak_q <= '0;
+    end else if (busy && (dma_host_reads_i > perf_reads_peak_q)) begin
+      perf_reads_peak_q <= dma_host_reads_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_reads_sum_q <= '0;
+    end else if (perf_clear) begin
+      perf_reads_sum_q <= '0;
+    end else if (busy && (dma_host_reads_i != '0)) begin
+      perf_reads_sum_q <= perf_reads_sum_q + ApbDataW'(dma_host_reads_i);
+    end
+  end
+
   // configuration to the command processor
   assign host_cmd_cfg_o.ring_base      = {base_hi_q, base_lo_q};
   assign host_cmd_cfg_o.ring_size_log2 = size_q;
@@ -381,11 +468,6 @@ module kb_host_if
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0]};
-  // verilator lint_on UNUSEDSIGNAL
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_perf_inputs;
-  assign unused_perf_inputs = ^{gather_host_stall_i, dma_host_reads_i};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -17,7 +17,9 @@ module kb_host_if_chk
     input kb_host_cmd_t                host_cmd_pulse_o,
     input logic         [    IntW-1:0] int_status_q,
     input logic         [    IntW-1:0] int_enable_q,
-    input logic                        irq_o
+    input logic                        irq_o,
+    input kb_stall_t                   gather_host_stall_i,
+    input logic         [         4:0] dma_host_reads_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -79,5 +81,12 @@ module kb_host_if_chk
 
   c_irq :
   cover property ($rose(irq_o));
+
+  // at most one stall cause a cycle, and never more reads than read IDs
+  a_stall_onehot :
+  assert property ($onehot0(gather_host_stall_i));
+
+  a_reads_in_range :
+  assert property (!$isunknown(dma_host_reads_i) && int'(dma_host_reads_i) <= AxiReadIds);
 
 endmodule
