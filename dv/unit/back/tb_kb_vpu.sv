@@ -766,6 +766,29 @@ module tb_kb_vpu;
           measured_cycles <= longint'(pixels * bound + 16 * (1 << groups_log2)));
   endtask
 
+  // a clear early in a POST over both C buffers, before either is released
+  task automatic clear_offset_post();
+    wait_idle();
+    issue_offset_tile(1, 1'b0, 8, 8);
+    repeat (40) @(negedge clk);
+    clear   = 1'b1;
+    discard = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+    expected.delete();
+    ofs_expected.delete();
+    o_last_posts.delete();
+    for (int b = 0; b < 2; b++) begin
+      c_busy[b] = 1'b0;
+      p_busy[b] = 1'b0;
+      posts_issued[b]--;
+      param_posts[b]--;
+    end
+    @(negedge clk);
+    discard = 1'b0;
+    count("vpu.offset.clear_idles", post_ready && !store_valid && !rd_valid && !ofs_wr_valid);
+  endtask
+
   task automatic sweep_sigmoid();
     bit ok;
     bit hit[66];
@@ -888,6 +911,7 @@ module tb_kb_vpu;
     for (int g = 0; g < 3; g++) begin
       measure_offset_tile(g);
     end
+    clear_offset_post();
     for (int n = 0; n < 40; n++) begin
       ready_percent = int'($urandom_range(100, 30));
       if ($urandom_range(1) == 0) begin
