@@ -41,5 +41,6 @@ bind kb_dma kb_dma_chk u_kb_dma_chk (
     .dma_spad_wr_o          (dma_spad_wr_o),
     .dma_cmd_error_o        (dma_cmd_error_o),
     .dma_cmd_idle_o         (dma_cmd_idle_o),
-    .bulk_count             (bulk_count)
+    .bulk_count             (bulk_count),
+    .dma_host_reads_o       (dma_host_reads_o)
 );

@@ -46,7 +46,8 @@ module kb_dma_chk
     input kb_dma_wr_t                dma_spad_wr_o,
     input logic                      dma_cmd_error_o,
     input logic                      dma_cmd_idle_o,
-    input logic       [  CountW-1:0] bulk_count
+    input logic       [  CountW-1:0] bulk_count,
+    input logic       [         4:0] dma_host_reads_o
 );
 
   localparam int unsigned PageBeats = 256;
@@ -247,5 +248,9 @@ module kb_dma_chk
 
   c_page_split_read :
   cover property (ar_fire && axi_araddr_o[11:4] == 8'hff && axi_arlen_o == '0);
+
+  // reads in flight as the host counts them, one for each ID on the bus
+  a_reads_in_flight :
+  assert property (int'(dma_host_reads_o) == $countones(reads_out_q));
 
 endmodule
