@@ -45,9 +45,9 @@ module kb_vpu
   localparam int unsigned SatW = 18;
   localparam int unsigned ClipW = SatW + 1;
 
-  // Eight words cover the reads in flight between the read request and the push in the
-  // standard drain. Offset stores, rare and short, drain a little below one word per cycle.
-  localparam int unsigned StoreDepth = 8;
+  // A credit returns ten cycles after its read, when the word leaves the queue, so ten
+  // words keep the standard drain at one word per cycle.
+  localparam int unsigned StoreDepth = 10;
   localparam int unsigned StoreCountW = $clog2(StoreDepth + 1);
 
   localparam logic signed [SatW-1:0] SatMax = {1'b0, {(SatW - 1) {1'b1}}};

@@ -645,6 +645,7 @@ module tb_kb_vpu;
     while (!post_ready) begin
       @(posedge clk);
     end
+    accept_cycle = cycle;
     @(negedge clk);
     post_valid = 1'b0;
   endtask
@@ -789,6 +790,28 @@ module tb_kb_vpu;
     count("vpu.offset.clear_idles", post_ready && !store_valid && !rd_valid && !ofs_wr_valid);
   endtask
 
+  // a standard drain of a full tile keeps one word per cycle
+  task automatic measure_standard_post();
+    kb_post_t instr;
+    longint   start;
+    longint   cycles;
+    wait_idle();
+    param_mode = 0;
+    instr = random_post(0);
+    instr.tile_w = 8'd16;
+    instr.tile_h = 8'd8;
+    instr.pool = PoolNone;
+    instr.groups = 2'd2;
+    issue_post(instr, post_name(instr));
+    start = accept_cycle;
+    while (expected.size() != 0) begin
+      @(negedge clk);
+    end
+    cycles = cycle - start;
+    $display("vpu: standard drain, 256 words in %0d cycles", cycles);
+    count("vpu.standard_rate", cycles <= 256 + 16);
+  endtask
+
   task automatic sweep_sigmoid();
     bit ok;
     bit hit[66];
@@ -896,6 +919,8 @@ module tb_kb_vpu;
 
     ready_percent = 100;
     wait_idle();
+
+    measure_standard_post();
 
     // offset mode: the sigmoid sweep, every group count to the buffer and the store stream,
     // then offset and standard POSTs mixed under backpressure
