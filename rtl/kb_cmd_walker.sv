@@ -129,7 +129,6 @@ module kb_cmd_walker
   logic                             og_post_final;
   logic                             dw_og_single;
   logic                             dw_slice_final;
-  logic           [       ChunkW:0] dw_units;
   logic                             slice_final;
   logic                             a_release;
   logic                             act_needed;
@@ -257,7 +256,6 @@ module kb_cmd_walker
   assign chunk_size = chunk_last ? ChunkW'(blocks_left_q) : plan.chunk_blocks;
   assign tap_sum = {1'b0, chunk_tap_q} + {1'b0, plan.chunk_taps};
   assign tap_wrap = (tap_sum >= {1'b0, layer_q.taps});
-  assign dw_units = {1'b0, chunk_size_q} + (ChunkW + 1)'(wgt_addr_q[DwBlockShift]);
 
   // layer start, or its decode error once every earlier layer has completed
   assign report = (state_q == WIdle) && !error_q && decode_walk_valid_i && sched_walk_run_i
@@ -595,12 +593,11 @@ module kb_cmd_walker
           walk_sched_load_o.box.stride1      = layer_q.og_wgt_stride[31:0];
           walk_sched_load_o.map.word_stride1 = 11'(chunk_size_q) << BlockElemShift;
         end
-        // Depthwise vectors of 16 bytes are read in aligned pairs, because the DMA writes
-        // the weight bank in whole 32-byte words. A chunk of one group therefore reads one
-        // vector of its neighbour, which for the last group of the layer lies past the weights.
+        // Depthwise vectors land in the half of the weight word that their address names,
+        // so a chunk reads exactly its own vectors.
         if (is_dw) begin
-          walk_sched_load_o.box.base   = {wgt_addr_q[AxiAddrW-1:DwBlockShift+1], 5'd0};
-          walk_sched_load_o.box.count0 = 16'(dw_units + ChunkW'(dw_units[0]));
+          walk_sched_load_o.box.count0 = 16'(chunk_size_q);
+          walk_sched_load_o.map.word_base = 11'(wgt_addr_q[DwBlockShift]);
         end
       end
       default: ;
@@ -659,27 +656,27 @@ module kb_cmd_walker
 
   // post-processing of one output-channel group, or of two in offset mode
   always_comb begin
-    walk_sched_post_valid_o               = (state_q == WPost);
-    walk_sched_post_o                     = '0;
-    walk_sched_post_o.c_buffer            = !unit_both && (c_next_q ^ (unit_pair && sub_q));
-    walk_sched_post_o.p_buffer            = !unit_both && (p_first_q ^ (unit_pair && sub_q));
-    walk_sched_post_o.tile_w              = tile_w;
-    walk_sched_post_o.tile_h              = tile_h;
-    walk_sched_post_o.groups              = og_groups;
+    walk_sched_post_valid_o = (state_q == WPost);
+    walk_sched_post_o = '0;
+    walk_sched_post_o.c_buffer = !unit_both && (c_next_q ^ (unit_pair && sub_q));
+    walk_sched_post_o.p_buffer = !unit_both && (p_first_q ^ (unit_pair && sub_q));
+    walk_sched_post_o.tile_w = tile_w;
+    walk_sched_post_o.tile_h = tile_h;
+    walk_sched_post_o.groups = og_groups;
     walk_sched_post_o.last_group_channels = og_last_bytes;
-    walk_sched_post_o.pixel_major         = layer_q.pixel_major;
-    walk_sched_post_o.pool                = layer_q.pool;
-    walk_sched_post_o.relu                = layer_q.relu;
-    walk_sched_post_o.out_zero_point      = layer_q.out_zero_point;
-    walk_sched_post_o.clip_min            = layer_q.clip_min;
-    walk_sched_post_o.clip_max            = layer_q.clip_max;
-    walk_sched_post_o.og_index            = og_post[1:0];
-    walk_sched_post_o.offsets_mode        = phase_ofs_q || layer_q.out_offsets;
-    walk_sched_post_o.offsets_store       = layer_q.out_offsets;
-    walk_sched_post_o.c_both              = unit_both;
-    walk_sched_post_o.offset_groups_log2  = layer_q.groups_log2;
-    walk_sched_post_o.o_first             = phase_ofs_q && (og_q == '0);
-    walk_sched_post_o.o_last              = phase_ofs_q && unit_final;
+    walk_sched_post_o.pixel_major = layer_q.pixel_major || phase_ofs_q || layer_q.out_offsets;
+    walk_sched_post_o.pool = phase_ofs_q ? PoolNone : layer_q.pool;
+    walk_sched_post_o.relu = layer_q.relu;
+    walk_sched_post_o.out_zero_point = layer_q.out_zero_point;
+    walk_sched_post_o.clip_min = layer_q.clip_min;
+    walk_sched_post_o.clip_max = layer_q.clip_max;
+    walk_sched_post_o.og_index = og_post[1:0];
+    walk_sched_post_o.offsets_mode = phase_ofs_q || layer_q.out_offsets;
+    walk_sched_post_o.offsets_store = layer_q.out_offsets;
+    walk_sched_post_o.c_both = unit_both;
+    walk_sched_post_o.offset_groups_log2 = layer_q.groups_log2;
+    walk_sched_post_o.o_first = phase_ofs_q && (og_q == '0);
+    walk_sched_post_o.o_last = phase_ofs_q && unit_final;
   end
 
   // store of the post-processor's stream
