@@ -14,6 +14,7 @@ module kb_interp
   localparam int unsigned WeightW = 2 * FracW + 1;
   localparam int unsigned MaskW = 9;
   localparam int unsigned ScaledW = WeightW + MaskW;
+  localparam int unsigned MaskShift = 8;
   localparam int unsigned ByteW = 8;
   localparam int unsigned ProductW = ByteW + WeightW + 1;
   localparam int unsigned BlendW = ProductW + 2;
@@ -25,47 +26,80 @@ module kb_interp
   localparam logic signed [BlendW-1:0] OutMax = BlendW'(127);
   localparam logic signed [BlendW-1:0] OutMin = -BlendW'(128);
 
+  // replay RAM, one pass of two 16-channel samples per pixel
+  localparam int unsigned ReplayWords = 2 * TilePixels;
+  localparam int unsigned ReplayAddrW = PixelW + 1;
+
   typedef enum logic [1:0] {
     ModeBlend,
     ModeBypass,
-    ModePad
+    ModePad,
+    ModeReplay
   } mode_e;
 
   typedef struct packed {
     kb_step_tag_t tag;
     logic         int4;
+    logic         half;
+    logic         forward_near;
+    logic         forward_far;
     mode_e        mode;
     logic [7:0]   pad_value;
   } ctrl_t;
 
+  typedef logic [Corners-1:0][WeightW-1:0] weights_t;
+  typedef logic [Corners-1:0][ActWordW-1:0] corners_t;
+
   // stage 1 inputs
-  logic        [       FracW:0] frac_x_inv;
-  logic        [       FracW:0] frac_y_inv;
-  logic        [     MaskW-1:0] mask_scale;
-  logic        [   WeightW-1:0] frac_x_ext;
-  logic        [   WeightW-1:0] frac_y_ext;
-  logic        [   WeightW-1:0] frac_x_inv_ext;
-  logic        [   WeightW-1:0] frac_y_inv_ext;
-  logic        [   WeightW-1:0] corner_weight_d1[Corners];
-  logic        [   ScaledW-1:0] corner_scaled   [Corners];
-  logic        [   WeightW-1:0] blend_weight_d1 [Corners];
-  logic        [   Corners-1:0] corner_keep;
-  logic        [  ActWordW-1:0] corner_d1       [Corners];
-  logic                         bypass_d1;
-  ctrl_t                        ctrl_d1;
+  logic         [        FracW:0] frac_x_inv;
+  logic         [        FracW:0] frac_y_inv;
+  logic         [      MaskW-1:0] mask_scale;
+  logic         [    WeightW-1:0] frac_x_ext;
+  logic         [    WeightW-1:0] frac_y_ext;
+  logic         [    WeightW-1:0] frac_x_inv_ext;
+  logic         [    WeightW-1:0] frac_y_inv_ext;
+  weights_t                       corner_weight_d1;
+  logic         [    ScaledW-1:0] corner_scaled     [Corners];
+  weights_t                       blend_weight_d1;
+  logic         [    Corners-1:0] corner_keep;
+  corners_t                       corner_d1;
+  logic                           bypass_d1;
+  logic                           half_d1;
+  logic                           replay_rd_en_d1;
+  logic         [ReplayAddrW-1:0] replay_rd_addr_d1;
+  logic                           replay_far_d1;
+  ctrl_t                          ctrl_d1;
 
   // stage 1 registers
-  logic                         valid_q1;
-  ctrl_t                        ctrl_q1;
-  logic        [   WeightW-1:0] blend_weight_q1 [Corners];
-  logic        [  ActWordW-1:0] corner_q1       [Corners];
+  logic                           valid_q1;
+  ctrl_t                          ctrl_q1;
+  weights_t                       blend_weight_q1;
+  corners_t                       corner_q1;
+  logic         [   ActWordW-1:0] replay_rd_data_q1;
+  logic         [   ActWordW-1:0] replay_far_q1;
 
   // stage 2
-  logic        [  ActWordW-1:0] blend_d2;
-  logic        [2*ActWordW-1:0] data_d2;
-  logic        [2*ActWordW-1:0] pad_word_d2;
-  logic                         valid_q2;
-  kb_act_vec_t                  vec_q2;
+  logic         [   ActWordW-1:0] blend_d2;
+  logic         [   ActWordW-1:0] replay_word_d2;
+  logic         [   ActWordW-1:0] sample_d2;
+  logic         [   ActWordW-1:0] upper_d2;
+  logic                           replay_wr_en_d2;
+  logic         [ReplayAddrW-1:0] replay_wr_addr_d2;
+  logic                           lower_en_d2;
+  logic                           upper_en_d2;
+
+  // stage 2 registers
+  logic                           valid_q2;
+  kb_step_tag_t                   tag_q2;
+  logic                           int4_q2;
+  logic         [   ActWordW-1:0] lower_q2;
+  logic         [   ActWordW-1:0] upper_q2;
+  logic                           half_q2;
+  logic                           replay_wr_en_q2;
+
+  // replay RAM write, one cycle after stage 2
+  logic         [ReplayAddrW-1:0] replay_wr_addr_d3;
+  logic         [   ActWordW-1:0] replay_wr_data_d3;
 
   // corner weights, shared by all channels
   assign frac_x_inv = FracOne - {1'b0, gather_interp_i.frac_x};
@@ -82,9 +116,11 @@ module kb_interp
   assign corner_weight_d1[2] = frac_x_inv_ext * frac_y_ext;
   assign corner_weight_d1[3] = frac_x_ext * frac_y_ext;
 
+  // mask scaling, exact for a scale of 256
   for (genvar i = 0; i < Corners; i++) begin : g_weight
     assign corner_scaled[i] = ScaledW'(corner_weight_d1[i]) * ScaledW'(mask_scale) + MaskRound;
-    assign blend_weight_d1[i] = gather_interp_i.corner_valid[i] ? corner_scaled[i][8+:WeightW] : '0;
+    assign blend_weight_d1[i] =
+        gather_interp_i.corner_valid[i] ? corner_scaled[i][MaskShift+:WeightW] : '0;
   end
 
   // Out-of-image corners are zeroed as well as their weights, because the scratchpad
@@ -99,11 +135,27 @@ module kb_interp
     assign corner_d1[i] = corner_keep[i] ? gather_interp_i.corner[i] : '0;
   end
 
+  // The odd-group step of a deformable INT4 pixel completes the vector that its
+  // stage_low step began.
+  assign half_d1 = gather_interp_i.tag.acc_map_low && !gather_interp_i.tag.stage_low;
+
+  // The RAM is written from the stage-2 registers, a cycle after the blend, to keep the
+  // macro's setup off the blend path. A replay read that overtakes the write of its word
+  // (one- and two-pixel passes) takes the word from stage 2 or from the far register.
+  assign replay_rd_en_d1 = gather_interp_valid_i && gather_interp_i.tag.replay;
+  assign replay_rd_addr_d1 = {gather_interp_i.tag.pixel, half_d1};
+  assign replay_far_d1 = replay_wr_en_q2 && (replay_wr_addr_d3 == replay_rd_addr_d1);
+
   always_comb begin
     ctrl_d1.tag = gather_interp_i.tag;
     ctrl_d1.int4 = gather_interp_i.int4;
+    ctrl_d1.half = half_d1;
+    ctrl_d1.forward_near = replay_wr_en_d2 && (replay_wr_addr_d2 == replay_rd_addr_d1);
+    ctrl_d1.forward_far = replay_far_d1;
     ctrl_d1.pad_value = gather_interp_i.pad_value;
-    if (gather_interp_i.pad) begin
+    if (gather_interp_i.tag.replay) begin
+      ctrl_d1.mode = ModeReplay;
+    end else if (gather_interp_i.pad) begin
       ctrl_d1.mode = ModePad;
     end else if (bypass_d1) begin
       ctrl_d1.mode = ModeBypass;
@@ -131,8 +183,14 @@ module kb_interp
   end
 
   always_ff @(posedge clk_i) begin
-    if (gather_interp_valid_i && !gather_interp_i.pad) begin
+    if (gather_interp_valid_i && !gather_interp_i.pad && !gather_interp_i.tag.replay) begin
       corner_q1 <= corner_d1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (replay_rd_en_d1 && replay_far_d1) begin
+      replay_far_q1 <= replay_wr_data_d3;
     end
   end
 
@@ -160,39 +218,104 @@ module kb_interp
     end
   end
 
-  // output select
-  assign pad_word_d2 = {
-    {ChanPerGroup{ctrl_q1.int4 ? ctrl_q1.pad_value : 8'd0}}, {ChanPerGroup{ctrl_q1.pad_value}}
-  };
+  // A near word is still in the half of the stage-2 register that matches its address.
+  always_comb begin
+    if (ctrl_q1.forward_near) begin
+      replay_word_d2 = ctrl_q1.half ? upper_q2 : lower_q2;
+    end else if (ctrl_q1.forward_far) begin
+      replay_word_d2 = replay_far_q1;
+    end else begin
+      replay_word_d2 = replay_rd_data_q1;
+    end
+  end
 
+  // 16-channel sample of the step
   always_comb begin
     unique case (ctrl_q1.mode)
-      ModePad: data_d2 = pad_word_d2;
-      ModeBypass: data_d2 = {ctrl_q1.int4 ? corner_q1[1] : '0, corner_q1[0]};
-      default: data_d2 = {{ActWordW{1'b0}}, blend_d2};
+      ModePad: sample_d2 = {ChanPerGroup{ctrl_q1.pad_value}};
+      ModeBypass: sample_d2 = corner_q1[0];
+      ModeReplay: sample_d2 = replay_word_d2;
+      default: sample_d2 = blend_d2;
     endcase
   end
+
+  // second channel group of a standard INT4 step
+  always_comb begin
+    upper_d2 = '0;
+    if (ctrl_q1.half) begin
+      upper_d2 = sample_d2;
+    end else if (ctrl_q1.int4 && ctrl_q1.mode == ModePad) begin
+      upper_d2 = {ChanPerGroup{ctrl_q1.pad_value}};
+    end else if (ctrl_q1.int4 && ctrl_q1.mode == ModeBypass) begin
+      upper_d2 = corner_q1[1];
+    end
+  end
+
+  // live sample kept for the replay pass
+  assign replay_wr_en_d2 = valid_q1 && ctrl_q1.tag.replay_write;
+  assign replay_wr_addr_d2 = {ctrl_q1.tag.pixel, ctrl_q1.half};
+
+  // A stage_low step fills only the low half and sends nothing, so the low half holds
+  // its sample until the partner step fills the high half.
+  assign lower_en_d2 = valid_q1 && !ctrl_q1.half;
+  assign upper_en_d2 = valid_q1 && !ctrl_q1.tag.stage_low;
 
   // stage 2 registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q2 <= 1'b0;
+      replay_wr_en_q2 <= 1'b0;
     end else if (cmd_all_clear_i) begin
       valid_q2 <= 1'b0;
+      replay_wr_en_q2 <= 1'b0;
     end else begin
-      valid_q2 <= valid_q1;
+      valid_q2 <= upper_en_d2;
+      replay_wr_en_q2 <= replay_wr_en_d2;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q1) begin
-      vec_q2.tag  <= ctrl_q1.tag;
-      vec_q2.int4 <= ctrl_q1.int4;
-      vec_q2.data <= data_d2;
+    if (lower_en_d2) begin
+      lower_q2 <= sample_d2;
     end
   end
 
+  // A stage_low step loads the tag as well, for the address of its replay write. Its
+  // partner names the same pixel.
+  always_ff @(posedge clk_i) begin
+    if (valid_q1) begin
+      tag_q2  <= ctrl_q1.tag;
+      half_q2 <= ctrl_q1.half;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (upper_en_d2) begin
+      int4_q2  <= ctrl_q1.int4 || ctrl_q1.half;
+      upper_q2 <= upper_d2;
+    end
+  end
+
+  // replay RAM
+  assign replay_wr_addr_d3 = {tag_q2.pixel, half_q2};
+  assign replay_wr_data_d3 = half_q2 ? upper_q2 : lower_q2;
+
+  kb_ram_1r1w #(
+      .Depth(ReplayWords),
+      .Width(ActWordW)
+  ) u_replay_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (replay_rd_en_d1),
+      .rd_addr_i(replay_rd_addr_d1),
+      .rd_data_o(replay_rd_data_q1),
+      .wr_en_i  (replay_wr_en_q2),
+      .wr_addr_i(replay_wr_addr_d3),
+      .wr_data_i(replay_wr_data_d3)
+  );
+
   assign interp_mac_valid_o = valid_q2;
-  assign interp_mac_o = vec_q2;
+  assign interp_mac_o.tag   = tag_q2;
+  assign interp_mac_o.int4  = int4_q2;
+  assign interp_mac_o.data  = {upper_q2, lower_q2};
 
 endmodule

@@ -5,5 +5,13 @@ bind kb_interp kb_interp_chk u_kb_interp_chk (
     .gather_interp_valid_i(gather_interp_valid_i),
     .gather_interp_i      (gather_interp_i),
     .interp_mac_valid_o   (interp_mac_valid_o),
-    .interp_mac_o         (interp_mac_o)
+    .interp_mac_o         (interp_mac_o),
+    .valid_q1             (valid_q1),
+    .blend_weight_q1      (blend_weight_q1),
+    .corner_q1            (corner_q1),
+    .sample_d2            (sample_d2),
+    .replay_rd_en_d1      (replay_rd_en_d1),
+    .replay_rd_addr_d1    (replay_rd_addr_d1),
+    .replay_wr_en_d2      (replay_wr_en_d2),
+    .replay_wr_addr_d2    (replay_wr_addr_d2)
 );

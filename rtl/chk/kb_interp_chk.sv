@@ -2,20 +2,48 @@ module kb_interp_chk
   import kb_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic         clk_i,
-    input logic         rst_ni,
-    input logic         cmd_all_clear_i,
-    input logic         gather_interp_valid_i,
-    input kb_blend_in_t gather_interp_i,
-    input logic         interp_mac_valid_o,
-    input kb_act_vec_t  interp_mac_o
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      cmd_all_clear_i,
+    input logic                                      gather_interp_valid_i,
+    input kb_blend_in_t                              gather_interp_i,
+    input logic                                      interp_mac_valid_o,
+    input kb_act_vec_t                               interp_mac_o,
+    // internal
+    input logic                                      valid_q1,
+    input logic         [         3:0][   2*FracW:0] blend_weight_q1,
+    input logic         [         3:0][ActWordW-1:0] corner_q1,
+    input logic         [ActWordW-1:0]               sample_d2,
+    input logic                                      replay_rd_en_d1,
+    input logic         [    PixelW:0]               replay_rd_addr_d1,
+    input logic                                      replay_wr_en_d2,
+    input logic         [    PixelW:0]               replay_wr_addr_d2
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Latency = 2;
+  localparam int unsigned Corners = 4;
+  localparam int unsigned ReplayWords = 2 * TilePixels;
 
-  logic [Latency-1:0] clear_q;
-  logic               clear_recent;
+  logic [    Latency-1:0] clear_q;
+  logic                   clear_recent;
+  logic                   in_partner;
+  logic                   in_stage_low;
+
+  logic                   low_pending_q;
+  logic [     PixelW-1:0] low_pixel_q;
+  logic                   low_replay_q;
+
+  logic                   in_valid_q1;
+  logic [    Corners-1:0] corner_valid_q1;
+  logic                   blend_q1;
+
+  logic [ReplayWords-1:0] written_q;
+  logic [ReplayWords-1:0] written_now;
+  logic                   reading_q;
+  logic [   ActWordW-1:0] shadow_q          [ReplayWords];
+  logic [   ActWordW-1:0] replay_expected_q;
+  logic                   replay_check_q;
 
   // a clear in either of the last two cycles empties the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -28,6 +56,94 @@ module kb_interp_chk
 
   assign clear_recent = |clear_q;
 
+  assign in_stage_low = gather_interp_valid_i && gather_interp_i.tag.stage_low;
+  assign in_partner = gather_interp_valid_i && gather_interp_i.tag.acc_map_low
+      && !gather_interp_i.tag.stage_low;
+
+  // stage_low step waiting for its partner
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_pending_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      low_pending_q <= 1'b0;
+    end else if (gather_interp_valid_i) begin
+      low_pending_q <= gather_interp_i.tag.stage_low;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_stage_low) begin
+      low_pixel_q  <= gather_interp_i.tag.pixel;
+      low_replay_q <= gather_interp_i.tag.replay;
+    end
+  end
+
+  // corner flags of the step in stage 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q1 <= 1'b0;
+    end else begin
+      in_valid_q1 <= gather_interp_valid_i && !cmd_all_clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gather_interp_valid_i) begin
+      corner_valid_q1 <= gather_interp_i.corner_valid;
+      blend_q1 <= !gather_interp_i.pad && !gather_interp_i.tag.replay
+          && !(gather_interp_i.integer_pos && !gather_interp_i.mask_en);
+    end
+  end
+
+  // replay words written since the last replay read began a new pass pair
+  always_comb begin
+    written_now = written_q;
+    if (replay_wr_en_d2 && reading_q) begin
+      written_now = '0;
+    end
+    if (replay_wr_en_d2) begin
+      written_now[replay_wr_addr_d2] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      reading_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      written_q <= '0;
+      reading_q <= 1'b0;
+    end else begin
+      written_q <= written_now;
+      reading_q <= replay_rd_en_d1 || (reading_q && !replay_wr_en_d2);
+    end
+  end
+
+  // shadow of the replay RAM and the word each read must return
+  always_ff @(posedge clk_i) begin
+    if (replay_wr_en_d2) begin
+      shadow_q[replay_wr_addr_d2] <= sample_d2;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_check_q <= 1'b0;
+    end else begin
+      replay_check_q <= replay_rd_en_d1 && !cmd_all_clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (replay_rd_en_d1) begin
+      if (replay_wr_en_d2 && replay_wr_addr_d2 == replay_rd_addr_d1) begin
+        replay_expected_q <= sample_d2;
+      end else begin
+        replay_expected_q <= shadow_q[replay_rd_addr_d1];
+      end
+    end
+  end
+
   default clocking cb @(posedge clk_i);
   endclocking
 
@@ -37,16 +153,20 @@ module kb_interp_chk
   a_valid_known :
   assert property (!$isunknown({cmd_all_clear_i, gather_interp_valid_i, interp_mac_valid_o}));
 
-  a_input_known :
+  a_tag_known :
   assert property (gather_interp_valid_i |-> !$isunknown(
+      {gather_interp_i.tag, gather_interp_i.int4}
+  ));
+
+  // replay steps carry only their tags
+  a_input_known :
+  assert property (gather_interp_valid_i && !gather_interp_i.tag.replay |-> !$isunknown(
       {
-        gather_interp_i.tag,
         gather_interp_i.corner_valid,
         gather_interp_i.frac_y,
         gather_interp_i.frac_x,
         gather_interp_i.mask_en,
         gather_interp_i.integer_pos,
-        gather_interp_i.int4,
         gather_interp_i.pad
       }
   ));
@@ -54,28 +174,70 @@ module kb_interp_chk
   a_output_known :
   assert property (interp_mac_valid_o |-> !$isunknown(interp_mac_o));
 
-  // fixed latency, tag carried along
+  // fixed latency, tag carried along, nothing out for a stage_low step
   a_latency :
-  assert property (!clear_recent |-> interp_mac_valid_o == $past(gather_interp_valid_i, Latency));
+  assert property (!clear_recent |-> interp_mac_valid_o == $past(
+      gather_interp_valid_i && !gather_interp_i.tag.stage_low, Latency
+  ));
 
   a_tag_carried :
-  assert property (interp_mac_valid_o |-> interp_mac_o.tag == $past(
-      gather_interp_i.tag, Latency
-  ) && interp_mac_o.int4 == $past(
-      gather_interp_i.int4, Latency
+  assert property (interp_mac_valid_o |-> interp_mac_o.tag == $past(gather_interp_i.tag, Latency));
+
+  a_int4_carried :
+  assert property (interp_mac_valid_o |-> interp_mac_o.int4 == $past(
+      gather_interp_i.int4 || (gather_interp_i.tag.acc_map_low && !gather_interp_i.tag.stage_low),
+      Latency
   ));
 
   // Integer samples come from agen with both fractions zero.
   a_integer_fractions :
-  assert property (gather_interp_valid_i && gather_interp_i.integer_pos
+  assert property (gather_interp_valid_i && !gather_interp_i.tag.replay
+      && gather_interp_i.integer_pos
       |-> gather_interp_i.frac_x == '0 && gather_interp_i.frac_y == '0);
 
   // pad samples fill every channel
   a_pad_value :
   assert property (interp_mac_valid_o && $past(
-      gather_interp_i.pad, Latency
+      gather_interp_i.pad && !gather_interp_i.tag.replay && !gather_interp_i.tag.acc_map_low,
+      Latency
   ) |-> interp_mac_o.data[ActWordW-1:0] == {ChanPerGroup{$past(
       gather_interp_i.pad_value, Latency
   )}});
+
+  // an out-of-image corner adds nothing to the blend
+  for (genvar i = 0; i < Corners; i++) begin : g_corner
+    a_outside_corner_zero :
+    assert property (in_valid_q1 && blend_q1 && !corner_valid_q1[i]
+        |-> blend_weight_q1[i] == '0 && corner_q1[i] == '0);
+  end
+
+  // INT4 staging: a stage_low step is followed by the odd step of the same pixel
+  a_stage_partner :
+  assert property (gather_interp_valid_i && low_pending_q
+      |-> in_partner && gather_interp_i.tag.pixel == low_pixel_q
+      && gather_interp_i.tag.replay == low_replay_q);
+
+  a_partner_staged :
+  assert property (in_partner |-> low_pending_q);
+
+  a_stage_low_quiet :
+  assert property (in_stage_low |-> !gather_interp_i.tag.pass_start);
+
+  // replay reads return a word written in this pass pair
+  a_replay_not_written :
+  assert property (gather_interp_valid_i && gather_interp_i.tag.replay
+      |-> !gather_interp_i.tag.replay_write);
+
+  a_replay_written :
+  assert property (replay_rd_en_d1 |-> written_now[replay_rd_addr_d1]);
+
+  a_replay_data :
+  assert property (replay_check_q && valid_q1 |-> sample_d2 == replay_expected_q);
+
+  c_replay_forward :
+  cover property (replay_rd_en_d1 && replay_wr_en_d2 && replay_wr_addr_d2 == replay_rd_addr_d1);
+
+  c_staged_out :
+  cover property (interp_mac_valid_o && $past(in_partner, Latency));
 
 endmodule

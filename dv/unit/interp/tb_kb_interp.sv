@@ -27,7 +27,18 @@ module tb_kb_interp;
 
   localparam int RandomSamples = 40000;
   localparam int DirectedRepeats = 64;
+  localparam int PassPairs = 300;
   localparam int Latency = 2;
+  localparam int ReplayWords = 2 * TilePixels;
+
+  typedef logic [ActWordW-1:0] word_t;
+
+  // one 16-channel sample as the model sees it
+  typedef struct {
+    word_t data;
+    bit    blend;
+    real   ideal[ChanPerGroup];
+  } half_t;
 
   typedef struct {
     string                 group;
@@ -35,8 +46,8 @@ module tb_kb_interp;
     logic [2*ActWordW-1:0] data;
     kb_step_tag_t          tag;
     logic                  int4;
-    bit                    blend;
-    real                   ideal[ChanPerGroup];
+    half_t                 low;
+    half_t                 high;
   } expect_t;
 
   logic         clk;
@@ -47,10 +58,10 @@ module tb_kb_interp;
   logic         out_valid;
   kb_act_vec_t  out_vec;
 
-  expect_t      expected       [$];
+  expect_t      expected       [          $];
   longint       cycle;
   string        group;
-  string        group_order    [$];
+  string        group_order    [          $];
   int           group_samples  [string];
   int           group_errors   [string];
   int           compared;
@@ -60,14 +71,20 @@ module tb_kb_interp;
   longint       beyond_two;
   real          worst_error;
 
+  // model state of the replay RAM and the staging register
+  word_t        replay_word    [ReplayWords];
+  bit           replay_known   [ReplayWords];
+  bit           low_pending;
+  half_t        low_half;
+
   kb_interp u_dut (
-    .clk_i                (clk),
-    .rst_ni               (rst_n),
-    .cmd_all_clear_i      (clear),
-    .gather_interp_valid_i(in_valid),
-    .gather_interp_i      (in_sample),
-    .interp_mac_valid_o   (out_valid),
-    .interp_mac_o         (out_vec)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .cmd_all_clear_i      (clear),
+      .gather_interp_valid_i(in_valid),
+      .gather_interp_i      (in_sample),
+      .interp_mac_valid_o   (out_valid),
+      .interp_mac_o         (out_vec)
   );
 
   initial begin
@@ -105,6 +122,10 @@ module tb_kb_interp;
     int extreme;
     sample = '0;
     sample.tag = kb_step_tag_t'($urandom);
+    sample.tag.stage_low = 1'b0;
+    sample.tag.replay = 1'b0;
+    sample.tag.replay_write = 1'b0;
+    sample.tag.acc_map_low = 1'b0;
     extreme = ($urandom_range(9) == 0) ? int'($urandom_range(3, 1)) : 0;
     for (int i = 0; i < 4; i++) begin
       for (int ch = 0; ch < ChanPerGroup; ch++) begin
@@ -134,38 +155,40 @@ module tb_kb_interp;
     return sample;
   endfunction
 
-  // expected output from the rules
-  function automatic expect_t expect_of(kb_blend_in_t sample);
-    expect_t item;
+  // A deformable step. Replay steps get random corner fields, which the interpolator
+  // must ignore.
+  function automatic kb_blend_in_t deform_sample(int pixel, bit pass_start, bit int4_layer,
+                                                 bit stage_low, bit replay, bit replay_write);
+    kb_blend_in_t sample;
+    sample = random_sample();
+    if (!replay) begin
+      sample.pad = 1'b0;
+    end
+    sample.int4 = int4_layer ? 1'($urandom_range(1)) : 1'b0;
+    sample.tag.pixel = PixelW'(pixel);
+    sample.tag.pass_start = pass_start && !stage_low;
+    sample.tag.stage_low = stage_low;
+    sample.tag.acc_map_low = int4_layer;
+    sample.tag.replay = replay;
+    sample.tag.replay_write = replay_write;
+    return sample;
+  endfunction
+
+  // sample of one channel group from the arithmetic of the specification
+  function automatic half_t half_of(kb_blend_in_t sample);
+    half_t half;
     logic [7:0] corner_byte[4];
-    bit bypass;
-    logic [7:0] value;
-    item.group = group;
-    item.cycle = cycle;
-    item.tag = sample.tag;
-    item.int4 = sample.int4;
-    item.data = '0;
-    bypass = sample.integer_pos && !sample.mask_en;
-    item.blend = !sample.pad && !bypass;
+    half.data  = '0;
+    half.blend = !sample.pad && !(sample.integer_pos && !sample.mask_en);
     for (int ch = 0; ch < ChanPerGroup; ch++) begin
-      item.ideal[ch] = 0.0;
+      half.ideal[ch] = 0.0;
       for (int i = 0; i < 4; i++) begin
         corner_byte[i] = sample.corner[i][8*ch+:8];
       end
       if (sample.pad) begin
-        item.data[8*ch+:8] = sample.pad_value;
-        if (sample.int4) begin
-          item.data[ActWordW+8*ch+:8] = sample.pad_value;
-        end
-      end else if (bypass) begin
-        if (sample.corner_valid[0]) begin
-          item.data[8*ch+:8] = corner_byte[0];
-        end
-        if (sample.int4 && sample.corner_valid[1]) begin
-          item.data[ActWordW+8*ch+:8] = corner_byte[1];
-        end
+        half.data[8*ch+:8] = sample.pad_value;
       end else begin
-        value = 8'(kb_interp_model_int(
+        half.data[8*ch+:8] = 8'(kb_interp_model_int(
             int'(signed'(corner_byte[0])),
             int'(signed'(corner_byte[1])),
             int'(signed'(corner_byte[2])),
@@ -176,8 +199,7 @@ module tb_kb_interp;
             int'(sample.mask),
             int'(sample.mask_en)
         ));
-        item.data[8*ch+:8] = value;
-        item.ideal[ch] = kb_interp_model_real(
+        half.ideal[ch] = kb_interp_model_real(
             int'(signed'(corner_byte[0])),
             int'(signed'(corner_byte[1])),
             int'(signed'(corner_byte[2])),
@@ -190,14 +212,87 @@ module tb_kb_interp;
         );
       end
     end
-    return item;
+    return half;
+  endfunction
+
+  // second group of a standard INT4 step: an integer sample reads it in corner lane 1
+  function automatic half_t upper_of(kb_blend_in_t sample);
+    half_t half;
+    half.data  = '0;
+    half.blend = 1'b0;
+    if (sample.int4 && sample.pad) begin
+      half.data = {ChanPerGroup{sample.pad_value}};
+    end else if (sample.int4 && sample.integer_pos && !sample.mask_en && sample.corner_valid[1]) begin
+      half.data = sample.corner[1];
+    end
+    return half;
+  endfunction
+
+  function automatic int replay_address(kb_blend_in_t sample, bit odd);
+    return 2 * int'(sample.tag.pixel) + int'(odd);
+  endfunction
+
+  // expected output of a step, taken in input order
+  function automatic void expect_step(kb_blend_in_t sample);
+    expect_t item;
+    half_t   half;
+    bit      odd;
+    int      address;
+    odd = sample.tag.acc_map_low && !sample.tag.stage_low;
+    address = replay_address(sample, odd);
+    if (sample.tag.replay) begin
+      if (!replay_known[address]) begin
+        $display("interp: ERROR testbench replays pixel %0d half %0d, which was not written",
+                 sample.tag.pixel, odd);
+        group_errors[group]++;
+      end
+      half.data  = replay_word[address];
+      half.blend = 1'b0;
+    end else begin
+      half = half_of(sample);
+    end
+    if (sample.tag.replay_write) begin
+      replay_word[address]  = half.data;
+      replay_known[address] = 1'b1;
+    end
+    if (sample.tag.stage_low) begin
+      low_pending = 1'b1;
+      low_half = half;
+      return;
+    end
+    item.group = group;
+    item.cycle = cycle;
+    item.tag   = sample.tag;
+    if (odd) begin
+      if (!low_pending) begin
+        $display("interp: ERROR testbench sends an odd step without its stage_low step");
+        group_errors[group]++;
+      end
+      low_pending = 1'b0;
+      item.low = low_half;
+      item.high = half;
+      item.int4 = 1'b1;
+    end else begin
+      item.low  = half;
+      item.high = upper_of(sample);
+      item.int4 = sample.int4;
+    end
+    item.data = {item.high.data, item.low.data};
+    expected.push_back(item);
+  endfunction
+
+  function automatic void forget_replay();
+    for (int i = 0; i < ReplayWords; i++) begin
+      replay_known[i] = 1'b0;
+    end
+    low_pending = 1'b0;
   endfunction
 
   task automatic drive(kb_blend_in_t sample);
     @(negedge clk);
     in_valid  = 1'b1;
     in_sample = sample;
-    expected.push_back(expect_of(sample));
+    expect_step(sample);
     @(negedge clk);
     in_valid  = 1'b0;
     in_sample = random_sample();
@@ -207,11 +302,20 @@ module tb_kb_interp;
     @(negedge clk);
     in_valid  = 1'b1;
     in_sample = sample;
-    expected.push_back(expect_of(sample));
+    expect_step(sample);
     if (bubble) begin
       @(negedge clk);
       in_valid = 1'b0;
     end
+  endtask
+
+  // a step whose result is stated by the test instead of the model
+  task automatic drive_known(kb_blend_in_t sample, word_t result);
+    @(negedge clk);
+    in_valid  = 1'b1;
+    in_sample = sample;
+    expect_step(sample);
+    expected[$].data[ActWordW-1:0] = result;
   endtask
 
   task automatic idle(int cycles);
@@ -220,10 +324,34 @@ module tb_kb_interp;
     repeat (cycles) @(negedge clk);
   endtask
 
-  // output check
+  function automatic void account(half_t half, logic [ActWordW-1:0] data);
+    real error;
+    if (!half.blend) begin
+      return;
+    end
+    for (int ch = 0; ch < ChanPerGroup; ch++) begin
+      error = real'(signed'(data[8*ch+:8])) - half.ideal[ch];
+      if (error < 0.0) begin
+        error = -error;
+      end
+      if (error > worst_error) begin
+        worst_error = error;
+      end
+      blend_channels++;
+      if (error <= 1.0) begin
+        within_one++;
+      end
+      if (error <= 2.0) begin
+        within_two++;
+      end else begin
+        beyond_two++;
+      end
+    end
+  endfunction
+
+  // output check, in order and at the fixed latency
   task automatic check_output();
     expect_t item;
-    real error;
     bit ok;
     if (rst_n && out_valid) begin
       if (expected.size() == 0) begin
@@ -232,36 +360,18 @@ module tb_kb_interp;
       end else begin
         item = expected.pop_front();
         ok = (out_vec.data === item.data) && (out_vec.tag === item.tag)
-            && (out_vec.int4 === item.int4);
+            && (out_vec.int4 === item.int4) && (cycle - item.cycle == longint'(Latency));
         group_samples[item.group]++;
         if (!ok) begin
           group_errors[item.group]++;
           if (group_errors[item.group] < 4) begin
-            $display("interp: ERROR sample from cycle %0d: got %h expected %h", item.cycle,
-                     out_vec.data, item.data);
+            $display("interp: ERROR sample from cycle %0d at cycle %0d: got %h expected %h",
+                     item.cycle, cycle, out_vec.data, item.data);
           end
         end
         compared++;
-        if (item.blend) begin
-          for (int ch = 0; ch < ChanPerGroup; ch++) begin
-            error = real'(signed'(out_vec.data[8*ch+:8])) - item.ideal[ch];
-            if (error < 0.0) begin
-              error = -error;
-            end
-            if (error > worst_error) begin
-              worst_error = error;
-            end
-            blend_channels++;
-            if (error <= 1.0) begin
-              within_one++;
-            end
-            if (error <= 2.0) begin
-              within_two++;
-            end else begin
-              beyond_two++;
-            end
-          end
-        end
+        account(item.low, out_vec.data[ActWordW-1:0]);
+        account(item.high, out_vec.data[2*ActWordW-1:ActWordW]);
       end
     end
   endtask
@@ -281,6 +391,7 @@ module tb_kb_interp;
     while (expected.size() > 0 && expected[$].cycle >= clear_cycle - longint'(Latency) + 1) begin
       void'(expected.pop_back());
     end
+    forget_replay();
   endtask
 
   task automatic pulse_reset();
@@ -288,6 +399,7 @@ module tb_kb_interp;
     rst_n = 1'b0;
     in_valid = 1'b0;
     expected.delete();
+    forget_replay();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -332,6 +444,91 @@ module tb_kb_interp;
     end
   endtask
 
+  // bubble before a step: 0 never, 1 sometimes, 2 always
+  function automatic bit bubble_of(int mode);
+    case (mode)
+      0: return 1'b0;
+      1: return ($urandom_range(2) == 0);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // One pass over pixels 0 to pixels - 1. A deformable INT4 pixel takes a stage_low step
+  // and its odd step.
+  task automatic deform_pass(int pixels, bit int4_layer, bit replay, bit replay_write, int bubbles);
+    for (int p = 0; p < pixels; p++) begin
+      if (int4_layer) begin
+        drive_stream(deform_sample(p, p == 0, 1'b1, 1'b1, replay, replay_write), bubble_of(bubbles
+                     ));
+      end
+      drive_stream(deform_sample(p, p == 0, int4_layer, 1'b0, replay, replay_write), bubble_of(
+                   bubbles));
+    end
+  endtask
+
+  // the live pass of the pair's first group, then the replay pass of its second
+  task automatic pass_pair(int pixels, bit int4_layer, int bubbles);
+    deform_pass(pixels, int4_layer, 1'b0, 1'b1, bubbles);
+    deform_pass(pixels, int4_layer, 1'b1, 1'b0, bubbles);
+  endtask
+
+  function automatic int random_pass_length();
+    case ($urandom_range(
+        5
+    ))
+      0: return 1;
+      1: return 2;
+      2: return 3;
+      3: return TilePixels;
+      default: return int'($urandom_range(TilePixels, 1));
+    endcase
+  endfunction
+
+  // mask scaling at its edges, with results worked out by hand
+  task automatic mask_edges();
+    kb_blend_in_t sample;
+    logic [7:0] value;
+    for (int n = 0; n < DirectedRepeats; n++) begin
+      // mask 0 removes every corner
+      sample = random_sample();
+      sample.pad = 1'b0;
+      sample.int4 = 1'b0;
+      sample.corner_valid = 4'($urandom);
+      sample.mask_en = 1'b1;
+      sample.mask = 8'd0;
+      drive_known(sample, '0);
+
+      // without a mask the weights sum to exactly one, so equal corners pass unchanged
+      sample = random_sample();
+      sample.pad = 1'b0;
+      sample.int4 = 1'b0;
+      sample.corner_valid = 4'hf;
+      sample.mask_en = 1'b0;
+      sample.frac_x = FracW'($urandom_range(63, 1));
+      sample.frac_y = FracW'($urandom);
+      sample.integer_pos = 1'b0;
+      value = 8'($urandom);
+      for (int i = 0; i < 4; i++) begin
+        sample.corner[i] = {ChanPerGroup{value}};
+      end
+      drive_known(sample, {ChanPerGroup{value}});
+
+      // mask 255 at an integer position scales 4096 to 4080: 127 stays, -128 becomes -127
+      sample.frac_x = '0;
+      sample.frac_y = '0;
+      sample.integer_pos = 1'b1;
+      sample.mask_en = 1'b1;
+      sample.mask = 8'd255;
+      sample.corner[0] = {ChanPerGroup{8'h7f}};
+      drive_known(sample, {ChanPerGroup{8'h7f}});
+      sample.corner[0] = {ChanPerGroup{8'h80}};
+      drive_known(sample, {ChanPerGroup{8'h81}});
+      sample.corner[0] = {ChanPerGroup{8'h40}};
+      drive_known(sample, {ChanPerGroup{8'h40}});
+    end
+    idle(4);
+  endtask
+
   initial begin
     int seed;
     int passed;
@@ -347,6 +544,7 @@ module tb_kb_interp;
     within_two = 0;
     beyond_two = 0;
     worst_error = 0.0;
+    forget_replay();
     clear = 1'b0;
     in_valid = 1'b0;
     in_sample = random_sample();
@@ -372,6 +570,8 @@ module tb_kb_interp;
     start_group("interp.mask_255");
     directed(4'b1111, 0, 63, 0, 63, 2, 0);
     directed(4'b1111, 0, 63, 0, 63, 2, 1);
+    start_group("interp.mask_edge_values");
+    mask_edges();
     start_group("interp.corner_max");
     directed(4'b1111, 0, 63, 0, 63, 0, 1);
     start_group("interp.corner_min");
@@ -392,6 +592,54 @@ module tb_kb_interp;
     end
     idle(4);
 
+    // replay of a live pass, back to back, with bubbles and one bubble per step
+    start_group("interp.replay");
+    for (int n = 0; n < PassPairs; n++) begin
+      pass_pair(random_pass_length(), 1'b0, n % 3);
+    end
+    idle(4);
+
+    // The replay step reads in the cycle in which the live step writes, so the word is
+    // forwarded. With a bubble it comes from the RAM.
+    start_group("interp.replay_one_pixel");
+    for (int n = 0; n < DirectedRepeats; n++) begin
+      pass_pair(1, 1'b0, 0);
+    end
+    for (int n = 0; n < DirectedRepeats; n++) begin
+      pass_pair(1, 1'b0, 1);
+    end
+    idle(4);
+
+    // deformable INT4 pixels with and without bubbles inside and between the pairs
+    start_group("interp.staging");
+    for (int n = 0; n < PassPairs / 3; n++) begin
+      deform_pass(random_pass_length(), 1'b1, 1'b0, 1'b0, n % 3);
+    end
+    idle(4);
+
+    start_group("interp.staging_replay");
+    for (int n = 0; n < PassPairs / 3; n++) begin
+      pass_pair(random_pass_length(), 1'b1, n % 3);
+    end
+    for (int n = 0; n < DirectedRepeats; n++) begin
+      pass_pair(1, 1'b1, n % 2);
+    end
+    idle(4);
+
+    // standard steps between deformable passes, and a clear inside a live pass
+    start_group("interp.mixed_modes");
+    for (int n = 0; n < 40; n++) begin
+      for (int s = 0; s < 8; s++) begin
+        drive_stream(random_sample(), bubble_of(1));
+      end
+      pass_pair(random_pass_length(), 1'(n % 2), 1);
+      if (n == 20) begin
+        deform_pass(5, 1'b1, 1'b0, 1'b1, 0);
+        pulse_clear();
+      end
+    end
+    idle(4);
+
     // random stream with bubbles, a clear and a reset in mid-traffic
     start_group("interp.random");
     for (int n = 0; n < RandomSamples; n++) begin
@@ -405,6 +653,12 @@ module tb_kb_interp;
         drive(random_sample());
         start_group("interp.random_after_reset");
       end
+    end
+    idle(4);
+
+    start_group("interp.replay_after_reset");
+    for (int n = 0; n < 20; n++) begin
+      pass_pair(random_pass_length(), 1'(n % 2), n % 3);
     end
     idle(8);
 
