@@ -16,15 +16,12 @@ module kb_interp
   localparam int unsigned ScaledW = WeightW + MaskW;
   localparam int unsigned MaskShift = 8;
   localparam int unsigned ByteW = 8;
-  localparam int unsigned ProductW = ByteW + WeightW + 1;
-  localparam int unsigned BlendW = ProductW + 2;
   localparam int unsigned BlendShift = 2 * FracW;
+  localparam int unsigned BlendW = BlendShift + ByteW;
   localparam logic [FracW:0] FracOne = 7'd64;
   localparam logic [MaskW-1:0] MaskOne = 9'd256;
   localparam logic [ScaledW-1:0] MaskRound = ScaledW'(128);
   localparam logic signed [BlendW-1:0] BlendRound = BlendW'(2048);
-  localparam logic signed [BlendW-1:0] OutMax = BlendW'(127);
-  localparam logic signed [BlendW-1:0] OutMin = -BlendW'(128);
 
   // replay RAM, one pass of two 16-channel samples per pixel
   localparam int unsigned ReplayWords = 2 * TilePixels;
@@ -194,27 +191,16 @@ module kb_interp
     end
   end
 
-  // blend, one channel per byte
+  // The corner weights sum to at most 4096, so the rounded blend lies in -128 to 127
+  // and the clamp of the arithmetic never acts. The sum fits BlendW bits.
   always_comb begin
-    logic signed [ProductW-1:0] sample;
-    logic signed [ProductW-1:0] weight;
-    logic signed [  BlendW-1:0] sum;
-    logic signed [  BlendW-1:0] rounded;
+    logic signed [BlendW-1:0] product[Corners];
     for (int ch = 0; ch < ChanPerGroup; ch++) begin
-      sum = '0;
       for (int i = 0; i < Corners; i++) begin
-        sample = ProductW'(signed'(corner_q1[i][ByteW*ch+:ByteW]));
-        weight = ProductW'(blend_weight_q1[i]);
-        sum = sum + BlendW'(sample * weight);
+        product[i] = BlendW'(signed'(corner_q1[i][ByteW*ch+:ByteW])) * BlendW'(blend_weight_q1[i]);
       end
-      rounded = (sum + BlendRound) >>> BlendShift;
-      if (rounded > OutMax) begin
-        blend_d2[ByteW*ch+:ByteW] = OutMax[ByteW-1:0];
-      end else if (rounded < OutMin) begin
-        blend_d2[ByteW*ch+:ByteW] = OutMin[ByteW-1:0];
-      end else begin
-        blend_d2[ByteW*ch+:ByteW] = rounded[ByteW-1:0];
-      end
+      blend_d2[ByteW*ch+:ByteW] = ByteW'(
+          (product[0] + product[1] + product[2] + product[3] + BlendRound) >>> BlendShift);
     end
   end
 

@@ -211,6 +211,11 @@ module kb_interp_chk
         |-> blend_weight_q1[i] == '0 && corner_q1[i] == '0);
   end
 
+  // The blend has no clamp, which holds while the weights sum to at most one.
+  a_weight_sum :
+  assert property (in_valid_q1 && blend_q1 |-> 32'(blend_weight_q1[0]) + 32'(blend_weight_q1[1])
+      + 32'(blend_weight_q1[2]) + 32'(blend_weight_q1[3]) <= 32'd4096);
+
   // INT4 staging: a stage_low step is followed by the odd step of the same pixel
   a_stage_partner :
   assert property (gather_interp_valid_i && low_pending_q
