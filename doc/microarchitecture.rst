@@ -117,7 +117,7 @@ In the deformable phase output-channel groups run in pairs. The pair's first gro
 
 A deformable INT4 block covers two channel groups, which need eight corner reads. Each pixel therefore takes two steps: the even group's sample (tag ``stage_low``) fills a staging register after the interpolator, and the odd group's sample, which carries the pass and accumulator tags, completes the 256-bit vector that the array takes. The array fires at most every other cycle, 512 MACs per cycle. The odd step of a layer with an odd number of groups is a zero sample that fetches nothing.
 
-The replay RAM holds one pass, 128 pixels of two 16-channel samples, in a 1R1W memory addressed by pixel and half. A replay step reads the word that its live step wrote at least one pass earlier. A read and a write of one address in the same cycle, possible only in a one-pixel pass, is forwarded.
+The replay RAM holds one pass, 128 pixels of two 16-channel samples, in a 1R1W memory addressed by pixel and half. A replay step reads the word that its live step wrote at least one pass earlier. The RAM is written from the interpolator's output register, one cycle after the blend, to keep the macro's setup time off the blend path. In a one- or two-pixel pass a replay read can come before the write of its word, and the word is then forwarded from the output register or from a 128-bit register that captures the word written in the cycle of the read.
 
 Offset buffer
 ~~~~~~~~~~~~~
