@@ -9,32 +9,72 @@ module kb_acc_hazard
     input  logic         head_issue_i
 );
 
-  logic issued_q;
-  logic issued_parity_q;
+  typedef struct packed {
+    logic              c_buffer;
+    logic              bank;
+    logic [PixelW-1:0] pixel;
+  } issued_t;
+
+  logic    head_bank;
+  logic    head_reads;
+  logic    bank_busy;
+  logic    pixel_busy;
+
+  logic    issued_valid_d0;
+  issued_t issued_d0;
+  logic    issued_valid_q1;
+  issued_t issued_q1;
+  logic    issued_valid_q2;
+  issued_t issued_q2;
 
   // verilator lint_off UNUSEDSIGNAL
   kb_step_tag_t unused_tag;
-  assign unused_tag   = head_tag_i;
+  assign unused_tag = head_tag_i;
   // verilator lint_on UNUSEDSIGNAL
 
-  // same-parity steps on consecutive cycles would meet on one accumulator bank
-  assign head_clear_o = !issued_q || (head_tag_i.pixel[0] != issued_parity_q);
+  // bank of the head within its buffer
+  assign head_bank = head_tag_i.acc_map_low ? head_tag_i.pixel[0] : head_tag_i.pixel[1];
+
+  // First-pass steps write without reading, and every later reader is checked against them
+  // when it reaches the head, so they need no check of their own.
+  assign head_reads = !head_tag_i.first_pass && !head_tag_i.stage_low;
+
+  // the step issued two cycles earlier writes when the head would read
+  assign bank_busy = issued_valid_q2 && (issued_q2.c_buffer == head_tag_i.c_buffer)
+      && (issued_q2.bank == head_bank);
+
+  // the head would read a sum whose write is still in flight
+  assign pixel_busy = (issued_valid_q1 && (issued_q1.c_buffer == head_tag_i.c_buffer)
+      && (issued_q1.pixel == head_tag_i.pixel))
+      || (issued_valid_q2 && (issued_q2.c_buffer == head_tag_i.c_buffer)
+      && (issued_q2.pixel == head_tag_i.pixel));
+
+  assign head_clear_o = !head_reads || !(bank_busy || pixel_busy);
+
+  // accumulating steps of the last two cycles, staging steps excluded
+  assign issued_valid_d0 = head_issue_i && !head_tag_i.stage_low;
+
+  assign issued_d0 = '{c_buffer: head_tag_i.c_buffer, bank: head_bank, pixel: head_tag_i.pixel};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issued_q <= 1'b0;
+      issued_valid_q1 <= 1'b0;
+      issued_valid_q2 <= 1'b0;
     end else if (cmd_all_clear_i) begin
-      issued_q <= 1'b0;
+      issued_valid_q1 <= 1'b0;
+      issued_valid_q2 <= 1'b0;
     end else begin
-      issued_q <= head_issue_i;
+      issued_valid_q1 <= issued_valid_d0;
+      issued_valid_q2 <= issued_valid_q1;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_parity_q <= 1'b0;
-    end else if (head_issue_i) begin
-      issued_parity_q <= head_tag_i.pixel[0];
+  always_ff @(posedge clk_i) begin
+    if (issued_valid_d0) begin
+      issued_q1 <= issued_d0;
+    end
+    if (issued_valid_q1) begin
+      issued_q2 <= issued_q1;
     end
   end
 

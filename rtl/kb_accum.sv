@@ -24,67 +24,95 @@ module kb_accum
 
   typedef logic [ArrayCols-1:0][AccW-1:0] acc_word_t;
 
-  logic                      mac_read;
-  logic      [    BankW-1:0] mac_read_bank;
-  logic                      mac_write;
-  logic      [    BankW-1:0] mac_write_bank;
-  logic      [    BankW-1:0] vpu_read_bank;
-  logic      [    BankW-1:0] vpu_read_bank_q;
+  typedef struct packed {
+    logic [BankW-1:0]     bank;
+    logic [WordAddrW-1:0] addr;
+  } acc_slot_t;
+
+  logic                      read_map_low;
+  logic                      write_map_low;
+  logic      [          1:0] map_low_q;
+
+  logic                      mac_read_d0;
+  acc_slot_t                 mac_read_slot_d0;
+  logic                      mac_write_d2;
+  acc_slot_t                 mac_write_slot_d2;
+  logic                      vpu_read_d0;
+  acc_slot_t                 vpu_read_slot_d0;
 
   logic      [    Banks-1:0] bank_req;
   logic      [    Banks-1:0] bank_we;
-  logic      [WordAddrW-1:0] bank_addr        [Banks];
-  acc_word_t                 bank_rdata       [Banks];
+  logic      [WordAddrW-1:0] bank_addr         [Banks];
+  acc_word_t                 bank_rdata        [Banks];
 
-  acc_word_t                 old_sum;
-  acc_word_t                 csa_sum;
-  acc_word_t                 new_sum;
+  logic                      read_valid_q1;
+  logic                      read_first_q1;
+  logic      [    BankW-1:0] read_bank_q1;
+  logic      [    BankW-1:0] vpu_read_bank_q1;
+  acc_word_t                 old_sum_d1;
+  acc_word_t                 old_sum_q2;
+  acc_word_t                 csa_sum_q2;
+  acc_word_t                 new_sum_d2;
 
   logic                      c_ready_q;
   logic                      c_ready_buffer_q;
 
-  // bank of each access, {buffer, pixel[0]}
-  assign mac_read = mac_acc_read_valid_i && !mac_acc_read_i.first_pass;
-  assign mac_read_bank = {mac_acc_read_i.c_buffer, mac_acc_read_i.pixel[0]};
-  assign mac_write = mac_acc_csa_valid_i && !cmd_all_clear_i;
-  assign mac_write_bank = {mac_acc_csa_i.c_buffer, mac_acc_csa_i.pixel[0]};
-  assign vpu_read_bank = {vpu_acc_rd_buffer_i, vpu_acc_rd_pixel_i[0]};
+  // Bank and word of a pixel in its buffer. Pixel bit 1 picks the bank, so that the pixels
+  // two steps apart in a run differ. Deformable INT4 steps arrive every other cycle, and
+  // there bit 0 does the same for neighbouring pixels.
+  function automatic acc_slot_t slot_of(logic buffer, logic [PixelW-1:0] pixel, logic map_low);
+    acc_slot_t slot;
+    if (map_low) begin
+      slot.bank = {buffer, pixel[0]};
+      slot.addr = pixel[PixelW-1:1];
+    end else begin
+      slot.bank = {buffer, pixel[1]};
+      slot.addr = {pixel[PixelW-1:2], pixel[0]};
+    end
+    return slot;
+  endfunction
 
-  // The parity rule keeps the array's read and write on different banks, and the
-  // command processor keeps the post-processor on the other buffer, so no bank sees two
-  // requests. The write takes priority in the address mux only to keep it short.
+  // The array's read and write structs carry no acc_map_low, so every step is mapped by
+  // pixel bit 1 until they do.
+  assign read_map_low  = 1'b0;
+  assign write_map_low = 1'b0;
+
+  // map of each buffer, taken at its first pass so the post-processor reads the same banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_low_q <= '0;
+    end else if (mac_write_d2 && mac_acc_csa_i.first_pass) begin
+      map_low_q[mac_acc_csa_i.c_buffer] <= write_map_low;
+    end
+  end
+
+  // requests of the three ports
+  assign mac_read_d0 = mac_acc_read_valid_i && !mac_acc_read_i.first_pass;
+  assign mac_read_slot_d0 = slot_of(mac_acc_read_i.c_buffer, mac_acc_read_i.pixel, read_map_low);
+  assign mac_write_d2 = mac_acc_csa_valid_i && !cmd_all_clear_i;
+  assign mac_write_slot_d2 = slot_of(mac_acc_csa_i.c_buffer, mac_acc_csa_i.pixel, write_map_low);
+  assign vpu_read_d0 = vpu_acc_rd_valid_i;
+  assign vpu_read_slot_d0 = slot_of(
+      vpu_acc_rd_buffer_i, vpu_acc_rd_pixel_i, map_low_q[vpu_acc_rd_buffer_i]
+  );
+
+  // The hazard rule keeps the array's read off the bank being written, and the command
+  // processor keeps the post-processor on the other buffer, so no bank sees two requests.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
       bank_req[b]  = 1'b0;
       bank_we[b]   = 1'b0;
-      bank_addr[b] = mac_acc_read_i.pixel[PixelW-1:1];
-      if (mac_write && (mac_write_bank == BankW'(b))) begin
+      bank_addr[b] = mac_read_slot_d0.addr;
+      if (mac_write_d2 && (mac_write_slot_d2.bank == BankW'(b))) begin
         bank_req[b]  = 1'b1;
         bank_we[b]   = 1'b1;
-        bank_addr[b] = mac_acc_csa_i.pixel[PixelW-1:1];
-      end else if (mac_read && (mac_read_bank == BankW'(b))) begin
+        bank_addr[b] = mac_write_slot_d2.addr;
+      end else if (mac_read_d0 && (mac_read_slot_d0.bank == BankW'(b))) begin
         bank_req[b] = 1'b1;
-      end else if (vpu_acc_rd_valid_i && (vpu_read_bank == BankW'(b))) begin
+      end else if (vpu_read_d0 && (vpu_read_slot_d0.bank == BankW'(b))) begin
         bank_req[b]  = 1'b1;
-        bank_addr[b] = vpu_acc_rd_pixel_i[PixelW-1:1];
+        bank_addr[b] = vpu_read_slot_d0.addr;
       end
-    end
-  end
-
-  // read-modify-write, one 3:2 row and one carry-propagate add per channel
-  assign old_sum = mac_acc_csa_i.first_pass ? '0 : bank_rdata[mac_write_bank];
-
-  // taken whole, because a member named sum cannot be indexed in place by every tool
-  assign csa_sum = mac_acc_csa_i.sum;
-
-  always_comb begin
-    logic [AccW-1:0] row_sum;
-    logic [AccW-1:0] row_carry;
-    for (int c = 0; c < ArrayCols; c++) begin
-      row_sum = old_sum[c] ^ csa_sum[c] ^ mac_acc_csa_i.carry[c];
-      row_carry = ((old_sum[c] & csa_sum[c]) | (old_sum[c] & mac_acc_csa_i.carry[c])
-          | (csa_sum[c] & mac_acc_csa_i.carry[c])) << 1;
-      new_sum[c] = row_sum + row_carry;
     end
   end
 
@@ -97,33 +125,73 @@ module kb_accum
         .req_i  (bank_req[b]),
         .we_i   (bank_we[b]),
         .addr_i (bank_addr[b]),
-        .wdata_i(new_sum),
+        .wdata_i(new_sum_d2),
         .rdata_o(bank_rdata[b])
     );
   end
 
-  // post-processor read data
-  always_ff @(posedge clk_i) begin
-    if (vpu_acc_rd_valid_i) begin
-      vpu_read_bank_q <= vpu_read_bank;
+  // stage 1, old sum
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q1 <= 1'b0;
+    end else begin
+      read_valid_q1 <= mac_acc_read_valid_i && !cmd_all_clear_i;
     end
   end
 
-  assign acc_vpu_rd_data_o = bank_rdata[vpu_read_bank_q];
+  always_ff @(posedge clk_i) begin
+    if (mac_acc_read_valid_i) begin
+      read_first_q1 <= mac_acc_read_i.first_pass;
+      read_bank_q1  <= mac_read_slot_d0.bank;
+    end
+  end
+
+  assign old_sum_d1 = read_first_q1 ? '0 : bank_rdata[read_bank_q1];
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q1) begin
+      old_sum_q2 <= old_sum_d1;
+    end
+  end
+
+  // stage 2, one 3:2 row and one carry-propagate add per channel
+
+  // taken whole, because a member named sum cannot be indexed in place by every tool
+  assign csa_sum_q2 = mac_acc_csa_i.sum;
+
+  always_comb begin
+    logic [AccW-1:0] row_sum;
+    logic [AccW-1:0] row_carry;
+    for (int c = 0; c < ArrayCols; c++) begin
+      row_sum = old_sum_q2[c] ^ csa_sum_q2[c] ^ mac_acc_csa_i.carry[c];
+      row_carry = ((old_sum_q2[c] & csa_sum_q2[c]) | (old_sum_q2[c] & mac_acc_csa_i.carry[c])
+          | (csa_sum_q2[c] & mac_acc_csa_i.carry[c])) << 1;
+      new_sum_d2[c] = row_sum + row_carry;
+    end
+  end
+
+  // post-processor read data
+  always_ff @(posedge clk_i) begin
+    if (vpu_read_d0) begin
+      vpu_read_bank_q1 <= vpu_read_slot_d0.bank;
+    end
+  end
+
+  assign acc_vpu_rd_data_o = bank_rdata[vpu_read_bank_q1];
 
   // buffer ready after the write of the step tagged c_done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_ready_q <= 1'b0;
     end else begin
-      c_ready_q <= mac_write && mac_acc_csa_i.c_done;
+      c_ready_q <= mac_write_d2 && mac_acc_csa_i.c_done;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_ready_buffer_q <= 1'b0;
-    end else if (mac_write && mac_acc_csa_i.c_done) begin
+    end else if (mac_write_d2 && mac_acc_csa_i.c_done) begin
       c_ready_buffer_q <= mac_acc_csa_i.c_buffer;
     end
   end

@@ -64,6 +64,13 @@ module kb_mac_array
     end
   end
 
+  // The old sum is read as the step enters the input register, so that it is registered
+  // beside the carry-save pair and stage 2 starts from flops.
+  assign mac_acc_read_valid_o = interp_mac_valid_i;
+  assign mac_acc_read_o.pixel = interp_mac_i.tag.pixel;
+  assign mac_acc_read_o.c_buffer = interp_mac_i.tag.c_buffer;
+  assign mac_acc_read_o.first_pass = interp_mac_i.tag.first_pass;
+
   // input register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,11 +124,6 @@ module kb_mac_array
     );
   end
 
-  // the old sum is read while stage 1 runs
-  assign mac_acc_read_valid_o = valid_q1;
-  assign mac_acc_read_o.pixel = tag_q1.pixel;
-  assign mac_acc_read_o.c_buffer = tag_q1.c_buffer;
-  assign mac_acc_read_o.first_pass = tag_q1.first_pass;
 
   // stage 1 register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,7 +148,6 @@ module kb_mac_array
       };
     end
   end
-
 
   assign mac_acc_csa_valid_o = valid_q2;
   assign mac_acc_csa_o = csa_q2;

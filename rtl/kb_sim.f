@@ -12,6 +12,7 @@ rtl/chk/kb_gather_chk.sv
 rtl/chk/kb_interp_chk.sv
 rtl/chk/kb_mac_array_chk.sv
 rtl/chk/kb_accum_chk.sv
+rtl/chk/kb_acc_hazard_chk.sv
 rtl/chk/kb_vpu_chk.sv
 rtl/chk/kb_dma_chk.sv
 rtl/chk/kb_host_if_bind.sv
@@ -27,5 +28,6 @@ rtl/chk/kb_wgt_spad_bind.sv
 rtl/chk/kb_interp_bind.sv
 rtl/chk/kb_mac_array_bind.sv
 rtl/chk/kb_accum_bind.sv
+rtl/chk/kb_acc_hazard_bind.sv
 rtl/chk/kb_vpu_bind.sv
 rtl/chk/kb_dma_bind.sv

@@ -12,5 +12,8 @@ bind kb_accum kb_accum_chk u_kb_accum_chk (
     .acc_cmd_c_ready_o       (acc_cmd_c_ready_o),
     .acc_cmd_c_ready_buffer_o(acc_cmd_c_ready_buffer_o),
     .bank_req                (bank_req),
-    .bank_we                 (bank_we)
+    .bank_we                 (bank_we),
+    .read_map_low            (read_map_low),
+    .write_map_low           (write_map_low),
+    .map_low_q               (map_low_q)
 );

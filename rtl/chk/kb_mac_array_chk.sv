@@ -18,6 +18,44 @@ module kb_mac_array_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  typedef struct packed {
+    logic              valid;
+    logic              c_buffer;
+    logic              first_pass;
+    logic              map_low;
+    logic [PixelW-1:0] pixel;
+  } input_step_t;
+
+  input_step_t input_q1;
+  input_step_t input_q2;
+  logic        step_reads;
+
+  function automatic logic bank_of(logic [1:0] pixel_low, logic map_low);
+    return map_low ? pixel_low[0] : pixel_low[1];
+  endfunction
+
+  assign step_reads = interp_mac_valid_i && !interp_mac_i.tag.first_pass;
+
+  // steps that entered the array one and two cycles earlier
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      input_q1 <= '0;
+      input_q2 <= '0;
+    end else if (cmd_all_clear_i) begin
+      input_q1 <= '0;
+      input_q2 <= '0;
+    end else begin
+      input_q1 <= '{
+          valid: interp_mac_valid_i,
+          c_buffer: interp_mac_i.tag.c_buffer,
+          first_pass: interp_mac_i.tag.first_pass,
+          map_low: interp_mac_i.tag.acc_map_low,
+          pixel: interp_mac_i.tag.pixel
+      };
+      input_q2 <= input_q1;
+    end
+  end
+
   default clocking cb @(posedge clk_i);
   endclocking
 
@@ -46,15 +84,23 @@ module kb_mac_array_chk
   a_csa_known :
   assert property (mac_acc_csa_valid_o |-> !$isunknown(mac_acc_csa_o));
 
-  // accumulator parity rule at the array input
-  a_parity_rule :
-  assert property (interp_mac_valid_i && $past(
-      interp_mac_valid_i
-  ) && !$past(
-      cmd_all_clear_i
-  ) |-> interp_mac_i.tag.pixel[0] != $past(
-      interp_mac_i.tag.pixel[0]
+  // accumulator rules at the array input, where every step arrives at fixed latency
+  a_acc_bank_rule :
+  assert property (step_reads && input_q2.valid && (input_q2.c_buffer == interp_mac_i.tag.c_buffer)
+      |-> bank_of(
+      input_q2.pixel[1:0], input_q2.map_low
+  ) != bank_of(
+      interp_mac_i.tag.pixel[1:0], interp_mac_i.tag.acc_map_low
   ));
+
+  a_acc_pixel_rule :
+  assert property (step_reads |-> !(input_q1.valid
+      && (input_q1.c_buffer == interp_mac_i.tag.c_buffer) && (input_q1.pixel == interp_mac_i.tag.pixel))
+      && !(input_q2.valid && (input_q2.c_buffer == interp_mac_i.tag.c_buffer)
+      && (input_q2.pixel == interp_mac_i.tag.pixel)));
+
+  a_no_staging_step :
+  assert property (interp_mac_valid_i |-> !interp_mac_i.tag.stage_low);
 
   // A row written in the cycle a pass-start step takes the shadow block lands after the copy,
   // so the feeder may start the next block there. Completeness of each block is checked at
@@ -69,20 +115,19 @@ module kb_mac_array_chk
       interp_mac_valid_i && interp_mac_i.tag.pass_start
   ));
 
-  // read in stage 1, carry-save pair one cycle later
-  a_fire_is_read :
-  assert property (mac_host_fire_o == mac_acc_read_valid_o);
+  // read at the input, carry-save pair two cycles later
+  a_read_is_input :
+  assert property (mac_acc_read_valid_o == interp_mac_valid_i);
+
+  a_fire_follows_read :
+  assert property (mac_host_fire_o == input_q1.valid);
 
   a_csa_follows_read :
-  assert property (!$past(cmd_all_clear_i) |-> mac_acc_csa_valid_o == $past(mac_acc_read_valid_o));
+  assert property (mac_acc_csa_valid_o == input_q2.valid);
 
   a_csa_matches_read :
-  assert property (mac_acc_csa_valid_o |-> mac_acc_csa_o.pixel == $past(
-      mac_acc_read_o.pixel
-  ) && mac_acc_csa_o.c_buffer == $past(
-      mac_acc_read_o.c_buffer
-  ) && mac_acc_csa_o.first_pass == $past(
-      mac_acc_read_o.first_pass
-  ));
+  assert property (mac_acc_csa_valid_o |-> (mac_acc_csa_o.pixel == input_q2.pixel)
+      && (mac_acc_csa_o.c_buffer == input_q2.c_buffer)
+      && (mac_acc_csa_o.first_pass == input_q2.first_pass));
 
 endmodule

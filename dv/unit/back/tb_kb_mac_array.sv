@@ -41,8 +41,9 @@ module tb_kb_mac_array;
   string                       group_order    [        $];
   int                          group_checks   [string];
   int                          group_errors   [string];
-  bit                          last_parity;
-  bit                          last_valid;
+  bit                          recent_valid   [2];
+  logic         [  PixelW-1:0] recent_pixel   [2];
+  bit                          recent_buffer  [2];
 
   kb_mac_array u_dut (
     .clk_i                (clk),
@@ -154,20 +155,52 @@ module tb_kb_mac_array;
             end
           end
         end
+        // the steps that entered in the cycle before a clear are dropped with it
+        if (clear) begin
+          reads.delete();
+        end
       end
     end
   endtask
 
+  // The accumulator rules: a reading step keeps off the bank written by the step two
+  // cycles ahead, and off a pixel whose write is still in flight.
+  function automatic bit may_enter(kb_step_tag_t tag);
+    if (tag.first_pass) begin
+      return 1'b1;
+    end
+    if (recent_valid[1] && (recent_buffer[1] == tag.c_buffer)
+        && (recent_pixel[1][1] == tag.pixel[1])) begin
+      return 1'b0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (recent_valid[k] && (recent_buffer[k] == tag.c_buffer) && (recent_pixel[k] == tag.pixel)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void note_cycle(bit valid, kb_step_tag_t tag);
+    recent_valid[1]  = recent_valid[0];
+    recent_pixel[1]  = recent_pixel[0];
+    recent_buffer[1] = recent_buffer[0];
+    recent_valid[0]  = valid;
+    recent_pixel[0]  = tag.pixel;
+    recent_buffer[0] = tag.c_buffer;
+  endfunction
+
   task automatic write_shadow(logic [3:0] row, weight_row_t data);
     @(negedge clk);
     step_valid = 1'b0;
-    last_valid = 1'b0;
+    note_cycle(1'b0, '0);
     shadow_we = 1'b1;
     shadow_row = row;
     shadow_data = data;
     shadow_model[row] = data;
     @(negedge clk);
     shadow_we = 1'b0;
+    note_cycle(1'b0, '0);
   endtask
 
   function automatic weight_row_t random_row(int mode);
@@ -212,14 +245,14 @@ module tb_kb_mac_array;
       shadow_we = 1'b0;
       vec.tag = '0;
       vec.tag.pixel = PixelW'(p);
-      if ((last_valid && (last_parity == vec.tag.pixel[0])) || ($urandom_range(5) == 0)) begin
+      vec.tag.c_buffer = buffer;
+      vec.tag.first_pass = first;
+      if (!may_enter(vec.tag) || ($urandom_range(5) == 0)) begin
         step_valid = 1'b0;
-        last_valid = 1'b0;
+        note_cycle(1'b0, '0);
         continue;
       end
-      vec.tag.c_buffer = buffer;
       vec.tag.pass_start = (p == 0);
-      vec.tag.first_pass = first;
       vec.tag.c_done = done && (p == pixels - 1);
       vec.int4 = int4;
       vec.data = random_data(data_mode);
@@ -234,15 +267,14 @@ module tb_kb_mac_array;
       end
       step_valid = 1'b1;
       step = vec;
-      last_valid = 1'b1;
-      last_parity = vec.tag.pixel[0];
+      note_cycle(1'b1, vec.tag);
       expected.push_back(expect_of(vec));
       steps_sent++;
       p++;
     end
     @(negedge clk);
     step_valid = 1'b0;
-    last_valid = 1'b0;
+    note_cycle(1'b0, '0);
   endtask
 
   initial begin
@@ -257,8 +289,11 @@ module tb_kb_mac_array;
     swaps_seen = 0;
     fires_seen = 0;
     steps_sent = 0;
-    last_valid = 1'b0;
-    last_parity = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      recent_valid[k]  = 1'b0;
+      recent_pixel[k]  = '0;
+      recent_buffer[k] = 1'b0;
+    end
     clear = 1'b0;
     step_valid = 1'b0;
     step = '0;
