@@ -18,6 +18,8 @@ module kb_mac_array
 );
 
   localparam int unsigned ByteW = 8;
+  localparam int unsigned NibbleW = 4;
+  localparam int unsigned HighActW = ByteW + NibbleW;
 
   typedef logic [ArrayCols-1:0][ByteW-1:0] weight_row_t;
 
@@ -38,6 +40,9 @@ module kb_mac_array
   step_info_t                                             tag_q1;
   logic        [2*ActWordW-1:0]                           act_q1;
   logic                                                   int4_q1;
+  logic        [ ArrayRows-1:0][    ByteW-1:0]            low_act_s1;
+  logic        [ ArrayRows-1:0][    ByteW-1:0]            low_last_s1;
+  logic        [ ArrayRows-1:0][ HighActW-1:0]            high_act_s1;
   logic        [ ArrayCols-1:0][ArrayRows-1:0][ByteW-1:0] column_weight_s1;
   logic        [ ArrayCols-1:0][     AccW-1:0]            sum_d2;
   logic        [ ArrayCols-1:0][     AccW-1:0]            carry_d2;
@@ -106,6 +111,19 @@ module kb_mac_array
   end
 
   // stage 1, multiply and reduce
+
+  // Operands shared by the columns. In INT8 mode the high half repeats the low activation,
+  // so scaling it by 16 here puts the high nibble's products in place.
+  always_comb begin
+    logic [ByteW-1:0] high_act;
+    for (int r = 0; r < ArrayRows; r++) begin
+      low_act_s1[r] = act_q1[ByteW*r+:ByteW];
+      low_last_s1[r] = low_act_s1[r] ^ {ByteW{int4_q1}};
+      high_act = act_q1[ActWordW+ByteW*r+:ByteW];
+      high_act_s1[r] = int4_q1 ? HighActW'(signed'(high_act)) : {high_act, {NibbleW{1'b0}}};
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < ArrayCols; c++) begin
       for (int r = 0; r < ArrayRows; r++) begin
@@ -116,14 +134,15 @@ module kb_mac_array
 
   for (genvar c = 0; c < ArrayCols; c++) begin : g_column
     kb_mac_column u_column (
-        .int4_i  (int4_q1),
-        .act_i   (act_q1),
-        .weight_i(column_weight_s1[c]),
-        .sum_o   (sum_d2[c]),
-        .carry_o (carry_d2[c])
+        .int4_i    (int4_q1),
+        .low_i     (low_act_s1),
+        .low_last_i(low_last_s1),
+        .high_i    (high_act_s1),
+        .weight_i  (column_weight_s1[c]),
+        .sum_o     (sum_d2[c]),
+        .carry_o   (carry_d2[c])
     );
   end
-
 
   // stage 1 register
   always_ff @(posedge clk_i or negedge rst_ni) begin

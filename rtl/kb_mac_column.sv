@@ -1,56 +1,89 @@
 module kb_mac_column
   import kb_pkg::*;
-(
-    input  logic                       int4_i,
-    input  logic [2*ActWordW-1:0]      act_i,
-    input  logic [ ArrayRows-1:0][7:0] weight_i,
-    output logic [      AccW-1:0]      sum_o,
-    output logic [      AccW-1:0]      carry_o
+#(
+    localparam int unsigned HighActW = 12
+) (
+    input  logic                               int4_i,
+    input  logic [ArrayRows-1:0][         7:0] low_i,
+    input  logic [ArrayRows-1:0][         7:0] low_last_i,
+    input  logic [ArrayRows-1:0][HighActW-1:0] high_i,
+    input  logic [ArrayRows-1:0][         7:0] weight_i,
+    output logic [     AccW-1:0]               sum_o,
+    output logic [     AccW-1:0]               carry_o
 );
 
   localparam int unsigned ByteW = 8;
   localparam int unsigned NibbleW = 4;
-  localparam int unsigned ProductW = 13;
-  localparam int unsigned Operands = 2 * ArrayRows;
-  localparam int unsigned Levels = $clog2(Operands) - 1;
+  localparam int unsigned RowsPerRow = 2 * NibbleW;
+  localparam int unsigned Extras = 2 * ArrayRows;
+  localparam int unsigned Operands = RowsPerRow * ArrayRows + Extras + 1;
 
-  logic signed [ProductW-1:0] low_product [ArrayRows];
-  logic signed [ProductW-1:0] high_product[ArrayRows];
-  logic        [    AccW-1:0] operand     [ Operands];
+  // Each partial-product row is a signed value with its sign bit inverted, which reads it
+  // as unsigned plus -2^(width-1). The sum of those offsets is added once as a constant.
+  localparam logic [AccW-1:0] RowOffsets = AccW'(ArrayRows * (((1 << NibbleW) - 1) * (
+      (1 << (ByteW - 1)) + (1 << (HighActW - 1)))));
+  localparam logic [AccW-1:0] Correction = -RowOffsets;
 
-  // two 8x4 products per row
-  always_comb begin
-    logic signed [ProductW-1:0] act_low;
-    logic signed [ProductW-1:0] act_high;
-    logic signed [ProductW-1:0] weight_low;
-    logic signed [ProductW-1:0] weight_high;
-    for (int r = 0; r < ArrayRows; r++) begin
-      act_low = ProductW'(signed'(act_i[ByteW*r+:ByteW]));
-      act_high = ProductW'(signed'(act_i[ActWordW+ByteW*r+:ByteW]));
-      weight_low = ProductW'(signed'({int4_i && weight_i[r][NibbleW-1], weight_i[r][NibbleW-1:0]}));
-      weight_high = ProductW'(signed'(weight_i[r][ByteW-1:NibbleW]));
-      low_product[r] = act_low * weight_low;
-      high_product[r] = act_high * weight_high;
+  logic [AccW-1:0] operand[Operands];
+
+  function automatic int unsigned reduced(int unsigned count);
+    return 2 * (count / 3) + count % 3;
+  endfunction
+
+  function automatic int unsigned count_at(int unsigned level);
+    int unsigned count;
+    count = Operands;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = reduced(count);
     end
+    return count;
+  endfunction
+
+  function automatic int unsigned levels_for(int unsigned operands);
+    int unsigned count;
+    int unsigned levels;
+    count  = operands;
+    levels = 0;
+    while (count > 2) begin
+      count = reduced(count);
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned Levels = levels_for(Operands);
+
+  // Partial products. The low nibble multiplies the row's own activation, and its top bit
+  // weighs -8 in INT4 mode, which low_last_i carries as the complement plus one. The high
+  // nibble multiplies high_i, the activation already scaled by 16 in INT8 mode, and its top
+  // bit always weighs -8, taken as the complement of high_i plus one.
+  always_comb begin
+    logic [ByteW-1:0] low_row;
+    logic [HighActW-1:0] high_row;
+    for (int r = 0; r < ArrayRows; r++) begin
+      for (int j = 0; j < NibbleW; j++) begin
+        low_row = ((j == NibbleW - 1) ? low_last_i[r] : low_i[r]) & {ByteW{weight_i[r][j]}};
+        operand[RowsPerRow*r+j] = AccW'({!low_row[ByteW-1], low_row[ByteW-2:0]}) << j;
+        high_row = ((j == NibbleW - 1) ? ~high_i[r] : high_i[r])
+            & {HighActW{weight_i[r][NibbleW+j]}};
+        operand[RowsPerRow*r+NibbleW+j] = AccW'({!high_row[HighActW-1], high_row[HighActW-2:0]})
+            << j;
+      end
+      operand[RowsPerRow*ArrayRows+2*r] = AccW'(int4_i && weight_i[r][NibbleW-1]) << (NibbleW - 1);
+      operand[RowsPerRow*ArrayRows+2*r+1] = AccW'(weight_i[r][ByteW-1]) << (NibbleW - 1);
+    end
+    operand[Operands-1] = Correction;
   end
 
-  // In INT8 mode the high product is the upper nibble's and carries a weight of 16.
-  always_comb begin
-    for (int r = 0; r < ArrayRows; r++) begin
-      operand[2*r]   = AccW'(low_product[r]);
-      operand[2*r+1] = int4_i ? AccW'(high_product[r]) : AccW'(high_product[r]) << NibbleW;
-    end
-  end
-
-  // 4:2 compressor tree, two 3:2 rows per level
+  // carry-save tree of 3:2 rows
   always_comb begin
     logic [AccW-1:0] level[Levels+1][Operands];
-    logic [AccW-1:0] first_sum;
-    logic [AccW-1:0] first_carry;
     logic [AccW-1:0] a;
     logic [AccW-1:0] b;
     logic [AccW-1:0] c;
-    logic [AccW-1:0] d;
+    a = '0;
+    b = '0;
+    c = '0;
     for (int l = 0; l <= Levels; l++) begin
       for (int i = 0; i < Operands; i++) begin
         level[l][i] = '0;
@@ -58,15 +91,15 @@ module kb_mac_column
     end
     level[0] = operand;
     for (int l = 0; l < Levels; l++) begin
-      for (int k = 0; k < (Operands >> (l + 2)); k++) begin
-        a = level[l][4*k];
-        b = level[l][4*k+1];
-        c = level[l][4*k+2];
-        d = level[l][4*k+3];
-        first_sum = a ^ b ^ c;
-        first_carry = ((a & b) | (a & c) | (b & c)) << 1;
-        level[l+1][2*k] = first_sum ^ first_carry ^ d;
-        level[l+1][2*k+1] = ((first_sum & first_carry) | (first_sum & d) | (first_carry & d)) << 1;
+      for (int k = 0; k < count_at(l) / 3; k++) begin
+        a = level[l][3*k];
+        b = level[l][3*k+1];
+        c = level[l][3*k+2];
+        level[l+1][2*k] = a ^ b ^ c;
+        level[l+1][2*k+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      for (int i = 0; i < count_at(l) % 3; i++) begin
+        level[l+1][2*(count_at(l)/3)+i] = level[l][3*(count_at(l)/3)+i];
       end
     end
     sum_o   = level[Levels][0];
