@@ -21,6 +21,16 @@ module kb_mac_array
   localparam int unsigned NibbleW = 4;
   localparam int unsigned HighActW = ByteW + NibbleW;
 
+  // Row operands of the columns: the activation of the low nibble, that of its top bit
+  // (negated in INT4 mode, where the bit weighs -8), the activation of the high nibble
+  // (scaled by 16 in INT8 mode) and its negation for the high nibble's top bit.
+  typedef struct packed {
+    logic [ByteW-1:0]    low;
+    logic [ByteW:0]      low_last;
+    logic [HighActW-1:0] high;
+    logic [HighActW:0]   high_last;
+  } row_operand_t;
+
   typedef logic [ArrayCols-1:0][ByteW-1:0] weight_row_t;
 
   typedef struct packed {
@@ -34,18 +44,18 @@ module kb_mac_array
   weight_row_t                                            active_q         [ArrayRows];
   logic                                                   swap_d0;
 
-  logic        [2*ActWordW-1:0]                           act_d0;
+  row_operand_t [ArrayRows-1:0]                           operand_d0;
+  row_operand_t [ArrayRows-1:0]                           operand_q1;
   logic                                                   valid_q1;
   logic                                                   swap_q1;
   step_info_t                                             tag_q1;
-  logic        [2*ActWordW-1:0]                           act_q1;
-  logic                                                   int4_q1;
-  logic        [ ArrayRows-1:0][    ByteW-1:0]            low_act_s1;
-  logic        [ ArrayRows-1:0][    ByteW-1:0]            low_last_s1;
-  logic        [ ArrayRows-1:0][ HighActW-1:0]            high_act_s1;
-  logic        [ ArrayCols-1:0][ArrayRows-1:0][ByteW-1:0] column_weight_s1;
-  logic        [ ArrayCols-1:0][     AccW-1:0]            sum_d2;
-  logic        [ ArrayCols-1:0][     AccW-1:0]            carry_d2;
+  logic         [ArrayRows-1:0][    ByteW-1:0]            low_s1;
+  logic         [ArrayRows-1:0][      ByteW:0]            low_last_s1;
+  logic         [ArrayRows-1:0][ HighActW-1:0]            high_s1;
+  logic         [ArrayRows-1:0][   HighActW:0]            high_last_s1;
+  logic         [ArrayCols-1:0][ArrayRows-1:0][ByteW-1:0] column_weight_s1;
+  logic         [ArrayCols-1:0][     AccW-1:0]            sum_d2;
+  logic         [ArrayCols-1:0][     AccW-1:0]            carry_d2;
 
   logic                                                   valid_q2;
   kb_acc_csa_t                                            csa_q2;
@@ -90,12 +100,20 @@ module kb_mac_array
     end
   end
 
-  // The high half carries the activation of each row's high product, which is the
-  // row's own channel in INT8 mode. The mux sits here once instead of in every column.
-  assign act_d0 = {
-    interp_mac_i.int4 ? interp_mac_i.data[2*ActWordW-1:ActWordW] : interp_mac_i.data[ActWordW-1:0],
-    interp_mac_i.data[ActWordW-1:0]
-  };
+  // Row operands, formed once for all columns so that stage 1 starts from flops. In INT8
+  // mode the high nibble multiplies the row's own activation.
+  always_comb begin
+    logic signed [ByteW-1:0] low;
+    logic signed [ByteW-1:0] high;
+    for (int r = 0; r < ArrayRows; r++) begin
+      low = signed'(interp_mac_i.data[ByteW*r+:ByteW]);
+      high = signed'(interp_mac_i.data[ActWordW+ByteW*r+:ByteW]);
+      operand_d0[r].low = low;
+      operand_d0[r].low_last = interp_mac_i.int4 ? -(ByteW + 1)'(low) : (ByteW + 1)'(low);
+      operand_d0[r].high = interp_mac_i.int4 ? HighActW'(high) : {low, {NibbleW{1'b0}}};
+      operand_d0[r].high_last = -(HighActW + 1)'(signed'(operand_d0[r].high));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (interp_mac_valid_i) begin
@@ -105,22 +123,18 @@ module kb_mac_array
           first_pass: interp_mac_i.tag.first_pass,
           c_done: interp_mac_i.tag.c_done
       };
-      act_q1 <= act_d0;
-      int4_q1 <= interp_mac_i.int4;
+      operand_q1 <= operand_d0;
     end
   end
 
   // stage 1, multiply and reduce
 
-  // Operands shared by the columns. In INT8 mode the high half repeats the low activation,
-  // so scaling it by 16 here puts the high nibble's products in place.
   always_comb begin
-    logic [ByteW-1:0] high_act;
     for (int r = 0; r < ArrayRows; r++) begin
-      low_act_s1[r] = act_q1[ByteW*r+:ByteW];
-      low_last_s1[r] = low_act_s1[r] ^ {ByteW{int4_q1}};
-      high_act = act_q1[ActWordW+ByteW*r+:ByteW];
-      high_act_s1[r] = int4_q1 ? HighActW'(signed'(high_act)) : {high_act, {NibbleW{1'b0}}};
+      low_s1[r] = operand_q1[r].low;
+      low_last_s1[r] = operand_q1[r].low_last;
+      high_s1[r] = operand_q1[r].high;
+      high_last_s1[r] = operand_q1[r].high_last;
     end
   end
 
@@ -134,13 +148,13 @@ module kb_mac_array
 
   for (genvar c = 0; c < ArrayCols; c++) begin : g_column
     kb_mac_column u_column (
-        .int4_i    (int4_q1),
-        .low_i     (low_act_s1),
-        .low_last_i(low_last_s1),
-        .high_i    (high_act_s1),
-        .weight_i  (column_weight_s1[c]),
-        .sum_o     (sum_d2[c]),
-        .carry_o   (carry_d2[c])
+        .low_i      (low_s1),
+        .low_last_i (low_last_s1),
+        .high_i     (high_s1),
+        .high_last_i(high_last_s1),
+        .weight_i   (column_weight_s1[c]),
+        .sum_o      (sum_d2[c]),
+        .carry_o    (carry_d2[c])
     );
   end
 

@@ -1,28 +1,27 @@
 module kb_mac_column
   import kb_pkg::*;
 #(
+    localparam int unsigned LowActW  = 8,
     localparam int unsigned HighActW = 12
 ) (
-    input  logic                               int4_i,
-    input  logic [ArrayRows-1:0][         7:0] low_i,
-    input  logic [ArrayRows-1:0][         7:0] low_last_i,
-    input  logic [ArrayRows-1:0][HighActW-1:0] high_i,
-    input  logic [ArrayRows-1:0][         7:0] weight_i,
-    output logic [     AccW-1:0]               sum_o,
-    output logic [     AccW-1:0]               carry_o
+    input logic [ArrayRows-1:0][LowActW-1:0] low_i,
+    input logic [ArrayRows-1:0][LowActW:0] low_last_i,
+    input logic [ArrayRows-1:0][HighActW-1:0] high_i,
+    input logic [ArrayRows-1:0][HighActW:0] high_last_i,
+    input logic [ArrayRows-1:0][7:0] weight_i,
+    output logic [AccW-1:0] sum_o,
+    output logic [AccW-1:0] carry_o
 );
 
-  localparam int unsigned ByteW = 8;
   localparam int unsigned NibbleW = 4;
   localparam int unsigned RowsPerRow = 2 * NibbleW;
-  localparam int unsigned Extras = 2 * ArrayRows;
-  localparam int unsigned Operands = RowsPerRow * ArrayRows + Extras + 1;
+  localparam int unsigned Operands = RowsPerRow * ArrayRows + 1;
 
   // Each partial-product row is a signed value with its sign bit inverted, which reads it
   // as unsigned plus -2^(width-1). The sum of those offsets is added once as a constant.
-  localparam logic [AccW-1:0] RowOffsets = AccW'(ArrayRows * (((1 << NibbleW) - 1) * (
-      (1 << (ByteW - 1)) + (1 << (HighActW - 1)))));
-  localparam logic [AccW-1:0] Correction = -RowOffsets;
+  localparam int unsigned RowOffset = ((1 << (NibbleW - 1)) - 1) * ((1 << (LowActW - 1)) + (
+      1 << (HighActW - 1))) + (1 << (NibbleW - 1)) * ((1 << LowActW) + (1 << HighActW));
+  localparam logic [AccW-1:0] Correction = -AccW'(ArrayRows * RowOffset);
 
   logic [AccW-1:0] operand[Operands];
 
@@ -53,24 +52,27 @@ module kb_mac_column
 
   localparam int unsigned Levels = levels_for(Operands);
 
-  // Partial products. The low nibble multiplies the row's own activation, and its top bit
-  // weighs -8 in INT4 mode, which low_last_i carries as the complement plus one. The high
-  // nibble multiplies high_i, the activation already scaled by 16 in INT8 mode, and its top
-  // bit always weighs -8, taken as the complement of high_i plus one.
+  // Partial products, four rows per nibble. The top bit of each nibble multiplies an
+  // operand that already carries the bit's sign, so every row is added.
   always_comb begin
-    logic [ByteW-1:0] low_row;
+    logic [ LowActW-1:0] low_row;
+    logic [   LowActW:0] low_last_row;
     logic [HighActW-1:0] high_row;
+    logic [  HighActW:0] high_last_row;
     for (int r = 0; r < ArrayRows; r++) begin
-      for (int j = 0; j < NibbleW; j++) begin
-        low_row = ((j == NibbleW - 1) ? low_last_i[r] : low_i[r]) & {ByteW{weight_i[r][j]}};
-        operand[RowsPerRow*r+j] = AccW'({!low_row[ByteW-1], low_row[ByteW-2:0]}) << j;
-        high_row = ((j == NibbleW - 1) ? ~high_i[r] : high_i[r])
-            & {HighActW{weight_i[r][NibbleW+j]}};
+      for (int j = 0; j < NibbleW - 1; j++) begin
+        low_row = low_i[r] & {LowActW{weight_i[r][j]}};
+        operand[RowsPerRow*r+j] = AccW'({!low_row[LowActW-1], low_row[LowActW-2:0]}) << j;
+        high_row = high_i[r] & {HighActW{weight_i[r][NibbleW+j]}};
         operand[RowsPerRow*r+NibbleW+j] = AccW'({!high_row[HighActW-1], high_row[HighActW-2:0]})
             << j;
       end
-      operand[RowsPerRow*ArrayRows+2*r] = AccW'(int4_i && weight_i[r][NibbleW-1]) << (NibbleW - 1);
-      operand[RowsPerRow*ArrayRows+2*r+1] = AccW'(weight_i[r][ByteW-1]) << (NibbleW - 1);
+      low_last_row = low_last_i[r] & {(LowActW + 1) {weight_i[r][NibbleW-1]}};
+      operand[RowsPerRow*r+NibbleW-1] = AccW'({!low_last_row[LowActW], low_last_row[LowActW-1:0]})
+          << (NibbleW - 1);
+      high_last_row = high_last_i[r] & {(HighActW + 1) {weight_i[r][2*NibbleW-1]}};
+      operand[RowsPerRow*r+2*NibbleW-1] = AccW'(
+          {!high_last_row[HighActW], high_last_row[HighActW-1:0]}) << (NibbleW - 1);
     end
     operand[Operands-1] = Correction;
   end
