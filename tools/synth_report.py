@@ -92,20 +92,39 @@ def cell_count(log):
     return note.group(1) if note else "unknown"
 
 
-def unit_paths(text):
-    """Table of the worst endpoints in each instance of the top."""
-    rows = ["%-16s %12s  %-60s %s" % ("instance", "slack_ps", "endpoint", "startpoint")]
-    instance = None
+def endpoints(text, instance=None):
+    """(instance, slack, endpoint, startpoint) of each endpoint line, the instance taken
+    from the section header or else from the endpoint's first path component."""
+    found = []
     for line in text.splitlines():
         header = re.match(r"^== (\S+)", line)
         if header:
             instance = header.group(1)
             continue
         path = re.match(r"^Endpoint (\S+), slack (\S+), from (\S+)", line)
-        if path and instance:
-            rows.append("%-16s %12s  %-60s %s" % (instance, path.group(2), path.group(1),
-                                                  path.group(3)))
-    return "\n".join(rows) + "\n"
+        if path:
+            unit = instance if instance else path.group(1).split("/")[0]
+            found.append((unit, float(path.group(2)), path.group(1), path.group(3)))
+    return found
+
+
+def endpoint_table(rows):
+    lines = ["%-16s %12s  %-60s %s" % ("instance", "slack_ps", "endpoint", "startpoint")]
+    for unit, slack, endpoint, startpoint in rows:
+        lines.append("%-16s %12.1f  %-60s %s" % (unit, slack, endpoint, startpoint))
+    return "\n".join(lines) + "\n"
+
+
+def unit_summary(rows):
+    """Worst slack of each instance, failing instances first."""
+    worst = {}
+    for unit, slack, endpoint, startpoint in rows:
+        if unit not in worst or slack < worst[unit][0]:
+            worst[unit] = (slack, endpoint, startpoint)
+    lines = ["%-16s %12s  %s" % ("instance", "worst_ps", "endpoint")]
+    for unit, (slack, endpoint, _) in sorted(worst.items(), key=lambda item: item[1][0]):
+        lines.append("%-16s %12.1f  %s" % (unit, slack, endpoint))
+    return "\n".join(lines) + "\n"
 
 
 def main():
@@ -146,16 +165,22 @@ def main():
     slack = re.search(r"(-?[\d.]+(?:e[+-]?\d+)?)", section(log, "worst-slack"))
     if not slack:
         sys.exit("synth_report: no worst slack in the log")
+    estimate = layout_estimate(log)
+    unit_rows = endpoints(section(log, "unit-paths"))
+    summary = unit_summary(unit_rows)
     with open(args.timing, "w") as report:
         report.write("worst_setup_slack_ps %s\n" % slack.group(1))
-        report.write("estimate_slack_ps %s\n" % layout_estimate(log))
+        report.write("estimate_slack_ps %s\n" % estimate)
         report.write("cells %s\n\n" % cell_count(log))
-        report.write(unit_paths(section(log, "unit-paths")))
+        report.write(summary)
+        report.write("\n")
+        report.write(endpoint_table(unit_rows))
         report.write("\n")
         report.write(section(log, "checks"))
 
     print(open(args.area).read(), end="")
-    print("worst setup slack: %s ps" % slack.group(1))
+    print("worst setup slack: %s ps, %s ps by the layout estimate" % (slack.group(1), estimate))
+    print(summary, end="")
 
 
 if __name__ == "__main__":
