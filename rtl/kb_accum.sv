@@ -21,6 +21,7 @@ module kb_accum
   localparam int unsigned WordsPerBank = TilePixels / 2;
   localparam int unsigned WordAddrW = PixelW - 1;
   localparam int unsigned WordW = ArrayCols * AccW;
+  localparam int unsigned HalfW = AccW / 2;
 
   typedef logic [ArrayCols-1:0][AccW-1:0] acc_word_t;
 
@@ -159,14 +160,22 @@ module kb_accum
   // taken whole, because a member named sum cannot be indexed in place by every tool
   assign csa_sum_q2 = mac_acc_csa_i.sum;
 
+  // The add is split into halves, the upper one formed for both carries, because a ripple
+  // chain over 32 bits into four macro pins misses the cycle.
   always_comb begin
-    logic [AccW-1:0] row_sum;
-    logic [AccW-1:0] row_carry;
+    logic [ AccW-1:0] row_sum;
+    logic [ AccW-1:0] row_carry;
+    logic [  HalfW:0] low_half;
+    logic [HalfW-1:0] high_half;
+    logic [HalfW-1:0] high_half_carry;
     for (int c = 0; c < ArrayCols; c++) begin
       row_sum = old_sum_q2[c] ^ csa_sum_q2[c] ^ mac_acc_csa_i.carry[c];
       row_carry = ((old_sum_q2[c] & csa_sum_q2[c]) | (old_sum_q2[c] & mac_acc_csa_i.carry[c])
           | (csa_sum_q2[c] & mac_acc_csa_i.carry[c])) << 1;
-      new_sum_d2[c] = row_sum + row_carry;
+      low_half = (HalfW + 1)'(row_sum[HalfW-1:0]) + (HalfW + 1)'(row_carry[HalfW-1:0]);
+      high_half = row_sum[AccW-1:HalfW] + row_carry[AccW-1:HalfW];
+      high_half_carry = row_sum[AccW-1:HalfW] + row_carry[AccW-1:HalfW] + HalfW'(1);
+      new_sum_d2[c] = {low_half[HalfW] ? high_half_carry : high_half, low_half[HalfW-1:0]};
     end
   end
 
