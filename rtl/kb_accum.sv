@@ -73,10 +73,8 @@ module kb_accum
     return slot;
   endfunction
 
-  // The array's read and write structs carry no acc_map_low, so every step is mapped by
-  // pixel bit 1 until they do.
-  assign read_map_low  = 1'b0;
-  assign write_map_low = 1'b0;
+  assign read_map_low  = mac_acc_read_i.acc_map_low;
+  assign write_map_low = mac_acc_csa_i.acc_map_low;
 
   // map of each buffer, taken at its first pass so the post-processor reads the same banks
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -38,6 +38,7 @@ module kb_mac_array
     logic              c_buffer;
     logic              first_pass;
     logic              c_done;
+    logic              acc_map_low;
   } step_info_t;
 
   weight_row_t                                            shadow_q         [ArrayRows];
@@ -85,6 +86,7 @@ module kb_mac_array
   assign mac_acc_read_o.pixel = interp_mac_i.tag.pixel;
   assign mac_acc_read_o.c_buffer = interp_mac_i.tag.c_buffer;
   assign mac_acc_read_o.first_pass = interp_mac_i.tag.first_pass;
+  assign mac_acc_read_o.acc_map_low = interp_mac_i.tag.acc_map_low;
 
   // input register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -121,7 +123,8 @@ module kb_mac_array
           pixel: interp_mac_i.tag.pixel,
           c_buffer: interp_mac_i.tag.c_buffer,
           first_pass: interp_mac_i.tag.first_pass,
-          c_done: interp_mac_i.tag.c_done
+          c_done: interp_mac_i.tag.c_done,
+          acc_map_low: interp_mac_i.tag.acc_map_low
       };
       operand_q1 <= operand_d0;
     end
@@ -176,6 +179,7 @@ module kb_mac_array
           c_buffer: tag_q1.c_buffer,
           first_pass: tag_q1.first_pass,
           c_done: tag_q1.c_done,
+          acc_map_low: tag_q1.acc_map_low,
           sum: sum_d2,
           carry: carry_d2
       };

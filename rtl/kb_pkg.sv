@@ -444,6 +444,7 @@ package kb_pkg;
     logic [PixelW-1:0] pixel;
     logic              c_buffer;
     logic              first_pass;
+    logic              acc_map_low;
   } kb_acc_read_t;
 
   typedef struct packed {
@@ -451,6 +452,7 @@ package kb_pkg;
     logic                           c_buffer;
     logic                           first_pass;
     logic                           c_done;
+    logic                           acc_map_low;
     logic [ArrayCols-1:0][AccW-1:0] sum;
     logic [ArrayCols-1:0][AccW-1:0] carry;
   } kb_acc_csa_t;

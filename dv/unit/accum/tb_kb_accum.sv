@@ -49,16 +49,16 @@ module tb_kb_accum;
   logic                      c_ready;
   logic                      c_ready_buffer;
 
-  acc_word_t                 reference      [2]      [TilePixels];
-  int                        tile_pixels    [2];
-  int                        tile_job       [2];
-  bit                        drain_pending  [2];
-  int                        ready_seen     [2];
-  int                        ready_expected [2];
-  step_t                     queue          [$];
+  acc_word_t                 reference      [        2] [TilePixels];
+  int                        tile_pixels    [        2];
+  int                        tile_job       [        2];
+  bit                        drain_pending  [        2];
+  int                        ready_seen     [        2];
+  int                        ready_expected [        2];
+  step_t                     queue          [        $];
   step_t                     pipe           [PipeDepth];
-  job_t                      jobs           [$];
-  string                     group_order    [$];
+  job_t                      jobs           [        $];
+  string                     group_order    [        $];
   int                        group_checks   [string];
   int                        group_errors   [string];
   int                        stall_one_in;
@@ -68,28 +68,28 @@ module tb_kb_accum;
   assign issue = head_valid && head_go && hazard_clear;
 
   kb_acc_hazard u_hazard (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .cmd_all_clear_i(clear),
-    .head_tag_i     (head_tag),
-    .head_clear_o   (hazard_clear),
-    .head_issue_i   (issue)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cmd_all_clear_i(clear),
+      .head_tag_i     (head_tag),
+      .head_clear_o   (hazard_clear),
+      .head_issue_i   (issue)
   );
 
   kb_accum u_dut (
-    .clk_i                   (clk),
-    .rst_ni                  (rst_n),
-    .cmd_all_clear_i         (clear),
-    .mac_acc_read_valid_i    (read_valid),
-    .mac_acc_read_i          (read),
-    .mac_acc_csa_valid_i     (csa_valid),
-    .mac_acc_csa_i           (csa),
-    .vpu_acc_rd_valid_i      (vpu_valid),
-    .vpu_acc_rd_buffer_i     (vpu_buffer),
-    .vpu_acc_rd_pixel_i      (vpu_pixel),
-    .acc_vpu_rd_data_o       (vpu_data),
-    .acc_cmd_c_ready_o       (c_ready),
-    .acc_cmd_c_ready_buffer_o(c_ready_buffer)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .cmd_all_clear_i         (clear),
+      .mac_acc_read_valid_i    (read_valid),
+      .mac_acc_read_i          (read),
+      .mac_acc_csa_valid_i     (csa_valid),
+      .mac_acc_csa_i           (csa),
+      .vpu_acc_rd_valid_i      (vpu_valid),
+      .vpu_acc_rd_buffer_i     (vpu_buffer),
+      .vpu_acc_rd_pixel_i      (vpu_pixel),
+      .acc_vpu_rd_data_o       (vpu_data),
+      .acc_cmd_c_ready_o       (c_ready),
+      .acc_cmd_c_ready_buffer_o(c_ready_buffer)
   );
 
   initial begin
@@ -154,6 +154,7 @@ module tb_kb_accum;
     read.pixel = pipe[PopToArray-1].pixel;
     read.c_buffer = pipe[PopToArray-1].c_buffer;
     read.first_pass = pipe[PopToArray-1].first_pass;
+    read.acc_map_low = pipe[PopToArray-1].acc_map_low;
 
     writer = pipe[PipeDepth-1];
     csa_valid = writer.valid;
@@ -171,6 +172,7 @@ module tb_kb_accum;
       csa.pixel = writer.pixel;
       csa.c_buffer = writer.c_buffer;
       csa.first_pass = writer.first_pass;
+      csa.acc_map_low = writer.acc_map_low;
       csa.c_done = writer.c_done;
       csa.sum = sum;
       csa.carry = carry;
@@ -251,7 +253,9 @@ module tb_kb_accum;
     order.shuffle();
     foreach (order[i]) begin
       @(negedge clk);
-      while ($urandom_range(3) == 0) begin
+      while ($urandom_range(
+          3
+      ) == 0) begin
         vpu_valid = 1'b0;
         @(negedge clk);
       end
@@ -263,8 +267,8 @@ module tb_kb_accum;
       vpu_valid = 1'b0;
       count(group, vpu_data === reference[buffer][pixel]);
       if ((vpu_data !== reference[buffer][pixel]) && (group_errors[group] < 4)) begin
-        $display("accum: ERROR %s buffer %0d pixel %0d read %h expected %h", group, buffer,
-                 pixel, vpu_data[0], reference[buffer][pixel][0]);
+        $display("accum: ERROR %s buffer %0d pixel %0d read %h expected %h", group, buffer, pixel,
+                 vpu_data[0], reference[buffer][pixel][0]);
       end
     end
     drain_pending[buffer] = 1'b0;
@@ -288,7 +292,9 @@ module tb_kb_accum;
   endtask
 
   function automatic int random_pixels();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return 1;
       1: return TilePixels;
       2: return 2 * int'($urandom_range(TilePixels / 2 - 1, 1)) + 1;
@@ -471,8 +477,7 @@ module tb_kb_accum;
         failed++;
       end
     end
-    $display("accum: %0d steps, %0d post-processor reads beside array steps", steps,
-             drain_overlap);
+    $display("accum: %0d steps, %0d post-processor reads beside array steps", steps, drain_overlap);
     $display("accum: %0d passed, %0d failed", passed, failed);
     $finish;
   end
