@@ -149,6 +149,10 @@ module kb_cmd_sched
   logic                                               c_ready_pop;
   logic                                               c_free_expect_ready;
   logic                                               c_free_expect_valid;
+  logic                                               c_free_pop;
+  logic                                               c_free_half_q;
+  logic                                               p_pop;
+  logic                                               p_free_half_q;
   kb_expect_t                                         c_free_expect;
   logic                                               p_expect_ready;
   logic                                               p_expect_valid;
@@ -449,7 +453,7 @@ module kb_cmd_sched
       .in_ready_o (c_free_expect_ready),
       .in_data_i  ({post_head.c_both, post_head.c_buffer}),
       .out_valid_o(c_free_expect_valid),
-      .out_ready_i(c_free_event),
+      .out_ready_i(c_free_pop),
       .out_data_o (c_free_expect),
       .count_o    (c_free_expect_count)
   );
@@ -465,10 +469,35 @@ module kb_cmd_sched
       .in_ready_o (p_expect_ready),
       .in_data_i  ({post_head.c_both, post_head.p_buffer}),
       .out_valid_o(p_expect_valid),
-      .out_ready_i(p_event),
+      .out_ready_i(p_pop),
       .out_data_o (p_expect),
       .count_o    (p_expect_count)
   );
+
+  // A POST over both buffers frees each C and P buffer with an event of its own, so its
+  // expectation leaves the queue at the second one.
+  assign c_free_pop = c_free_event && (!c_free_expect.both || c_free_half_q);
+  assign p_pop = p_event && (!p_expect.both || p_free_half_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_free_half_q <= 1'b0;
+    end else if (clear) begin
+      c_free_half_q <= 1'b0;
+    end else if (c_free_event && c_free_expect_valid && c_free_expect.both) begin
+      c_free_half_q <= !c_free_half_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_free_half_q <= 1'b0;
+    end else if (clear) begin
+      p_free_half_q <= 1'b0;
+    end else if (p_event && p_expect_valid && p_expect.both) begin
+      p_free_half_q <= !p_free_half_q;
+    end
+  end
 
   // O is made READY by the POST that writes its last records, and freed by the last read
   kb_fifo #(
@@ -550,16 +579,11 @@ module kb_cmd_sched
       c_state_d[c_ready_buffer] = BufReady;
     end
     if (c_free_event && c_free_expect_valid) begin
-      c_state_d[c_free_expect.buffer] = BufFree;
-      if (c_free_expect.both) begin
-        c_state_d = {BufFree, BufFree};
-      end
+      c_state_d[c_free_expect.both ? unit_cmd_events_i.c_free_buffer : c_free_expect.buffer] =
+          BufFree;
     end
     if (p_event && p_expect_valid) begin
-      p_state_d[p_expect.buffer] = BufFree;
-      if (p_expect.both) begin
-        p_state_d = {BufFree, BufFree};
-      end
+      p_state_d[p_expect.both?unit_cmd_events_i.p_free_buffer : p_expect.buffer] = BufFree;
     end
     if (o_ready_event && o_ready_expect_valid) begin
       o_state_d = BufReady;
