@@ -1,6 +1,10 @@
 #include "memory.h"
 
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
 #include <cstring>
+#include <iterator>
 
 namespace kb {
 
@@ -8,6 +12,8 @@ Memory& Memory::operator=(const Memory& other) {
   if (this == &other) return *this;
   pages_.clear();
   for (const auto& [number, page] : other.pages_) pages_[number] = std::make_unique<Page>(*page);
+  regions_ = other.regions_;
+  covered_ = other.covered_;
   return *this;
 }
 
@@ -110,6 +116,77 @@ bool Memory::first_difference_in(const Memory& other, uint64_t low, uint64_t hig
     }
   }
   return false;
+}
+
+void Memory::declare(uint64_t low, uint64_t bytes, const std::string& name) {
+  if (bytes == 0) return;
+  uint64_t start = low & kAddressMask;
+  uint64_t end = start + bytes;
+  regions_.push_back({start, end, name});
+
+  // merge with every covered range that overlaps or touches the new one
+  auto next = covered_.upper_bound(start);
+  if (next != covered_.begin()) {
+    auto previous = std::prev(next);
+    if (previous->second >= start) {
+      start = previous->first;
+      end = std::max(end, previous->second);
+      covered_.erase(previous);
+    }
+  }
+  for (next = covered_.lower_bound(start); next != covered_.end() && next->first <= end;) {
+    end = std::max(end, next->second);
+    next = covered_.erase(next);
+  }
+  covered_[start] = end;
+}
+
+bool Memory::touches_region(uint64_t low, uint64_t high) const {
+  auto next = covered_.upper_bound(low);
+  if (next != covered_.end() && next->first < high) return true;
+  if (next == covered_.begin()) return false;
+  return std::prev(next)->second > low;
+}
+
+bool Memory::inside_regions(uint64_t low, uint64_t high) const {
+  auto next = covered_.upper_bound(low);
+  if (next == covered_.begin()) return false;
+  return std::prev(next)->second >= high;
+}
+
+int Memory::region_of(uint64_t address) const {
+  // later declarations win, so a test can carve a buffer into named parts
+  for (size_t index = regions_.size(); index-- > 0;)
+    if (address >= regions_[index].low && address < regions_[index].high) return static_cast<int>(index);
+  return -1;
+}
+
+std::string Memory::nearest_region(uint64_t low, uint64_t high) const {
+  if (regions_.empty()) return "no region declared";
+  const Region* best = nullptr;
+  uint64_t best_distance = ~0ull;
+  bool after = false;
+  for (const Region& region : regions_) {
+    const bool is_after = low >= region.high;
+    const uint64_t distance = is_after ? low - region.high + 1 : (region.low >= high ? region.low - high + 1 : 0);
+    if (distance < best_distance) {
+      best = &region;
+      best_distance = distance;
+      after = is_after;
+    }
+  }
+  char text[200];
+  if (best_distance == 0) {
+    std::snprintf(text, sizeof text, "overlapping %s [0x%010" PRIx64 ", 0x%010" PRIx64 ")", best->name.c_str(),
+                  best->low, best->high);
+  } else if (after) {
+    std::snprintf(text, sizeof text, "starting %" PRIu64 " bytes after the end of %s [0x%010" PRIx64 ", 0x%010" PRIx64 ")",
+                  low - best->high, best->name.c_str(), best->low, best->high);
+  } else {
+    std::snprintf(text, sizeof text, "ending %" PRIu64 " bytes before %s [0x%010" PRIx64 ", 0x%010" PRIx64 ")",
+                  best->low - high, best->name.c_str(), best->low, best->high);
+  }
+  return text;
 }
 
 }  // namespace kb

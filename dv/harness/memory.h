@@ -5,8 +5,16 @@
 #include <map>
 #include <memory>
 #include <string>
+#include <vector>
 
 namespace kb {
+
+// an address range that a test hands to the block, such as a tensor or the ring
+struct Region {
+  uint64_t low;
+  uint64_t high;
+  std::string name;
+};
 
 // byte-addressed 40-bit memory held in 4 KiB pages; a byte never written reads
 // a fixed hash of its address, so a read of uninitialized data is visible
@@ -42,6 +50,18 @@ class Memory {
   void clear() { pages_.clear(); }
   size_t pages() const { return pages_.size(); }
 
+  // declared regions; the testbench fails every access by the block outside them
+  void declare(uint64_t low, uint64_t bytes, const std::string& name);
+  const std::vector<Region>& regions() const { return regions_; }
+  // some byte of [low, high) lies in a region
+  bool touches_region(uint64_t low, uint64_t high) const;
+  // every byte of [low, high) lies in a region
+  bool inside_regions(uint64_t low, uint64_t high) const;
+  // the declared region closest to [low, high) and the distance to it, for messages
+  std::string nearest_region(uint64_t low, uint64_t high) const;
+  // index of the region holding address, or -1
+  int region_of(uint64_t address) const;
+
  private:
   using Page = std::array<uint8_t, kPageBytes>;
 
@@ -49,6 +69,9 @@ class Memory {
   const Page* page_for_read(uint64_t address) const;
 
   std::map<uint64_t, std::unique_ptr<Page>> pages_;
+  std::vector<Region> regions_;
+  // union of the regions as disjoint ranges, low to high
+  std::map<uint64_t, uint64_t> covered_;
 };
 
 }  // namespace kb

@@ -157,6 +157,7 @@ void Testbench::step(uint64_t cycles) {
     const bool resetting = in_reset();
     check_reset_rules(apb_pins, resetting);
     const AxiSubordinatePins axi_out = axi.outputs();
+    watch_bus(axi_pins, axi_out, resetting);
     const bool handshake = (axi_pins.arvalid && axi_out.arready) ||
                            (axi_pins.awvalid && axi_out.awready) ||
                            (axi_pins.wvalid && axi_out.wready) ||
@@ -196,6 +197,82 @@ void Testbench::step(uint64_t cycles) {
     }
     ++cycle_;
   }
+}
+
+void Testbench::watch_bus(const AxiManagerPins& manager, const AxiSubordinatePins& subordinate,
+                          bool resetting) {
+  if (resetting) {
+    for (auto& queue : open_reads_) queue.clear();
+    open_writes_.clear();
+    early_strobes_.clear();
+    unanswered_writes_.clear();
+    return;
+  }
+
+  if (subordinate.rvalid && manager.rready && subordinate.rlast) {
+    auto& queue = open_reads_[subordinate.rid & 15];
+    if (!queue.empty()) {
+      if (bus_tracing_)
+        bus_trace_.push_back({BusEvent::kReadDone, cycle_, queue.front().address, queue.front().beats});
+      queue.pop_front();
+    }
+  }
+  if (subordinate.bvalid && manager.bready && !unanswered_writes_.empty()) {
+    if (bus_tracing_)
+      bus_trace_.push_back(
+          {BusEvent::kWriteDone, cycle_, unanswered_writes_.front().address, unanswered_writes_.front().beats});
+    unanswered_writes_.pop_front();
+  }
+
+  if (manager.arvalid && subordinate.arready) {
+    const unsigned beats = manager.arlen + 1u;
+    open_reads_[manager.arid & 15].push_back({manager.araddr, beats, 0, 0, 0});
+    if (bus_tracing_) bus_trace_.push_back({BusEvent::kReadAddress, cycle_, manager.araddr, beats});
+    check_read_burst(manager.araddr, beats);
+  }
+  if (manager.awvalid && subordinate.awready) {
+    const unsigned beats = manager.awlen + 1u;
+    open_writes_.push_back({manager.awaddr, beats, 0, 0, 0});
+    unanswered_writes_.push_back({manager.awaddr, beats, 0, 0, 0});
+    if (bus_tracing_) bus_trace_.push_back({BusEvent::kWriteAddress, cycle_, manager.awaddr, beats});
+  }
+  if (manager.wvalid && subordinate.wready) early_strobes_.push_back(manager.wstrb);
+  // write data may lead its address, so beats wait until the burst is known
+  while (!early_strobes_.empty() && !open_writes_.empty()) {
+    check_write_beat(early_strobes_.front());
+    early_strobes_.pop_front();
+  }
+}
+
+void Testbench::check_read_burst(uint64_t address, unsigned beats) {
+  const uint64_t start = address & ~uint64_t{15};
+  unsigned outside = 0;
+  uint64_t first = 0;
+  for (unsigned beat = 0; beat < beats; ++beat) {
+    const uint64_t low = start + 16ull * beat;
+    if (memory.touches_region(low, low + 16)) continue;
+    if (outside++ == 0) first = low;
+  }
+  if (outside == 0) return;
+  log.error("bounds: read burst at 0x%010" PRIx64 " of %u bytes, %u of its beats outside the declared regions, "
+            "the first at 0x%010" PRIx64 " (16 bytes) %s",
+            address, 16 * beats, outside, first, memory.nearest_region(first, first + 16).c_str());
+}
+
+void Testbench::check_write_beat(uint16_t strobe) {
+  OpenBurst& burst = open_writes_.front();
+  const uint64_t start = (burst.address & ~uint64_t{15}) + 16ull * burst.beat;
+  for (unsigned lane = 0; lane < 16; ++lane) {
+    if (!(strobe >> lane & 1) || memory.inside_regions(start + lane, start + lane + 1)) continue;
+    if (burst.bytes_outside++ == 0) burst.first_outside = start + lane;
+  }
+  if (++burst.beat < burst.beats) return;
+  if (burst.bytes_outside != 0)
+    log.error("bounds: write burst at 0x%010" PRIx64 " of %u bytes, %u of its strobed bytes outside the declared "
+              "regions, the first at 0x%010" PRIx64 " %s",
+              burst.address, 16 * burst.beats, burst.bytes_outside, burst.first_outside,
+              memory.nearest_region(burst.first_outside, burst.first_outside + 1).c_str());
+  open_writes_.pop_front();
 }
 
 void Testbench::check_reset_rules(const ApbSubordinatePins& apb_pins, bool resetting) {

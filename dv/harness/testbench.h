@@ -1,6 +1,8 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <string>
@@ -23,6 +25,15 @@ struct TestOptions {
   bool random_init = true;
   std::string trace_file;
   std::vector<std::string> plusargs;
+};
+
+// one AXI burst seen at the ports: its address handshake or its completion
+struct BusEvent {
+  enum Kind : uint8_t { kReadAddress, kReadDone, kWriteAddress, kWriteDone };
+  Kind kind;
+  uint64_t cycle;
+  uint64_t address;
+  unsigned beats;
 };
 
 // kb_top driven from C++: clock, reset, the APB driver and the AXI memory
@@ -51,6 +62,13 @@ class Testbench {
   // steps until condition holds; false and an error after limit cycles
   bool wait_until(const std::function<bool()>& condition, uint64_t limit, const char* what);
 
+  // bursts and completions in handshake order, recorded while tracing is on
+  void trace_bus(bool enable) {
+    bus_tracing_ = enable;
+    bus_trace_.clear();
+  }
+  const std::vector<BusEvent>& bus_trace() const { return bus_trace_; }
+
   bool irq() const;
   uint64_t cycle() const { return cycle_; }
   uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
@@ -67,6 +85,9 @@ class Testbench {
   void sample(AxiManagerPins& axi_pins, ApbSubordinatePins& apb_pins) const;
   void drive();
   void check_reset_rules(const ApbSubordinatePins& apb_pins, bool resetting);
+  void watch_bus(const AxiManagerPins& manager, const AxiSubordinatePins& subordinate, bool resetting);
+  void check_read_burst(uint64_t address, unsigned beats);
+  void check_write_beat(uint16_t strobe);
   void dump();
 
   std::unique_ptr<VerilatedContext> context_;
@@ -79,6 +100,20 @@ class Testbench {
   bool irq_previous_ = false;
   bool halted_ = false;
   bool reset_seen_ = false;
+
+  struct OpenBurst {
+    uint64_t address;
+    unsigned beats;
+    unsigned beat;
+    unsigned bytes_outside;
+    uint64_t first_outside;
+  };
+  std::array<std::deque<OpenBurst>, 16> open_reads_;
+  std::deque<OpenBurst> open_writes_;
+  std::deque<uint16_t> early_strobes_;
+  std::deque<OpenBurst> unanswered_writes_;
+  bool bus_tracing_ = false;
+  std::vector<BusEvent> bus_trace_;
 };
 
 }  // namespace kb

@@ -229,3 +229,121 @@ KB_TEST(conv_unaligned, "ci") {
   shape.unaligned = true;
   run_layers(session, {shape}, "unaligned tensors");
 }
+
+namespace {
+
+LayerShape at_tail(LayerShape shape) {
+  shape.placement = Placement::kTail;
+  return shape;
+}
+
+LayerShape bounds_deformable_layer(bool memory_offsets) {
+  LayerShape shape;
+  shape.mode = Opcode::kDeformable;
+  shape.in_w = 12;
+  shape.in_h = 9;
+  shape.in_c = 32;
+  shape.out_c = 24;
+  shape.mask_en = true;
+  shape.offset_src_mem = memory_offsets;
+  shape.offset_pixels = 6;
+  shape.margin = 2;
+  shape.tile_w = 6;
+  shape.tile_h = 5;
+  return at_tail(shape);
+}
+
+}  // namespace
+
+// every tensor ends at a page end with nothing declared after it, so any access past a
+// tensor, parameter block or weight block fails in the testbench
+KB_TEST(bounds_standard, "ci") {
+  Session session(context);
+  session.start();
+  LayerShape conv;
+  conv.in_w = 11;
+  conv.in_h = 7;
+  conv.in_c = 21;
+  conv.out_c = 37;
+  conv.tile_w = 6;
+  conv.tile_h = 4;
+  conv.pad_value = -5;
+  conv.in_layout = Layout::kInterleaved;
+  conv.out_layout = Layout::kInterleaved;
+  conv.unaligned = true;
+  LayerShape int4 = conv;
+  int4.int4 = true;
+  int4.in_c = 45;
+  int4.in_layout = Layout::kPlanar;
+  int4.out_layout = Layout::kPadded;
+  LayerShape pooled = conv;
+  pooled.pool = kPool2x2;
+  pooled.in_w = 12;
+  pooled.in_h = 8;
+  LayerShape matmul;
+  matmul.mode = Opcode::kMatmul;
+  matmul.kernel_h = matmul.kernel_w = 1;
+  matmul.pad_top = matmul.pad_left = 0;
+  matmul.in_w = 29;
+  matmul.in_h = 1;
+  matmul.in_c = 70;
+  matmul.out_c = 33;
+  matmul.tile_w = 29;
+  matmul.tile_h = 1;
+  matmul.in_layout = Layout::kInterleaved;
+  matmul.out_layout = Layout::kInterleaved;
+  matmul.unaligned = true;
+  LayerShape matmul_int4 = matmul;
+  matmul_int4.int4 = true;
+  matmul_int4.in_c = 96;
+  LayerShape depthwise;
+  depthwise.mode = Opcode::kDepthwise;
+  depthwise.in_w = 9;
+  depthwise.in_h = 6;
+  depthwise.in_c = depthwise.out_c = 32;
+  depthwise.tile_w = 5;
+  depthwise.tile_h = 3;
+  run_layers(session,
+             {at_tail(conv), at_tail(int4), at_tail(pooled), at_tail(matmul), at_tail(matmul_int4), at_tail(depthwise)},
+             "tensors at page ends");
+}
+
+// an odd number of channel groups, 3 x 3 and 5 x 5
+KB_TEST(bounds_depthwise_odd_groups, "ci") {
+  Session session(context);
+  session.start();
+  LayerShape three;
+  three.mode = Opcode::kDepthwise;
+  three.in_w = 10;
+  three.in_h = 7;
+  three.in_c = three.out_c = 40;
+  three.tile_w = 5;
+  three.tile_h = 7;
+  LayerShape five = three;
+  five.kernel_h = five.kernel_w = 5;
+  five.pad_top = five.pad_left = 2;
+  five.in_c = five.out_c = 16;
+  run_layers(session, {at_tail(three), at_tail(five)}, "depthwise at page ends");
+}
+
+KB_TEST(bounds_deformable, "ci pending") {
+  Session session(context);
+  session.start();
+  run_layers(session, {bounds_deformable_layer(true), bounds_deformable_layer(false)}, "deformable at page ends");
+}
+
+KB_TEST(bounds_offset_output, "ci pending") {
+  Session session(context);
+  session.start();
+  LayerShape shape;
+  shape.out_offsets = true;
+  shape.in_w = 7;
+  shape.in_h = 5;
+  shape.in_c = 24;
+  shape.out_c = 54;
+  shape.groups_log2 = 1;
+  shape.tile_w = 7;
+  shape.tile_h = 5;
+  shape.unaligned = true;
+  run_layers(session, {at_tail(shape)}, "offset output at page ends");
+}

@@ -18,7 +18,7 @@ Session::Session(TestContext& context, const AxiMemoryConfig* config)
     : tb(context.options, context.log),
       model(expected),
       random(context.options.seed * 0x2545f4914f6cdd1dull + 17),
-      stimulus(random, {&tb.memory, &expected}),
+      stimulus(random, {&tb.memory, &expected}, context.options.seed * 0x9e3779b97f4a7c15ull + 5),
       log(context.log),
       context_(context) {
   AxiMemoryConfig chosen = config != nullptr ? *config : default_config();
@@ -58,7 +58,7 @@ void Session::start(unsigned size_log2) {
   tb.reset();
   model.reset();
   write(reg::kIntEnable, reg::kIntDone | reg::kIntError | reg::kIntAborted);
-  const uint64_t base = allocate(uint64_t{kDescriptorBytes} << size_log2, 128);
+  const uint64_t base = allocate(uint64_t{kDescriptorBytes} << size_log2, 128, 0, "descriptor ring");
   setup_ring(base, size_log2);
   write(reg::kCtrl, reg::kCtrlEnable);
 }

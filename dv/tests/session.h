@@ -36,8 +36,8 @@ class Session {
   // memory in both images
   void poke(uint64_t address, const void* data, uint64_t bytes) { stimulus.poke(address, data, bytes); }
   void poke8(uint64_t address, uint8_t value) { stimulus.poke(address, &value, 1); }
-  uint64_t allocate(uint64_t bytes, uint64_t align, uint64_t offset = 0) {
-    return stimulus.allocate(bytes, align, offset);
+  uint64_t allocate(uint64_t bytes, uint64_t align, uint64_t offset = 0, const std::string& name = "buffer") {
+    return stimulus.allocate(bytes, align, offset, name);
   }
 
   Descriptor build(const LayerShape& shape) { return stimulus.build(shape); }

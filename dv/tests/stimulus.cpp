@@ -20,10 +20,28 @@ void Stimulus::poke(uint64_t address, const void* data, uint64_t bytes) {
   for (Memory* image : images_) image->write(address, data, bytes);
 }
 
-uint64_t Stimulus::allocate(uint64_t bytes, uint64_t align, uint64_t offset) {
+uint64_t Stimulus::allocate(uint64_t bytes, uint64_t align, uint64_t offset, const std::string& name) {
   const uint64_t address = (next_address_ + align - 1) / align * align;
   next_address_ = address + offset + bytes + 64 + 16 * random_.below(8);
+  for (Memory* image : images_) image->declare(address + offset, bytes, name);
   return address + offset;
+}
+
+uint64_t Stimulus::allocate_tail(uint64_t bytes, uint64_t align, const std::string& name) {
+  constexpr uint64_t kPage = 4096;
+  // the draw that allocate() makes for its gap, so the tensor data stay the same
+  random_.below(8);
+  const uint64_t end = (next_address_ + bytes + align + kPage - 1) / kPage * kPage;
+  const uint64_t address = (end - bytes) / align * align;
+  next_address_ = end + kPage;
+  for (Memory* image : images_) image->declare(address, bytes, name);
+  return address;
+}
+
+uint64_t Stimulus::place(bool tail, uint64_t bytes, uint64_t align, uint64_t offset, const std::string& name) {
+  if (!tail) return allocate(bytes, align, offset, name);
+  // an offset that breaks the alignment asks for a start at any byte
+  return allocate_tail(bytes, offset % align != 0 ? 1 : align, name);
 }
 
 void Stimulus::uniform_parameters(uint64_t base, unsigned out_c, int32_t bias, uint16_t multiplier,
@@ -59,7 +77,9 @@ void Stimulus::strides(Layout layout, unsigned width, unsigned height, unsigned 
       *group = 16;
       break;
   }
-  *bytes = uint64_t{width - 1} * *pixel + uint64_t{height - 1} * *row + uint64_t{groups - 1} * *group + 16;
+  // the last element may be shorter than 16 bytes
+  const unsigned last = channels - 16 * (groups - 1);
+  *bytes = uint64_t{width - 1} * *pixel + uint64_t{height - 1} * *row + uint64_t{groups - 1} * *group + last;
 }
 
 void Stimulus::fill_tensor(uint64_t base, unsigned width, unsigned height, unsigned channels,
@@ -183,25 +203,30 @@ Descriptor Stimulus::build(const LayerShape& shape) {
   d.clip_min = shape.clip_min;
   d.clip_max = shape.clip_max;
 
+  const bool tail = shape.placement == Placement::kTail ||
+                    (shape.placement == Placement::kRandom && placement_random_.chance(25));
+
   // input
   const bool deformable = shape.mode == Opcode::kDeformable;
   uint64_t bytes = 0;
   strides(deformable ? Layout::kPlanar : shape.in_layout, d.in_w, d.in_h, d.in_c, shape.unaligned,
           &d.in_pixel_stride, &d.in_row_stride, &d.in_group_stride, &bytes);
-  d.in_base = allocate(bytes, 16, shape.unaligned && !deformable ? 1 + random_.below(15) : 0);
+  d.in_base = place(tail, bytes, 16, shape.unaligned && !deformable ? 1 + random_.below(15) : 0, "input");
   fill_tensor(d.in_base, d.in_w, d.in_h, d.in_c, d.in_pixel_stride, d.in_row_stride, d.in_group_stride);
 
   // output, or offset records
   if (shape.out_offsets) {
     d.ofs_pixel_stride = kOffsetRecordBytes * d.groups() + (shape.unaligned ? 2 * random_.below(8) : 0);
     d.ofs_row_stride = d.ofs_pixel_stride * d.out_w + (shape.unaligned ? random_.below(40) : 0);
-    d.ofs_base = allocate(uint64_t{d.ofs_row_stride} * d.out_h, 16, shape.unaligned ? random_.below(16) : 0);
+    const uint64_t records = uint64_t{d.out_h - 1} * d.ofs_row_stride + uint64_t{d.out_w - 1} * d.ofs_pixel_stride +
+                             uint64_t{kOffsetRecordBytes} * d.groups();
+    d.ofs_base = place(tail, records, 16, shape.unaligned ? random_.below(16) : 0, "offset output");
   } else {
     const unsigned width = pool_x ? d.out_w / 2 : d.out_w;
     const unsigned height = pool_y ? d.out_h / 2 : d.out_h;
     strides(shape.out_layout, width, height, d.out_c, shape.unaligned, &d.out_pixel_stride,
             &d.out_row_stride, &d.out_group_stride, &bytes);
-    d.out_base = allocate(bytes, 16, shape.unaligned ? 1 + random_.below(15) : 0);
+    d.out_base = place(tail, bytes, 16, shape.unaligned ? 1 + random_.below(15) : 0, "output");
   }
 
   // weights and parameters
@@ -209,7 +234,7 @@ Descriptor Stimulus::build(const LayerShape& shape) {
   const uint64_t weight_bytes = shape.mode == Opcode::kDepthwise
                                     ? 16ull * ((d.in_c + 15) / 16) * taps
                                     : uint64_t{kWeightBlockBytes} * d.output_groups() * d.input_blocks() * taps;
-  d.wgt_base = allocate(weight_bytes, 32, 32 * random_.below(4));
+  d.wgt_base = place(tail, weight_bytes, 32, 32 * random_.below(4), "weights");
   double weight_rms = 1;
   write_weights(d.wgt_base, d, d.out_c, &weight_rms);
   const double input_rms = 74.0;
@@ -217,13 +242,15 @@ Descriptor Stimulus::build(const LayerShape& shape) {
   double accumulator_rms = input_rms * weight_rms * std::sqrt(terms);
   if (deformable) accumulator_rms *= 0.8;
   const double spread = shape.out_offsets ? 120.0 : shape.output_spread;
-  d.par_base = allocate(uint64_t{kParameterBytes} * 32 * d.output_groups(), 16, 16 * random_.below(4));
+  d.par_base = place(tail, uint64_t{kParameterBytes} * 32 * d.output_groups(), 16, 16 * random_.below(4), "parameters");
   write_parameters(d.par_base, d.out_c, accumulator_rms, spread, false);
 
   if (deformable && shape.offset_src_mem) {
     d.ofs_pixel_stride = kOffsetRecordBytes * d.groups() + 16 * random_.below(2);
     d.ofs_row_stride = d.ofs_pixel_stride * d.out_w + 16 * random_.below(3);
-    d.ofs_base = allocate(uint64_t{d.ofs_row_stride} * d.out_h, 16);
+    const uint64_t records = uint64_t{d.out_h - 1} * d.ofs_row_stride + uint64_t{d.out_w - 1} * d.ofs_pixel_stride +
+                             uint64_t{kOffsetRecordBytes} * d.groups();
+    d.ofs_base = place(tail, records, 16, 0, "offsets");
     const int limit = 64 * static_cast<int>(shape.offset_pixels);
     for (unsigned y = 0; y < d.out_h; ++y)
       for (unsigned x = 0; x < d.out_w; ++x)
@@ -248,11 +275,11 @@ Descriptor Stimulus::build(const LayerShape& shape) {
     offset.out_c = 27 * d.groups();
     const uint64_t offset_weight_bytes =
         uint64_t{kWeightBlockBytes} * offset.output_groups() * offset.input_blocks() * 9;
-    d.ofs_wgt_base = allocate(offset_weight_bytes, 32);
+    d.ofs_wgt_base = place(tail, offset_weight_bytes, 32, 0, "offset weights");
     double offset_weight_rms = 1;
     write_weights(d.ofs_wgt_base, offset, offset.out_c, &offset_weight_rms);
     const double offset_accumulator_rms = input_rms * offset_weight_rms * std::sqrt(9.0 * d.in_c);
-    d.ofs_par_base = allocate(uint64_t{kParameterBytes} * 32 * offset.output_groups(), 16);
+    d.ofs_par_base = place(tail, uint64_t{kParameterBytes} * 32 * offset.output_groups(), 16, 0, "offset parameters");
     write_parameters(d.ofs_par_base, offset.out_c, offset_accumulator_rms,
                      32.0 * shape.offset_pixels, true);
   }

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "descriptor.h"
@@ -10,6 +11,10 @@
 namespace kb {
 
 enum class Layout { kPlanar, kInterleaved, kPadded };
+
+// where a layer's tensors sit in their regions: kTail ends each one at the last byte of a
+// 4 KiB page with nothing declared after it, kRandom picks kTail for one layer in four
+enum class Placement { kRandom, kPacked, kTail };
 
 // a layer as a test asks for it; the session fills in tensors and strides
 struct LayerShape {
@@ -48,6 +53,7 @@ struct LayerShape {
   Layout in_layout = Layout::kPlanar;
   Layout out_layout = Layout::kPlanar;
   bool unaligned = false;
+  Placement placement = Placement::kRandom;
   // memory offsets within this many pixels
   unsigned offset_pixels = 4;
   // output standard deviation the parameters aim at, in LSB
@@ -57,10 +63,16 @@ struct LayerShape {
 // random tensors, weights and parameters for a layer, written into every image
 class Stimulus {
  public:
-  Stimulus(Random& random, std::vector<Memory*> images) : random_(random), images_(std::move(images)) {}
+  // placement draws come from their own stream, so they leave the data of a seed unchanged
+  Stimulus(Random& random, std::vector<Memory*> images, uint64_t placement_seed = 1)
+      : random_(random), placement_random_(placement_seed), images_(std::move(images)) {}
 
   void poke(uint64_t address, const void* data, uint64_t bytes);
-  uint64_t allocate(uint64_t bytes, uint64_t align, uint64_t offset = 0);
+  // a new region of bytes at offset past an align boundary, declared in every image
+  uint64_t allocate(uint64_t bytes, uint64_t align, uint64_t offset = 0, const std::string& name = "buffer");
+  // a new region whose last byte is the last byte of a 4 KiB page, or at most align - 1
+  // bytes before it, with the next page left undeclared
+  uint64_t allocate_tail(uint64_t bytes, uint64_t align, const std::string& name);
   Descriptor build(const LayerShape& shape);
 
   // unit multiplier and shift with the given bias for every channel of a group
@@ -74,8 +86,10 @@ class Stimulus {
                         bool small_bias);
   void strides(Layout layout, unsigned width, unsigned height, unsigned channels, bool unaligned,
                uint32_t* pixel, uint32_t* row, uint32_t* group, uint64_t* bytes);
+  uint64_t place(bool tail, uint64_t bytes, uint64_t align, uint64_t offset, const std::string& name);
 
   Random& random_;
+  Random placement_random_;
   std::vector<Memory*> images_;
   uint64_t next_address_ = 0x8a'0010'0000ull;
 };
