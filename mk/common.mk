@@ -13,6 +13,23 @@ VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 # $(call kb_check_log,NAME): the last closing line of the test's log shows no failure
 kb_check_log = python3 mk/summary.py --check $(BUILD)/logs/$(1).log
 
+# $(call kb_verilate,NAME,TOP,ARGUMENTS): C++ of the model in $(BUILD)/NAME/obj, then the binary
+# sim. Generated files whose content did not change keep their time, so a copy of the tree
+# with one changed RTL line recompiles only the affected part of the model. The words after
+# -MAKEFLAGS in ARGUMENTS go to make.
+kb_make_flags = $(if $(word 2,$(1)),$(if $(filter -MAKEFLAGS,$(firstword $(1))),$(word 2,$(1)) )$(call \
+  kb_make_flags,$(wordlist 2,$(words $(1)),$(1))))
+
+define kb_verilate
+mkdir -p $(BUILD)/$(1)/obj; \
+python3 mk/keep_times.py save $(BUILD)/$(1)/obj; \
+{ $(VERILATOR) $(3) --Mdir $(BUILD)/$(1)/obj -o sim \
+  && python3 mk/keep_times.py restore $(BUILD)/$(1)/obj \
+  && make --no-print-directory -C $(BUILD)/$(1)/obj -f V$(2).mk -j $(NPROC) \
+     $(call kb_make_flags,$(3)) sim; } \
+  > $(BUILD)/logs/$(1).build.log 2>&1 || { tail -n 40 $(BUILD)/logs/$(1).build.log; false; }
+endef
+
 # $(eval $(call kb_verilator_test,NAME,TOP,FILE_LISTS,SOURCES,OPTIONS,RUN_ARGUMENTS))
 define kb_verilator_test
 TEST_TARGETS += $(1)
@@ -21,9 +38,8 @@ $(1):
 	@mkdir -p $(BUILD)/logs $(BUILD)/$(1)
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "verilator $(1)"
-	@$(VERILATOR) --binary $(VERILATOR_SIM_FLAGS) --top-module $(2) \
-	  $(addprefix -f ,$(3)) $(4) $(5) --Mdir $(BUILD)/$(1)/obj -o sim \
-	  > $(BUILD)/logs/$(1).build.log 2>&1 || { tail -n 40 $(BUILD)/logs/$(1).build.log; false; }
+	@$(call kb_verilate,$(1),$(2),--main --exe --cc $(VERILATOR_SIM_FLAGS) --top-module $(2) \
+	  $(addprefix -f ,$(3)) $(4) $(5))
 	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
 	@$(call kb_check_log,$(1))
 endef
@@ -36,9 +52,8 @@ $(1):
 	@mkdir -p $(BUILD)/logs $(BUILD)/$(1)
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "verilator $(1)"
-	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) --top-module $(2) \
-	  $(addprefix -f ,$(3)) $(4) $(5) --Mdir $(BUILD)/$(1)/obj -o sim \
-	  > $(BUILD)/logs/$(1).build.log 2>&1 || { tail -n 40 $(BUILD)/logs/$(1).build.log; false; }
+	@$(call kb_verilate,$(1),$(2),--cc --exe $(VERILATOR_SIM_FLAGS) --top-module $(2) \
+	  $(addprefix -f ,$(3)) $(4) $(5))
 	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
 	@$(call kb_check_log,$(1))
 endef
