@@ -45,23 +45,83 @@ def run_test(copy, test, timeout, log_path):
             return "timeout"
     if result.returncode == 0:
         return "passed"
+    return "failed" if test_started(copy, test) else "build-error"
+
+
+def test_started(copy, test):
     # the test's own log exists only once its binary has started
     run_log = os.path.join(copy, "build", "logs", f"{test}.log")
-    if os.path.exists(run_log) and os.path.getsize(run_log) > 0:
-        return "failed"
-    return "build-error"
+    return os.path.exists(run_log) and os.path.getsize(run_log) > 0
 
 
-def apply_row(root, files, row, work, timeout, keep):
+def test_passed(copy, test):
+    if not test_started(copy, test):
+        return False
+    result = subprocess.run([sys.executable, "mk/summary.py", "--check", f"build/logs/{test}.log"],
+                            cwd=copy, capture_output=True, check=False)
+    return result.returncode == 0
+
+
+def build_folders(test):
+    """Build folders a test may reuse: its own, or the shared one of test-top-one-NAME."""
+    return [test, test.rsplit("-", 1)[0]]
+
+
+def copy_build(source_build, test, copy):
+    """Start a copy from another tree's build folder of the test, when there is one."""
+    for folder in build_folders(test):
+        source = os.path.join(source_build, folder)
+        target = os.path.join(copy, "build", folder)
+        if os.path.isdir(source) and not os.path.exists(target):
+            shutil.copytree(source, target, symlinks=True)
+            return
+
+
+def run_baseline(root, files, tests, work, jobs, timeout, prebuilt):
+    """Every named test on one unchanged copy, which is kept as the source of prebuilt objects."""
+    copy = os.path.join(work, "baseline")
+    make_copy(root, files, copy)
+    if prebuilt:
+        for test in tests:
+            copy_build(prebuilt, test, copy)
+    command = ["make", "--no-print-directory", "-k", "-j", str(jobs), "-C", copy, *tests, "BUILD=build",
+               "VERILATOR=verilator -Wno-fatal"]
+    outcome = {}
+    with open(os.path.join(work, "baseline.log"), "w", encoding="utf-8") as log:
+        try:
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            outcome = {test: "timeout" for test in tests}
+    for test in tests:
+        if test not in outcome:
+            if test_passed(copy, test):
+                outcome[test] = "passed"
+            else:
+                outcome[test] = "failed" if test_started(copy, test) else "build-error"
+    return copy, outcome
+
+
+def find_line(lines, text, recorded):
+    """The line holding text nearest to its recorded number, as edits above it move it."""
+    found = [number for number, line in enumerate(lines, 1) if line == text]
+    if not found:
+        return None
+    return min(found, key=lambda number: (abs(number - recorded), number))
+
+
+def apply_row(root, files, row, work, timeout, keep, baseline):
     copy = os.path.join(work, row["id"])
     log_path = os.path.join(work, f"{row['id']}.log")
     make_copy(root, files, copy)
 
+    # the unchanged build's objects, so that only what the mutant changes is compiled again
+    copy_build(os.path.join(baseline, "build"), row["test"], copy)
+
     target = os.path.join(copy, row["file"])
-    number = int(row["line"])
     with open(target, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    if number > len(lines) or lines[number - 1] != row["old"]:
+    number = find_line(lines, row["old"], int(row["line"]))
+    if number is None:
         shutil.rmtree(copy, ignore_errors=True)
         return "line-gone"
     lines[number - 1] = row["new"]
@@ -84,6 +144,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock limit of one run, s")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
+    parser.add_argument("--prebuilt", help="build folder of the unchanged tree, to start the baseline from")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -113,32 +174,26 @@ def main():
 
     # every test must pass on the unchanged tree, or its kills mean nothing
     tests = sorted({row["test"] for row in rows})
-    baseline = {}
+    baseline_copy, baseline = run_baseline(root, files, tests, work, args.jobs, args.timeout * len(tests),
+                                             args.prebuilt and os.path.abspath(args.prebuilt))
+    for test in tests:
+        print(f"baseline {test}: {baseline[test]}", flush=True)
 
-    def run_baseline(test):
-        copy = os.path.join(work, f"baseline-{test}")
-        make_copy(root, files, copy)
-        outcome = run_test(copy, test, args.timeout, os.path.join(work, f"baseline-{test}.log"))
-        shutil.rmtree(copy, ignore_errors=True)
-        return outcome
-
+    runnable = [row for row in rows if baseline[row["test"]] == "passed"]
+    status = {row["id"]: f"baseline-{baseline[row['test']]}" for row in rows
+              if baseline[row["test"]] != "passed"}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, outcome in zip(tests, pool.map(run_baseline, tests)):
-            baseline[test] = outcome
-            print(f"baseline {test}: {outcome}", flush=True)
-
-        runnable = [row for row in rows if baseline[row["test"]] == "passed"]
         futures = {
-            pool.submit(apply_row, root, files, row, work, args.timeout, args.keep): row
+            pool.submit(apply_row, root, files, row, work, args.timeout, args.keep, baseline_copy): row
             for row in runnable
         }
-        status = {row["id"]: f"baseline-{baseline[row['test']]}" for row in rows
-                  if baseline[row["test"]] != "passed"}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status[row["id"]] = future.result()
             print(f"{row['id']} {row['unit']} {row['operator']} {row['test']}: {status[row['id']]}",
                   flush=True)
+    if not args.keep:
+        shutil.rmtree(baseline_copy, ignore_errors=True)
 
     results = os.path.join(work, "results.csv")
     passed = failed = 0
