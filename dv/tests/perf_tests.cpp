@@ -1,10 +1,22 @@
+#include <algorithm>
 #include <cinttypes>
+#include <cmath>
+#include <cstdlib>
+#include <numeric>
 
 #include "common.h"
 
 using namespace kb;
 
 namespace {
+
+constexpr uint16_t kPerfStallEmpty = 0x03c;
+constexpr uint16_t kPerfStallMiss = 0x040;
+constexpr uint16_t kPerfStallWeight = 0x044;
+constexpr uint16_t kPerfStallHazard = 0x048;
+constexpr uint16_t kPerfReadsPeak = 0x04c;
+constexpr uint16_t kPerfReadsSum = 0x050;
+constexpr uint64_t kSampleInterval = 32;
 
 AxiMemoryConfig fixed_latency() {
   AxiMemoryConfig config;
@@ -13,23 +25,199 @@ AxiMemoryConfig fixed_latency() {
   return config;
 }
 
-// utilization from the first descriptor fetch to the rising edge of irq_o, -1 when the run failed
-double measure(TestContext& context, Session& session, const std::vector<LayerShape>& shapes, const char* label) {
+struct Counters {
+  uint32_t cycles = 0;
+  uint32_t mac = 0;
+  uint32_t stall_empty = 0;
+  uint32_t stall_miss = 0;
+  uint32_t stall_weight = 0;
+  uint32_t stall_hazard = 0;
+  uint32_t reads_peak = 0;
+  uint32_t reads_sum = 0;
+  bool refused = false;
+};
+
+// the model has no performance counters, so these reads bypass it
+Counters read_counters(Session& session) {
+  Counters counters;
+  const std::pair<uint16_t, uint32_t*> fields[] = {
+      {reg::kPerfCycles, &counters.cycles},        {reg::kPerfMac, &counters.mac},
+      {kPerfStallEmpty, &counters.stall_empty},    {kPerfStallMiss, &counters.stall_miss},
+      {kPerfStallWeight, &counters.stall_weight},  {kPerfStallHazard, &counters.stall_hazard},
+      {kPerfReadsPeak, &counters.reads_peak},      {kPerfReadsSum, &counters.reads_sum}};
+  for (const auto& [address, value] : fields) {
+    bool refused = false;
+    *value = session.tb.read(address, &refused);
+    counters.refused = counters.refused || refused;
+  }
+  return counters;
+}
+
+// one layer run with PERF_MAC sampled every kSampleInterval cycles and every AXI burst recorded
+struct Profile {
+  uint64_t first_fetch = 0;
+  uint64_t irq = 0;
+  uint64_t macs = 0;
+  uint64_t first_step = 0;
+  uint64_t last_step = 0;
+  uint64_t stepping_idle = 0;
+  double mean_reads = 0;
+  unsigned peak_reads = 0;
+  Counters counters;
+  std::vector<BusEvent> bus;
+  std::vector<std::pair<uint64_t, uint32_t>> samples;
+  bool valid = false;
+
+  uint64_t window() const { return irq > first_fetch ? irq - first_fetch : 0; }
+  double utilization(double macs_per_cycle) const {
+    return window() ? double(macs) / (macs_per_cycle * double(window())) : 0.0;
+  }
+};
+
+// reads in flight from the cycle after the AR handshake to the cycle of the last beat
+void reads_in_flight(const std::vector<BusEvent>& bus, uint64_t from, uint64_t to, double* mean, unsigned* peak) {
+  std::vector<std::pair<uint64_t, int>> changes;
+  std::vector<std::pair<uint64_t, uint64_t>> open;
+  for (const BusEvent& event : bus) {
+    if (event.kind == BusEvent::kReadAddress) changes.push_back({event.cycle + 1, +1});
+    if (event.kind == BusEvent::kReadDone) changes.push_back({event.cycle + 1, -1});
+  }
+  std::sort(changes.begin(), changes.end());
+  uint64_t sum = 0;
+  int level = 0;
+  uint64_t at = from;
+  *peak = 0;
+  for (const auto& [cycle, change] : changes) {
+    const uint64_t clipped = std::clamp(cycle, from, to);
+    sum += uint64_t(level) * (clipped - at);
+    at = clipped;
+    level += change;
+    if (cycle <= to) *peak = std::max<unsigned>(*peak, static_cast<unsigned>(level));
+  }
+  sum += uint64_t(level) * (to - at);
+  *mean = to > from ? double(sum) / double(to - from) : 0.0;
+}
+
+Profile run_profiled(Session& session, const std::vector<DescriptorWords>& ring, const char* label) {
+  Profile profile;
   session.tb.axi.clear_statistics();
+  session.tb.trace_bus(true);
   session.write(reg::kPerfCtrl, 1);
   const uint64_t macs_before = session.model.needed_macs();
-  if (!run_layers(session, shapes, label)) return -1;
-  const AxiStatistics& statistics = session.tb.axi.statistics();
-  const uint64_t macs = session.model.needed_macs() - macs_before;
-  const double utilization = session.utilization(macs, statistics.first_ar_cycle, session.tb.irq_rise_cycle());
-  const uint32_t cycles = session.read(reg::kPerfCycles, false);
-  const uint32_t steps = session.read(reg::kPerfMac, false);
-  const double mean_reads = statistics.cycles ? double(statistics.reads_in_flight_sum) / statistics.cycles : 0;
-  context.log.note("%s: utilization %.1f%% (%" PRIu64 " MACs in %" PRIu64 " cycles), PERF_MAC/PERF_CYCLES %u/%u, "
-                   "%.1f reads in flight on average, %u at most",
-                   label, 100.0 * utilization, macs, session.tb.irq_rise_cycle() - statistics.first_ar_cycle, steps,
-                   cycles, mean_reads, statistics.max_reads_in_flight);
-  return utilization;
+  session.submit(ring);
+
+  std::vector<std::pair<uint64_t, uint32_t>> samples;
+  const uint64_t start = session.tb.cycle();
+  while (!session.tb.halted() && session.tb.cycle() - start < 8000000) {
+    session.tb.step(kSampleInterval);
+    samples.push_back({session.tb.cycle(), session.tb.read(reg::kPerfMac)});
+    if ((session.tb.read(reg::kStatus) & (reg::kStatusBusy | reg::kStatusAborting)) == 0) break;
+  }
+  if (!session.wait_idle() || !session.check(label)) return profile;
+
+  profile.counters = read_counters(session);
+  profile.bus = session.tb.bus_trace();
+  session.tb.trace_bus(false);
+  profile.first_fetch = session.tb.axi.statistics().first_ar_cycle;
+  profile.irq = session.tb.irq_rise_cycle();
+  profile.macs = session.model.needed_macs() - macs_before;
+
+  // array activity to within one sampling interval
+  uint32_t previous = 0;
+  uint64_t previous_cycle = start;
+  for (const auto& [cycle, mac] : samples) {
+    const uint64_t steps = std::min<uint64_t>(mac - previous, cycle - previous_cycle);
+    if (steps > 0 && profile.first_step == 0) profile.first_step = cycle - steps;
+    if (steps > 0) profile.last_step = cycle;
+    previous = mac;
+    previous_cycle = cycle;
+  }
+  previous = 0;
+  previous_cycle = start;
+  for (const auto& [cycle, mac] : samples) {
+    const uint64_t steps = std::min<uint64_t>(mac - previous, cycle - previous_cycle);
+    if (cycle > profile.first_step && cycle <= profile.last_step)
+      profile.stepping_idle += cycle - std::max(previous_cycle, profile.first_step) - steps;
+    previous = mac;
+    previous_cycle = cycle;
+  }
+  reads_in_flight(profile.bus, profile.first_fetch, profile.irq, &profile.mean_reads, &profile.peak_reads);
+  profile.samples = std::move(samples);
+  profile.valid = true;
+  return profile;
+}
+
+// the first data read after the descriptor fetch, as seen on the AR channel
+uint64_t first_data_read(const Profile& profile, uint64_t ring_low, uint64_t ring_high, uint64_t* fetch_done) {
+  *fetch_done = 0;
+  for (const BusEvent& event : profile.bus) {
+    const bool ring = event.address >= ring_low && event.address < ring_high;
+    if (event.kind == BusEvent::kReadDone && ring && *fetch_done == 0) *fetch_done = event.cycle;
+    if (event.kind == BusEvent::kReadAddress && !ring && *fetch_done != 0) return event.cycle;
+  }
+  return 0;
+}
+
+void report(TestContext& context, Session& session, const Profile& profile, const char* label) {
+  uint64_t fetch_done = 0;
+  const uint64_t ring_low = session.model.ring_base();
+  const uint64_t ring_high = ring_low + uint64_t{kDescriptorBytes} * session.model.entries();
+  const uint64_t first_data = first_data_read(profile, ring_low, ring_high, &fetch_done);
+  const Counters& counters = profile.counters;
+  const uint64_t window = profile.window();
+  auto share = [&](uint64_t cycles) { return window ? 100.0 * double(cycles) / double(window) : 0.0; };
+
+  context.log.note("%s: utilization %.1f%% (%" PRIu64 " MACs in %" PRIu64 " cycles from the first fetch to irq_o)",
+                   label, 100.0 * profile.utilization(512), profile.macs, window);
+  context.log.note("%s: fetch to data read %" PRIu64 " cycles (%.1f%%), first data read to first step %" PRIu64
+                   " (%.1f%%), steps over %" PRIu64 " cycles with %" PRIu64 " idle (%.1f%%), last step to irq_o %" PRIu64
+                   " (%.1f%%)",
+                   label, first_data - fetch_done, share(first_data - fetch_done), profile.first_step - first_data,
+                   share(profile.first_step - first_data), profile.last_step - profile.first_step,
+                   profile.stepping_idle, share(profile.stepping_idle), profile.irq - profile.last_step,
+                   share(profile.irq - profile.last_step));
+  context.log.note("%s: PERF_CYCLES %u, PERF_MAC %u, stalls empty %u, miss %u, weight %u, hazard %u%s", label,
+                   counters.cycles, counters.mac, counters.stall_empty, counters.stall_miss, counters.stall_weight,
+                   counters.stall_hazard, counters.refused ? " (a counter read was refused)" : "");
+  context.log.note("%s: reads in flight at the ports %.2f mean, %u peak; PERF_READS_SUM / PERF_CYCLES %.2f, "
+                   "PERF_READS_PEAK %u",
+                   label, profile.mean_reads, profile.peak_reads,
+                   counters.cycles ? double(counters.reads_sum) / counters.cycles : 0.0, counters.reads_peak);
+}
+
+// stretches of at least four sampling intervals without a step, and the reads issued meanwhile by region
+void report_gaps(TestContext& context, const Session& session, const Profile& profile, const char* label) {
+  const Memory& memory = session.tb.memory;
+  unsigned shown = 0;
+  uint64_t gap_start = 0;
+  uint32_t previous = 0;
+  for (size_t index = 0; index < profile.samples.size() && shown < 8; ++index) {
+    const auto& [cycle, mac] = profile.samples[index];
+    const bool idle = mac == previous && cycle > profile.first_step && cycle <= profile.last_step;
+    previous = mac;
+    if (idle && gap_start == 0) gap_start = index ? profile.samples[index - 1].first : cycle;
+    if (idle || gap_start == 0) continue;
+    const uint64_t gap_end = profile.samples[index - 1].first;
+    if (gap_end - gap_start >= 4 * kSampleInterval) {
+      std::vector<std::pair<std::string, uint64_t>> bytes;
+      for (const BusEvent& event : profile.bus) {
+        if (event.kind != BusEvent::kReadAddress || event.cycle < gap_start || event.cycle > gap_end) continue;
+        const int region = memory.region_of(event.address);
+        const std::string name = region < 0 ? "unknown" : memory.regions()[region].name;
+        auto found = std::find_if(bytes.begin(), bytes.end(), [&](const auto& item) { return item.first == name; });
+        if (found == bytes.end()) found = bytes.insert(bytes.end(), {name, 0});
+        found->second += 16ull * event.beats;
+      }
+      std::string reads;
+      for (const auto& [name, count] : bytes) reads += " " + name + " " + std::to_string(count);
+      context.log.note("%s: no step from %" PRIu64 " to %" PRIu64 " after the first fetch (%" PRIu64
+                       " cycles), bytes requested meanwhile:%s",
+                       label, gap_start - profile.first_fetch, gap_end - profile.first_fetch, gap_end - gap_start,
+                       reads.empty() ? " none" : reads.c_str());
+      ++shown;
+    }
+    gap_start = 0;
+  }
 }
 
 LayerShape target_shape() {
@@ -43,13 +231,122 @@ LayerShape target_shape() {
   return shape;
 }
 
+LayerShape deformable_target() {
+  LayerShape shape = target_shape();
+  shape.mode = Opcode::kDeformable;
+  shape.mask_en = true;
+  shape.offset_pixels = 4;
+  shape.margin = 5;
+  shape.placement = Placement::kPacked;
+  return shape;
+}
+
+// resident window of the tile holding output pixel (x, y), in image coordinates
+struct Window {
+  int x;
+  int y;
+  int width;
+  int height;
+};
+
+Window tile_window(const Descriptor& d, unsigned x, unsigned y) {
+  const int tile_x = static_cast<int>(x / d.tile_w * d.tile_w);
+  const int tile_y = static_cast<int>(y / d.tile_h * d.tile_h);
+  const int margin = static_cast<int>(d.margin);
+  Window window;
+  window.x = tile_x * static_cast<int>(d.stride_w) - static_cast<int>(d.pad_left) - margin;
+  window.y = tile_y * static_cast<int>(d.stride_h) - static_cast<int>(d.pad_top) - margin;
+  window.width = static_cast<int>((d.tile_w - 1) * d.stride_w + (d.kernel_w - 1) * d.dil_w + 1) + 2 * margin;
+  window.height = static_cast<int>((d.tile_h - 1) * d.stride_h + (d.kernel_h - 1) * d.dil_h + 1) + 2 * margin;
+  return window;
+}
+
+// a sample misses when a corner inside the image with a nonzero bilinear weight lies outside the window
+bool window_miss(const Descriptor& d, unsigned x, unsigned y, unsigned tap, int dy, int dx) {
+  const int py = 64 * (static_cast<int>(y * d.stride_h) - static_cast<int>(d.pad_top) +
+                       static_cast<int>(tap / 3 * d.dil_h)) + dy;
+  const int px = 64 * (static_cast<int>(x * d.stride_w) - static_cast<int>(d.pad_left) +
+                       static_cast<int>(tap % 3 * d.dil_w)) + dx;
+  const int y0 = py >> 6;
+  const int x0 = px >> 6;
+  const int fy = py - 64 * y0;
+  const int fx = px - 64 * x0;
+  const Window window = tile_window(d, x, y);
+  for (int corner = 0; corner < 4; ++corner) {
+    const int cy = y0 + corner / 2;
+    const int cx = x0 + corner % 2;
+    const int weight = (corner % 2 ? fx : 64 - fx) * (corner / 2 ? fy : 64 - fy);
+    if (weight == 0 || cx < 0 || cy < 0 || cx >= static_cast<int>(d.in_w) || cy >= static_cast<int>(d.in_h)) continue;
+    if (cx < window.x || cx >= window.x + window.width || cy < window.y || cy >= window.y + window.height) return true;
+  }
+  return false;
+}
+
+struct OffsetSummary {
+  unsigned samples = 0;
+  unsigned misses = 0;
+  int largest = 0;
+};
+
+OffsetSummary summarize_offsets(const Descriptor& d, const std::vector<OffsetRecord>& records) {
+  OffsetSummary summary;
+  for (unsigned y = 0; y < d.out_h; ++y)
+    for (unsigned x = 0; x < d.out_w; ++x)
+      for (unsigned g = 0; g < d.groups(); ++g) {
+        const OffsetRecord& record = records[(size_t{y} * d.out_w + x) * d.groups() + g];
+        for (unsigned tap = 0; tap < 9; ++tap) {
+          ++summary.samples;
+          summary.largest = std::max({summary.largest, std::abs(record.dy[tap]), std::abs(record.dx[tap])});
+          if (window_miss(d, x, y, tap, record.dy[tap], record.dx[tap])) ++summary.misses;
+        }
+      }
+  return summary;
+}
+
+std::vector<OffsetRecord> model_offsets(Session& session, const Descriptor& d) {
+  return Layer(d, session.expected).data().offsets;
+}
+
+// scales the fused offset convolution's offset channels until every offset is within the limit
+bool bound_fused_offsets(TestContext& context, Session& session, const Descriptor& d, int limit) {
+  for (unsigned attempt = 0; attempt < 8; ++attempt) {
+    const OffsetSummary summary = summarize_offsets(d, model_offsets(session, d));
+    if (summary.largest <= limit) return true;
+    const double scale = 0.97 * double(limit) / double(summary.largest);
+    for (unsigned g = 0; g < d.groups(); ++g)
+      for (unsigned j = 0; j < 18; ++j) {
+        const uint64_t at = d.ofs_par_base + uint64_t{kParameterBytes} * (27 * g + j) + 4;
+        const uint16_t multiplier =
+            static_cast<uint16_t>(std::floor(session.expected.read16(at) * scale));
+        const uint8_t bytes[2] = {static_cast<uint8_t>(multiplier), static_cast<uint8_t>(multiplier >> 8)};
+        session.poke(at, bytes, 2);
+      }
+  }
+  context.log.error("test layer: fused offsets could not be kept within %d", limit);
+  return false;
+}
+
+void report_deformable(TestContext& context, const Profile& profile, const Descriptor& d, const char* label,
+                       double target) {
+  const uint64_t deformable_macs = uint64_t{d.out_w} * d.out_h * d.out_c * d.in_c * 9;
+  const double utilization = profile.utilization(512);
+  const double share = profile.window() ? double(deformable_macs) / (512.0 * double(profile.window())) : 0.0;
+  context.log.note("%s: utilization %.1f%% (target %.0f%%), deformable convolution alone %.1f%%", label,
+                   100.0 * utilization, 100.0 * target, 100.0 * share);
+  if (utilization < target)
+    context.log.error("%s: utilization %.1f%% below %.0f%%", label, 100.0 * utilization, 100.0 * target);
+}
+
 }  // namespace
 
 KB_TEST(perf_conv, "perf long") {
   const AxiMemoryConfig config = fixed_latency();
   Session session(context, &config);
   session.start();
-  measure(context, session, {target_shape()}, "conv 3x3 64 to 64 on 64x32");
+  LayerShape shape = target_shape();
+  shape.placement = Placement::kPacked;
+  const Profile profile = run_profiled(session, {encode(session.build(shape))}, "conv 3x3 64 to 64 on 64x32");
+  if (profile.valid) report(context, session, profile, "conv 3x3 64 to 64 on 64x32");
 }
 
 KB_TEST(perf_matmul, "perf long") {
@@ -67,55 +364,235 @@ KB_TEST(perf_matmul, "perf long") {
   shape.tile_w = 128;
   shape.tile_h = 1;
   shape.in_layout = Layout::kInterleaved;
-  measure(context, session, {shape}, "matmul 128x512x128");
+  shape.placement = Placement::kPacked;
+  const Profile profile = run_profiled(session, {encode(session.build(shape))}, "matmul 128x512x128");
+  if (!profile.valid) return;
+  report(context, session, profile, "matmul 128x512x128");
+  report_gaps(context, session, profile, "matmul 128x512x128");
 }
 
-// the deformable targets: 75% with offsets within 4 pixels, 65% with 5% misses
+// INT4 3x3: every step must take 32 input channels, counted against 1,024 MACs per cycle
+KB_TEST(perf_int4, "perf long") {
+  const AxiMemoryConfig config = fixed_latency();
+  Session session(context, &config);
+  session.start();
+  LayerShape shape = target_shape();
+  shape.int4 = true;
+  shape.placement = Placement::kPacked;
+  const Descriptor d = session.build(shape);
+  const char* label = "int4 conv 3x3 64 to 64 on 64x32";
+  const Profile profile = run_profiled(session, {encode(d)}, label);
+  if (!profile.valid) return;
+  report(context, session, profile, label);
+
+  const uint64_t steps = uint64_t{d.out_w} * d.out_h * d.taps() * d.input_blocks() * d.output_groups();
+  const double channels = profile.counters.mac ? double(profile.macs) / (32.0 * profile.counters.mac) : 0.0;
+  const uint64_t span = profile.last_step - profile.first_step;
+  context.log.note("%s: %.1f input channels per step, PERF_MAC %u for %" PRIu64
+                   " steps of 32 channels, %.1f%% of 1,024 MACs per cycle, steps in %.1f%% of the stepping span",
+                   label, channels, profile.counters.mac, steps, 100.0 * profile.utilization(1024),
+                   span ? 100.0 * profile.counters.mac / double(span) : 0.0);
+  if (profile.counters.mac != steps)
+    context.log.error("%s: PERF_MAC %u, expected %" PRIu64 " steps of 32 input channels", label, profile.counters.mac,
+                      steps);
+}
+
+// a recognition head: 1x1 layers on 32 and 8 pixels and small matrix multiplies, each
+// reading the previous output behind a fence
+KB_TEST(perf_head_chain, "perf long") {
+  const AxiMemoryConfig config = fixed_latency();
+  Session session(context, &config);
+  session.start(3);
+
+  struct Step {
+    Opcode mode;
+    unsigned pixels;
+    unsigned in_c;
+    unsigned out_c;
+    bool chained;
+  };
+  const Step steps[] = {{Opcode::kConv, 32, 64, 128, false},  {Opcode::kConv, 32, 128, 128, true},
+                        {Opcode::kMatmul, 32, 128, 96, true}, {Opcode::kConv, 8, 96, 64, false},
+                        {Opcode::kConv, 8, 64, 64, true},     {Opcode::kMatmul, 8, 64, 40, true}};
+  std::vector<Descriptor> layers;
+  std::vector<DescriptorWords> ring;
+  for (const Step& step : steps) {
+    LayerShape shape;
+    shape.mode = step.mode;
+    shape.kernel_h = shape.kernel_w = 1;
+    shape.pad_top = shape.pad_left = 0;
+    shape.in_w = step.pixels;
+    shape.in_h = 1;
+    shape.in_c = step.in_c;
+    shape.out_c = step.out_c;
+    shape.tile_w = step.pixels;
+    shape.tile_h = 1;
+    shape.relu = step.mode == Opcode::kConv;
+    shape.in_layout = Layout::kInterleaved;
+    shape.out_layout = Layout::kInterleaved;
+    shape.fence = step.chained;
+    shape.irq_en = &step == &steps[5];
+    shape.placement = Placement::kPacked;
+    Descriptor d = session.build(shape);
+    if (step.chained) {
+      const Descriptor& previous = layers.back();
+      d.in_base = previous.out_base;
+      d.in_pixel_stride = previous.out_pixel_stride;
+      d.in_row_stride = previous.out_row_stride;
+      d.in_group_stride = previous.out_group_stride;
+    }
+    layers.push_back(d);
+    ring.push_back(encode(d));
+  }
+  const Profile profile = run_profiled(session, ring, "head chain");
+  if (!profile.valid) return;
+
+  const Memory& memory = session.tb.memory;
+  const uint64_t ring_base = session.model.ring_base();
+  uint64_t previous_done = profile.first_fetch;
+  uint64_t decode_total = 0;
+  uint64_t gap_total = 0;
+  for (size_t index = 0; index < layers.size(); ++index) {
+    const Descriptor& d = layers[index];
+    const uint64_t entry = ring_base + uint64_t{kDescriptorBytes} * index;
+    const int regions[] = {memory.region_of(d.in_base), memory.region_of(d.wgt_base), memory.region_of(d.par_base)};
+    const int output = memory.region_of(d.out_base);
+    uint64_t fetch = 0;
+    uint64_t fetch_done = 0;
+    uint64_t first_data = 0;
+    uint64_t done = 0;
+    for (const BusEvent& event : profile.bus) {
+      const bool in_entry = event.address >= entry && event.address < entry + kDescriptorBytes;
+      if (event.kind == BusEvent::kReadAddress && in_entry && fetch == 0) fetch = event.cycle;
+      if (event.kind == BusEvent::kReadDone && in_entry && fetch_done == 0) fetch_done = event.cycle;
+      const int region = memory.region_of(event.address);
+      if (event.kind == BusEvent::kReadAddress && fetch_done != 0 && first_data == 0 &&
+          std::find(std::begin(regions), std::end(regions), region) != std::end(regions))
+        first_data = event.cycle;
+      if (event.kind == BusEvent::kWriteDone && region == output) done = event.cycle;
+    }
+    const uint64_t span = done - previous_done;
+    const uint64_t gap = first_data > previous_done ? first_data - previous_done : 0;
+    decode_total += first_data - fetch_done;
+    gap_total += gap;
+    context.log.note("head layer %zu (%s %ux%u to %u on %u pixels): %" PRIu64 " cycles, fetched at %" PRIu64
+                     ", fetch to first data read %" PRIu64 ", previous completion to first data read %" PRIu64
+                     " (%.1f%% of the layer)",
+                     index, d.mode() == Opcode::kMatmul ? "matmul" : "conv 1x1", d.in_c, d.out_c, d.out_c,
+                     d.out_w * d.out_h, span, fetch - profile.first_fetch, first_data - fetch_done, gap,
+                     span ? 100.0 * double(gap) / double(span) : 0.0);
+    previous_done = done;
+  }
+  context.log.note("head chain: %zu layers in %" PRIu64 " cycles, %.0f per layer, fetch to first data read %.0f on "
+                   "average, %.1f%% of the chain between a completion and the next layer's first data read",
+                   layers.size(), profile.window(), double(profile.window()) / layers.size(),
+                   double(decode_total) / layers.size(),
+                   profile.window() ? 100.0 * double(gap_total) / double(profile.window()) : 0.0);
+  report(context, session, profile, "head chain");
+  report_gaps(context, session, profile, "head chain");
+}
+
+// each busy cycle either pops a sample or advances one stall counter, and the read counters
+// agree with the reads seen at the ports
+KB_TEST(perf_counters, "perf long") {
+  const AxiMemoryConfig config = fixed_latency();
+  Session session(context, &config);
+  session.start();
+  LayerShape shape;
+  shape.in_w = 20;
+  shape.in_h = 12;
+  shape.in_c = 48;
+  shape.out_c = 40;
+  shape.tile_w = 10;
+  shape.tile_h = 6;
+  shape.placement = Placement::kPacked;
+  const Profile profile = run_profiled(session, {encode(session.build(shape))}, "counters");
+  if (!profile.valid) return;
+  report(context, session, profile, "counters");
+  const Counters& counters = profile.counters;
+  const uint64_t accounted = uint64_t{counters.mac} + counters.stall_empty + counters.stall_miss +
+                             counters.stall_weight + counters.stall_hazard;
+  if (counters.refused) context.log.error("counters: a performance counter read was refused");
+  if (accounted != counters.cycles)
+    context.log.error("counters: PERF_MAC and the stall counters add up to %" PRIu64 ", PERF_CYCLES is %u", accounted,
+                      counters.cycles);
+  if (counters.reads_peak != profile.peak_reads)
+    context.log.error("counters: PERF_READS_PEAK %u, %u reads in flight at the ports", counters.reads_peak,
+                      profile.peak_reads);
+  double mean = 0;
+  unsigned peak = 0;
+  reads_in_flight(profile.bus, 0, session.tb.cycle(), &mean, &peak);
+  const uint64_t sum = static_cast<uint64_t>(std::llround(mean * double(session.tb.cycle())));
+  if (counters.reads_sum != sum)
+    context.log.error("counters: PERF_READS_SUM %u, %" PRIu64 " read-cycles at the ports", counters.reads_sum, sum);
+}
+
+// the deformable targets: the layer of the requirements with fused offsets within four pixels
 KB_TEST(perf_deformable, "perf long") {
   const AxiMemoryConfig config = fixed_latency();
   Session session(context, &config);
   session.start();
-  LayerShape shape = target_shape();
-  shape.mode = Opcode::kDeformable;
-  shape.mask_en = true;
-  shape.offset_pixels = 4;
-  shape.margin = 5;
-  const double fused = measure(context, session, {shape}, "deformable 64 to 64, fused offsets");
-  if (fused >= 0 && fused < 0.75) context.log.error("deformable utilization %.1f%% below 75%%", 100.0 * fused);
+  const Descriptor d = session.build(deformable_target());
+  if (!bound_fused_offsets(context, session, d, 64 * 4)) return;
+  const OffsetSummary summary = summarize_offsets(d, model_offsets(session, d));
+  context.log.note("test layer: %u samples, largest offset %.2f pixels, %u outside the window", summary.samples,
+                   summary.largest / 64.0, summary.misses);
+  if (summary.misses != 0) context.log.error("test layer: %u samples outside the window, expected none", summary.misses);
+
+  const char* label = "deformable 64 to 64, fused offsets";
+  const Profile profile = run_profiled(session, {encode(d)}, label);
+  if (!profile.valid) return;
+  report(context, session, profile, label);
+  report_gaps(context, session, profile, label);
+  report_deformable(context, profile, d, label, 0.75);
 }
 
+// the same layer with offsets from memory and exactly 5% of samples outside the window but inside the image
 KB_TEST(perf_deformable_misses, "perf long") {
   const AxiMemoryConfig config = fixed_latency();
   Session session(context, &config);
   session.start();
-  LayerShape shape = target_shape();
-  shape.mode = Opcode::kDeformable;
-  shape.mask_en = true;
+  LayerShape shape = deformable_target();
   shape.offset_src_mem = true;
-  shape.offset_pixels = 4;
-  shape.margin = 5;
   const Descriptor d = session.build(shape);
 
-  // one sample in twenty pushed 9 to 12 pixels away, beyond the margin
-  for (unsigned y = 0; y < d.out_h; ++y)
-    for (unsigned x = 0; x < d.out_w; ++x)
-      for (unsigned tap = 0; tap < 9; ++tap) {
-        if (!session.random.chance(5)) continue;
-        const int sign = session.random.chance(50) ? 1 : -1;
-        const int dx = sign * static_cast<int>(session.random.range(64 * 9, 64 * 12));
-        const uint64_t record = d.ofs_base + uint64_t{x} * d.ofs_pixel_stride + uint64_t{y} * d.ofs_row_stride;
-        const uint8_t bytes[2] = {static_cast<uint8_t>(dx), static_cast<uint8_t>(dx >> 8)};
-        session.poke(record + 4 * tap + 2, bytes, 2);
-      }
-  session.tb.axi.clear_statistics();
-  session.write(reg::kPerfCtrl, 1);
-  session.submit(d);
-  if (!session.wait_idle() || !session.check("deformable with misses")) return;
-  const AxiStatistics& statistics = session.tb.axi.statistics();
-  const double utilization =
-      session.utilization(session.model.needed_macs(), statistics.first_ar_cycle, session.tb.irq_rise_cycle());
-  context.log.note("deformable with 5%% misses: utilization %.1f%%, %.1f reads in flight on average",
-                   100.0 * utilization,
-                   statistics.cycles ? double(statistics.reads_in_flight_sum) / statistics.cycles : 0.0);
-  if (utilization < 0.65) context.log.error("utilization %.1f%% below 65%%", 100.0 * utilization);
+  std::vector<unsigned> order(d.out_w * d.out_h * 9);
+  std::iota(order.begin(), order.end(), 0u);
+  for (size_t index = order.size(); index > 1; --index)
+    std::swap(order[index - 1], order[session.random.below(static_cast<uint32_t>(index))]);
+  const size_t pushed = (order.size() + 10) / 20;
+  for (size_t index = 0; index < pushed; ++index) {
+    const unsigned tap = order[index] % 9;
+    const unsigned x = order[index] / 9 % d.out_w;
+    const unsigned y = order[index] / 9 / d.out_w;
+    const Window window = tile_window(d, x, y);
+    const int px = static_cast<int>(x) - static_cast<int>(d.pad_left) + static_cast<int>(tap % 3);
+
+    // a column pair inside the image and wholly left or right of the window
+    std::vector<int> columns;
+    for (int column = 0; column + 1 < static_cast<int>(d.in_w); ++column)
+      if (column + 1 < window.x || column >= window.x + window.width) columns.push_back(column);
+    const int column = columns[session.random.below(static_cast<uint32_t>(columns.size()))];
+    const int dx = 64 * (column - px) + static_cast<int>(session.random.below(64));
+    // rows inside the image too, or the sample would fetch nothing
+    const int py = static_cast<int>(y) - static_cast<int>(d.pad_top) + static_cast<int>(tap / 3);
+    const int row = std::clamp(py, 0, static_cast<int>(d.in_h) - 2);
+    const int dy = 64 * (row - py) + static_cast<int>(session.random.below(64));
+    const uint64_t record = d.ofs_base + uint64_t{x} * d.ofs_pixel_stride + uint64_t{y} * d.ofs_row_stride;
+    const uint8_t bytes[4] = {static_cast<uint8_t>(dy), static_cast<uint8_t>(dy >> 8), static_cast<uint8_t>(dx),
+                              static_cast<uint8_t>(dx >> 8)};
+    session.poke(record + 4 * tap, bytes, 4);
+  }
+  const OffsetSummary summary = summarize_offsets(d, model_offsets(session, d));
+  context.log.note("test layer: %u samples, %u outside the window (%.2f%%)", summary.samples, summary.misses,
+                   100.0 * summary.misses / summary.samples);
+  if (summary.misses != pushed)
+    context.log.error("test layer: %u samples outside the window, expected %zu", summary.misses, pushed);
+
+  const char* label = "deformable with 5% misses";
+  const Profile profile = run_profiled(session, {encode(d)}, label);
+  if (!profile.valid) return;
+  report(context, session, profile, label);
+  report_gaps(context, session, profile, label);
+  report_deformable(context, profile, d, label, 0.65);
 }
