@@ -621,7 +621,7 @@ Activations are INT8. A tensor of W x H pixels and C channels is divided into ce
 
 With these strides one format covers channel-group planar tensors (pixel stride 16, row stride 16W, group stride 16WH) and interleaved ones (pixel stride C, row stride CW, group stride 16). A matrix of M rows and K columns is a tensor of M x 1 pixels with K channels (pixel stride K, group stride 16).
 
-The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Output elements must not overlap each other or the layer's inputs.
+The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a tensor, weight, parameter or offset array that a descriptor names, so no read touches a 16-byte unit outside them. Output elements must not overlap each other or the layer's inputs.
 
 Weights
 ~~~~~~~

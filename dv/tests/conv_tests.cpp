@@ -326,13 +326,13 @@ KB_TEST(bounds_depthwise_odd_groups, "ci") {
   run_layers(session, {at_tail(three), at_tail(five)}, "depthwise at page ends");
 }
 
-KB_TEST(bounds_deformable, "ci pending") {
+KB_TEST(bounds_deformable, "ci") {
   Session session(context);
   session.start();
   run_layers(session, {bounds_deformable_layer(true), bounds_deformable_layer(false)}, "deformable at page ends");
 }
 
-KB_TEST(bounds_offset_output, "ci pending") {
+KB_TEST(bounds_offset_output, "ci") {
   Session session(context);
   session.start();
   LayerShape shape;
