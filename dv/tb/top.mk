@@ -9,11 +9,7 @@ TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases
 $(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top)))
 $(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt)))
 $(eval $(call kb_verilator_harness_test,test-top-long,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@long $(call TOP_TB_ARGUMENTS,test-top-long)))
-# the CI set without the known failures, stopping at the first failure, for the mutant runs;
-# a test joins it as soon as it leaves the known-failure list
-TOP_KNOWN_FAILING := $(shell sed -e 's/\#.*//' dv/known_failures.txt | awk 'NF { print $$1 }' | paste -sd, -)
-$(eval $(call kb_verilator_harness_test,test-top-built,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci +skip=$(TOP_KNOWN_FAILING) +stop_on_fail $(call TOP_TB_ARGUMENTS,test-top-built)))
-TEST_TARGETS := $(filter-out test-top-long test-top-built,$(TEST_TARGETS))
+TEST_TARGETS := $(filter-out test-top-long,$(TEST_TARGETS))
 
 # reference model against onnxruntime and double-precision sampling
 TOP_VECTORS := $(BUILD)/test-refmodel
