@@ -36,8 +36,19 @@ module kb_dma_rd_ctx
   logic                              head_valid;
   kb_dma_beat_t                      head;
   logic                              head_pop;
-  logic          [              1:0] beat_count;
   logic                              unused_resp_low;
+
+  logic                              head_valid_q;
+  kb_dma_beat_t                      head_q;
+  logic          [      ReadIds-1:0] head_select_q;
+  logic                              spare_valid_q;
+  kb_dma_beat_t                      spare_q;
+  logic          [      ReadIds-1:0] spare_select_q;
+  logic          [      ReadIds-1:0] beat_in_select;
+  logic                              head_load;
+  logic                              head_from_spare;
+  logic                              spare_load;
+  logic                              clear;
 
   kb_dma_ctx_t                       ctx_q           [      ReadIds];
   logic          [     AxiDataW-1:0] prev_q          [      ReadIds];
@@ -60,6 +71,9 @@ module kb_dma_rd_ctx
   logic                              lone_low;
   logic                              low_from_split;
   logic          [    SplitIdxW-1:0] split_idx;
+  logic                              split_at_tail;
+  logic                              split_has_tail;
+  logic                              split_has_head;
   logic                              split_has;
   logic          [     AxiDataW-1:0] split_data;
   logic                              consume;
@@ -69,36 +83,69 @@ module kb_dma_rd_ctx
   logic                              op_valid_q;
   kb_dma_rd_op_t                     op_q;
 
-  // beat queue, so rready comes from a flop
+  // two-entry beat queue, so rready comes from a flop
   assign beat_in.id = axi_rid_i;
   assign beat_in.data = axi_rdata_i;
   assign beat_in.last = axi_rlast_i;
   assign beat_in.error = axi_rresp_i[1];
 
-  kb_fifo #(
-      .T    (kb_dma_beat_t),
-      .Depth(2)
-  ) u_beat_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (cmd_all_clear_i),
-      .in_valid_i (axi_rvalid_i && run_i),
-      .in_ready_o (beat_in_ready),
-      .in_data_i  (beat_in),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_pop),
-      .out_data_o (head),
-      .count_o    (beat_count)
-  );
+  always_comb begin
+    beat_in_select = '0;
+    beat_in_select[axi_rid_i] = 1'b1;
+  end
 
-  assign axi_rready_o = beat_in_ready && run_i;
-  assign beat_push = axi_rvalid_i && axi_rready_o;
+  // The head entry always sits in the same flops, and its ID is also kept one-hot, because the
+  // head ID selects the context table at the start of this unit's longest path.
+  assign clear = cmd_all_clear_i;
+  assign beat_in_ready = !spare_valid_q && run_i;
+  assign beat_push = axi_rvalid_i && beat_in_ready;
+  assign head_from_spare = head_pop && spare_valid_q;
+  assign head_load = head_from_spare || (beat_push && (!head_valid_q || head_pop));
+  assign spare_load = beat_push && head_valid_q && !(head_pop && !spare_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else if (clear) begin
+      head_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      head_valid_q  <= head_load || (head_valid_q && !head_pop);
+      spare_valid_q <= spare_load || (spare_valid_q && !head_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q        <= head_from_spare ? spare_q : beat_in;
+      head_select_q <= head_from_spare ? spare_select_q : beat_in_select;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (spare_load) begin
+      spare_q        <= beat_in;
+      spare_select_q <= beat_in_select;
+    end
+  end
+
+  assign head_valid = head_valid_q;
+  assign head = head_q;
+
+  assign axi_rready_o = beat_in_ready;
   assign error_o = beat_push && beat_in.error;
   assign unused_resp_low = ^{axi_rresp_i[0], head.error};
 
   // context of the beat at the head
-  assign ctx = ctx_q[head.id];
-  assign prev = prev_q[head.id];
+  always_comb begin
+    ctx  = '0;
+    prev = '0;
+    for (int i = 0; i < ReadIds; i++) begin
+      ctx  = ctx | (ctx_q[i] & {$bits(kb_dma_ctx_t) {head_select_q[i]}});
+      prev = prev | (prev_q[i] & {AxiDataW{head_select_q[i]}});
+    end
+  end
   assign work = head_valid && !drain_i;
   assign is_load = (ctx.kind == KindLoad);
 
@@ -112,19 +159,28 @@ module kb_dma_rd_ctx
   assign at_stop = ctx.stop;
   assign lone_low = at_stop && !(ctx.parity ^ ctx.i0[0]);
   assign low_from_split = ctx.tail && (ctx.offset < 0);
-  assign split_idx = (ctx.tail && fits) ? ctx.tail_slot : ctx.head_slot;
+  assign split_at_tail = ctx.tail && fits;
+  assign split_idx = split_at_tail ? ctx.tail_slot : ctx.head_slot;
 
   // six slots, selected by compare so that no index passes the end
   always_comb begin
-    split_has  = 1'b0;
+    split_has_tail = 1'b0;
+    split_has_head = 1'b0;
     split_data = '0;
     for (int s = 0; s < SplitSlotsAll; s++) begin
+      if (ctx.tail_slot == SplitIdxW'(s)) begin
+        split_has_tail = split_valid_q[s];
+      end
+      if (ctx.head_slot == SplitIdxW'(s)) begin
+        split_has_head = split_valid_q[s];
+      end
       if (split_idx == SplitIdxW'(s)) begin
-        split_has  = split_valid_q[s];
         split_data = split_data_q[s];
       end
     end
   end
+
+  assign split_has = split_at_tail ? split_has_tail : split_has_head;
 
   // one element per cycle, the beat leaves with the last element that ends in it
   always_comb begin
@@ -227,7 +283,7 @@ module kb_dma_rd_ctx
     for (int i = 0; i < ReadIds; i++) begin
       if (alloc_valid_i && (alloc_id_i == IdW'(i))) begin
         ctx_q[i] <= alloc_ctx;
-      end else if (work && (head.id == IdW'(i))) begin
+      end else if (work && head_select_q[i]) begin
         ctx_q[i] <= ctx_next;
       end
     end
@@ -235,7 +291,7 @@ module kb_dma_rd_ctx
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < ReadIds; i++) begin
-      if (work && consume && (head.id == IdW'(i))) begin
+      if (work && consume && head_select_q[i]) begin
         prev_q[i] <= head.data;
       end
     end
@@ -295,6 +351,6 @@ module kb_dma_rd_ctx
 
   assign op_valid_o = op_valid_q;
   assign op_o = op_q;
-  assign busy_o = (beat_count != '0) || op_valid_q;
+  assign busy_o = head_valid_q || op_valid_q;
 
 endmodule

@@ -11,4 +11,6 @@ rtl/kb_dma_wr.sv
 rtl/kb_dma.sv
 dv/unit/dma/kb_dma_ref_pkg.sv
 rtl/chk/kb_dma_chk.sv
+rtl/chk/kb_dma_rd_ctx_chk.sv
 rtl/chk/kb_dma_bind.sv
+rtl/chk/kb_dma_rd_ctx_bind.sv
