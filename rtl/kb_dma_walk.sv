@@ -81,6 +81,8 @@ module kb_dma_walk
   logic          [ RunBytesW-1:0] left_q;
   logic                           first_q;
   logic signed   [   RunBytesW:0] before_last_q;
+  logic          [ RunBytesW-1:0] left_page_q;
+  logic signed   [   RunBytesW:0] before_page_q;
   logic          [       PageW:0] to_page_q;
   logic          [     BeatW-1:0] past_last;
   logic          [      IdxW-1:0] elem_q;
@@ -341,7 +343,9 @@ module kb_dma_walk
   // splitter at page boundaries
   assign unused_run = ^split_run_q;
   assign out_free = !out_valid_q || burst_ready_i;
-  // the page room and the distance to the last element come from flops, to keep this path short
+  // The page room and the distance to the last element come from flops, to keep this path
+  // short. A burst that is not the run's last ends at the page, so the counts that follow it
+  // are kept ready, one page room lower, in left_page_q and before_page_q.
   assign run_final = split_run_q.empty || (left_q <= RunBytesW'(to_page_q));
   assign burst_bytes = run_final ? left_q : RunBytesW'(to_page_q);
   assign past_last = BeatW'(to_page_q) - BeatW'(before_last_q);
@@ -414,15 +418,22 @@ module kb_dma_walk
       first_q <= 1'b1;
       before_last_q <= $signed({1'b0, run_q.last_start});
       to_page_q <= (PageW + 1)'(PageBytes) - {1'b0, run_q.addr[PageW-1:0]};
+      left_page_q <= run_q.bytes + RunBytesW'(run_q.addr[PageW-1:0]) - RunBytesW'(PageBytes);
+      before_page_q <= $signed(
+          {1'b0, run_q.last_start} + (RunBytesW + 1)'(run_q.addr[PageW-1:0])
+          - (RunBytesW + 1)'(PageBytes)
+      );
       elem_q <= run_q.i0;
       skip_q <= '0;
       tail_q <= 1'b0;
       tail_slot_q <= '0;
     end else if (emit && !run_final) begin
       pos_q <= {pos_q[AxiAddrW-1:PageW] + 1'b1, PageW'(0)};
-      left_q <= left_q - burst_bytes;
+      left_q <= left_page_q;
       first_q <= 1'b0;
-      before_last_q <= before_last_q - $signed({1'b0, burst_bytes});
+      before_last_q <= before_page_q;
+      left_page_q <= left_page_q - RunBytesW'(PageBytes);
+      before_page_q <= before_page_q - $signed((RunBytesW + 1)'(PageBytes));
       to_page_q <= (PageW + 1)'(PageBytes);
       elem_q <= elem_next;
       skip_q <= skip_next;
