@@ -90,6 +90,7 @@ module kb_cmd_walker
   logic                             par_sub_q;
   logic                             sub_q;
   logic           [   AxiAddrW-1:0] store_base_q;
+  logic           [   AxiAddrW-1:0] store_next_q;
   logic           [   AxiAddrW-1:0] par_addr_q;
   logic           [   AxiAddrW-1:0] wgt_addr_q;
 
@@ -98,6 +99,8 @@ module kb_cmd_walker
   logic           [GroupCountW-1:0] slice_group_q;
   logic           [   AxiAddrW-1:0] act_base_q;
   logic           [   AxiAddrW-1:0] slice_base_q;
+  logic           [   AxiAddrW-1:0] act_next_q;
+  logic           [   AxiAddrW-1:0] slice_next_q;
   logic           [BlockCountW-1:0] blocks_left_q;
   logic           [GroupCountW-1:0] chunk_group_q;
   logic           [       TapW-1:0] chunk_tap_q;
@@ -410,12 +413,20 @@ module kb_cmd_walker
     end
   end
 
+  // The next store base is added while the POST is out, so that the full-width add does not
+  // sit behind the store handshake. Every STORE follows its POST by at least one cycle.
+  always_ff @(posedge clk_i) begin
+    if (state_q == WPost) begin
+      store_next_q <= store_base_q + (layer_q.out_offsets ? AxiAddrW'(RecordSplitBytes)
+          : AxiAddrW'({layer_q.out_group_stride, 1'b0}));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if ((state_q == WUnit) && (og_q == '0)) begin
       store_base_q <= tile_out_base;
     end else if (store_taken) begin
-      store_base_q <= store_base_q + (layer_q.out_offsets ? AxiAddrW'(RecordSplitBytes)
-          : AxiAddrW'({layer_q.out_group_stride, 1'b0}));
+      store_base_q <= store_next_q;
     end
   end
 
@@ -438,8 +449,17 @@ module kb_cmd_walker
     end else if (compute_taken && chunk_last_q && (is_dw || !slice_final)) begin
       slice_q       <= slice_q + 1'b1;
       slice_group_q <= slice_group_q + layer_q.slice_groups;
-      slice_base_q  <= slice_base_q + layer_q.slice_step;
-      act_base_q    <= act_base_q + layer_q.slice_step;
+      slice_base_q  <= slice_next_q;
+      act_base_q    <= act_next_q;
+    end
+  end
+
+  // Both slice bases are stepped while the chunk is planned, because every COMPUTE follows a
+  // chunk step and the full-width add would otherwise sit behind the COMPUTE handshake.
+  always_ff @(posedge clk_i) begin
+    if (state_q == WChunk) begin
+      slice_next_q <= slice_base_q + layer_q.slice_step;
+      act_next_q   <= act_base_q + layer_q.slice_step;
     end
   end
 
