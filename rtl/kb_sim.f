@@ -17,6 +17,7 @@ rtl/chk/kb_accum_chk.sv
 rtl/chk/kb_acc_hazard_chk.sv
 rtl/chk/kb_vpu_chk.sv
 rtl/chk/kb_dma_chk.sv
+rtl/chk/kb_dma_rd_ctx_chk.sv
 rtl/chk/kb_host_if_bind.sv
 rtl/chk/kb_cmd_proc_bind.sv
 rtl/chk/kb_cmd_fetch_bind.sv
@@ -35,3 +36,4 @@ rtl/chk/kb_accum_bind.sv
 rtl/chk/kb_acc_hazard_bind.sv
 rtl/chk/kb_vpu_bind.sv
 rtl/chk/kb_dma_bind.sv
+rtl/chk/kb_dma_rd_ctx_bind.sv
