@@ -18,7 +18,6 @@ module kb_interp
   localparam int unsigned ByteW = 8;
   localparam int unsigned BlendShift = 2 * FracW;
   localparam int unsigned BlendW = BlendShift + ByteW;
-  localparam logic [FracW:0] FracOne = 7'd64;
   localparam logic [MaskW-1:0] MaskOne = 9'd256;
   localparam logic [ScaledW-1:0] MaskRound = ScaledW'(128);
   localparam logic signed [BlendW-1:0] BlendRound = BlendW'(2048);
@@ -47,15 +46,55 @@ module kb_interp
   typedef logic [Corners-1:0][WeightW-1:0] weights_t;
   typedef logic [Corners-1:0][ActWordW-1:0] corners_t;
 
+  typedef struct packed {
+    logic [FracW-1:0] x;
+    logic             x_one;
+    logic [FracW-1:0] y;
+    logic             y_one;
+  } factor_t;
+
+  typedef struct packed {
+    logic [WeightW-1:0] sum;
+    logic [WeightW-1:0] carry;
+  } redundant_t;
+
+  // No row is negative and the rows add to at most 4096, so no vector of the tree reaches
+  // bit WeightW and the truncated carries lose nothing.
+  function automatic redundant_t compress(logic [WeightW-1:0] a, logic [WeightW-1:0] b,
+                                          logic [WeightW-1:0] c);
+    redundant_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = WeightW'(((a & b) | (a & c) | (b & c)) << 1);
+    return result;
+  endfunction
+
+  // (x + x_one)(y + y_one) as nine rows in four levels of 3:2 compressors
+  function automatic redundant_t weight_product(factor_t factor);
+    logic       [WeightW-1:0] row     [9];
+    redundant_t               level_1 [3];
+    redundant_t               level_2 [2];
+    redundant_t               level_3;
+    for (int i = 0; i < FracW; i++) begin
+      row[i] = factor.y[i] ? WeightW'(factor.x) << i : '0;
+    end
+    row[6] = factor.y_one ? WeightW'(factor.x) : '0;
+    row[7] = factor.x_one ? WeightW'(factor.y) : '0;
+    row[8] = WeightW'(factor.x_one && factor.y_one);
+    for (int j = 0; j < 3; j++) begin
+      level_1[j] = compress(row[3*j], row[3*j+1], row[3*j+2]);
+    end
+    level_2[0] = compress(level_1[0].sum, level_1[0].carry, level_1[1].sum);
+    level_2[1] = compress(level_1[1].carry, level_1[2].sum, level_1[2].carry);
+    level_3 = compress(level_2[0].sum, level_2[0].carry, level_2[1].sum);
+    return compress(level_3.sum, level_3.carry, level_2[1].carry);
+  endfunction
+
   // stage 1 inputs
-  logic         [        FracW:0] frac_x_inv;
-  logic         [        FracW:0] frac_y_inv;
+  logic         [      FracW-1:0] frac_x_not;
+  logic         [      FracW-1:0] frac_y_not;
   logic         [      MaskW-1:0] mask_scale;
-  logic         [    WeightW-1:0] frac_x_ext;
-  logic         [    WeightW-1:0] frac_y_ext;
-  logic         [    WeightW-1:0] frac_x_inv_ext;
-  logic         [    WeightW-1:0] frac_y_inv_ext;
-  weights_t                       corner_weight_d1;
+  factor_t      [    Corners-1:0] corner_factor;
+  redundant_t   [    Corners-1:0] corner_product;
   logic         [    ScaledW-1:0] corner_scaled     [Corners];
   weights_t                       blend_weight_d1;
   logic         [    Corners-1:0] corner_keep;
@@ -99,23 +138,44 @@ module kb_interp
   logic         [   ActWordW-1:0] replay_wr_data_d3;
 
   // corner weights, shared by all channels
-  assign frac_x_inv = FracOne - {1'b0, gather_interp_i.frac_x};
-  assign frac_y_inv = FracOne - {1'b0, gather_interp_i.frac_y};
+  // Each weight is left as a sum and a carry vector, and both go into the mask product, so
+  // the stage has a single carry-propagate add. 64 - f is formed as ~f + 1 inside the
+  // product, with no subtraction in front of it.
+  assign frac_x_not = ~gather_interp_i.frac_x;
+  assign frac_y_not = ~gather_interp_i.frac_y;
   assign mask_scale = gather_interp_i.mask_en ? {1'b0, gather_interp_i.mask} : MaskOne;
 
-  assign frac_x_ext = WeightW'(gather_interp_i.frac_x);
-  assign frac_y_ext = WeightW'(gather_interp_i.frac_y);
-  assign frac_x_inv_ext = WeightW'(frac_x_inv);
-  assign frac_y_inv_ext = WeightW'(frac_y_inv);
+  assign corner_factor[0] = '{x: frac_x_not, x_one: 1'b1, y: frac_y_not, y_one: 1'b1};
+  assign corner_factor[1] = '{
+          x: gather_interp_i.frac_x,
+          x_one: 1'b0,
+          y: frac_y_not,
+          y_one: 1'b1
+      };
+  assign corner_factor[2] = '{
+          x: frac_x_not,
+          x_one: 1'b1,
+          y: gather_interp_i.frac_y,
+          y_one: 1'b0
+      };
+  assign corner_factor[3] = '{
+          x: gather_interp_i.frac_x,
+          x_one: 1'b0,
+          y: gather_interp_i.frac_y,
+          y_one: 1'b0
+      };
 
-  assign corner_weight_d1[0] = frac_x_inv_ext * frac_y_inv_ext;
-  assign corner_weight_d1[1] = frac_x_ext * frac_y_inv_ext;
-  assign corner_weight_d1[2] = frac_x_inv_ext * frac_y_ext;
-  assign corner_weight_d1[3] = frac_x_ext * frac_y_ext;
-
-  // mask scaling, exact for a scale of 256
   for (genvar i = 0; i < Corners; i++) begin : g_weight
-    assign corner_scaled[i] = ScaledW'(corner_weight_d1[i]) * ScaledW'(mask_scale) + MaskRound;
+    assign corner_product[i] = weight_product(corner_factor[i]);
+
+    always_comb begin
+      corner_scaled[i] = MaskRound;
+      for (int k = 0; k < MaskW; k++) begin
+        corner_scaled[i] += ScaledW'(mask_scale[k] ? corner_product[i].sum : '0) << k;
+        corner_scaled[i] += ScaledW'(mask_scale[k] ? corner_product[i].carry : '0) << k;
+      end
+    end
+
     assign blend_weight_d1[i] =
         gather_interp_i.corner_valid[i] ? corner_scaled[i][MaskShift+:WeightW] : '0;
   end
