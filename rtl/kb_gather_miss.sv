@@ -33,6 +33,7 @@ module kb_gather_miss
   localparam logic [LinePixels-1:0] ExtentSecond = 2'b10;
   localparam logic [LinePixels-1:0] ExtentBoth = 2'b11;
   localparam logic [UserW-1:0] UserOne = UserW'(1);
+  localparam int unsigned LineFlopBits = PoolEntries * ActWordW / 2;
 
   typedef struct packed {
     kb_sample_t sample;
@@ -417,11 +418,14 @@ module kb_gather_miss
   end
 
   // line RAM, read at the release of a miss, corner words the cycle after
+  // The banks sit at the flop limit of the wrapper, and register-file macros take a
+  // fraction of the cell area of 4,096 flops, so the limit is lowered for them.
   for (genvar p = 0; p < LinePools; p++) begin : g_pool
     for (genvar x = 0; x < LinePixels; x++) begin : g_pixel
       kb_ram_1r1w #(
-          .Depth(PoolEntries),
-          .Width(ActWordW)
+          .Depth   (PoolEntries),
+          .Width   (ActWordW),
+          .FlopBits(LineFlopBits)
       ) u_line_ram (
           .clk_i    (clk_i),
           .rd_en_i  (line_release[p]),
