@@ -54,32 +54,32 @@ module kb_interp
   } factor_t;
 
   typedef struct packed {
-    logic [WeightW-1:0] sum;
-    logic [WeightW-1:0] carry;
+    logic [ScaledW-1:0] sum;
+    logic [ScaledW-1:0] carry;
   } redundant_t;
 
-  // No row is negative and the rows add to at most 4096, so no vector of the tree reaches
-  // bit WeightW and the truncated carries lose nothing.
-  function automatic redundant_t compress(logic [WeightW-1:0] a, logic [WeightW-1:0] b,
-                                          logic [WeightW-1:0] c);
+  // No row is negative and the rows of each tree add to less than 2^21, so the carries
+  // dropped at the top bit are always zero.
+  function automatic redundant_t compress(logic [ScaledW-1:0] a, logic [ScaledW-1:0] b,
+                                          logic [ScaledW-1:0] c);
     redundant_t result;
     result.sum   = a ^ b ^ c;
-    result.carry = WeightW'(((a & b) | (a & c) | (b & c)) << 1);
+    result.carry = ScaledW'(((a & b) | (a & c) | (b & c)) << 1);
     return result;
   endfunction
 
   // (x + x_one)(y + y_one) as nine rows in four levels of 3:2 compressors
   function automatic redundant_t weight_product(factor_t factor);
-    logic       [WeightW-1:0] row     [9];
+    logic       [ScaledW-1:0] row     [9];
     redundant_t               level_1 [3];
     redundant_t               level_2 [2];
     redundant_t               level_3;
     for (int i = 0; i < FracW; i++) begin
-      row[i] = factor.y[i] ? WeightW'(factor.x) << i : '0;
+      row[i] = factor.y[i] ? ScaledW'(factor.x) << i : '0;
     end
-    row[6] = factor.y_one ? WeightW'(factor.x) : '0;
-    row[7] = factor.x_one ? WeightW'(factor.y) : '0;
-    row[8] = WeightW'(factor.x_one && factor.y_one);
+    row[6] = factor.y_one ? ScaledW'(factor.x) : '0;
+    row[7] = factor.x_one ? ScaledW'(factor.y) : '0;
+    row[8] = ScaledW'(factor.x_one && factor.y_one);
     for (int j = 0; j < 3; j++) begin
       level_1[j] = compress(row[3*j], row[3*j+1], row[3*j+2]);
     end
@@ -89,12 +89,42 @@ module kb_interp
     return compress(level_3.sum, level_3.carry, level_2[1].carry);
   endfunction
 
+  // Weight times scale plus the rounding constant, as 18 rows in six levels of 3:2
+  // compressors. The constant sits in bit 7 of the row shifted by 8, which is free.
+  function automatic redundant_t scale_product(redundant_t weight, logic [MaskW-1:0] scale);
+    logic       [ScaledW-1:0] row     [2*MaskW];
+    redundant_t               level_1 [      6];
+    redundant_t               level_2 [      4];
+    redundant_t               level_3 [      2];
+    redundant_t               level_4 [      2];
+    redundant_t               level_5;
+    for (int k = 0; k < MaskW; k++) begin
+      row[2*k]   = scale[k] ? weight.sum << k : '0;
+      row[2*k+1] = scale[k] ? weight.carry << k : '0;
+    end
+    row[2*MaskW-1] = row[2*MaskW-1] | MaskRound;
+    for (int j = 0; j < 6; j++) begin
+      level_1[j] = compress(row[3*j], row[3*j+1], row[3*j+2]);
+    end
+    level_2[0] = compress(level_1[0].sum, level_1[1].sum, level_1[2].sum);
+    level_2[1] = compress(level_1[3].sum, level_1[4].sum, level_1[5].sum);
+    level_2[2] = compress(level_1[0].carry, level_1[1].carry, level_1[2].carry);
+    level_2[3] = compress(level_1[3].carry, level_1[4].carry, level_1[5].carry);
+    level_3[0] = compress(level_2[0].sum, level_2[0].carry, level_2[1].sum);
+    level_3[1] = compress(level_2[1].carry, level_2[2].sum, level_2[2].carry);
+    level_4[0] = compress(level_3[0].sum, level_3[0].carry, level_3[1].sum);
+    level_4[1] = compress(level_3[1].carry, level_2[3].sum, level_2[3].carry);
+    level_5 = compress(level_4[0].sum, level_4[0].carry, level_4[1].sum);
+    return compress(level_5.sum, level_5.carry, level_4[1].carry);
+  endfunction
+
   // stage 1 inputs
   logic         [      FracW-1:0] frac_x_not;
   logic         [      FracW-1:0] frac_y_not;
   logic         [      MaskW-1:0] mask_scale;
   factor_t      [    Corners-1:0] corner_factor;
   redundant_t   [    Corners-1:0] corner_product;
+  redundant_t   [    Corners-1:0] corner_scaled_cs;
   logic         [    ScaledW-1:0] corner_scaled     [Corners];
   weights_t                       blend_weight_d1;
   logic         [    Corners-1:0] corner_keep;
@@ -138,9 +168,8 @@ module kb_interp
   logic         [   ActWordW-1:0] replay_wr_data_d3;
 
   // corner weights, shared by all channels
-  // Each weight is left as a sum and a carry vector, and both go into the mask product, so
-  // the stage has a single carry-propagate add. 64 - f is formed as ~f + 1 inside the
-  // product, with no subtraction in front of it.
+  // Both products stay in carry-save form, so the stage has a single carry-propagate add.
+  // 64 - f is formed as ~f + 1 inside the product, with no subtraction in front of it.
   assign frac_x_not = ~gather_interp_i.frac_x;
   assign frac_y_not = ~gather_interp_i.frac_y;
   assign mask_scale = gather_interp_i.mask_en ? {1'b0, gather_interp_i.mask} : MaskOne;
@@ -168,13 +197,8 @@ module kb_interp
   for (genvar i = 0; i < Corners; i++) begin : g_weight
     assign corner_product[i] = weight_product(corner_factor[i]);
 
-    always_comb begin
-      corner_scaled[i] = MaskRound;
-      for (int k = 0; k < MaskW; k++) begin
-        corner_scaled[i] += ScaledW'(mask_scale[k] ? corner_product[i].sum : '0) << k;
-        corner_scaled[i] += ScaledW'(mask_scale[k] ? corner_product[i].carry : '0) << k;
-      end
-    end
+    assign corner_scaled_cs[i] = scale_product(corner_product[i], mask_scale);
+    assign corner_scaled[i] = corner_scaled_cs[i].sum + corner_scaled_cs[i].carry;
 
     assign blend_weight_d1[i] =
         gather_interp_i.corner_valid[i] ? corner_scaled[i][MaskShift+:WeightW] : '0;
