@@ -28,7 +28,7 @@ module kb_gather_miss
     input  logic            [ActWordW-1:0]               dma_gather_line_data_i
 );
 
-  localparam int unsigned ProductW = CoordW + StrideW + 1;
+  localparam int unsigned ProductRows = 24;
   localparam int unsigned Rows = 2;
   localparam logic [LinePixels-1:0] ExtentSecond = 2'b10;
   localparam logic [LinePixels-1:0] ExtentBoth = 2'b11;
@@ -41,10 +41,15 @@ module kb_gather_miss
     logic [Rows-1:0]                 need_row;
     logic [Rows-1:0][LinePixels-1:0] extent_row;
     logic [LineAddrW-1:0]            base;
-    logic [LineAddrW-1:0]            row_product;
-    logic [LineAddrW-1:0]            group_product;
+    logic [LineAddrW-1:0]            offset_sum;
+    logic [LineAddrW-1:0]            offset_carry;
     logic [LineAddrW-1:0]            row_stride;
   } product_t;
+
+  typedef struct packed {
+    logic [LineAddrW-1:0] sum;
+    logic [LineAddrW-1:0] carry;
+  } redundant_t;
 
   typedef struct packed {
     kb_sample_t sample;
@@ -59,85 +64,150 @@ module kb_gather_miss
     logic [LinePools-1:0][EntryW-1:0] match;
   } alloc_t;
 
+  function automatic redundant_t compress(logic [LineAddrW-1:0] a, logic [LineAddrW-1:0] b,
+                                          logic [LineAddrW-1:0] c);
+    redundant_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = LineAddrW'(((a & b) | (a & c) | (b & c)) << 1);
+    return result;
+  endfunction
+
+  // 24 rows to two in seven levels of 3:2 compressors, modulo 2^LineAddrW like the address
+  function automatic redundant_t reduce_rows(logic [ProductRows-1:0][LineAddrW-1:0] rows);
+    logic       [LineAddrW-1:0] level_1[16];
+    logic       [LineAddrW-1:0] level_2[11];
+    logic       [LineAddrW-1:0] level_3[ 8];
+    logic       [LineAddrW-1:0] level_4[ 6];
+    logic       [LineAddrW-1:0] level_5[ 4];
+    redundant_t                 step;
+    for (int j = 0; j < 8; j++) begin
+      step = compress(rows[3*j], rows[3*j+1], rows[3*j+2]);
+      level_1[2*j] = step.sum;
+      level_1[2*j+1] = step.carry;
+    end
+    for (int j = 0; j < 5; j++) begin
+      step = compress(level_1[3*j], level_1[3*j+1], level_1[3*j+2]);
+      level_2[2*j] = step.sum;
+      level_2[2*j+1] = step.carry;
+    end
+    level_2[10] = level_1[15];
+    for (int j = 0; j < 3; j++) begin
+      step = compress(level_2[3*j], level_2[3*j+1], level_2[3*j+2]);
+      level_3[2*j] = step.sum;
+      level_3[2*j+1] = step.carry;
+    end
+    level_3[6] = level_2[9];
+    level_3[7] = level_2[10];
+    for (int j = 0; j < 2; j++) begin
+      step = compress(level_3[3*j], level_3[3*j+1], level_3[3*j+2]);
+      level_4[2*j] = step.sum;
+      level_4[2*j+1] = step.carry;
+    end
+    level_4[4] = level_3[6];
+    level_4[5] = level_3[7];
+    for (int j = 0; j < 2; j++) begin
+      step = compress(level_4[3*j], level_4[3*j+1], level_4[3*j+2]);
+      level_5[2*j] = step.sum;
+      level_5[2*j+1] = step.carry;
+    end
+    step = compress(level_5[0], level_5[1], level_5[2]);
+    return compress(step.sum, step.carry, level_5[3]);
+  endfunction
+
   // pipeline registers
-  logic                                                           valid_q1;
-  product_t                                                       product_q1;
-  product_t                                                       product_d1;
-  logic                                                           valid_q2;
-  lookup_t                                                        lookup_q2;
-  lookup_t                                                        lookup_d2;
-  logic                                                           valid_q3;
-  alloc_t                                                         alloc_q3;
-  alloc_t                                                         alloc_d3;
-  logic                                                           free_q1;
-  logic                                                           free_q2;
-  logic                                                           free_q3;
-  logic signed   [ ProductW-1:0]                                  row_product_d1;
-  logic          [LineAddrW-1:0]                                  addr_row_d2     [Rows];
+  logic                                                             valid_q1;
+  product_t                                                         product_q1;
+  product_t                                                         product_d1;
+  logic                                                             valid_q2;
+  lookup_t                                                          lookup_q2;
+  lookup_t                                                          lookup_d2;
+  logic                                                             valid_q3;
+  alloc_t                                                           alloc_q3;
+  alloc_t                                                           alloc_d3;
+  logic                                                             free_q1;
+  logic                                                             free_q2;
+  logic                                                             free_q3;
+  logic          [ProductRows-1:0][  LineAddrW-1:0]                 offset_row_d1;
+  redundant_t                                                       offset_d1;
+  logic          [  LineAddrW-1:0]                                  addr_row_d2     [Rows];
 
   // line table
-  kb_line_key_t  [LinePools-1:0][PoolEntries-1:0]                 key_q;
-  logic          [LinePools-1:0][PoolEntries-1:0][     UserW-1:0] users_q;
-  logic          [LinePools-1:0][PoolEntries-1:0][LinePixels-1:0] arrived_q;
-  logic          [LinePools-1:0][PoolEntries-1:0]                 live;
-  logic          [LinePools-1:0][PoolEntries-1:0]                 held;
-  logic          [LinePools-1:0][PoolEntries-1:0]                 key_match;
-  logic          [LinePools-1:0]                                  lookup_any;
-  logic          [LinePools-1:0][     EntryW-1:0]                 lookup_index;
-  logic          [LinePools-1:0]                                  bypass;
+  kb_line_key_t  [  LinePools-1:0][PoolEntries-1:0]                 key_q;
+  logic          [  LinePools-1:0][PoolEntries-1:0][     UserW-1:0] users_q;
+  logic          [  LinePools-1:0][PoolEntries-1:0][LinePixels-1:0] arrived_q;
+  logic          [  LinePools-1:0][PoolEntries-1:0]                 live;
+  logic          [  LinePools-1:0][PoolEntries-1:0]                 held;
+  logic          [  LinePools-1:0][PoolEntries-1:0]                 key_match;
+  logic          [  LinePools-1:0]                                  lookup_any;
+  logic          [  LinePools-1:0][     EntryW-1:0]                 lookup_index;
+  logic          [  LinePools-1:0]                                  bypass;
 
   // allocation
-  logic                                                           alloc_miss;
-  logic          [LinePools-1:0]                                  entry_live;
-  logic          [LinePools-1:0]                                  new_line;
-  logic          [LinePools-1:0]                                  free_entry_any;
-  logic          [LinePools-1:0][     EntryW-1:0]                 free_entry;
-  logic                                                           free_slot_any;
-  logic          [    SlotW-1:0]                                  free_slot;
-  logic                                                           resources_ok;
-  logic                                                           alloc_fire;
-  logic          [LinePools-1:0]                                  line_alloc;
-  logic          [LinePools-1:0]                                  line_merge;
-  kb_miss_slot_t                                                  slot_new;
+  logic                                                             alloc_miss;
+  logic          [  LinePools-1:0]                                  entry_live;
+  logic          [  LinePools-1:0]                                  new_line;
+  logic          [  LinePools-1:0]                                  free_entry_any;
+  logic          [  LinePools-1:0][     EntryW-1:0]                 free_entry;
+  logic                                                             free_slot_any;
+  logic          [      SlotW-1:0]                                  free_slot;
+  logic                                                             resources_ok;
+  logic                                                             alloc_fire;
+  logic          [  LinePools-1:0]                                  line_alloc;
+  logic          [  LinePools-1:0]                                  line_merge;
+  kb_miss_slot_t                                                    slot_new;
 
   // slots and release
-  logic          [MissSlots-1:0]                                  slot_valid_q;
-  kb_miss_slot_t [MissSlots-1:0]                                  slot_q;
-  kb_miss_slot_t                                                  head_slot;
-  logic                                                           release_miss;
-  logic          [LinePools-1:0]                                  line_release;
-  logic                                                           read_y0_odd_q;
+  logic          [  MissSlots-1:0]                                  slot_valid_q;
+  kb_miss_slot_t [  MissSlots-1:0]                                  slot_q;
+  kb_miss_slot_t                                                    head_slot;
+  logic                                                             release_miss;
+  logic          [  LinePools-1:0]                                  line_release;
+  logic                                                             read_y0_odd_q;
 
   // line arrivals
-  logic          [LinePools-1:0]                                  beat_pool;
-  logic          [   EntryW-1:0]                                  beat_entry;
-  logic                                                           beat_pixel;
+  logic          [  LinePools-1:0]                                  beat_pool;
+  logic          [     EntryW-1:0]                                  beat_entry;
+  logic                                                             beat_pixel;
 
   // line RAM, one bank per pool and pixel
-  logic          [LinePools-1:0][ LinePixels-1:0][  ActWordW-1:0] bank_rd_data;
+  logic          [  LinePools-1:0][ LinePixels-1:0][  ActWordW-1:0] bank_rd_data;
 
   // line requests
-  logic          [LinePools-1:0]                                  request_valid;
-  logic          [LinePools-1:0]                                  request_pop;
-  logic          [LinePools-1:0][     EntryW-1:0]                 request_entry;
-  logic          [LinePools-1:0][       EntryW:0]                 request_count;
-  logic          [LinePools-1:0]                                  request_space;
-  logic                                                           request_load;
-  logic                                                           request_pick;
-  logic                                                           request_any;
-  logic                                                           request_rr_q;
-  logic                                                           request_valid_q;
-  logic          [ LineTagW-1:0]                                  request_tag_q;
-  logic          [LineAddrW-1:0]                                  request_addr_q;
-  logic                                                           request_beats_q;
-  kb_line_key_t                                                   request_key;
+  logic          [  LinePools-1:0]                                  request_valid;
+  logic          [  LinePools-1:0]                                  request_pop;
+  logic          [  LinePools-1:0][     EntryW-1:0]                 request_entry;
+  logic          [  LinePools-1:0][       EntryW:0]                 request_count;
+  logic          [  LinePools-1:0]                                  request_space;
+  logic                                                             request_load;
+  logic                                                             request_pick;
+  logic                                                             request_any;
+  logic                                                             request_rr_q;
+  logic                                                             request_valid_q;
+  logic          [   LineTagW-1:0]                                  request_tag_q;
+  logic          [  LineAddrW-1:0]                                  request_addr_q;
+  logic                                                             request_beats_q;
+  kb_line_key_t                                                     request_key;
 
-  // product stage: the two multiplies of the line address
-  assign row_product_d1 = $signed(
-      agen_gather_line_i.y0
-  ) * $signed(
-      {1'b0, agen_gather_line_i.row_stride}
-  );
+  // product stage: y0 x row stride + group x group stride in carry-save form
+  // The multiplies end without a carry-propagate add, which the address stage does anyway.
+  // The sign row of y0 adds the complement of its stride, and its +1 sits in bit 0 of
+  // row 1, which is free.
+  always_comb begin
+    offset_row_d1 = '0;
+    for (int i = 0; i < CoordW - 1; i++) begin
+      offset_row_d1[i] = agen_gather_line_i.y0[i] ?
+          LineAddrW'(agen_gather_line_i.row_stride) << i : '0;
+    end
+    offset_row_d1[CoordW-1] = agen_gather_line_i.y0[CoordW-1] ?
+        ~(LineAddrW'(agen_gather_line_i.row_stride) << (CoordW - 1)) : '0;
+    offset_row_d1[1][0] = agen_gather_line_i.y0[CoordW-1];
+    for (int j = 0; j < GroupW; j++) begin
+      offset_row_d1[CoordW+j] = agen_gather_line_i.group[j] ?
+          LineAddrW'(agen_gather_line_i.group_stride) << j : '0;
+    end
+  end
+
+  assign offset_d1 = reduce_rows(offset_row_d1);
 
   always_comb begin
     logic miss;
@@ -151,9 +221,8 @@ module kb_gather_miss
     product_d1.base = agen_gather_line_i.in_base + {
       {(LineAddrW - CoordW) {agen_gather_line_i.x0[CoordW-1]}}, agen_gather_line_i.x0
     };
-    product_d1.row_product = row_product_d1[LineAddrW-1:0];
-    product_d1.group_product = LineAddrW'(agen_gather_line_i.group) *
-        LineAddrW'(agen_gather_line_i.group_stride);
+    product_d1.offset_sum = offset_d1.sum;
+    product_d1.offset_carry = offset_d1.carry;
     product_d1.row_stride = LineAddrW'(agen_gather_line_i.row_stride);
   end
 
@@ -177,8 +246,8 @@ module kb_gather_miss
   end
 
   // address stage: row y0 and row y0 + 1, sorted into the even and odd pool
-  assign addr_row_d2[0] = product_q1.base + product_q1.row_product + product_q1.group_product;
-  assign addr_row_d2[1] = product_q1.base + product_q1.row_product + product_q1.group_product
+  assign addr_row_d2[0] = product_q1.base + product_q1.offset_sum + product_q1.offset_carry;
+  assign addr_row_d2[1] = product_q1.base + product_q1.offset_sum + product_q1.offset_carry
       + product_q1.row_stride;
 
   always_comb begin
@@ -510,7 +579,7 @@ module kb_gather_miss
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_signals;
-  assign unused_signals = ^{request_count, request_space, row_product_d1[ProductW-1:LineAddrW]};
+  assign unused_signals = ^{request_count, request_space};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
