@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. A covering entry marked "planned" names a test that does not pass yet, because the deformable path does not run at the top level.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read.
 
 .. list-table::
    :header-rows: 1
@@ -16,42 +16,42 @@ The architecture was reviewed before design work by working concrete cases throu
      - The target layer's 36 weight blocks per output-channel group need two chunks, both accumulating into C0. With plain FREE/READY tokens the second chunk either finds C0 READY and the POST stores a partial sum, or the tile deadlocks. Several offset-mode POSTs filling O and several chunks reading one A buffer fail the same way.
      - high
      - Every instruction carries a role for each buffer: first writer, writer, last writer, reader or last reader. Only the first writer needs FREE, only the last writer sets READY, only the last reader frees.
-     - ``conv_two_chunks`` (36 blocks in two chunks), the scoreboard checker ``kb_cmd_sched_chk``, ``make model`` (``scoreboard.m``). Planned: ``deform_groups`` with 2 and 4 offset groups
+     - ``conv_two_chunks`` (36 blocks in two chunks), the scoreboard checker ``kb_cmd_sched_chk``, ``make model`` (``scoreboard.m``), ``deform_groups`` with 2 and 4 offset groups
    * - 2
      - A deformable tile whose first sample misses: the walker runs far ahead and would load blocks 1 and 2 into the shadow registers before pass 1 reaches the array, so pass 1 multiplies with block 2's weights.
      - high
      - The weight feeder follows the array: a block is loaded only after the swap credit of the previous one, and the next pass's start step leaves the queue only when its block is in the shadow registers.
-     - The sequencer checker ``kb_tile_seq_chk`` compares every copied block with the pass's own block in every top-level test. Planned: ``deform_corner_cases`` with a miss on the first sample
+     - The sequencer checker ``kb_tile_seq_chk`` compares every copied block with the pass's own block in every top-level test, ``deform_first_sample_miss``
    * - 3
      - A 63-pixel tile with a miss at pixel 62: the idle cycle that the walker inserts between passes is absorbed by the sample queue, pixels 62 and 0 (both even) enter the array back to back, and the write of 62 meets the read of 0 on one single-port bank. A one-pixel pass reads a stale sum.
      - high
      - The parity rule is enforced where steps leave the queue, after which the pipeline has a fixed latency: a step with the parity of the previous cycle's step waits one cycle.
-     - ``conv_edge_tiles`` (odd pass lengths, one-pixel passes), ``make test-accum``, the parity assertions of ``kb_gather_chk`` and ``kb_accum_chk``. Planned: the same under misses
+     - ``conv_edge_tiles`` (odd pass lengths, one-pixel passes), ``make test-accum``, the hazard assertions of ``kb_gather_chk``, ``kb_acc_hazard_chk`` and ``kb_accum_chk``, ``deform_memory_offsets`` (odd edge tiles under misses). The rule itself was replaced by the one of row 14
    * - 4
      - Chunks of 32 + 4 blocks in the target layer: the 4-block chunk computes in 512 cycles while the next 16 KiB chunk loads in about 1,224, and the array stalls about 1,836 cycles per tile.
      - high
      - Chunks are split evenly into ceil(n / 32) chunks of equal size (18 + 18 here), each computing in 2,304 cycles and loading in about 780.
-     - ``conv_two_chunks``, the chunk-shape assertions of ``kb_cmd_walker_chk``, and ``perf_conv`` in ``make test-top-long`` (98.0% utilization on the 64-to-64-channel 3 x 3 layer). Stalls are not reported by cause
+     - ``conv_two_chunks``, the chunk-shape assertions of ``kb_cmd_walker_chk``, and ``perf_conv`` in ``make test-top-long`` (98.0% utilization on the 64-to-64-channel 3 x 3 layer, 7 cycles of weight-wait stalls in ``PERF_STALL_WEIGHT``)
    * - 5
      - An INT4 standard 3 x 3 layer passes every step through the 16-channel interpolator, so the array does 512 instead of 1,024 MACs per cycle.
      - medium
      - Integer samples without a mask take a 256-bit bypass of equal latency around the blend.
-     - ``conv_int4``, ``conv_int4_extremes`` and ``matmul_int4`` check the results. Planned: a measurement of one 32-channel step per cycle
+     - ``conv_int4``, ``conv_int4_extremes`` and ``matmul_int4`` check the results, and ``perf_int4`` in ``make test-top-long`` measures 32 input channels per step and 96.0% of 1,024 MACs per cycle
    * - 6
      - A deformable INT4 step with fractional position needs eight corner reads from four single-port banks in one cycle, and splitting it into two half steps of one pixel would break the parity rule.
      - medium
      - Two 16-channel samples fill a staging register in consecutive cycles and the array fires every other cycle. Deformable INT4 layers run at 512 MACs per cycle.
-     - Planned: ``deform_int4``
+     - ``deform_int4``, ``deform_int4_extremes``
    * - 7
      - An AXI error on a gather line in mid-layer: the data is dropped, but the slot never completes, so the COMPUTE never ends and A0, C0 and A1 stay in use. After the error is cleared the next LOAD into A0 waits forever.
      - high
      - After the drain, an AXI error clears the engines, queues, gather slots, sample queue and scoreboard as an abort does. The head stays at the failed descriptor.
-     - ``axi_error_input_load``, ``axi_error_weight_load``, ``axi_error_parameter_load``, ``axi_error_descriptor_fetch`` and ``axi_error_store``, each followed by a new ring, and the abort tests. Planned: an error on a gather line
+     - ``axi_error_input_load``, ``axi_error_weight_load``, ``axi_error_parameter_load``, ``axi_error_descriptor_fetch`` and ``axi_error_store``, each followed by a new ring, the abort tests, and ``deform_line_error`` (an error on a gather line)
    * - 8
      - The target layer at 5% misses with one gather pass per output-channel group needs about 20 line reads in flight against 16 IDs, and reaches only about 63.5%.
      - high
      - In the deformable phase, output-channel groups run in pairs in C0 and C1, the second group replaying the first group's samples from a one-pass replay RAM, so each line is fetched once per pair.
-     - Planned: ``perf_deformable_misses`` in ``make test-top-long``
+     - ``perf_deformable_misses`` in ``make test-top-long``: 66.2% utilization, 11.8 reads in flight on average and 16 at the peak
    * - 9
      - Kernel 7 with dilation 4 on a 16 x 8 tile needs a 40 x 32 window, so at most three channel groups fit a buffer, and layers with 112 or more input channels could not run.
      - high
@@ -66,7 +66,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With offsets from memory, the offset LOAD of tile t + 1 waits in a single LOAD queue until tile t's deformable phase ends and blocks tile t + 1's weight loads.
      - medium
      - LOAD queues are split by destination class, and the offset load is emitted after the tile's first weight-chunk load.
-     - Planned: ``deform_memory_offsets``
+     - ``deform_memory_offsets``, ``perf_deformable_misses`` (80 cycles of weight-wait stalls in a layer of 222,753 cycles)
    * - 12
      - A nonzero input zero point in a deformable layer: software folds the zero point into the bias, but a masked or partly outside sample scales it, so no bias corrects it (zero point -128, mask 0.5, real value 100 gives 114 instead of 50).
      - high
@@ -81,27 +81,27 @@ The architecture was reviewed before design work by working concrete cases throu
      - The whole design in synthesis: the accumulator macro's read data passes the bank mux, the first-pass mux, the 3:2 row and the 32-bit add into the write data of four macros, all within MAC stage 2, and misses 2.5 ns by 552 ps with an ideal clock.
      - high
      - The read is issued when the step enters the array's input register and the old sum is registered at the end of stage 1, so stage 2 starts from registers. The write follows the read by two cycles. Banks are chosen by pixel bit 1, so consecutive pixels run at one step per cycle, and by bit 0 in deformable INT4 layers, whose steps arrive every other cycle. At the queue output a step waits while the step two cycles ahead uses its bank or a step one or two cycles ahead names its pixel.
-     - Planned: ``make test-accum`` (passes of 1, 2, 3, 4, 5, 16 and 63 pixels, back-to-back passes, wrap, post-processor reads of the other buffer), the bank and pending-write assertions of ``kb_accum_chk``, ``make synth``
+     - ``make test-accum`` (passes of 1, 2, 3, 4, 5, 16 and 63 pixels, back-to-back passes, wrap, post-processor reads of the other buffer), the bank and pending-write assertions of ``kb_accum_chk``, ``make synth`` (the accumulator's path meets 2.5 ns)
    * - 15
      - A deformable layer with two offset groups: offset channels 27 to 31 (group 1's first taps) belong to output-channel group 0 and the rest of group 1 to group 1, so two POSTs would write parts of one 16-byte word of the offset buffer, and the ASAP7 single-port macros have no write mask. A sample also needs its tap's offsets and its mask, which lie in different words of the record, in one cycle.
      - high
      - Records take 64 bytes, the fourth word a copy of the third, in two memories split by word parity, so every sample reads one word from each. Each memory has 32-bit lanes. An offset-mode POST drains both accumulator buffers when there are two or four offset groups, so only one word per pixel is shared between POSTs, split on a 4-byte boundary.
-     - Planned: ``deform_groups`` and ``deform_fused_offsets`` with 2 and 4 offset groups, ``make test-agen``, ``make test-vpu``
+     - ``deform_groups`` and ``deform_fused_offsets`` with 2 and 4 offset groups, ``make test-agen``, ``make test-vpu``
    * - 16
      - The target layer in pairs: each output-channel group has 36 blocks, split into two chunks of 18, and a pair's chunk holds both groups' blocks, 36 blocks or 18 KiB, in a 16 KiB weight bank.
      - high
      - A pair's chunk holds at most 16 blocks of each group. The blocks of one group are split evenly into ceil(n / 16) chunks, three chunks of 12 + 12 blocks in the target layer, each computing in 3,072 cycles.
-     - Planned: ``deform_groups``, ``perf_deformable`` in ``make test-top-long``
+     - ``deform_groups``, ``perf_deformable`` in ``make test-top-long``, the chunk assertion of ``kb_tile_seq_chk``
    * - 17
      - An offset-mode POST over both accumulator buffers with two offset groups: channel 31 (record 1, bytes 8 and 9) comes from buffer C0 and channel 32 (bytes 10 and 11) from C1, so both fall into one 4-byte lane. If the drain took one buffer or one channel group after the other, the second write would overwrite the first's bytes.
      - medium
      - An offset-mode POST drains pixel by pixel, every channel group of both buffers for one pixel, assembles the pixel's records and writes each word once.
-     - Planned: ``make test-vpu`` (offset mode with 1, 2 and 4 groups), ``deform_fused_offsets``
+     - ``make test-vpu`` (offset mode with 1, 2 and 4 groups, byte by byte), ``deform_fused_offsets``, ``offset_output``
    * - 18
      - Bank selection by pixel bit 0 applied to a whole deformable INT4 layer would also slow its fused offset convolution, which runs at one step per cycle, to two steps in three cycles, and a drain that read such a buffer with the bit-1 map would return the wrong pixels.
      - medium
      - ``acc_map_low`` is set per step, only in the deformable phase. The accumulator keeps the map of each buffer from its first write and uses it for the post-processor's reads.
-     - Planned: ``make test-accum`` (both maps, drained), ``deform_int4``
+     - ``make test-accum-map-low``, ``deform_int4``
 
 Decisions recorded with the review
 ----------------------------------

@@ -6,26 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-These tests are in the CI set of ``make test``, fail, and are listed in ``dv/known_failures.txt`` so that they do not fail CI.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``offset_output``
-     - Offset output is not built. The command processor refuses the layer with ``ErrOpcode``.
-   * - ``deform_memory_offsets``
-     - Deformable convolution is not built at the top level. The layer is refused with ``ErrOpcode``.
-   * - ``deform_fused_offsets``
-     - As above.
-   * - ``deform_groups``
-     - As above.
-   * - ``deform_int4``
-     - As above.
-   * - ``deform_corner_cases``
-     - As above.
+No test of ``make test`` fails. ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
 
 Features not yet built
 ----------------------
@@ -36,10 +17,8 @@ Features not yet built
 
    * - Feature
      - Reason
-   * - Deformable convolution
-     - The miss engine (``kb_gather_miss``) and the deformable address generator (``kb_agen_deform``) exist with their own testbenches but are not yet instantiated in ``kb_gather`` and ``kb_agen``. The walker's offset-convolution and deformable phases, the paired output-channel groups, the replay RAM and the two-sample staging of deformable INT4 steps are not built. Deformable descriptors that pass every validity rule are refused with ``ErrOpcode``.
-   * - Offset output and sigmoid
-     - The post-processor's offset mode and sigmoid table are not built, and the offset token O is ignored by the scoreboard. Convolutions with ``out_offsets`` are refused with ``ErrOpcode``.
+   * - Coverage and formal stages of CI
+     - Every unit now runs at the top level, so CI is due to add line and branch coverage (90%) and formal proofs of ordering, ownership and progress. Neither stage is declared yet, and ``make coverage`` and ``make formal`` fail with that message.
 
 Targets not yet met or measured
 -------------------------------
@@ -50,24 +29,16 @@ Targets not yet met or measured
 
    * - Target
      - Status
-   * - Deformable utilization of 75% and 65%
-     - Not measured, because deformable layers do not run yet (``perf_deformable`` and ``perf_deformable_misses`` in ``make test-top-long`` fail for that reason).
-   * - Sampler accuracy at the top level
-     - Measured only on the interpolator alone (``make test-interp``) and on the reference model (``make test-refmodel``).
    * - Timing at 2.5 ns in synthesis of the whole design
-     - Missed after two attempts. The best figure is a worst setup slack of -552 ps with an ideal clock and -45 ps by the synthesis layout estimate (``make synth`` at the default effort). The worst path is the accumulator's read-modify-write, from the MAC array's carry-save register through the 32-bit add to the RAM write data, where synthesis builds a ripple-carry chain and drives four macro pins from one full adder. A build at high effort gave -826 ps and -132 ps. A hand-written prefix adder was rebuilt into a long carry chain by synthesis and was taken out again. Every unit laid out alone meets setup and hold at both corners.
+     - Missed after two attempts on each failing path. The worst setup slack is TIMING_IDEAL with an ideal clock and TIMING_EST by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, now meets timing. TIMING_PATHS
    * - Layout of ``kb_gather``
-     - ``make pnr-kb_gather`` ends with 117 router DRC violations at the pins of its eight 128 x 64 register-file macros, so its sign-off is missing. The other eleven units pass.
+     - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block
-     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. ``make pnr`` was run unit by unit, on a revision before the last sequencer and DMA changes.
+     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. ``make pnr`` was last run unit by unit on a revision before the deformable path was wired in, and was not rerun.
    * - Equivalence of the whole block
-     - Every unit's netlist is proved equal to its RTL by ``make eq``, but the proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes, so the top's glue and the reset synchronizer have no proof.
+     - ``make eq`` was last run unit by unit on that earlier revision. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes.
    * - Synthesized netlist in simulation
      - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
-   * - CI time of about ten minutes
-     - A clean clone takes about 20 minutes on an 8-core machine. Most of it is the 14 mutants judged by the top-level tests, each of which builds the whole design.
-   * - Line and branch coverage of 90%, formal proofs
-     - These CI stages start once every unit runs at the top level.
 
 Known weaknesses
 ----------------
@@ -78,15 +49,19 @@ Known weaknesses
 
    * - Weakness
      - Reason
-   * - Depthwise weight over-read
-     - A depthwise chunk of a single group reads its weights as a 32-byte pair, so the last chunk of a layer with an odd number of groups reads 16 bytes past the last weight vector.
    * - Fixed pop-to-copy latency
-     - The weight feeder relies on exactly three cycles from the sample queue's pop to the array's copy of the shadow block. The sequencer's checker asserts it, so a change of that pipeline fails every test until the feeder's parameter is updated.
-   * - Decode time
-     - Decoding takes about 250 to 300 cycles per descriptor because of sequential multiplies and a divide, overlapped with the previous layer. A stream of very small layers can be limited by it.
-   * - One-pixel passes
-     - A pass of one pixel waits for its weights, because a block takes 16 cycles to load.
-   * - Reads past the end of small arrays in the DMA
-     - Synthesis warns that reads of three- and six-entry arrays in ``kb_dma_rd_arb``, ``kb_dma_rd_ctx`` and ``kb_dma_rd_out`` can index past the end, where simulation gives X and a netlist any value. The indices stay in range in every test, but the logic does not show it by construction.
-   * - Abort with 16 reads outstanding
-     - Bulk loads use at most 12 read IDs, so a standard layer reaches at most 12 outstanding reads. The case with 16 needs gather line reads, which do not run yet.
+     - The weight feeder and the accumulator's hazard rule rely on exactly three cycles from the sample queue's pop to the array's input register. The sequencer's and accumulator's checkers assert it, so a change of that pipeline fails every test until both are updated.
+   * - Short passes
+     - The feeder loads a block in 16 cycles and holds one shadow block, so a pass takes at least 16 cycles. Passes shorter than 16 pixels, and deformable INT4 passes shorter than 8 pixels, wait for their weights. The walker does not yet split an edge remainder across the last two tiles to avoid them.
+   * - Small fenced layers
+     - A chain of six fenced 1 x 1 and matrix-multiply layers of 8 to 32 pixels reaches 25.1% utilization (``perf_head_chain`` in ``make test-top-long``). Decode takes 309 cycles for the first layer and is hidden behind the previous layer for the others, but each fence exposes the weight and input loads, about 1,500 cycles per layer.
+   * - Matrix multiply of 128 x 512 x 128
+     - 60.6% utilization (``perf_matmul``). The sample queue is empty in 10,602 of 27,042 cycles (``PERF_STALL_EMPTY``), in gaps of 540 to 1,044 cycles while input is loaded: the 512-column input is split into two slices and reloaded for each output-channel group, and a one-row matrix uses only half of the scratchpad banks. This is a limit of the slice scheme for long rows.
+   * - Deformable layers with several input-channel slices
+     - The offset group of a step is counted from the slice's first channel group. No top-level test runs a deformable layer whose window needs more than one slice.
+   * - Early release in pairs
+     - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
+   * - Drains and the miss engine
+     - During an abort or error drain the gather buffer does not stop allocating on its own, and relies on the DMA to issue no new line read.
+   * - Stall counters during a drain
+     - The stall counters keep counting by their rules while an abort or error drain runs, so a queue held by the drain counts as a hazard or miss stall.

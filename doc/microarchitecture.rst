@@ -41,13 +41,13 @@ Units
    * - ``kb_agen``
      - Sample position, in-image test, scratchpad addresses through the mapping function, window hit test and the offset buffer
    * - ``kb_gather``
-     - In-order sample queue of 512 entries, accumulator parity rule, scratchpad read stage, miss slots and line table
+     - In-order sample queue of 512 entries, accumulator hazard rule, scratchpad read stage, miss slots and line table
    * - ``kb_interp``
-     - Two-stage bilinear interpolator, 16 channels per cycle, with a 256-bit bypass for integer samples
+     - Two-stage bilinear interpolator, 16 channels per cycle, with a 256-bit bypass for integer samples, the replay RAM and the staging of deformable INT4 pairs
    * - ``kb_mac_array``
      - 16 x 32 array of 8 x 8 multipliers built from 8 x 4 halves, active and shadow weights, carry-save reduction
    * - ``kb_accum``
-     - 32 KiB accumulator, two buffers of two parity banks, read-modify-write of one pixel per cycle
+     - 32 KiB accumulator, two buffers of two banks, read-modify-write of one pixel per cycle
    * - ``kb_vpu``
      - Requantization in 16 lanes, pooling, sigmoid and offset conversion, the two parameter buffers
 
@@ -154,7 +154,7 @@ Memories
      - 2 single-port banks of 512 x 256 bits
    * - Accumulator
      - 32 KiB
-     - 2 buffers x 2 parity banks of 64 x 1024 bits
+     - 2 buffers x 2 banks of 64 x 1024 bits
    * - Offset buffer
      - 8 KiB
      - 2 x 256 x 128 bits, each of four 32-bit lanes
@@ -166,6 +166,6 @@ Memories
      - 256 x 128 bits in a 1R1W memory, one pass of two 16-channel samples per pixel
    * - Gather line RAM
      - 2 KiB
-     - lines of the miss slots
+     - 4 x 32 x 128 bits in eight 64 x 64 register files. These instances lower the wrapper's flop limit to 2,048 bits, because as flops they would take a large part of the standard-cell area
 
 Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops.
