@@ -30,10 +30,6 @@ module kb_vpu
 
   localparam int unsigned Lanes = ChanPerGroup;
   localparam int unsigned ByteW = 8;
-  localparam int unsigned MultW = 16;
-  localparam int unsigned MultHalfW = MultW / 2;
-  localparam int unsigned HalfProductW = AccW + MultHalfW;
-  localparam int unsigned ProductW = AccW + MultW;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned DimCountW = 8;
   localparam int unsigned BaseW = PixelW + 1;
@@ -44,6 +40,10 @@ module kb_vpu
   // after rounding. Any value beyond that clips or clamps the same way.
   localparam int unsigned SatW = 18;
   localparam int unsigned ClipW = SatW + 1;
+
+  // split points of the two carry-select adds
+  localparam int unsigned BiasLowW = AccW / 2;
+  localparam int unsigned ProductLowW = ProductW / 2;
 
   // A credit returns ten cycles after its read, when the word leaves the queue, so ten
   // words keep the standard drain at one word per cycle.
@@ -66,6 +66,15 @@ module kb_vpu
   typedef param_t [ArrayCols-1:0] param_buffer_t;
 
   typedef struct packed {
+    logic signed [ClipW-1:0] zero_point;
+    logic signed [ClipW-1:0] low;
+    logic signed [ClipW-1:0] high;
+    logic signed [ClipW-1:0] low_shifted;
+    logic signed [ClipW-1:0] high_shifted;
+    logic                    empty;
+  } clamp_t;
+
+  typedef struct packed {
     logic         group;
     logic         p_buffer;
     logic         p_release;
@@ -79,102 +88,104 @@ module kb_vpu
   } meta_t;
 
   // instruction and walker
-  logic                                           busy_q;
+  logic                                            busy_q;
 
   // The DMA drops the bytes of a short last group, and the first offset writer needs no
   // action here, so the post-processor reads neither field.
   /* verilator lint_off UNUSEDSIGNAL */
-  kb_post_t                                       post_q;
+  kb_post_t                                        post_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           accept;
-  logic                                           offsets;
-  logic                                           to_store;
-  logic                                           pixel_major;
-  logic                                           pool_x;
-  logic                                           pool_y;
-  logic           [     DimCountW-1:0]            out_last_x;
-  logic           [     DimCountW-1:0]            out_last_y;
-  logic           [         BaseW-1:0]            row_step;
-  logic           [ ChannelGroupW-1:0]            channel_first;
-  logic           [ ChannelGroupW-1:0]            channel_stop;
-  logic           [ ChannelGroupW-1:0]            channel_real_last;
-  logic           [   GroupIndexW-1:0]            offset_group_last;
-  logic           [   GroupIndexW-1:0]            group_last_index;
-  logic                                           shifted;
-  logic           [        PhaseW-1:0]            phase_d0;
-  logic           [               1:0]            phase_words;
-  logic                                           phase_tail;
-  logic           [               1:0]            issue_words;
-  logic           [               1:0]            reserve;
-  logic                                           window_x_q;
-  logic                                           window_y_q;
-  logic           [     DimCountW-1:0]            out_x_q;
-  logic           [     DimCountW-1:0]            out_y_q;
-  logic           [   GroupIndexW-1:0]            group_q;
-  logic           [         BaseW-1:0]            window_base_q;
-  logic           [         BaseW-1:0]            row_base_q;
-  logic           [          GapW-1:0]            gap_q;
-  logic                                           window_x_last;
-  logic                                           window_y_last;
-  logic                                           window_last;
-  logic                                           out_x_last;
-  logic                                           out_y_last;
-  logic                                           group_last;
-  logic                                           final_read;
-  logic                                           buffer_release;
-  logic                                           second_buffer;
-  logic                                           issue;
-  logic           [        PixelW-1:0]            pixel_d0;
-  meta_t                                          meta_d0;
+  logic                                            accept;
+  logic                                            offsets;
+  logic                                            to_store;
+  logic                                            pixel_major;
+  logic                                            pool_x;
+  logic                                            pool_y;
+  logic            [     DimCountW-1:0]            out_last_x;
+  logic            [     DimCountW-1:0]            out_last_y;
+  logic            [         BaseW-1:0]            row_step;
+  logic            [ ChannelGroupW-1:0]            channel_first;
+  logic            [ ChannelGroupW-1:0]            channel_stop;
+  logic            [ ChannelGroupW-1:0]            channel_real_last;
+  logic            [   GroupIndexW-1:0]            offset_group_last;
+  logic            [   GroupIndexW-1:0]            group_last_index;
+  logic                                            shifted;
+  logic            [        PhaseW-1:0]            phase_d0;
+  logic            [               1:0]            phase_words;
+  logic                                            phase_tail;
+  logic            [               1:0]            issue_words;
+  logic            [               1:0]            reserve;
+  logic                                            window_x_q;
+  logic                                            window_y_q;
+  logic            [     DimCountW-1:0]            out_x_q;
+  logic            [     DimCountW-1:0]            out_y_q;
+  logic            [   GroupIndexW-1:0]            group_q;
+  logic            [         BaseW-1:0]            window_base_q;
+  logic            [         BaseW-1:0]            row_base_q;
+  logic            [          GapW-1:0]            gap_q;
+  logic                                            window_x_last;
+  logic                                            window_y_last;
+  logic                                            window_last;
+  logic                                            out_x_last;
+  logic                                            out_y_last;
+  logic                                            group_last;
+  logic                                            final_read;
+  logic                                            buffer_release;
+  logic                                            second_buffer;
+  logic                                            issue;
+  logic            [        PixelW-1:0]            pixel_d0;
+  meta_t                                           meta_d0;
 
   // store credits
-  logic           [   StoreCountW-1:0]            store_reserved_q;
-  logic                                           credit_ok;
-  logic                                           store_push;
-  logic                                           store_pop;
-  kb_store_word_t                                 store_word;
+  logic            [   StoreCountW-1:0]            store_reserved_q;
+  logic                                            credit_ok;
+  logic                                            store_push;
+  logic                                            store_pop;
+  kb_store_word_t                                  store_word;
 
   // read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           store_ready;
-  logic           [   StoreCountW-1:0]            store_count;
+  logic                                            store_ready;
+  logic            [   StoreCountW-1:0]            store_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // parameter buffers
-  param_buffer_t                                  param_q           [    2];
-  logic                                           param_write;
+  param_buffer_t                                   param_q           [    2];
+  logic                                            param_write;
 
   // requantization pipeline
-  logic           [               7:1]            valid_q;
-  meta_t                                          meta_q            [  7:1];
-  logic signed    [          AccW-1:0]            biased_q2         [Lanes];
-  logic signed    [    HalfProductW:0]            product_low_q3    [Lanes];
-  logic signed    [    HalfProductW:0]            product_high_q3   [Lanes];
-  logic signed    [      ProductW-1:0]            product_q4        [Lanes];
-  logic signed    [          SatW-1:0]            shifted_q5        [Lanes];
-  logic           [         Lanes-1:0]            shift_zero_q5;
-  logic           [         Lanes-1:0][LaneW-1:0] result_q6;
-  logic           [   ByteW*Lanes-1:0]            pooled_d6;
-  logic           [         Lanes-1:0][      7:0] mask_d6;
-  logic           [         Lanes-1:0]            mask_lanes_d6;
-  logic           [         Lanes-1:0][LaneW-1:0] lane_q7;
+  logic            [               7:1]            valid_q;
+  meta_t                                           meta_q            [  7:1];
+  logic signed     [          AccW-1:0]            biased_q2         [Lanes];
+  kb_vpu_product_t                                 product_q3        [Lanes];
+  logic signed     [      ProductW-1:0]            product_q4        [Lanes];
+  logic            [        ShiftW-1:0]            shift_q4          [Lanes];
+  logic            [         Lanes-1:0]            shift_zero_q4;
+  logic signed     [          SatW-1:0]            shifted_q5        [Lanes];
+  logic            [         Lanes-1:0]            shift_zero_q5;
+  clamp_t                                          clamp_q5;
+  logic            [         Lanes-1:0][LaneW-1:0] result_q6;
+  logic            [   ByteW*Lanes-1:0]            pooled_d6;
+  logic            [         Lanes-1:0][      7:0] mask_d6;
+  logic            [         Lanes-1:0]            mask_lanes_d6;
+  logic            [         Lanes-1:0][LaneW-1:0] lane_q7;
 
   // record packing
-  logic                                           pack_valid;
-  logic                                           pack_out_valid;
-  logic                                           pack_out_store;
-  logic                                           pack_out_last;
-  logic                                           pack_out_o_last;
-  logic           [      OfsAddrW-1:0]            pack_out_addr;
-  logic           [StrobesPerWord-1:0]            pack_out_strobe;
-  logic           [      OfsWordW-1:0]            pack_out_data;
+  logic                                            pack_valid;
+  logic                                            pack_out_valid;
+  logic                                            pack_out_store;
+  logic                                            pack_out_last;
+  logic                                            pack_out_o_last;
+  logic            [      OfsAddrW-1:0]            pack_out_addr;
+  logic            [StrobesPerWord-1:0]            pack_out_strobe;
+  logic            [      OfsWordW-1:0]            pack_out_data;
 
   // events
-  logic                                           c_free_q;
-  logic                                           c_free_buffer_q;
-  logic                                           p_free_q;
-  logic                                           p_free_buffer_q;
-  logic                                           o_ready_q;
+  logic                                            c_free_q;
+  logic                                            c_free_buffer_q;
+  logic                                            p_free_q;
+  logic                                            p_free_buffer_q;
+  logic                                            o_ready_q;
 
   // instruction register
   assign cmd_vpu_post_ready_o = !busy_q || (issue && final_read);
@@ -377,84 +388,124 @@ module kb_vpu
     end
   end
 
-  // bias
+  // bias, as a carry-select add of two halves
   always_ff @(posedge clk_i) begin
+    logic [AccW-1:0] acc;
+    logic [AccW-1:0] bias;
+    logic [BiasLowW:0] low;
+    logic [AccW-BiasLowW-1:0] high;
+    logic [AccW-BiasLowW-1:0] high_carry;
     if (valid_q[1]) begin
       for (int l = 0; l < Lanes; l++) begin
-        biased_q2[l] <= acc_vpu_rd_data_i[Lanes*meta_q[1].group+l]
-            + param_q[meta_q[1].p_buffer][Lanes*meta_q[1].group+l].bias;
+        acc = acc_vpu_rd_data_i[Lanes*meta_q[1].group+l];
+        bias = param_q[meta_q[1].p_buffer][Lanes*meta_q[1].group+l].bias;
+        low = {1'b0, acc[BiasLowW-1:0]} + {1'b0, bias[BiasLowW-1:0]};
+        high = acc[AccW-1:BiasLowW] + bias[AccW-1:BiasLowW];
+        high_carry = (AccW - BiasLowW)'(({acc[AccW-1:BiasLowW], 1'b1}
+            + {bias[AccW-1:BiasLowW], 1'b1}) >> 1);
+        biased_q2[l] <= {low[BiasLowW] ? high_carry : high, low[BiasLowW-1:0]};
       end
     end
   end
 
-  // 32x16 multiply, two halves of the multiplier
+  // 32 x 16 multiply, left in carry-save form
   always_ff @(posedge clk_i) begin
-    logic [MultW-1:0] mult;
-    logic signed [HalfProductW:0] biased;
     if (valid_q[2]) begin
       for (int l = 0; l < Lanes; l++) begin
-        mult   = param_q[meta_q[2].p_buffer][Lanes*meta_q[2].group+l].mult;
-        biased = (HalfProductW + 1)'(biased_q2[l]);
-        product_low_q3[l]  <= biased * signed'((HalfProductW + 1)'(mult[MultHalfW-1:0]));
-        product_high_q3[l] <= biased * signed'((HalfProductW + 1)'(mult[MultW-1:MultHalfW]));
+        product_q3[l] <= kb_vpu_multiply(biased_q2[l],
+                                         param_q[meta_q[2].p_buffer][Lanes*meta_q[2].group+l].mult);
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (valid_q[3]) begin
-      for (int l = 0; l < Lanes; l++) begin
-        product_q4[l] <= ProductW'(product_low_q3[l]) + (ProductW'(product_high_q3[l]) <<< MultHalfW);
-      end
-    end
-  end
-
-  // rounding shift as (floor(p / 2^(s-1)) + 1) / 2, which equals the rounded quotient
+  // Carry-propagate add, carry-select halves. The shift amount less one is taken from the
+  // parameters here, a stage ahead of the shifter, to keep the select off the shift path.
   always_ff @(posedge clk_i) begin
     logic [ShiftW-1:0] amount;
-    logic signed [ProductW-1:0] shifted_value;
-    if (valid_q[4]) begin
+    logic [ProductW-1:0] sum;
+    logic [ProductW-1:0] carry;
+    logic [ProductLowW:0] low;
+    logic [ProductW-ProductLowW-1:0] high;
+    logic [ProductW-ProductLowW-1:0] high_carry;
+    if (valid_q[3]) begin
       for (int l = 0; l < Lanes; l++) begin
-        amount = param_q[meta_q[4].p_buffer][Lanes*meta_q[4].group+l].shift[ShiftW-1:0];
-        shift_zero_q5[l] <= (amount == '0);
-        shifted_value = product_q4[l] >>> ((amount == '0) ? amount : amount - 1'b1);
-        if (shifted_value > ProductW'(SatMax)) begin
-          shifted_q5[l] <= SatMax;
-        end else if (shifted_value < ProductW'(SatMin)) begin
-          shifted_q5[l] <= SatMin;
-        end else begin
-          shifted_q5[l] <= shifted_value[SatW-1:0];
-        end
+        sum = product_q3[l].sum;
+        carry = product_q3[l].carry;
+        low = {1'b0, sum[ProductLowW-1:0]} + {1'b0, carry[ProductLowW-1:0]};
+        high = sum[ProductW-1:ProductLowW] + carry[ProductW-1:ProductLowW];
+        high_carry = (ProductW - ProductLowW)'(({sum[ProductW-1:ProductLowW], 1'b1}
+            + {carry[ProductW-1:ProductLowW], 1'b1}) >> 1);
+        product_q4[l] <= {low[ProductLowW] ? high_carry : high, low[ProductLowW-1:0]};
+        amount = param_q[meta_q[3].p_buffer][Lanes*meta_q[3].group+l].shift[ShiftW-1:0];
+        shift_zero_q4[l] <= (amount == '0);
+        shift_q4[l] <= (amount == '0) ? amount : amount - 1'b1;
       end
     end
   end
 
-  // round, then zero point, ReLU and clip, or the offsets' 16-bit clamp
+  // Rounding shift as (floor(p / 2^(s-1)) + 1) / 2, which equals the rounded quotient. The
+  // value saturates when its bits above the saturation width are not all equal.
   always_ff @(posedge clk_i) begin
-    logic signed [ClipW-1:0] rounded;
-    logic signed [ClipW-1:0] biased;
+    logic signed [ProductW-1:0] shifted_value;
+    logic [ProductW-SatW:0] upper;
+    logic signed [SatW-1:0] saturated;
+    if (valid_q[4]) begin
+      for (int l = 0; l < Lanes; l++) begin
+        shifted_value = product_q4[l] >>> shift_q4[l];
+        upper = shifted_value[ProductW-1:SatW-1];
+        if ((&upper) || !(|upper)) begin
+          saturated = shifted_value[SatW-1:0];
+        end else begin
+          saturated = upper[ProductW-SatW] ? SatMin : SatMax;
+        end
+        shift_zero_q5[l] <= shift_zero_q4[l];
+        shifted_q5[l] <= saturated;
+      end
+    end
+  end
+
+  // clamp bounds of the instruction, and the same bounds less the zero point
+  always_ff @(posedge clk_i) begin
+    logic signed [ClipW-1:0] zero_point;
     logic signed [ClipW-1:0] low;
     logic signed [ClipW-1:0] high;
-    logic signed [ClipW-1:0] zero_point;
-    logic signed [ClipW-1:0] result;
-    if (valid_q[5]) begin
-      zero_point = ClipW'(signed'(meta_q[5].zero_point));
-      low = ClipW'(signed'(meta_q[5].clip_min));
-      high = ClipW'(signed'(meta_q[5].clip_max));
-      if (meta_q[5].relu && (zero_point > low)) begin
+    if (valid_q[4]) begin
+      zero_point = ClipW'(signed'(meta_q[4].zero_point));
+      low = ClipW'(signed'(meta_q[4].clip_min));
+      high = ClipW'(signed'(meta_q[4].clip_max));
+      if (meta_q[4].relu && (zero_point > low)) begin
         low = zero_point;
       end
-      if (meta_q[5].pack.offsets) begin
-        low  = OffsetMin;
+      if (meta_q[4].pack.offsets) begin
+        zero_point = '0;
+        low = OffsetMin;
         high = OffsetMax;
       end
+      clamp_q5.zero_point <= zero_point;
+      clamp_q5.low <= low;
+      clamp_q5.high <= high;
+      clamp_q5.low_shifted <= low - zero_point;
+      clamp_q5.high_shifted <= high - zero_point;
+      clamp_q5.empty <= (low > high);
+    end
+  end
+
+  // Round, then zero point, ReLU and clip, or the offsets' 16-bit clamp. The bounds are
+  // compared with the value before the zero point is added, so the add and the compares run
+  // side by side.
+  always_ff @(posedge clk_i) begin
+    logic signed [ClipW-1:0] rounded;
+    if (valid_q[5]) begin
       for (int l = 0; l < Lanes; l++) begin
         rounded = shift_zero_q5[l] ? ClipW'(shifted_q5[l])
             : (ClipW'(shifted_q5[l]) + ClipW'(1)) >>> 1;
-        biased = meta_q[5].pack.offsets ? rounded : rounded + zero_point;
-        result = (biased < low) ? low : biased;
-        result = (result > high) ? high : result;
-        result_q6[l] <= result[LaneW-1:0];
+        if (rounded < clamp_q5.low_shifted) begin
+          result_q6[l] <= LaneW'(clamp_q5.empty ? clamp_q5.high : clamp_q5.low);
+        end else if (rounded > clamp_q5.high_shifted) begin
+          result_q6[l] <= LaneW'(clamp_q5.high);
+        end else begin
+          result_q6[l] <= LaneW'(rounded + clamp_q5.zero_point);
+        end
       end
     end
   end

@@ -1,5 +1,6 @@
 package kb_vpu_pkg;
   import kb_pkg::PixelW;
+  import kb_pkg::AccW;
 
   // offset and mask records
   localparam int unsigned RecordChannels = 27;
@@ -155,5 +156,80 @@ package kb_vpu_pkg;
     logic [PhaseW-1:0] phase;
     logic [PixelW-1:0] pixel;
   } kb_vpu_pack_t;
+
+  // requantization multiply, signed accumulator value by unsigned multiplier
+  localparam int unsigned MultW = 16;
+  localparam int unsigned ProductW = AccW + MultW;
+  localparam int unsigned ProductRows = MultW + 1;
+
+  // Each partial-product row holds the value with its sign bit inverted, which reads it as
+  // unsigned plus 2^31. The offsets of the sixteen rows are taken back by one constant row.
+  localparam logic [ProductW-1:0] ProductCorrection = -(ProductW'((1 << MultW) - 1) << (AccW - 1));
+
+  typedef struct packed {
+    logic [ProductW-1:0] sum;
+    logic [ProductW-1:0] carry;
+  } kb_vpu_product_t;
+
+  function automatic int unsigned product_rows_at(input int unsigned level);
+    int unsigned count;
+    count = ProductRows;
+    for (int unsigned l = 0; l < level; l++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned product_levels();
+    int unsigned levels;
+    levels = 0;
+    while (product_rows_at(
+        levels
+    ) > 2) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned ProductLevels = product_levels();
+
+  // partial products and a carry-save tree of 3:2 rows
+  function automatic kb_vpu_product_t kb_vpu_multiply(input logic [AccW-1:0] value,
+                                                      input logic [MultW-1:0] mult);
+    logic            [ProductW-1:0] level   [ProductLevels+1][ProductRows];
+    logic            [    AccW-1:0] row;
+    logic            [ProductW-1:0] a;
+    logic            [ProductW-1:0] b;
+    logic            [ProductW-1:0] c;
+    kb_vpu_product_t                product;
+    for (int l = 0; l <= ProductLevels; l++) begin
+      for (int i = 0; i < ProductRows; i++) begin
+        level[l][i] = '0;
+      end
+    end
+
+    for (int j = 0; j < MultW; j++) begin
+      row = value & {AccW{mult[j]}};
+      level[0][j] = ProductW'({!row[AccW-1], row[AccW-2:0]}) << j;
+    end
+    level[0][ProductRows-1] = ProductCorrection;
+
+    for (int l = 0; l < ProductLevels; l++) begin
+      for (int k = 0; k < product_rows_at(l) / 3; k++) begin
+        a = level[l][3*k];
+        b = level[l][3*k+1];
+        c = level[l][3*k+2];
+        level[l+1][2*k] = a ^ b ^ c;
+        level[l+1][2*k+1] = ((a & b) | (a & c) | (b & c)) << 1;
+      end
+      for (int i = 0; i < product_rows_at(l) % 3; i++) begin
+        level[l+1][2*(product_rows_at(l)/3)+i] = level[l][3*(product_rows_at(l)/3)+i];
+      end
+    end
+
+    product.sum   = level[ProductLevels][0];
+    product.carry = level[ProductLevels][1];
+    return product;
+  endfunction
 
 endpackage
