@@ -30,13 +30,20 @@ Targets not yet met or measured
    * - Target
      - Status
    * - Timing at 2.5 ns in synthesis of the whole design
-     - Missed after two attempts on each failing path. The worst setup slack is TIMING_IDEAL with an ideal clock and TIMING_EST by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, now meets timing. TIMING_PATHS
+     - Missed. The worst setup slack is -201 ps with an ideal clock and +2 ps by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
+
+       - the walker's tile base-address adds in ``kb_cmd_tile`` (-201 ps, ``in_base_q``), after two attempts (registered steps, a three-input add);
+       - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
+       - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
+       - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
    * - Layout of ``kb_gather``
      - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block
      - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. ``make pnr`` was last run unit by unit on a revision before the deformable path was wired in, and was not rerun.
    * - Equivalence of the whole block
      - ``make eq`` was last run unit by unit on that earlier revision. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes.
+   * - CI time of about ten minutes
+     - A clean clone takes CI_8 on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each.
    * - Synthesized netlist in simulation
      - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
 

@@ -1,6 +1,6 @@
 # Kobe-NPU
 
-Kobe-NPU is a convolution accelerator IP for the text-detection and text-recognition networks of a car SoC. It has one 16 x 32 INT8 MAC array (1,024 MACs with INT4 weights), 168 KiB of on-chip SRAM, an APB4 register port, a 128-bit AXI4 manager port and a descriptor-driven command processor. It targets ASAP7 at 400 MHz with one clock and one reset.
+Kobe-NPU is a convolution accelerator IP for the text-detection and text-recognition networks of a car SoC. It has one 16 x 32 INT8 MAC array (1,024 MACs with INT4 weights), a modulated deformable-convolution sampler, 168 KiB of on-chip SRAM, an APB4 register port, a 128-bit AXI4 manager port and a descriptor-driven command processor. It targets ASAP7 at 400 MHz with one clock and one reset.
 
 ```
  APB4 ──► kb_host_if ──► kb_cmd_proc ──────── LOAD, STORE ────────────┐
@@ -22,26 +22,31 @@ What runs end to end today, from descriptor fetch to the last write response, an
 - standard convolution with kernels of 1 to 7 in each direction, stride 1 or 2, dilation 1 to 4, padding with a pad value, any channel count, unaligned tensors and strides, input-channel slices for large windows and weight chunks of equal size;
 - depthwise convolution, 3 x 3 and 5 x 5;
 - matrix multiply as a 1 x 1 convolution;
+- modulated deformable convolution, 3 x 3, with or without mask, one, two or four offset groups, with offsets from memory or predicted by the fused offset convolution on the same array; window misses are fetched as 32-byte lines by the gather buffer's 32 slots, and output-channel groups run in pairs that share each sample through a replay RAM;
+- convolutions that write Q10.6 offsets and sigmoid masks in the offset-record format, for a later deformable layer;
 - INT8 and INT4 weights;
 - requantization with bias, multiplier, rounding shift, zero point, ReLU and clip, and max pooling over 1 x 2, 2 x 1 and 2 x 2;
-- a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort.
+- a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort, and performance counters that split the array's idle cycles by cause.
 
-Deformable convolution and offset output do not run yet: the descriptors are checked and then refused. The sampler's miss engine and deformable address generator exist as tested units but are not wired in. `doc/known_issues.rst` lists this and every other open point.
+`doc/known_issues.rst` lists what is open, among them the timing miss at 2.5 ns and the layout and equivalence checks that were not rerun.
 
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 317 passed, 12 failed, all 12 listed as known | no unknown failure | `make test` |
+| Tests | TESTS_LINE | no unknown failure | `make test` |
+| MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% (the deformable convolution's own share 63.0%) | at least 75% | `make test-top-long` (`perf_deformable`) |
+| The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | 66.2%. Stalls: queue empty 55,428 cycles, miss 19,787, weight 80, hazard 2 of 222,753. Reads in flight 11.8 on average, 16 at the peak | at least 65% | `make test-top-long` (`perf_deformable_misses`) |
+| Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 2,306,240 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
-| MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6% | | `make test-top-long` (`perf_matmul`) |
-| MAC utilization of the deformable target layer | not measured, deformable layers do not run | 75%, and 65% at 5% misses | `make test-top-long` |
-| Interpolator accuracy against double precision | 100% of 582,160 channels within 1 LSB, largest error 0.544 LSB | 99% within 1 LSB, none beyond 2 | `make test-interp` |
-| Standard-cell and macro area | 41,171 µm² of standard cells, 81,518 µm² of SRAM macros | | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 7.0%, without the deformable parts, which are not wired in | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | -552 ps with an ideal clock, -45 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
-| Layout, unit by unit | 11 of 12 units routed with no DRC violation and no negative slack at both corners and proved equal to their RTL; `kb_gather` fails with 117 router DRC violations at its regfile macros. Run on a revision before the last sequencer and DMA changes | every block clean | `make pnr-<unit>` and `make eq` (see `syn/README.rst`) |
-| Mutants | 30 drawn, 28 killed, 2 waived as equivalent with their reasons | every mutant killed or waived, at most two waivers | `make mutants` |
+| The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
+| MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
+| Six fenced 1 x 1 and matrix-multiply layers on 8 to 32 pixels | 1,658 cycles per layer, 25.1% utilization; decode 309 cycles for the first layer and hidden for the others | | `make test-top-long` (`perf_head_chain`) |
+| Standard-cell and macro area | 50,070 µm² of standard cells, 87,205 µm² of SRAM and register-file macros | | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 13.8% (6,934 µm²) | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | -201 ps with an ideal clock, +2 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
+| Layout, unit by unit | 11 of 12 units routed clean and proved equal to their RTL on a revision before the deformable path was wired in; not rerun since (see the known issues) | every block clean | `make pnr-<unit>` and `make eq` (see `syn/README.rst`) |
+| Mutants | 30 drawn, 30 killed, none waived | every mutant killed or waived, at most two waivers | `make mutants` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states | | `make model` |
 
 ## Documents
@@ -64,4 +69,4 @@ CI runs `bash .ci/run`, which installs what the build needs and then runs the te
 make ci
 ```
 
-A clean clone passed it in 20 minutes on an 8-core machine, most of it in the mutant runs. `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults) and `make mutants`. Outside CI, `make model` runs the protocol models and `make synth` synthesizes the design. The tools behind each step are listed in `tools/README.rst`.
+A clean clone passes it in CI_8 on an 8-core machine, and in 55 minutes restricted to two cores (measured with `taskset` on a revision shortly before the last timing changes). `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults) and `make mutants`. Outside CI, `make model` runs the protocol models and `make synth` synthesizes the design. The tools behind each step are listed in `tools/README.rst`.
