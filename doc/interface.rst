@@ -701,6 +701,8 @@ where value(c, corner) is the input byte of channel c at the corner (0 for a cor
 
 Offsets and masks come from the record in memory when ``offset_src_mem`` is set. Otherwise they are computed by the fused offset convolution: a 3 x 3 convolution over the same input, with the layer's stride, dilation and padding (padding value 0), ``ofs_wgt_base`` and ``ofs_par_base``, whose output channel k = 27g + j gives, for group g, the dy of tap j / 2 when j < 18 is even, the dx of tap (j - 1) / 2 when j < 18 is odd, and the mask of tap j - 18 when j >= 18. Its values are converted as in `Offset output`_.
 
+The block holds the records of one output tile, at most 128 (``tile_w`` x ``tile_h`` x G, see ``ErrTileShape``), in an 8 KiB offset buffer of 64 bytes per record: the 48 bytes of the record and a second copy of its last 16 bytes, so that a tap's offsets and mask are read in one cycle. Records are loaded, or predicted by the fused offset convolution, once per tile, and the buffer is released after the tile's last deformable read.
+
 Requantization
 ~~~~~~~~~~~~~~
 
