@@ -72,7 +72,21 @@ module kb_fifo #(
     end
 
     assign out_valid_o = (count_q != '0);
-    assign out_data_o  = mem_q[rd_ptr_q];
+
+    if (Depth == 2 ** PtrW) begin : g_read_index
+      assign out_data_o = mem_q[rd_ptr_q];
+    end else begin : g_read_select
+      // The read pointer wraps before the end, but an indexed read of a depth that is no
+      // power of two could pass it in a netlist, so the entry is selected by compare.
+      always_comb begin
+        out_data_o = mem_q[0];
+        for (int unsigned i = 1; i < Depth; i++) begin
+          if (rd_ptr_q == PtrW'(i)) begin
+            out_data_o = mem_q[i];
+          end
+        end
+      end
+    end
 
   end else begin : g_ram
     // The RAM's read takes a cycle, so a two-entry output buffer in front of the read port
