@@ -34,7 +34,7 @@ What runs end to end today, from descriptor fetch to the last write response, an
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | TESTS_LINE | no unknown failure | `make test` |
+| Tests | 572 passed, 0 failed, on Verilator and the second simulator | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% (the deformable convolution's own share 63.0%) | at least 75% | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | 66.2%. Stalls: queue empty 55,428 cycles, miss 19,787, weight 80, hazard 2 of 222,753. Reads in flight 11.8 on average, 16 at the peak | at least 65% | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 2,306,240 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
