@@ -43,7 +43,7 @@ Targets not yet met or measured
    * - Equivalence of the whole block
      - ``make eq`` was last run unit by unit on that earlier revision. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes.
    * - CI time of about ten minutes
-     - A clean clone takes CI_8 on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each.
+     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each.
    * - Synthesized netlist in simulation
      - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
 

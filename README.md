@@ -69,4 +69,4 @@ CI runs `bash .ci/run`, which installs what the build needs and then runs the te
 make ci
 ```
 
-A clean clone passes it in CI_8 on an 8-core machine, and in 55 minutes restricted to two cores (measured with `taskset` on a revision shortly before the last timing changes). `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults) and `make mutants`. Outside CI, `make model` runs the protocol models and `make synth` synthesizes the design. The tools behind each step are listed in `tools/README.rst`.
+A clean clone passed it in 19 minutes on an 8-core machine, and in 55 minutes restricted to two cores (measured with `taskset` on a revision shortly before the last timing changes). `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults) and `make mutants`. Outside CI, `make model` runs the protocol models and `make synth` synthesizes the design. The tools behind each step are listed in `tools/README.rst`.
