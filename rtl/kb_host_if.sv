@@ -26,6 +26,13 @@ module kb_host_if
   localparam int unsigned BaseHiW = 8;
   localparam int unsigned SizeW = 4;
   localparam int unsigned EntriesW = RingIdxW + 1;
+  localparam int unsigned StallCauses = $bits(kb_stall_t);
+
+  // stall counters, indexed by the bit of their cause in kb_stall_t
+  localparam int unsigned StallHazard = 0;
+  localparam int unsigned StallWeight = 1;
+  localparam int unsigned StallMiss = 2;
+  localparam int unsigned StallEmpty = 3;
 
   typedef enum logic [4:0] {
     SelNone,
@@ -53,70 +60,68 @@ module kb_host_if
   } reg_sel_e;
 
   // access phases
-  logic                    setup;
-  logic                    access;
-  logic                    write_commit;
-  logic                    tail_refused;
-  reg_sel_e                sel;
-  logic     [ApbDataW-1:0] byte_mask;
-  logic     [ApbDataW-1:0] read_value;
-  logic                    read_only;
-  logic                    ring_write;
-  logic                    access_error;
+  logic                     setup;
+  logic                     access;
+  logic                     write_commit;
+  logic                     tail_refused;
+  reg_sel_e                 sel;
+  logic      [ApbDataW-1:0] byte_mask;
+  logic      [ApbDataW-1:0] read_value;
+  logic                     read_only;
+  logic                     ring_write;
+  logic                     access_error;
 
   // response registers
-  logic                    ready_q;
-  logic                    slverr_q;
-  logic     [ApbDataW-1:0] rdata_q;
-  logic                    tail_range_q;
+  logic                     ready_q;
+  logic                     slverr_q;
+  logic      [ApbDataW-1:0] rdata_q;
+  logic                     tail_range_q;
 
   // register state
-  logic                    enable_q;
-  logic     [    IntW-1:0] int_status_q;
-  logic     [    IntW-1:0] int_status_d;
-  logic     [    IntW-1:0] int_enable_q;
-  logic     [    IntW-1:0] int_enable_d;
-  logic     [ BaseLoW-1:0] base_lo_q;
-  logic     [ BaseHiW-1:0] base_hi_q;
-  logic     [   SizeW-1:0] size_q;
-  logic     [RingIdxW-1:0] tail_q;
-  logic     [         7:0] err_code_q;
-  logic     [RingIdxW-1:0] err_index_q;
-  logic     [ApbDataW-1:0] perf_cycles_q;
-  logic     [ApbDataW-1:0] perf_mac_q;
-  logic     [ApbDataW-1:0] perf_stall_empty_q;
-  logic     [ApbDataW-1:0] perf_stall_miss_q;
-  logic     [ApbDataW-1:0] perf_stall_weight_q;
-  logic     [ApbDataW-1:0] perf_stall_hazard_q;
-  logic     [         4:0] perf_reads_peak_q;
-  logic     [ApbDataW-1:0] perf_reads_sum_q;
-  logic                    irq_q;
+  logic                     enable_q;
+  logic      [    IntW-1:0] int_status_q;
+  logic      [    IntW-1:0] int_status_d;
+  logic      [    IntW-1:0] int_enable_q;
+  logic      [    IntW-1:0] int_enable_d;
+  logic      [ BaseLoW-1:0] base_lo_q;
+  logic      [ BaseHiW-1:0] base_hi_q;
+  logic      [   SizeW-1:0] size_q;
+  logic      [RingIdxW-1:0] tail_q;
+  logic      [         7:0] err_code_q;
+  logic      [RingIdxW-1:0] err_index_q;
+  logic      [ApbDataW-1:0] perf_cycles_q;
+  logic      [ApbDataW-1:0] perf_mac_q;
+  kb_stall_t                stall_cause;
+  logic      [ApbDataW-1:0] perf_stall_q      [StallCauses];
+  logic      [         4:0] perf_reads_peak_q;
+  logic      [ApbDataW-1:0] perf_reads_sum_q;
+  logic                     irq_q;
 
   // values after byte strobes
-  logic     [ApbDataW-1:0] base_lo_word;
-  logic     [ApbDataW-1:0] base_hi_word;
-  logic     [ApbDataW-1:0] size_word;
-  logic     [ApbDataW-1:0] tail_word;
-  logic     [ BaseLoW-1:0] base_lo_merged;
-  logic     [ApbDataW-1:0] size_merged;
-  logic     [ApbDataW-1:0] tail_merged;
-  logic     [EntriesW-1:0] entries;
-  logic                    busy;
+  logic      [ApbDataW-1:0] base_lo_word;
+  logic      [ApbDataW-1:0] base_hi_word;
+  logic      [ApbDataW-1:0] size_word;
+  logic      [ApbDataW-1:0] tail_word;
+  logic      [ BaseLoW-1:0] base_lo_merged;
+  logic      [ApbDataW-1:0] size_merged;
+  logic      [ApbDataW-1:0] tail_merged;
+  logic      [EntriesW-1:0] entries;
+  logic                     busy;
 
   // register commits
-  logic                    ctrl_we;
-  logic                    int_status_we;
-  logic                    int_enable_we;
-  logic                    base_lo_we;
-  logic                    base_hi_we;
-  logic                    size_we;
-  logic                    tail_we;
-  logic                    perf_clear;
-  logic                    abort_request;
-  logic                    error_clear;
-  logic                    error_event;
-  logic     [         7:0] error_code;
-  logic     [RingIdxW-1:0] error_index;
+  logic                     ctrl_we;
+  logic                     int_status_we;
+  logic                     int_enable_we;
+  logic                     base_lo_we;
+  logic                     base_hi_we;
+  logic                     size_we;
+  logic                     tail_we;
+  logic                     perf_clear;
+  logic                     abort_request;
+  logic                     error_clear;
+  logic                     error_event;
+  logic      [         7:0] error_code;
+  logic      [RingIdxW-1:0] error_index;
 
   // word address decode, the two low address bits are ignored
   always_comb begin
@@ -188,10 +193,10 @@ module kb_host_if
       SelErrIndex:        read_value[RingIdxW-1:0] = err_index_q;
       SelPerfCycles:      read_value = perf_cycles_q;
       SelPerfMac:         read_value = perf_mac_q;
-      SelPerfStallEmpty:  read_value = perf_stall_empty_q;
-      SelPerfStallMiss:   read_value = perf_stall_miss_q;
-      SelPerfStallWeight: read_value = perf_stall_weight_q;
-      SelPerfStallHazard: read_value = perf_stall_hazard_q;
+      SelPerfStallEmpty:  read_value = perf_stall_q[StallEmpty];
+      SelPerfStallMiss:   read_value = perf_stall_q[StallMiss];
+      SelPerfStallWeight: read_value = perf_stall_q[StallWeight];
+      SelPerfStallHazard: read_value = perf_stall_q[StallHazard];
       SelPerfReadsPeak:   read_value[4:0] = perf_reads_peak_q;
       SelPerfReadsSum:    read_value = perf_reads_sum_q;
       default:            read_value = '0;
@@ -399,43 +404,17 @@ module kb_host_if
   end
 
   // stall causes and reads in flight, counted while busy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perf_stall_empty_q <= '0;
-    end else if (perf_clear) begin
-      perf_stall_empty_q <= '0;
-    end else if (busy && gather_host_stall_i.empty) begin
-      perf_stall_empty_q <= perf_stall_empty_q + 1'b1;
-    end
-  end
+  assign stall_cause = gather_host_stall_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perf_stall_miss_q <= '0;
-    end else if (perf_clear) begin
-      perf_stall_miss_q <= '0;
-    end else if (busy && gather_host_stall_i.miss) begin
-      perf_stall_miss_q <= perf_stall_miss_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perf_stall_weight_q <= '0;
-    end else if (perf_clear) begin
-      perf_stall_weight_q <= '0;
-    end else if (busy && gather_host_stall_i.weight) begin
-      perf_stall_weight_q <= perf_stall_weight_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perf_stall_hazard_q <= '0;
-    end else if (perf_clear) begin
-      perf_stall_hazard_q <= '0;
-    end else if (busy && gather_host_stall_i.hazard) begin
-      perf_stall_hazard_q <= perf_stall_hazard_q + 1'b1;
+  for (genvar c = 0; c < StallCauses; c++) begin : g_stall
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        perf_stall_q[c] <= '0;
+      end else if (perf_clear) begin
+        perf_stall_q[c] <= '0;
+      end else if (busy && stall_cause[c]) begin
+        perf_stall_q[c] <= perf_stall_q[c] + 1'b1;
+      end
     end
   end
 
