@@ -102,11 +102,12 @@ def run_baseline(root, files, tests, work, jobs, timeout, prebuilt):
 
 
 def find_line(lines, text, recorded):
-    """The line holding text nearest to its recorded number, as edits above it move it."""
+    """The recorded line if it still holds text, else the one line that does. A moved line
+    with several candidates is not guessed, because the nearest one may be another copy."""
+    if 0 < recorded <= len(lines) and lines[recorded - 1] == text:
+        return recorded
     found = [number for number, line in enumerate(lines, 1) if line == text]
-    if not found:
-        return None
-    return min(found, key=lambda number: (abs(number - recorded), number))
+    return found[0] if len(found) == 1 else None
 
 
 def apply_row(root, files, row, work, timeout, keep, baseline):
@@ -123,7 +124,7 @@ def apply_row(root, files, row, work, timeout, keep, baseline):
     number = find_line(lines, row["old"], int(row["line"]))
     if number is None:
         shutil.rmtree(copy, ignore_errors=True)
-        return "line-gone"
+        return "line-gone" if row["old"] not in lines else "line-ambiguous"
     lines[number - 1] = row["new"]
     with open(target, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
