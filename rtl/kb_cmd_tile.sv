@@ -49,12 +49,11 @@ module kb_cmd_tile
   coord_t                window_y_q;
   logic   [        15:0] cols_q;
   logic   [        15:0] rows_q;
-  logic   [AxiAddrW-1:0] col_run_q;
-  logic   [AxiAddrW-1:0] row_run_q;
-  logic   [AxiAddrW-1:0] out_col_run_q;
-  logic   [AxiAddrW-1:0] out_row_run_q;
-  logic   [AxiAddrW-1:0] ofs_col_run_q;
-  logic   [AxiAddrW-1:0] ofs_row_run_q;
+  logic   [AxiAddrW-1:0] col_pad_q;
+  logic   [AxiAddrW-1:0] row_pad_q;
+  logic   [AxiAddrW-1:0] in_row_q;
+  logic   [AxiAddrW-1:0] out_row_q;
+  logic   [AxiAddrW-1:0] ofs_row_q;
   logic   [AxiAddrW-1:0] in_base_q;
   logic   [AxiAddrW-1:0] out_base_q;
   logic   [AxiAddrW-1:0] ofs_base_q;
@@ -73,36 +72,31 @@ module kb_cmd_tile
   assign image_last_x = coord_t'(layer_i.in_w) - 1'b1;
   assign image_last_y = coord_t'(layer_i.in_h) - 1'b1;
 
-  // tile origin, kept as running sums so no stride is multiplied per tile
+  // Tile origin, kept as running sums so no stride is multiplied per tile. The padding
+  // distances count down, so a new row reloads them from the layer instead of negating them.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      ox0_q         <= '0;
-      oy0_q         <= '0;
-      origin_x_q    <= -coord_t'(start_layer_i.pad_left);
-      origin_y_q    <= -coord_t'(start_layer_i.pad_top);
-      col_run_q     <= -start_layer_i.pad_col_offset;
-      row_run_q     <= -start_layer_i.pad_row_offset;
-      out_col_run_q <= '0;
-      out_row_run_q <= '0;
-      ofs_col_run_q <= '0;
-      ofs_row_run_q <= '0;
+      ox0_q      <= '0;
+      oy0_q      <= '0;
+      origin_x_q <= -coord_t'(start_layer_i.pad_left);
+      origin_y_q <= -coord_t'(start_layer_i.pad_top);
+      col_pad_q  <= start_layer_i.pad_col_offset;
+      row_pad_q  <= start_layer_i.pad_row_offset;
+      out_row_q  <= start_layer_i.out_base;
+      ofs_row_q  <= start_layer_i.ofs_base;
     end else if (next_i && !last_x_q) begin
-      ox0_q         <= ox0_q + DimW'(layer_i.tile_w);
-      origin_x_q    <= origin_x_q + (coord_t'(layer_i.tile_w) <<< (layer_i.stride_w == 2'd2));
-      col_run_q     <= col_run_q + layer_i.tile_col_step;
-      out_col_run_q <= out_col_run_q + layer_i.out_col_step;
-      ofs_col_run_q <= ofs_col_run_q + layer_i.ofs_col_step;
+      ox0_q      <= ox0_q + DimW'(layer_i.tile_w);
+      origin_x_q <= origin_x_q + (coord_t'(layer_i.tile_w) <<< (layer_i.stride_w == 2'd2));
+      col_pad_q  <= col_pad_q - layer_i.tile_col_step;
     end else if (next_i) begin
-      ox0_q         <= '0;
-      oy0_q         <= oy0_q + DimW'(layer_i.tile_h);
-      origin_x_q    <= -coord_t'(layer_i.pad_left);
-      origin_y_q    <= origin_y_q + (coord_t'(layer_i.tile_h) <<< (layer_i.stride_h == 2'd2));
-      col_run_q     <= -layer_i.pad_col_offset;
-      row_run_q     <= row_run_q + layer_i.tile_row_step;
-      out_col_run_q <= '0;
-      out_row_run_q <= out_row_run_q + layer_i.out_row_step;
-      ofs_col_run_q <= '0;
-      ofs_row_run_q <= ofs_row_run_q + layer_i.ofs_row_step;
+      ox0_q      <= '0;
+      oy0_q      <= oy0_q + DimW'(layer_i.tile_h);
+      origin_x_q <= -coord_t'(layer_i.pad_left);
+      origin_y_q <= origin_y_q + (coord_t'(layer_i.tile_h) <<< (layer_i.stride_h == 2'd2));
+      col_pad_q  <= layer_i.pad_col_offset;
+      row_pad_q  <= row_pad_q - layer_i.tile_row_step;
+      out_row_q  <= out_row_q + layer_i.out_row_step;
+      ofs_row_q  <= ofs_row_q + layer_i.ofs_row_step;
     end
   end
 
@@ -145,16 +139,29 @@ module kb_cmd_tile
     end
   end
 
-  // tile base addresses, one addition per cycle
+  // Tile base addresses, one addition per cycle with every operand from a flop. The output
+  // bases step along the row and restart from the row's base on its first tile. The input
+  // base adds the row and then the column offset, each zero where the window corner lies
+  // outside the image, as the corner's sign was registered a state earlier.
+  always_ff @(posedge clk_i) begin
+    if (next_i && !last_x_q) begin
+      out_base_q <= out_base_q + layer_i.out_col_step;
+      ofs_base_q <= ofs_base_q + layer_i.ofs_col_step;
+    end else if (size_i && (ox0_q == '0)) begin
+      out_base_q <= out_row_q;
+      ofs_base_q <= ofs_row_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (window_i) begin
-      in_base_q  <= layer_i.in_base + ((corner_x_q < 0) ? '0 : col_run_q);
-      out_base_q <= layer_i.out_base + out_col_run_q;
-      ofs_base_q <= layer_i.ofs_base + ofs_col_run_q;
-    end else if (base_i) begin
-      in_base_q  <= in_base_q + ((corner_y_q < 0) ? '0 : row_run_q);
-      out_base_q <= out_base_q + out_row_run_q;
-      ofs_base_q <= ofs_base_q + ofs_row_run_q;
+      in_row_q <= layer_i.in_base - ((corner_y_q < 0) ? '0 : row_pad_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (base_i) begin
+      in_base_q <= in_row_q - ((corner_x_q < 0) ? '0 : col_pad_q);
     end
   end
 

@@ -102,6 +102,9 @@ module kb_cmd_walker
   logic           [   AxiAddrW-1:0] act_next_q;
   logic           [   AxiAddrW-1:0] slice_next_q;
   logic           [BlockCountW-1:0] blocks_left_q;
+  logic           [     ChunkW-1:0] plan_blocks_q;
+  logic           [       TapW-1:0] plan_taps_q;
+  logic           [ChunkGroupW-1:0] plan_groups_q;
   logic           [GroupCountW-1:0] chunk_group_q;
   logic           [       TapW-1:0] chunk_tap_q;
   logic                             chunk_first_q;
@@ -255,9 +258,9 @@ module kb_cmd_walker
   end
 
   // chunk split
-  assign chunk_last = (blocks_left_q <= BlockCountW'(plan.chunk_blocks));
-  assign chunk_size = chunk_last ? ChunkW'(blocks_left_q) : plan.chunk_blocks;
-  assign tap_sum = {1'b0, chunk_tap_q} + {1'b0, plan.chunk_taps};
+  assign chunk_last = (blocks_left_q <= BlockCountW'(plan_blocks_q));
+  assign chunk_size = chunk_last ? ChunkW'(blocks_left_q) : plan_blocks_q;
+  assign tap_sum = {1'b0, chunk_tap_q} + {1'b0, plan_taps_q};
   assign tap_wrap = (tap_sum >= {1'b0, layer_q.taps});
 
   // layer start, or its decode error once every earlier layer has completed
@@ -463,10 +466,14 @@ module kb_cmd_walker
     end
   end
 
-  // chunks of each slice
+  // Chunks of each slice. The plan is registered when the slice starts, because its choice
+  // runs through the unit and slice state and would otherwise sit in front of every chunk add.
   always_ff @(posedge clk_i) begin
     if (state_q == WSlice) begin
       blocks_left_q <= plan.blocks;
+      plan_blocks_q <= plan.chunk_blocks;
+      plan_taps_q   <= plan.chunk_taps;
+      plan_groups_q <= plan.chunk_groups;
       chunk_first_q <= 1'b1;
       chunk_group_q <= '0;
       chunk_tap_q   <= '0;
@@ -477,7 +484,7 @@ module kb_cmd_walker
     end else if (compute_taken) begin
       chunk_first_q <= 1'b0;
       chunk_tap_q <= tap_wrap ? TapW'(tap_sum - {1'b0, layer_q.taps}) : TapW'(tap_sum);
-      chunk_group_q <= chunk_group_q + GroupCountW'(plan.chunk_groups)
+      chunk_group_q <= chunk_group_q + GroupCountW'(plan_groups_q)
           + (tap_wrap ? (layer_q.int4 ? GroupCountW'(2) : GroupCountW'(1)) : '0);
     end
   end
