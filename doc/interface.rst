@@ -302,12 +302,12 @@ Registers
      - ``PERF_CYCLES``
      - RO
      - 0
-     - Cycles with ``STATUS.BUSY`` set, wrapping at 2^32
+     - Counted cycles, wrapping at 2^32
    * - 0x034
      - ``PERF_MAC``
      - RO
      - 0
-     - Cycles in which the MAC array took a step, wrapping at 2^32
+     - Steps of the MAC array whose sample left the sample queue in a counted cycle, wrapping at 2^32
    * - 0x038
      - ``PERF_CTRL``
      - W
@@ -317,32 +317,32 @@ Registers
      - ``PERF_STALL_EMPTY``
      - RO
      - 0
-     - Cycles with ``STATUS.BUSY`` set in which the sample queue was empty, wrapping at 2^32
+     - Counted cycles in which the sample queue was empty, wrapping at 2^32
    * - 0x040
      - ``PERF_STALL_MISS``
      - RO
      - 0
-     - Cycles with ``STATUS.BUSY`` set in which the head sample waited for its gather lines, wrapping at 2^32
+     - Counted cycles in which the head sample waited for its gather lines, wrapping at 2^32
    * - 0x044
      - ``PERF_STALL_WEIGHT``
      - RO
      - 0
-     - Cycles with ``STATUS.BUSY`` set in which the head sample waited for its weight block, wrapping at 2^32
+     - Counted cycles in which the head sample waited for its weight block, wrapping at 2^32
    * - 0x048
      - ``PERF_STALL_HAZARD``
      - RO
      - 0
-     - Cycles with ``STATUS.BUSY`` set in which the head sample waited for the accumulator, wrapping at 2^32
+     - Counted cycles in which the head sample waited for the accumulator, wrapping at 2^32
    * - 0x04C
      - ``PERF_READS_PEAK``
      - RO
      - 0
-     - Bits 4:0, the largest number of AXI reads in flight in any cycle with ``STATUS.BUSY`` set
+     - Bits 4:0, the largest number of AXI reads in flight in any counted cycle
    * - 0x050
      - ``PERF_READS_SUM``
      - RO
      - 0
-     - Sum over cycles with ``STATUS.BUSY`` set of the number of AXI reads in flight, wrapping at 2^32
+     - Sum over counted cycles of the number of AXI reads in flight, wrapping at 2^32
 
 Bits not named read as zero and ignore writes.
 
@@ -820,4 +820,10 @@ Performance
 
 ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
 
-The stall counters split the cycles in which no sample left the sample queue, the point after which every step reaches the array at a fixed latency. In each cycle with ``STATUS.BUSY`` set in which no sample leaves the queue, exactly one counter advances if the queue holds a sample, chosen in this order: ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_STALL_EMPTY`` advances in such a cycle when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding. While ``STATUS.ABORTING`` is set or an error drain runs, the stall counters count by the same rules, so a held queue counts as it did before the drain. A read is in flight from the cycle after its ``axi_ar*`` handshake to the cycle of its last data beat's handshake. The mean number of reads in flight is ``PERF_READS_SUM`` / ``PERF_CYCLES``.
+The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase or after the failing AXI response, until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
+
+The stall counters split the counted cycles in which no sample left the sample queue, the point after which every step reaches the array four cycles later. In each such cycle exactly one counter advances, chosen in this order: ``PERF_STALL_EMPTY`` when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding, ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_MAC`` counts a step of the array when the cycle in which its sample left the queue was counted, so it can still advance in the first four cycles of a drain and after the last counted cycle of a layer.
+
+Every sample that leaves the queue makes one step, except in an INT4 deformable layer, where the even channel group's sample of each pixel is staged and makes no step of its own. So, once the array has taken its last step, ``PERF_MAC`` and the four stall counters add up to ``PERF_CYCLES`` when the counters were cleared while the block was idle and no INT4 deformable layer ran since, and to less otherwise.
+
+A read is in flight from the cycle after its ``axi_ar*`` handshake to the cycle of its last data beat's handshake. The mean number of reads in flight is ``PERF_READS_SUM`` / ``PERF_CYCLES``.

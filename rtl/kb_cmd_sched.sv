@@ -59,6 +59,12 @@ module kb_cmd_sched
   localparam int unsigned StoreCountW = $clog2(StoreExpectDepth + 1);
   localparam int unsigned DescCountW = $clog2(DescSlots + 1);
 
+  // A drain waits for this many quiet cycles of its own. Besides letting an instruction taken
+  // just before it reach the DMA, this lets every sample that left the queue before the drain
+  // reach the MAC array ahead of the clear, where the step counter expects it.
+  localparam int unsigned DrainQuiet = 3;
+  localparam int unsigned QuietCountW = $clog2(DrainQuiet);
+
   typedef enum logic [1:0] {
     CtlRun,
     CtlDrain,
@@ -79,7 +85,8 @@ module kb_cmd_sched
   logic                                               abort_pending_q;
   logic                                               error_pending_q;
   kb_err_e                                            error_code_q;
-  logic                                               quiet_q;
+  logic                                               quiet;
+  logic          [ QuietCountW-1:0]                   quiet_count_q;
   logic                                               stop;
   logic                                               clear;
   logic                                               dma_handshake;
@@ -707,6 +714,8 @@ module kb_cmd_sched
     end
   end
 
+  assign quiet = dma_cmd_idle_i && !dma_handshake;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl_q           <= CtlRun;
@@ -714,9 +723,13 @@ module kb_cmd_sched
       abort_pending_q <= 1'b0;
       error_pending_q <= 1'b0;
       error_code_q    <= ErrNone;
-      quiet_q         <= 1'b0;
+      quiet_count_q   <= '0;
     end else begin
-      quiet_q <= dma_cmd_idle_i && !dma_handshake;
+      if ((ctl_q != CtlDrain) || !quiet) begin
+        quiet_count_q <= '0;
+      end else if (quiet_count_q != QuietCountW'(DrainQuiet - 1)) begin
+        quiet_count_q <= quiet_count_q + 1'b1;
+      end
       if (error_seen && !error_pending_q && (ctl_q inside {CtlRun, CtlDrain})) begin
         error_pending_q <= 1'b1;
         error_code_q    <= error_seen_code;
@@ -734,8 +747,7 @@ module kb_cmd_sched
           end
         end
         CtlDrain: begin
-          // two quiet cycles in a row, so an instruction taken just before is seen
-          if (quiet_q && dma_cmd_idle_i && !dma_handshake) begin
+          if (quiet && (quiet_count_q == QuietCountW'(DrainQuiet - 1))) begin
             ctl_q <= CtlClear;
           end
         end
@@ -768,6 +780,7 @@ module kb_cmd_sched
   assign cmd_host_status_o.busy = (ctl_q != CtlRun) || desc_valid || walk_busy_i || fetch_busy_i;
   assign cmd_host_status_o.halted = halted_q;
   assign cmd_host_status_o.aborting = abort_pending_q;
+  assign cmd_host_status_o.draining = (ctl_q != CtlRun);
   assign cmd_host_status_o.done_event = done_event_q;
   assign cmd_host_status_o.error_event = (ctl_q == CtlFinish) && error_pending_q;
   assign cmd_host_status_o.error_code = error_code_q;

@@ -28,6 +28,9 @@ module kb_host_if
   localparam int unsigned EntriesW = RingIdxW + 1;
   localparam int unsigned StallCauses = $bits(kb_stall_t);
 
+  // cycles from a sample leaving the queue to its step in the MAC array
+  localparam int unsigned StepLag = 4;
+
   // stall counters, indexed by the bit of their cause in kb_stall_t
   localparam int unsigned StallHazard = 0;
   localparam int unsigned StallWeight = 1;
@@ -107,6 +110,8 @@ module kb_host_if
   logic      [ApbDataW-1:0] tail_merged;
   logic      [EntriesW-1:0] entries;
   logic                     busy;
+  logic                     counting;
+  logic      [ StepLag-1:0] counting_q;
 
   // register commits
   logic                     ctrl_we;
@@ -382,13 +387,26 @@ module kb_host_if
 
   assign irq_o = irq_q;
 
-  // performance counters
+  // Performance counters count only while busy outside a drain. A step of the array is
+  // counted when the cycle in which its sample left the queue was counted, so a drain's
+  // steps and stalls stay out of the counters alike.
+  assign counting = busy && !cmd_host_status_i.draining;
+  assign stall_cause = gather_host_stall_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counting_q <= '0;
+    end else begin
+      counting_q <= {counting_q[StepLag-2:0], counting};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_cycles_q <= '0;
     end else if (perf_clear) begin
       perf_cycles_q <= '0;
-    end else if (busy) begin
+    end else if (counting) begin
       perf_cycles_q <= perf_cycles_q + 1'b1;
     end
   end
@@ -398,13 +416,10 @@ module kb_host_if
       perf_mac_q <= '0;
     end else if (perf_clear) begin
       perf_mac_q <= '0;
-    end else if (mac_host_fire_i) begin
+    end else if (mac_host_fire_i && counting_q[StepLag-1]) begin
       perf_mac_q <= perf_mac_q + 1'b1;
     end
   end
-
-  // stall causes and reads in flight, counted while busy
-  assign stall_cause = gather_host_stall_i;
 
   for (genvar c = 0; c < StallCauses; c++) begin : g_stall
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -412,7 +427,7 @@ module kb_host_if
         perf_stall_q[c] <= '0;
       end else if (perf_clear) begin
         perf_stall_q[c] <= '0;
-      end else if (busy && stall_cause[c]) begin
+      end else if (counting && stall_cause[c]) begin
         perf_stall_q[c] <= perf_stall_q[c] + 1'b1;
       end
     end
@@ -423,7 +438,7 @@ module kb_host_if
       perf_reads_peak_q <= '0;
     end else if (perf_clear) begin
       perf_reads_peak_q <= '0;
-    end else if (busy && (dma_host_reads_i > perf_reads_peak_q)) begin
+    end else if (counting && (dma_host_reads_i > perf_reads_peak_q)) begin
       perf_reads_peak_q <= dma_host_reads_i;
     end
   end
@@ -433,7 +448,7 @@ module kb_host_if
       perf_reads_sum_q <= '0;
     end else if (perf_clear) begin
       perf_reads_sum_q <= '0;
-    end else if (busy && (dma_host_reads_i != '0)) begin
+    end else if (counting && (dma_host_reads_i != '0)) begin
       perf_reads_sum_q <= perf_reads_sum_q + ApbDataW'(dma_host_reads_i);
     end
   end

@@ -524,6 +524,7 @@ package kb_pkg;
     logic                busy;
     logic                halted;
     logic                aborting;
+    logic                draining;
     logic                done_event;
     logic                error_event;
     logic [7:0]          error_code;

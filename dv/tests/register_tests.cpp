@@ -199,17 +199,37 @@ Counters read_counters(Session& session) {
   return counters;
 }
 
-// stall and read counters after layers run from cleared counters and memory statistics
-void check_counters(TestContext& context, Session& session, const char* label) {
-  const Counters counters = read_counters(session);
-  const AxiStatistics& statistics = session.tb.axi.statistics();
+uint64_t stall_sum(const Counters& counters) {
+  uint64_t stalled = 0;
+  for (uint32_t stall : counters.stall) stalled += stall;
+  return stalled;
+}
+
+bool same_counters(const Counters& a, const Counters& b) {
+  bool same = a.cycles == b.cycles && a.steps == b.steps && a.reads_peak == b.reads_peak && a.reads_sum == b.reads_sum;
+  for (unsigned index = 0; index < 4; ++index) same = same && a.stall[index] == b.stall[index];
+  return same;
+}
+
+void note_counters(TestContext& context, const Counters& counters, const char* label) {
   context.log.note("%s: PERF_CYCLES %u PERF_MAC %u stalls empty %u miss %u weight %u hazard %u, reads peak %u sum %u",
                    label, counters.cycles, counters.steps, counters.stall[0], counters.stall[1], counters.stall[2],
                    counters.stall[3], counters.reads_peak, counters.reads_sum);
-  uint64_t stalled = 0;
-  for (uint32_t stall : counters.stall) stalled += stall;
+}
+
+// Stall and read counters after layers run from cleared counters and memory statistics. Every
+// counted cycle is a step or one stall, except that an INT4 deformable layer's staged samples
+// leave the queue without a step of their own, so there the sum may fall short.
+void check_counters(TestContext& context, Session& session, const char* label, bool exact = true) {
+  const Counters counters = read_counters(session);
+  const AxiStatistics& statistics = session.tb.axi.statistics();
+  note_counters(context, counters, label);
+  const uint64_t stalled = stall_sum(counters);
   if (counters.cycles == 0 || stalled + counters.steps > counters.cycles)
     context.log.error("%s: %llu stall cycles and %u steps exceed PERF_CYCLES %u", label,
+                      static_cast<unsigned long long>(stalled), counters.steps, counters.cycles);
+  if (exact && stalled + counters.steps != counters.cycles)
+    context.log.error("%s: %llu stall cycles and %u steps do not add up to PERF_CYCLES %u", label,
                       static_cast<unsigned long long>(stalled), counters.steps, counters.cycles);
   if (counters.stall[0] == 0) context.log.error("%s: PERF_STALL_EMPTY is 0, but the first loads keep the queue empty", label);
   if (counters.reads_peak == 0 || counters.reads_peak > 16 || counters.reads_peak > statistics.max_reads_in_flight)
@@ -277,6 +297,80 @@ KB_TEST(reg_perf_stalls_deformable, "ci deform") {
   fused.offset_src_mem = false;
   fused.int4 = true;
   run_layers(session, {shape, fused}, "deformable layers");
-  check_counters(context, session, "deformable layers");
+  check_counters(context, session, "deformable layers", false);
   clear_counters(session);
+}
+
+// An abort in mid-layer, with the memory holding reads back so that the drain lasts, and then
+// an AXI error drain. The counters stand still while a drain runs, and every counted cycle is a
+// step or exactly one stall.
+KB_TEST(reg_perf_drain, "ci") {
+  Session session(context);
+  session.start(3);
+  session.model.set_auto_run(false);
+  clear_counters(session);
+  LayerShape shape;
+  shape.in_w = 30;
+  shape.in_h = 16;
+  shape.in_c = 64;
+  shape.out_c = 64;
+  shape.tile_w = 16;
+  shape.tile_h = 8;
+  session.submit(session.build(shape));
+  if (!session.tb.wait_until(
+          [&] { return session.tb.axi.statistics().write_beats > 0 && session.tb.axi.reads_in_flight() > 0; },
+          400000, "stores and reads in flight"))
+    return;
+
+  session.tb.axi.pause_reads(true);
+  session.tb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  // the steps of samples that left the queue before the drain reach the array first
+  session.tb.step(8);
+  if (!(session.tb.read(reg::kStatus) & reg::kStatusAborting)) context.log.error("the drain ended with reads held");
+  const Counters drain_start = read_counters(session);
+  note_counters(context, drain_start, "early in the abort drain");
+  session.tb.step(500);
+  const Counters drain_late = read_counters(session);
+  if (!same_counters(drain_start, drain_late)) {
+    note_counters(context, drain_late, "500 cycles later");
+    context.log.error("the counters moved while the abort drain ran");
+  }
+  session.tb.axi.pause_reads(false);
+  if (!session.wait_idle()) return;
+  const Counters aborted = read_counters(session);
+  if (!same_counters(drain_start, aborted)) {
+    note_counters(context, aborted, "after the abort");
+    context.log.error("the counters moved in the abort drain");
+  }
+  if (aborted.steps == 0 || stall_sum(aborted) + aborted.steps != aborted.cycles)
+    context.log.error("after the abort: %llu stall cycles and %u steps against PERF_CYCLES %u",
+                      static_cast<unsigned long long>(stall_sum(aborted)), aborted.steps, aborted.cycles);
+
+  const unsigned head = session.tb.read(reg::kRingHead);
+  session.model.run((head + session.model.entries() - session.model.head()) % session.model.entries());
+  session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.model.set_auto_run(true);
+  session.check("aborted");
+  session.write(reg::kIntStatus, reg::kIntAborted);
+
+  // an error drain with the layer's weights partly read
+  clear_counters(session);
+  LayerShape failing = shape;
+  failing.in_w = 20;
+  const Descriptor d = session.build(failing);
+  const uint64_t low = d.wgt_base + kWeightBlockBytes * 40;
+  session.tb.axi.add_error_range(low, low + 4, true, false, kAxiSlverr);
+  session.model.add_error_range(low, low + 4, true, false);
+  session.submit(d);
+  if (!session.wait_idle()) return;
+  session.check("after the error");
+  check_counters(context, session, "error drain");
+
+  session.tb.axi.clear_error_ranges();
+  session.model.clear_error_ranges();
+  session.write(reg::kIntStatus, reg::kIntError);
+  session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+  if (!session.wait_idle()) return;
+  session.model.clear_undefined();
+  session.check("rerun");
 }

@@ -18,10 +18,13 @@ module kb_host_if_chk
     input logic         [    IntW-1:0] int_status_q,
     input logic         [    IntW-1:0] int_enable_q,
     input logic                        irq_o,
+    input logic                        mac_host_fire_i,
     input kb_stall_t                   gather_host_stall_i,
     input logic         [         4:0] dma_host_reads_i
     // verilator lint_on UNUSEDSIGNAL
 );
+
+  localparam int unsigned StepLag = 4;
 
   logic transfer_open;
 
@@ -85,6 +88,10 @@ module kb_host_if_chk
   // at most one stall cause a cycle, and never more reads than read IDs
   a_stall_onehot :
   assert property ($onehot0(gather_host_stall_i));
+
+  // PERF_MAC counts a step when the cycle its sample left the queue was counted
+  a_step_lag :
+  assert property (mac_host_fire_i |-> $past(gather_host_stall_i == '0, StepLag));
 
   a_reads_in_range :
   assert property (!$isunknown(dma_host_reads_i) && int'(dma_host_reads_i) <= AxiReadIds);
