@@ -168,4 +168,4 @@ Memories
      - 2 KiB
      - 4 x 32 x 128 bits in eight 64 x 64 register files. These instances lower the wrapper's flop limit to 2,048 bits, because as flops they would take a large part of the standard-cell area
 
-Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops.
+Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops. Two-port arrays map onto the 64 x 64 and 32 x 46 register files. The 128 x 64 register file is not used, because its M4 supply stripes end closer to its pins than the M4 spacing rule allows and no route to it is clean.

@@ -1,7 +1,7 @@
 module kb_ram_1r1w_macro
   import kb_ram_macro_pkg::*;
 #(
-    parameter macro_e Macro = MacroRegfile128x64,
+    parameter macro_e Macro = MacroRegfile64x64,
     localparam int unsigned Depth = macro_depth(Macro),
     localparam int unsigned Width = macro_width(Macro),
     localparam int unsigned AddrW = $clog2(Depth)
@@ -19,19 +19,6 @@ module kb_ram_1r1w_macro
   localparam logic [Width-1:0] WriteMask = '1;
 
   case (Macro)
-    MacroRegfile128x64: begin : g_regfile_128x64
-      fakeregfile_128x64 u_macro (
-          .rclk     (clk_i),
-          .ren_in   (rd_en_i),
-          .raddr_in (rd_addr_i),
-          .rdata_out(rd_data_o),
-          .wclk     (clk_i),
-          .wen_in   (wr_en_i),
-          .waddr_in (wr_addr_i),
-          .wdata_in (wr_data_i),
-          .wmask_in (WriteMask)
-      );
-    end
     MacroRegfile64x64: begin : g_regfile_64x64
       fakeregfile_64x64 u_macro (
           .rclk     (clk_i),

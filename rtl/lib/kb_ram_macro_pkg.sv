@@ -15,13 +15,12 @@ package kb_ram_macro_pkg;
     MacroRam7_128x64,
     MacroRam7_256x32,
     MacroRam7_2048x39,
-    MacroRegfile128x64,
     MacroRegfile64x64,
     MacroRegfile32x46
   } macro_e;
 
   localparam int unsigned NumSinglePort = 7;
-  localparam int unsigned NumTwoPort = 3;
+  localparam int unsigned NumTwoPort = 2;
 
   localparam macro_e SinglePortMacros[NumSinglePort] = '{
       MacroRam256x128,
@@ -33,8 +32,9 @@ package kb_ram_macro_pkg;
       MacroRam7_2048x39
   };
 
+  // fakeregfile_128x64 is not offered: its M4 supply stripes end closer to its pins than the M4
+  // spacing rule allows, so the router cannot connect it without violations
   localparam macro_e TwoPortMacros[NumTwoPort] = '{
-      MacroRegfile128x64,
       MacroRegfile64x64,
       MacroRegfile32x46
   };
@@ -48,7 +48,6 @@ package kb_ram_macro_pkg;
       MacroRam7_128x64:   return 128;
       MacroRam7_256x32:   return 256;
       MacroRam7_2048x39:  return 2048;
-      MacroRegfile128x64: return 128;
       MacroRegfile64x64:  return 64;
       MacroRegfile32x46:  return 32;
       default:            return 1;
@@ -64,7 +63,6 @@ package kb_ram_macro_pkg;
       MacroRam7_128x64:   return 64;
       MacroRam7_256x32:   return 32;
       MacroRam7_2048x39:  return 39;
-      MacroRegfile128x64: return 64;
       MacroRegfile64x64:  return 64;
       MacroRegfile32x46:  return 46;
       default:            return 1;
@@ -81,7 +79,6 @@ package kb_ram_macro_pkg;
       MacroRam7_128x64:   return 344;
       MacroRam7_256x32:   return 344;
       MacroRam7_2048x39:  return 3354;
-      MacroRegfile128x64: return 275;
       MacroRegfile64x64:  return 229;
       MacroRegfile32x46:  return 82;
       default:            return 0;

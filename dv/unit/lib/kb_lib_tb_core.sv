@@ -178,11 +178,11 @@ module kb_lib_tb_core (
     if (choose_single_port(64, 1024, FlopBitsMax) != MacroRam7_64x256) mismatches++;
     if (choose_single_port(64, 32, FlopBitsMax) != MacroNone) mismatches++;
     if (choose_single_port(600, 40, FlopBitsMax) != MacroRam256x64) mismatches++;
-    if (choose_two_port(512, 112, FlopBitsMax) != MacroRegfile128x64) mismatches++;
-    if (choose_two_port(512, 128, FlopBitsMax) != MacroRegfile128x64) mismatches++;
+    if (choose_two_port(512, 112, FlopBitsMax) != MacroRegfile64x64) mismatches++;
+    if (choose_two_port(512, 128, FlopBitsMax) != MacroRegfile64x64) mismatches++;
     if (choose_two_port(16, 128, FlopBitsMax) != MacroNone) mismatches++;
     if (choose_two_port(32, 128, FlopBitsMax) != MacroNone) mismatches++;
-    if (choose_two_port(100, 50, FlopBitsMax) != MacroRegfile128x64) mismatches++;
+    if (choose_two_port(100, 50, FlopBitsMax) != MacroRegfile64x64) mismatches++;
     if (choose_two_port(32, 128, 2048) != MacroRegfile64x64) mismatches++;
     return mismatches;
   endfunction
