@@ -57,7 +57,7 @@ Known weaknesses
    * - Weakness
      - Reason
    * - Fixed pop-to-copy latency
-     - The weight feeder and the accumulator's hazard rule rely on exactly three cycles from the sample queue's pop to the array's input register. The sequencer's and accumulator's checkers assert it, so a change of that pipeline fails every test until both are updated.
+     - The weight feeder and the accumulator's hazard rule rely on exactly three cycles from the sample queue's pop to the array's input register. The host interface relies on it as well, because it counts a step in ``PERF_MAC`` four cycles after its pop, when the array takes it, and the command processor's drain waits three quiet cycles so that no counted step is cleared before then. The sequencer's, accumulator's and host interface's checkers assert the latency, so a change of that pipeline fails every test until all three and the drain are updated.
    * - Short passes
      - The feeder loads a block in 16 cycles and holds one shadow block, so a pass takes at least 16 cycles. Passes shorter than 16 pixels, and deformable INT4 passes shorter than 8 pixels, wait for their weights. The walker does not yet split an edge remainder across the last two tiles to avoid them.
    * - Small fenced layers
