@@ -43,7 +43,7 @@ Units
    * - ``kb_gather``
      - In-order sample queue of 512 entries, accumulator hazard rule, scratchpad read stage, miss slots and line table
    * - ``kb_interp``
-     - Two-stage bilinear interpolator, 16 channels per cycle, with a 256-bit bypass for integer samples, the replay RAM and the staging of deformable INT4 pairs
+     - Two-stage bilinear interpolator, 16 channels per cycle, whose corner products are formed a cycle ahead at the pop, with a 256-bit bypass for integer samples, the replay RAM and the staging of deformable INT4 pairs
    * - ``kb_mac_array``
      - 16 x 32 array of 8 x 8 multipliers built from 8 x 4 halves, active and shadow weights, carry-save reduction
    * - ``kb_accum``
@@ -89,7 +89,7 @@ Compute pipeline
      - One, two or four scratchpad words in one cycle from distinct banks
    * - Blend
      - ``kb_interp``
-     - Two stages, or the bypass of equal latency
+     - Corner products in the pop cycle, then two stages from the corner words, or the bypass of equal latency
    * - Multiply
      - ``kb_mac_array``
      - Stage 1: products and carry-save reduction per column
@@ -118,6 +118,33 @@ In the deformable phase output-channel groups run in pairs. The pair's first gro
 A deformable INT4 block covers two channel groups, which need eight corner reads. Each pixel therefore takes two steps: the even group's sample (tag ``stage_low``) fills a staging register after the interpolator, and the odd group's sample, which carries the pass and accumulator tags, completes the 256-bit vector that the array takes. The array fires at most every other cycle, 512 MACs per cycle. The odd step of a layer with an odd number of groups is a zero sample that fetches nothing.
 
 The replay RAM holds one pass, 128 pixels of two 16-channel samples, in a 1R1W memory addressed by pixel and half. A replay step reads the word that its live step wrote at least one pass earlier. The RAM is written from the interpolator's output register, one cycle after the blend, to keep the macro's setup time off the blend path. In a one- or two-pixel pass a replay read can come before the write of its word, and the word is then forwarded from the output register or from a 128-bit register that captures the word written in the cycle of the read.
+
+Sampler timing
+~~~~~~~~~~~~~~
+
+Every step that leaves the sample queue is in the interpolator's output register, which the array takes as its input, exactly three cycles after its pop. This holds for blended, bypassed, pad and replay steps alike, and the weight feeder and the accumulator hazard rule rely on it. In the table, P is the cycle of the pop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Cycle
+     - Unit
+     - Operation
+   * - P
+     - ``kb_gather``, ``kb_interp``
+     - A hit issues its scratchpad read, and a miss its line RAM read and the release of its slot and lines. The head's fractions go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits) and registers them.
+   * - P + 1
+     - ``kb_gather``, ``kb_interp``
+     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad or the line RAM returns the corner words. The interpolator multiplies each product by the mask (by 256 without one), adds 128, keeps bits 8 to 20 and zeroes the weight of a corner outside the image. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
+   * - P + 2
+     - ``kb_interp``
+     - The blend of 16 channels, or the bypass, pad or replay word, is registered in the output register. A stage_low step loads only the low half and sends nothing.
+   * - P + 3
+     - ``kb_interp``
+     - The output register drives the array's input. A step tagged ``replay_write`` writes its word into the replay RAM.
+
+A replay step popped in cycle P reads the word of its live step in P + 1. When that live step was popped in P - 1, the word is taken from the output register in P + 2, and when it was popped in P - 2, the word written in P + 1 is captured in the far register. Only one- and two-pixel passes meet these cases. A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. In a one-pixel pass a step pops at least three cycles after the previous step of the same buffer, because it reads the sum that step writes.
 
 Offset buffer
 ~~~~~~~~~~~~~

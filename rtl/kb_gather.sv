@@ -13,6 +13,8 @@ module kb_gather
     output logic                                         gather_spad_rd_buffer_o,
     output kb_act_lane_t    [         3:0]               gather_spad_rd_lane_o,
     input  logic            [         3:0][ActWordW-1:0] spad_gather_rd_data_i,
+    output logic                                         gather_interp_frac_valid_o,
+    output kb_blend_frac_t                               gather_interp_frac_o,
     output logic                                         gather_interp_valid_o,
     output kb_blend_in_t                                 gather_interp_o,
     input  logic                                         seq_gather_wgt_ready_i,
@@ -190,6 +192,12 @@ module kb_gather
       read_q <= read_d;
     end
   end
+
+  // The fractions go to the interpolator at the pop, so it forms the corner products a
+  // cycle before the corner words arrive.
+  assign gather_interp_frac_valid_o = pop;
+  assign gather_interp_frac_o.frac_y = head.frac_y;
+  assign gather_interp_frac_o.frac_x = head.frac_x;
 
   // The corner words go to the interpolator as the scratchpad or the line RAM returns them,
   // unregistered, so hits and misses reach it one cycle after the pop.

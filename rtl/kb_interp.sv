@@ -1,16 +1,19 @@
 module kb_interp
   import kb_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         cmd_all_clear_i,
-    input  logic         gather_interp_valid_i,
-    input  kb_blend_in_t gather_interp_i,
-    output logic         interp_mac_valid_o,
-    output kb_act_vec_t  interp_mac_o
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           cmd_all_clear_i,
+    input  logic           gather_interp_frac_valid_i,
+    input  kb_blend_frac_t gather_interp_frac_i,
+    input  logic           gather_interp_valid_i,
+    input  kb_blend_in_t   gather_interp_i,
+    output logic           interp_mac_valid_o,
+    output kb_act_vec_t    interp_mac_o
 );
 
   localparam int unsigned Corners = 4;
+  localparam int unsigned FactorW = FracW + 1;
   localparam int unsigned WeightW = 2 * FracW + 1;
   localparam int unsigned MaskW = 9;
   localparam int unsigned ScaledW = WeightW + MaskW;
@@ -18,6 +21,7 @@ module kb_interp
   localparam int unsigned ByteW = 8;
   localparam int unsigned BlendShift = 2 * FracW;
   localparam int unsigned BlendW = BlendShift + ByteW;
+  localparam logic [FactorW-1:0] FracOne = FactorW'(64);
   localparam logic [MaskW-1:0] MaskOne = 9'd256;
   localparam logic [ScaledW-1:0] MaskRound = ScaledW'(128);
   localparam logic signed [BlendW-1:0] BlendRound = BlendW'(2048);
@@ -46,86 +50,17 @@ module kb_interp
   typedef logic [Corners-1:0][WeightW-1:0] weights_t;
   typedef logic [Corners-1:0][ActWordW-1:0] corners_t;
 
-  typedef struct packed {
-    logic [FracW-1:0] x;
-    logic             x_one;
-    logic [FracW-1:0] y;
-    logic             y_one;
-  } factor_t;
-
-  typedef struct packed {
-    logic [ScaledW-1:0] sum;
-    logic [ScaledW-1:0] carry;
-  } redundant_t;
-
-  // No row is negative and the rows of each tree add to less than 2^21, so the carries
-  // dropped at the top bit are always zero.
-  function automatic redundant_t compress(logic [ScaledW-1:0] a, logic [ScaledW-1:0] b,
-                                          logic [ScaledW-1:0] c);
-    redundant_t result;
-    result.sum   = a ^ b ^ c;
-    result.carry = ScaledW'(((a & b) | (a & c) | (b & c)) << 1);
-    return result;
-  endfunction
-
-  // (x + x_one)(y + y_one) as nine rows in four levels of 3:2 compressors
-  function automatic redundant_t weight_product(factor_t factor);
-    logic       [ScaledW-1:0] row     [9];
-    redundant_t               level_1 [3];
-    redundant_t               level_2 [2];
-    redundant_t               level_3;
-    for (int i = 0; i < FracW; i++) begin
-      row[i] = factor.y[i] ? ScaledW'(factor.x) << i : '0;
-    end
-    row[6] = factor.y_one ? ScaledW'(factor.x) : '0;
-    row[7] = factor.x_one ? ScaledW'(factor.y) : '0;
-    row[8] = ScaledW'(factor.x_one && factor.y_one);
-    for (int j = 0; j < 3; j++) begin
-      level_1[j] = compress(row[3*j], row[3*j+1], row[3*j+2]);
-    end
-    level_2[0] = compress(level_1[0].sum, level_1[0].carry, level_1[1].sum);
-    level_2[1] = compress(level_1[1].carry, level_1[2].sum, level_1[2].carry);
-    level_3 = compress(level_2[0].sum, level_2[0].carry, level_2[1].sum);
-    return compress(level_3.sum, level_3.carry, level_2[1].carry);
-  endfunction
-
-  // Weight times scale plus the rounding constant, as 18 rows in six levels of 3:2
-  // compressors. The constant sits in bit 7 of the row shifted by 8, which is free.
-  function automatic redundant_t scale_product(redundant_t weight, logic [MaskW-1:0] scale);
-    logic       [ScaledW-1:0] row     [2*MaskW];
-    redundant_t               level_1 [      6];
-    redundant_t               level_2 [      4];
-    redundant_t               level_3 [      2];
-    redundant_t               level_4 [      2];
-    redundant_t               level_5;
-    for (int k = 0; k < MaskW; k++) begin
-      row[2*k]   = scale[k] ? weight.sum << k : '0;
-      row[2*k+1] = scale[k] ? weight.carry << k : '0;
-    end
-    row[2*MaskW-1] = row[2*MaskW-1] | MaskRound;
-    for (int j = 0; j < 6; j++) begin
-      level_1[j] = compress(row[3*j], row[3*j+1], row[3*j+2]);
-    end
-    level_2[0] = compress(level_1[0].sum, level_1[1].sum, level_1[2].sum);
-    level_2[1] = compress(level_1[3].sum, level_1[4].sum, level_1[5].sum);
-    level_2[2] = compress(level_1[0].carry, level_1[1].carry, level_1[2].carry);
-    level_2[3] = compress(level_1[3].carry, level_1[4].carry, level_1[5].carry);
-    level_3[0] = compress(level_2[0].sum, level_2[0].carry, level_2[1].sum);
-    level_3[1] = compress(level_2[1].carry, level_2[2].sum, level_2[2].carry);
-    level_4[0] = compress(level_3[0].sum, level_3[0].carry, level_3[1].sum);
-    level_4[1] = compress(level_3[1].carry, level_2[3].sum, level_2[3].carry);
-    level_5 = compress(level_4[0].sum, level_4[0].carry, level_4[1].sum);
-    return compress(level_5.sum, level_5.carry, level_4[1].carry);
-  endfunction
+  // stage 0, at the pop
+  logic         [    FactorW-1:0] near_x_d0;
+  logic         [    FactorW-1:0] far_x_d0;
+  logic         [    FactorW-1:0] near_y_d0;
+  logic         [    FactorW-1:0] far_y_d0;
+  weights_t                       corner_weight_d0;
+  weights_t                       corner_weight_q0;
 
   // stage 1 inputs
-  logic         [      FracW-1:0] frac_x_not;
-  logic         [      FracW-1:0] frac_y_not;
   logic         [      MaskW-1:0] mask_scale;
-  factor_t      [    Corners-1:0] corner_factor;
-  redundant_t   [    Corners-1:0] corner_product;
-  redundant_t   [    Corners-1:0] corner_scaled_cs;
-  logic         [    ScaledW-1:0] corner_scaled     [Corners];
+  logic         [    ScaledW-1:0] corner_scaled_d1  [Corners];
   weights_t                       blend_weight_d1;
   logic         [    Corners-1:0] corner_keep;
   corners_t                       corner_d1;
@@ -167,41 +102,33 @@ module kb_interp
   logic         [ReplayAddrW-1:0] replay_wr_addr_d3;
   logic         [   ActWordW-1:0] replay_wr_data_d3;
 
-  // corner weights, shared by all channels
-  // Both products stay in carry-save form, so the stage has a single carry-propagate add.
-  // 64 - f is formed as ~f + 1 inside the product, with no subtraction in front of it.
-  assign frac_x_not = ~gather_interp_i.frac_x;
-  assign frac_y_not = ~gather_interp_i.frac_y;
+  // corner products, shared by all channels
+  // The fractions are known at the pop, a cycle before the corner words, so the products
+  // are formed then and only the mask scaling is left beside the corner register.
+  assign far_x_d0 = FactorW'(gather_interp_frac_i.frac_x);
+  assign far_y_d0 = FactorW'(gather_interp_frac_i.frac_y);
+  assign near_x_d0 = FracOne - far_x_d0;
+  assign near_y_d0 = FracOne - far_y_d0;
+
+  assign corner_weight_d0[0] = WeightW'(near_x_d0) * WeightW'(near_y_d0);
+  assign corner_weight_d0[1] = WeightW'(far_x_d0) * WeightW'(near_y_d0);
+  assign corner_weight_d0[2] = WeightW'(near_x_d0) * WeightW'(far_y_d0);
+  assign corner_weight_d0[3] = WeightW'(far_x_d0) * WeightW'(far_y_d0);
+
+  always_ff @(posedge clk_i) begin
+    if (gather_interp_frac_valid_i) begin
+      corner_weight_q0 <= corner_weight_d0;
+    end
+  end
+
+  // mask scaling and rounding
   assign mask_scale = gather_interp_i.mask_en ? {1'b0, gather_interp_i.mask} : MaskOne;
 
-  assign corner_factor[0] = '{x: frac_x_not, x_one: 1'b1, y: frac_y_not, y_one: 1'b1};
-  assign corner_factor[1] = '{
-          x: gather_interp_i.frac_x,
-          x_one: 1'b0,
-          y: frac_y_not,
-          y_one: 1'b1
-      };
-  assign corner_factor[2] = '{
-          x: frac_x_not,
-          x_one: 1'b1,
-          y: gather_interp_i.frac_y,
-          y_one: 1'b0
-      };
-  assign corner_factor[3] = '{
-          x: gather_interp_i.frac_x,
-          x_one: 1'b0,
-          y: gather_interp_i.frac_y,
-          y_one: 1'b0
-      };
-
   for (genvar i = 0; i < Corners; i++) begin : g_weight
-    assign corner_product[i] = weight_product(corner_factor[i]);
-
-    assign corner_scaled_cs[i] = scale_product(corner_product[i], mask_scale);
-    assign corner_scaled[i] = corner_scaled_cs[i].sum + corner_scaled_cs[i].carry;
+    assign corner_scaled_d1[i] = ScaledW'(corner_weight_q0[i]) * ScaledW'(mask_scale) + MaskRound;
 
     assign blend_weight_d1[i] =
-        gather_interp_i.corner_valid[i] ? corner_scaled[i][MaskShift+:WeightW] : '0;
+        gather_interp_i.corner_valid[i] ? corner_scaled_d1[i][MaskShift+:WeightW] : '0;
   end
 
   // Out-of-image corners are zeroed as well as their weights, because the scratchpad
@@ -387,5 +314,11 @@ module kb_interp
   assign interp_mac_o.tag   = tag_q2;
   assign interp_mac_o.int4  = int4_q2;
   assign interp_mac_o.data  = {upper_q2, lower_q2};
+
+  // the fractions of stage 1 are taken a cycle earlier from the pop
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_signals;
+  assign unused_signals = ^{gather_interp_i.frac_x, gather_interp_i.frac_y};
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -432,6 +432,12 @@ package kb_pkg;
     logic [7:0]               pad_value;
   } kb_blend_in_t;
 
+  // fractions of the step at the pop, a cycle ahead of kb_blend_in_t
+  typedef struct packed {
+    logic [FracW-1:0] frac_y;
+    logic [FracW-1:0] frac_x;
+  } kb_blend_frac_t;
+
   // interpolator to MAC array
   typedef struct packed {
     kb_step_tag_t          tag;

@@ -146,6 +146,8 @@ module kb_top
   logic                                                           gather_spad_rd_buffer;
   kb_act_lane_t                   [            3:0]               gather_spad_rd_lane;
   logic                           [            3:0][ActWordW-1:0] spad_gather_rd_data;
+  logic                                                           gather_interp_frac_valid;
+  kb_blend_frac_t                                                 gather_interp_frac;
   logic                                                           gather_interp_valid;
   kb_blend_in_t                                                   gather_interp;
   logic                                                           interp_mac_valid;
@@ -404,6 +406,8 @@ module kb_top
       .gather_spad_rd_buffer_o   (gather_spad_rd_buffer),
       .gather_spad_rd_lane_o     (gather_spad_rd_lane),
       .spad_gather_rd_data_i     (spad_gather_rd_data),
+      .gather_interp_frac_valid_o(gather_interp_frac_valid),
+      .gather_interp_frac_o      (gather_interp_frac),
       .gather_interp_valid_o     (gather_interp_valid),
       .gather_interp_o           (gather_interp),
       .seq_gather_wgt_ready_i    (seq_gather_wgt_ready),
@@ -423,13 +427,15 @@ module kb_top
   );
 
   kb_interp u_interp (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_n),
-      .cmd_all_clear_i      (cmd_all_clear),
-      .gather_interp_valid_i(gather_interp_valid),
-      .gather_interp_i      (gather_interp),
-      .interp_mac_valid_o   (interp_mac_valid),
-      .interp_mac_o         (interp_mac)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_n),
+      .cmd_all_clear_i           (cmd_all_clear),
+      .gather_interp_frac_valid_i(gather_interp_frac_valid),
+      .gather_interp_frac_i      (gather_interp_frac),
+      .gather_interp_valid_i     (gather_interp_valid),
+      .gather_interp_i           (gather_interp),
+      .interp_mac_valid_o        (interp_mac_valid),
+      .interp_mac_o              (interp_mac)
   );
 
   kb_mac_array u_mac_array (

@@ -7,6 +7,8 @@ bind kb_gather kb_gather_chk u_kb_gather_chk (
     .agen_gather_sample_ready_o(agen_gather_sample_ready_o),
     .gather_spad_rd_valid_o    (gather_spad_rd_valid_o),
     .gather_spad_rd_lane_o     (gather_spad_rd_lane_o),
+    .gather_interp_frac_valid_o(gather_interp_frac_valid_o),
+    .gather_interp_frac_o      (gather_interp_frac_o),
     .gather_interp_valid_o     (gather_interp_valid_o),
     .gather_interp_o           (gather_interp_o),
     .seq_gather_wgt_ready_i    (seq_gather_wgt_ready_i),

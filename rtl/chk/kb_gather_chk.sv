@@ -2,26 +2,28 @@ module kb_gather_chk
   import kb_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               cmd_all_clear_i,
-    input logic               agen_gather_sample_valid_i,
-    input kb_sample_t         agen_gather_sample_i,
-    input logic               agen_gather_sample_ready_o,
-    input logic               gather_spad_rd_valid_o,
-    input kb_act_lane_t [3:0] gather_spad_rd_lane_o,
-    input logic               gather_interp_valid_o,
-    input kb_blend_in_t       gather_interp_o,
-    input logic               seq_gather_wgt_ready_i,
-    input logic               gather_seq_pass_pop_o,
-    input logic               gather_cmd_a_free_o,
-    input logic               gather_cmd_a_free_buffer_o,
-    input kb_stall_t          gather_host_stall_o,
-    input logic               pop,
-    input kb_sample_t         head,
-    input logic               head_valid,
-    input logic               miss_head_ready,
-    input logic               hazard_ok
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 cmd_all_clear_i,
+    input logic                 agen_gather_sample_valid_i,
+    input kb_sample_t           agen_gather_sample_i,
+    input logic                 agen_gather_sample_ready_o,
+    input logic                 gather_spad_rd_valid_o,
+    input kb_act_lane_t   [3:0] gather_spad_rd_lane_o,
+    input logic                 gather_interp_frac_valid_o,
+    input kb_blend_frac_t       gather_interp_frac_o,
+    input logic                 gather_interp_valid_o,
+    input kb_blend_in_t         gather_interp_o,
+    input logic                 seq_gather_wgt_ready_i,
+    input logic                 gather_seq_pass_pop_o,
+    input logic                 gather_cmd_a_free_o,
+    input logic                 gather_cmd_a_free_buffer_o,
+    input kb_stall_t            gather_host_stall_o,
+    input logic                 pop,
+    input kb_sample_t           head,
+    input logic                 head_valid,
+    input logic                 miss_head_ready,
+    input logic                 hazard_ok
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -150,5 +152,13 @@ module kb_gather_chk
 
   c_queue_full :
   cover property (agen_gather_sample_valid_i && !agen_gather_sample_ready_o);
+
+  // fractions at the pop, a cycle ahead of the read stage
+  a_fractions_with_pop :
+  assert property (gather_interp_frac_valid_o == pop);
+
+  a_fractions_of_head :
+  assert property (pop |-> gather_interp_frac_o.frac_y == head.frac_y
+      && gather_interp_frac_o.frac_x == head.frac_x);
 
 endmodule

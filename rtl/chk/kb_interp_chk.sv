@@ -2,22 +2,24 @@ module kb_interp_chk
   import kb_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      cmd_all_clear_i,
-    input logic                                      gather_interp_valid_i,
-    input kb_blend_in_t                              gather_interp_i,
-    input logic                                      interp_mac_valid_o,
-    input kb_act_vec_t                               interp_mac_o,
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        cmd_all_clear_i,
+    input logic                                        gather_interp_frac_valid_i,
+    input kb_blend_frac_t                              gather_interp_frac_i,
+    input logic                                        gather_interp_valid_i,
+    input kb_blend_in_t                                gather_interp_i,
+    input logic                                        interp_mac_valid_o,
+    input kb_act_vec_t                                 interp_mac_o,
     // internal
-    input logic                                      valid_q1,
-    input logic         [         3:0][   2*FracW:0] blend_weight_q1,
-    input logic         [         3:0][ActWordW-1:0] corner_q1,
-    input logic         [ActWordW-1:0]               sample_d2,
-    input logic                                      replay_rd_en_d1,
-    input logic         [    PixelW:0]               replay_rd_addr_d1,
-    input logic                                      replay_wr_en_d2,
-    input logic         [    PixelW:0]               replay_wr_addr_d2
+    input logic                                        valid_q1,
+    input logic           [         3:0][   2*FracW:0] blend_weight_q1,
+    input logic           [         3:0][ActWordW-1:0] corner_q1,
+    input logic           [ActWordW-1:0]               sample_d2,
+    input logic                                        replay_rd_en_d1,
+    input logic           [    PixelW:0]               replay_rd_addr_d1,
+    input logic                                        replay_wr_en_d2,
+    input logic           [    PixelW:0]               replay_wr_addr_d2
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -25,25 +27,43 @@ module kb_interp_chk
   localparam int unsigned Corners = 4;
   localparam int unsigned ReplayWords = 2 * TilePixels;
 
-  logic [    Latency-1:0] clear_q;
-  logic                   clear_recent;
-  logic                   in_partner;
-  logic                   in_stage_low;
+  logic           [    Latency-1:0] clear_q;
+  logic                             clear_recent;
+  logic                             in_partner;
+  logic                             in_stage_low;
 
-  logic                   low_pending_q;
-  logic [     PixelW-1:0] low_pixel_q;
-  logic                   low_replay_q;
+  logic                             low_pending_q;
+  logic           [     PixelW-1:0] low_pixel_q;
+  logic                             low_replay_q;
 
-  logic                   in_valid_q1;
-  logic [    Corners-1:0] corner_valid_q1;
-  logic                   blend_q1;
+  logic                             in_valid_q1;
+  logic           [    Corners-1:0] corner_valid_q1;
+  logic                             blend_q1;
+  logic           [      2*FracW:0] weight_expected_q1[    Corners];
+  logic                             frac_valid_q;
+  kb_blend_frac_t                   frac_q;
 
-  logic [ReplayWords-1:0] written_q;
-  logic [ReplayWords-1:0] written_now;
-  logic                   reading_q;
-  logic [   ActWordW-1:0] shadow_q          [ReplayWords];
-  logic [   ActWordW-1:0] replay_expected_q;
-  logic                   replay_check_q;
+  logic           [ReplayWords-1:0] written_q;
+  logic           [ReplayWords-1:0] written_now;
+  logic                             reading_q;
+  logic           [   ActWordW-1:0] shadow_q          [ReplayWords];
+  logic           [   ActWordW-1:0] replay_expected_q;
+  logic                             replay_check_q;
+
+  function automatic logic [2*FracW:0] expected_weight(
+      logic [FracW-1:0] frac_x, logic [FracW-1:0] frac_y, logic [7:0] mask, logic mask_en,
+      logic corner_valid, int corner);
+    int x;
+    int y;
+    int scale;
+    x = (corner % 2 == 1) ? int'(frac_x) : 64 - int'(frac_x);
+    y = (corner / 2 == 1) ? int'(frac_y) : 64 - int'(frac_y);
+    scale = mask_en ? int'(mask) : 256;
+    if (!corner_valid) begin
+      return '0;
+    end
+    return (2 * FracW + 1)'((x * y * scale + 128) >> 8);
+  endfunction
 
   // a clear in either of the last two cycles empties the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -93,6 +113,34 @@ module kb_interp_chk
       blend_q1 <= !gather_interp_i.pad && !gather_interp_i.tag.replay
           && !(gather_interp_i.integer_pos && !gather_interp_i.mask_en);
     end
+  end
+
+  // corner weights from the fractions of stage 1, for the weights formed a cycle earlier
+  always_ff @(posedge clk_i) begin
+    if (gather_interp_valid_i) begin
+      for (int i = 0; i < Corners; i++) begin
+        weight_expected_q1[i] <= expected_weight(
+            gather_interp_i.frac_x,
+            gather_interp_i.frac_y,
+            gather_interp_i.mask,
+            gather_interp_i.mask_en,
+            gather_interp_i.corner_valid[i],
+            i
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frac_valid_q <= 1'b0;
+    end else begin
+      frac_valid_q <= gather_interp_frac_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    frac_q <= gather_interp_frac_i;
   end
 
   // replay words written since the last replay read began a new pass pair
@@ -194,6 +242,16 @@ module kb_interp_chk
   assert property (gather_interp_valid_i && !gather_interp_i.tag.replay
       && gather_interp_i.integer_pos
       |-> gather_interp_i.frac_x == '0 && gather_interp_i.frac_y == '0);
+
+  // The fractions of a step are taken at its pop, the cycle before its corner words.
+  a_fractions_at_pop :
+  assert property (gather_interp_valid_i && !gather_interp_i.tag.replay |-> frac_valid_q
+      && frac_q.frac_y == gather_interp_i.frac_y && frac_q.frac_x == gather_interp_i.frac_x);
+
+  for (genvar i = 0; i < Corners; i++) begin : g_weight
+    a_weight_value :
+    assert property (in_valid_q1 && blend_q1 |-> blend_weight_q1[i] == weight_expected_q1[i]);
+  end
 
   // pad samples fill every channel
   a_pad_value :

@@ -52,6 +52,8 @@ module tb_kb_gather;
   kb_act_lane_t    [         3:0]               spad_lane_q;
   logic                                         spad_buffer_q;
   logic            [         3:0][ActWordW-1:0] spad_data;
+  logic                                         frac_valid;
+  kb_blend_frac_t                               frac;
   logic                                         interp_valid;
   kb_blend_in_t                                 interp;
   logic                                         wgt_ready;
@@ -111,6 +113,8 @@ module tb_kb_gather;
       .gather_spad_rd_buffer_o   (spad_buffer),
       .gather_spad_rd_lane_o     (spad_lane),
       .spad_gather_rd_data_i     (spad_data),
+      .gather_interp_frac_valid_o(frac_valid),
+      .gather_interp_frac_o      (frac),
       .gather_interp_valid_o     (interp_valid),
       .gather_interp_o           (interp),
       .seq_gather_wgt_ready_i    (wgt_ready),
@@ -397,6 +401,14 @@ module tb_kb_gather;
           in_queue.push_back(s);
           if (!s.hit) misses_out++;
         end
+      end
+
+      // fractions at the pop, a cycle ahead of the corner words
+      if (frac_valid != queue_pop) begin
+        fail("fractions without a pop, or a pop without them");
+      end
+      if (queue_pop && ({frac.frac_y, frac.frac_x} != {queue_head.frac_y, queue_head.frac_x})) begin
+        fail("fractions at the pop differ from the head's");
       end
 
       // release

@@ -28,7 +28,8 @@ module tb_kb_interp;
   localparam int RandomSamples = 40000;
   localparam int DirectedRepeats = 64;
   localparam int PassPairs = 300;
-  localparam int Latency = 2;
+  // from the pop, one cycle of the gather read stage and the interpolator's two
+  localparam int Latency = 3;
   localparam int ReplayWords = 2 * TilePixels;
 
   typedef logic [ActWordW-1:0] word_t;
@@ -55,6 +56,8 @@ module tb_kb_interp;
   logic         clear;
   logic         in_valid;
   kb_blend_in_t in_sample;
+  logic         read_valid;
+  kb_blend_in_t read_sample;
   logic         out_valid;
   kb_act_vec_t  out_vec;
 
@@ -78,14 +81,30 @@ module tb_kb_interp;
   half_t        low_half;
 
   kb_interp u_dut (
-      .clk_i                (clk),
-      .rst_ni               (rst_n),
-      .cmd_all_clear_i      (clear),
-      .gather_interp_valid_i(in_valid),
-      .gather_interp_i      (in_sample),
-      .interp_mac_valid_o   (out_valid),
-      .interp_mac_o         (out_vec)
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .cmd_all_clear_i           (clear),
+      .gather_interp_frac_valid_i(in_valid),
+      .gather_interp_frac_i      ('{frac_y: in_sample.frac_y, frac_x: in_sample.frac_x}),
+      .gather_interp_valid_i     (read_valid),
+      .gather_interp_i           (read_sample),
+      .interp_mac_valid_o        (out_valid),
+      .interp_mac_o              (out_vec)
   );
+
+  // The inputs are driven as the gather buffer pops them. Its read stage, which a clear
+  // empties, is modelled here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= in_valid && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_sample <= in_sample;
+  end
 
   initial begin
     clk = 1'b0;
