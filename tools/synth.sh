@@ -50,14 +50,19 @@ export KB_SYNTH_MACRO_LIBS="${macro_libs[*]}"
 export KB_SYNTH_FILES=$design_files
 export KB_SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*"
 
+# reports of an earlier run must not outlive a failed one
+rm -f "$out/netlist.v" "$out/area.rpt" "$out/timing.rpt"
+
 # the equivalence check reads the same libraries
 printf '%s\n' "${cell_libs[@]}" "${macro_libs[@]}" > "$out/libs.txt"
 
+start=$SECONDS
 gatesyn "$tools_dir/synth.tcl" > "$out/synth.log" 2>&1 || {
   tail -40 "$out/synth.log" >&2
   echo "synth: synthesis failed, see $out/synth.log" >&2
   exit 1
 }
+echo "synth: $top took $((SECONDS - start)) s on $KB_SYNTH_THREADS threads"
 
 python3 "$tools_dir/synth_report.py" --log "$out/synth.log" --netlist "$out/netlist.v" \
   --top "$top" --area "$out/area.rpt" --timing "$out/timing.rpt"

@@ -16,18 +16,21 @@ set_design_rules -same_polarity
 
 read_sdc $::env(KB_SYNTH_SDC)
 
-# effort of the build, medium unless KB_SYNTH_EFFORT names another
+# One effort and one draw for every run, so that a revision always gives the same netlist.
+# Signals that reach four or more register or macro data pins get their buffer trees here
+# rather than in layout, since the ideal-clock timing below has no repair of its own, and a
+# build margin of 5% on paths between registers keeps near-critical paths from landing on
+# either side of zero as the draw changes.
 set effort medium
-if {[info exists ::env(KB_SYNTH_EFFORT)] && $::env(KB_SYNTH_EFFORT) ne ""} {
-  set effort $::env(KB_SYNTH_EFFORT)
-}
+set seed 0
+set_layout_estimate -figures {pin_trees 4 derate 0.05}
 
 # the stages and the reference serve the equivalence check
 if {[info exists ::env(KB_SYNTH_EQ)] && $::env(KB_SYNTH_EQ) ne ""} {
-  synthesize -effort $effort -stages $out/stages
+  synthesize -effort $effort -seed $seed -stages $out/stages
   write_reference -findings $out/ref.found $out/ref.v
 } else {
-  synthesize -effort $effort
+  synthesize -effort $effort -seed $seed
 }
 write_netlist $out/netlist.v
 
@@ -37,6 +40,9 @@ puts "KB-REPORT-END cell-usage"
 puts "KB-REPORT-BEGIN worst-slack"
 report_worst_slack -max
 puts "KB-REPORT-END worst-slack"
+puts "KB-REPORT-BEGIN worst-endpoints"
+report_checks -path_count 20 -format end
+puts "KB-REPORT-END worst-endpoints"
 puts "KB-REPORT-BEGIN checks"
 report_checks -path_count 5
 puts "KB-REPORT-END checks"

@@ -6,6 +6,8 @@ import re
 import sys
 from collections import defaultdict
 
+WORST_ENDPOINTS = 20
+
 
 def section(log, name):
     match = re.search(r"KB-REPORT-BEGIN %s\n(.*?)KB-REPORT-END %s" % (name, name), log, re.S)
@@ -15,7 +17,7 @@ def section(log, name):
 
 
 def parse_cell_usage(text):
-    """Own cells and submodule counts of each module."""
+    """Own cells (count and area by cell type) and submodule counts of each module."""
     modules = {}
     for block in re.split(r"^=== ", text, flags=re.M)[1:]:
         name, _, body = block.partition(" ===")
@@ -34,7 +36,7 @@ def parse_cell_usage(text):
                 continue
             if len(fields) == 3 and re.fullmatch(r"\d+", fields[0]) and re.fullmatch(r"[\d.]+", fields[1]):
                 if fields[2] != "cells":
-                    cells[fields[2]] = float(fields[1])
+                    cells[fields[2]] = (int(fields[0]), float(fields[1]))
                 in_submodules = False
         modules[name] = (cells, submodules)
     if not modules:
@@ -47,16 +49,23 @@ def is_macro(cell):
 
 
 def totals(modules, name, cache):
+    """Standard-cell area, macro area, standard-cell count and macro count below a module."""
     if name in cache:
         return cache[name]
     cells, submodules = modules[name]
-    standard = sum(area for cell, area in cells.items() if not is_macro(cell))
-    macro = sum(area for cell, area in cells.items() if is_macro(cell))
-    for child, count in submodules.items():
-        child_standard, child_macro = totals(modules, child, cache)
-        standard += count * child_standard
-        macro += count * child_macro
-    cache[name] = (standard, macro)
+    standard = sum(area for cell, (_, area) in cells.items() if not is_macro(cell))
+    macro = sum(area for cell, (_, area) in cells.items() if is_macro(cell))
+    standard_count = sum(count for cell, (count, _) in cells.items() if not is_macro(cell))
+    macro_count = sum(count for cell, (count, _) in cells.items() if is_macro(cell))
+    for child, instances in submodules.items():
+        if child not in modules:
+            sys.exit("synth_report: submodule %s of %s has no cell usage" % (child, name))
+        child_totals = totals(modules, child, cache)
+        standard += instances * child_totals[0]
+        macro += instances * child_totals[1]
+        standard_count += instances * child_totals[2]
+        macro_count += instances * child_totals[3]
+    cache[name] = (standard, macro, standard_count, macro_count)
     return cache[name]
 
 
@@ -84,12 +93,14 @@ def layout_estimate(log):
         return met.group(1)
     if missed:
         return "-" + missed.group(1)
-    return "unknown"
+    sys.exit("synth_report: unparsed layout estimate: %s" % note.group(0))
 
 
 def cell_count(log):
     note = re.search(r"\[FLOW-040\] (\d+) cells", log)
-    return note.group(1) if note else "unknown"
+    if not note:
+        sys.exit("synth_report: the log has no cell count")
+    return int(note.group(1))
 
 
 def endpoints(text, instance=None):
@@ -106,6 +117,21 @@ def endpoints(text, instance=None):
             unit = instance if instance else path.group(1).split("/")[0]
             found.append((unit, float(path.group(2)), path.group(1), path.group(3)))
     return found
+
+
+def worst_endpoints(text, count):
+    """Every line of the section must be an endpoint line, and there must be count of them."""
+    rows = []
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        path = re.match(r"^Endpoint (\S+), slack (-?[\d.]+(?:e[+-]?\d+)?), from (\S+)$", line)
+        if not path:
+            sys.exit("synth_report: unparsed line in the worst endpoints: %s" % line)
+        rows.append((float(path.group(2)), path.group(1), path.group(3)))
+    if len(rows) != count:
+        sys.exit("synth_report: %d worst endpoints in the log, %d expected" % (len(rows), count))
+    return rows
 
 
 def endpoint_table(rows):
@@ -145,15 +171,19 @@ def main():
     own_cells, _ = modules[args.top]
     rows = []
     for instance, module in top_instances(args.netlist, args.top, modules):
-        standard, macro = totals(modules, module, cache)
+        standard, macro, _, _ = totals(modules, module, cache)
         rows.append((instance, re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", module), standard, macro))
     grouped = defaultdict(lambda: [0.0, 0.0])
     for instance, module, standard, macro in rows:
         grouped[(instance, module)][0] += standard
         grouped[(instance, module)][1] += macro
-    top_standard = sum(a for c, a in own_cells.items() if not is_macro(c))
-    top_macro = sum(a for c, a in own_cells.items() if is_macro(c))
-    total_standard, total_macro = totals(modules, args.top, cache)
+    top_standard = sum(a for c, (_, a) in own_cells.items() if not is_macro(c))
+    top_macro = sum(a for c, (_, a) in own_cells.items() if is_macro(c))
+    total_standard, total_macro, standard_count, macro_count = totals(modules, args.top, cache)
+    cells = cell_count(log)
+    if standard_count + macro_count != cells:
+        sys.exit("synth_report: the cell usage counts %d cells, the result note %d"
+                 % (standard_count + macro_count, cells))
 
     with open(args.area, "w") as report:
         report.write("%-32s %-24s %14s %14s\n" % ("instance", "module", "std_cell_um2", "macro_um2"))
@@ -162,16 +192,29 @@ def main():
         report.write("%-32s %-24s %14.1f %14.1f\n" % ("(top glue)", args.top, top_standard, top_macro))
         report.write("%-32s %-24s %14.1f %14.1f\n" % ("total", args.top, total_standard, total_macro))
 
-    slack = re.search(r"(-?[\d.]+(?:e[+-]?\d+)?)", section(log, "worst-slack"))
+    slack = re.fullmatch(r"\s*worst slack (-?[\d.]+(?:e[+-]?\d+)?)\s*", section(log, "worst-slack"))
     if not slack:
         sys.exit("synth_report: no worst slack in the log")
     estimate = layout_estimate(log)
+    worst = worst_endpoints(section(log, "worst-endpoints"), WORST_ENDPOINTS)
+    if abs(worst[0][0] - float(slack.group(1))) > 0.01:
+        sys.exit("synth_report: the worst endpoint (%.4f ps) is not the worst slack (%s ps)"
+                 % (worst[0][0], slack.group(1)))
     unit_rows = endpoints(section(log, "unit-paths"))
+    if not unit_rows:
+        sys.exit("synth_report: no endpoints by unit in the log")
     summary = unit_summary(unit_rows)
     with open(args.timing, "w") as report:
         report.write("worst_setup_slack_ps %s\n" % slack.group(1))
         report.write("estimate_slack_ps %s\n" % estimate)
-        report.write("cells %s\n\n" % cell_count(log))
+        report.write("cells %d\n" % cells)
+        report.write("standard_cells %d\n" % standard_count)
+        report.write("macros %d\n\n" % macro_count)
+        report.write("worst endpoints\n")
+        report.write("%4s %12s  %-60s %s\n" % ("rank", "slack_ps", "endpoint", "startpoint"))
+        for rank, (path_slack, endpoint, startpoint) in enumerate(worst, 1):
+            report.write("%4d %12.1f  %-60s %s\n" % (rank, path_slack, endpoint, startpoint))
+        report.write("\nworst endpoint by unit\n")
         report.write(summary)
         report.write("\n")
         report.write(endpoint_table(unit_rows))
@@ -179,7 +222,12 @@ def main():
         report.write(section(log, "checks"))
 
     print(open(args.area).read(), end="")
+    print("standard cells: %d, macros: %d" % (standard_count, macro_count))
     print("worst setup slack: %s ps, %s ps by the layout estimate" % (slack.group(1), estimate))
+    if "[FLOW-042]" in log:
+        # past a 15% miss the build aims at the period in reach, for every unit alike
+        print("the clock is out of reach by the layout estimate, so every unit was built for a "
+              "longer period and the figures of unchanged units are not comparable to other runs")
     print(summary, end="")
 
 
