@@ -6,6 +6,7 @@ synth:
 	@[[ -f rtl/kb_top.f ]] || { echo "synth: rtl/kb_top.f does not exist"; false; }
 	@$(SYNTH_RUN) kb_top $(SYNTH_SDC) $(BUILD)/synth rtl/kb_top.f rtl/lib/macros/macros.f
 	@python3 syn/area_share.py $(BUILD)/synth/area.rpt
+	@python3 syn/timing_check.py $(BUILD)/synth/timing.rpt
 
 synth-lib:
 	@$(SYNTH_RUN) kb_lib_top $(SYNTH_SDC) $(BUILD)/synth-lib $(LIB_BUILD)
