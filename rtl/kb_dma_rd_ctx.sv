@@ -64,6 +64,9 @@ module kb_dma_rd_ctx
   logic          [         IdxW-1:0] i0_inc;
   logic          [         IdxW-1:0] i0_skip;
   kb_dma_ctx_t                       alloc_ctx;
+  logic                              alloc_valid_q;
+  logic          [          IdW-1:0] alloc_id_q;
+  kb_dma_ctx_t                       alloc_ctx_q;
   logic signed   [        SpanW-1:0] end_pos;
   logic signed   [        SpanW-1:0] end_next;
   logic                              fits;
@@ -278,11 +281,29 @@ module kb_dma_rd_ctx
     alloc_ctx.stop = (alloc_ctx_i.i0 == alloc_ctx_i.i0_stop);
   end
 
+  // The table takes a new context one cycle after the grant, which keeps the grant logic off
+  // its write enables. The address waits at least that cycle in the address queue, so no beat
+  // of the burst can reach the head before the context is in place.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+    end else begin
+      alloc_valid_q <= alloc_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      alloc_id_q  <= alloc_id_i;
+      alloc_ctx_q <= alloc_ctx;
+    end
+  end
+
   // context table
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < ReadIds; i++) begin
-      if (alloc_valid_i && (alloc_id_i == IdW'(i))) begin
-        ctx_q[i] <= alloc_ctx;
+      if (alloc_valid_q && (alloc_id_q == IdW'(i))) begin
+        ctx_q[i] <= alloc_ctx_q;
       end else if (work && head_select_q[i]) begin
         ctx_q[i] <= ctx_next;
       end
