@@ -32,7 +32,7 @@ Targets not yet met or measured
    * - Timing at 2.5 ns in synthesis of the whole design
      - Missed. The worst setup slack is -201 ps with an ideal clock and +2 ps by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
 
-       - the walker's tile base-address adds in ``kb_cmd_tile`` (-201 ps, ``in_base_q``), after two attempts (registered steps, a three-input add). They were then rebuilt so that every add takes its operands from flops, one add per cycle across the tile setup states, and the walker's chunk plan is registered when a slice starts. ``make synth`` on that revision met the clock by the layout estimate (+17 ps, against -53 ps before), and its worst ideal-clock paths in ``kb_cmd_proc`` (-213 ps, ``in_row_q``) are plain 40-bit adds between flops, which synthesis builds no faster than the estimate requires;
+       - the walker's address adds in ``kb_cmd_proc``. After two attempts on the tile base (registered steps, a three-input add), the tile's adds were rebuilt so that each takes its operands from flops, one add per cycle across the tile setup states, and the chunk plan is registered when a slice starts. The padding terms of the input base are registered a state ahead, because synthesis folds a select after the subtract back into its operand. ``make synth`` then gives -97 ps at worst in the unit (``col_pad_q``), and the other negative paths there (-95 to -39 ps) are also 40-bit adds between flops, which synthesis builds as ripple chains. Splitting each of them over two cycles is the next step and was not done;
        - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
        - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.

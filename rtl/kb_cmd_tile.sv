@@ -51,6 +51,8 @@ module kb_cmd_tile
   logic   [        15:0] rows_q;
   logic   [AxiAddrW-1:0] col_pad_q;
   logic   [AxiAddrW-1:0] row_pad_q;
+  logic   [AxiAddrW-1:0] row_term_q;
+  logic   [AxiAddrW-1:0] col_term_q;
   logic   [AxiAddrW-1:0] in_row_q;
   logic   [AxiAddrW-1:0] out_row_q;
   logic   [AxiAddrW-1:0] ofs_row_q;
@@ -141,8 +143,9 @@ module kb_cmd_tile
 
   // Tile base addresses, one addition per cycle with every operand from a flop. The output
   // bases step along the row and restart from the row's base on its first tile. The input
-  // base adds the row and then the column offset, each zero where the window corner lies
-  // outside the image, as the corner's sign was registered a state earlier.
+  // base subtracts the row and then the column padding distance, each taken as zero where the
+  // window corner lies outside the image. Both terms are registered a state ahead, because
+  // synthesis folds a select after the subtract back into its operand.
   always_ff @(posedge clk_i) begin
     if (next_i && !last_x_q) begin
       out_base_q <= out_base_q + layer_i.out_col_step;
@@ -154,14 +157,21 @@ module kb_cmd_tile
   end
 
   always_ff @(posedge clk_i) begin
+    if (reach_i) begin
+      row_term_q <= (origin_y_q < coord_t'(layer_i.margin)) ? '0 : row_pad_q;
+      col_term_q <= (origin_x_q < coord_t'(layer_i.margin)) ? '0 : col_pad_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (window_i) begin
-      in_row_q <= layer_i.in_base - ((corner_y_q < 0) ? '0 : row_pad_q);
+      in_row_q <= layer_i.in_base - row_term_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (base_i) begin
-      in_base_q <= in_row_q - ((corner_x_q < 0) ? '0 : col_pad_q);
+      in_base_q <= in_row_q - col_term_q;
     end
   end
 
