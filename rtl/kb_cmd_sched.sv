@@ -313,8 +313,13 @@ module kb_cmd_sched
   assign post_p_ok = post_head.c_both ? (p_state_q == {BufReady, BufReady})
       : (p_state_q[post_head.p_buffer] == BufReady);
   assign post_o_write = post_head.offsets_mode && !post_head.offsets_store;
+
+  // An offset load and a first offset-mode POST never wait at their heads together, because
+  // an instruction between them waits through the C or P buffers for the older one. The POST
+  // yields to the load all the same, so that O has one first writer by construction.
   assign post_o_ok = !post_o_write || ((o_state_q == (post_head.o_first ? BufFree : BufFilling))
-      && (o_ready_expect_ready || !post_head.o_last));
+      && (o_ready_expect_ready || !post_head.o_last)
+      && !(post_head.o_first && load_head_valid[LoadPof] && load_ofs));
 
   assign post_ok = post_c_ok && post_p_ok && post_o_ok && c_free_expect_ready && p_expect_ready;
 

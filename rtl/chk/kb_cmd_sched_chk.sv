@@ -316,4 +316,8 @@ module kb_cmd_sched_chk
   c_o_released :
   cover property (o_state_q == BufReleasing ##1 o_state_q == BufFree);
 
+  // the offset buffer takes one first writer at a time
+  a_one_o_first_writer :
+  assert property (!(load_fire[LoadPof] && load_ofs && post_fire && post_o_write));
+
 endmodule
