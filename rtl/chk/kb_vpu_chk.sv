@@ -116,14 +116,16 @@ module kb_vpu_chk
   // Offset mode packs records pixel by pixel. Two or four offset groups need both C buffers
   // in one POST, because a record split between POSTs elsewhere than at byte 20 of record 2
   // would cut a 4-byte strobe lane, and the second POST of four groups starts at group 2.
+  // Only a POST that fills the offset buffer is held to its 128 records; a stored offset
+  // output never writes it.
   a_offset_post_shape :
   assert property (cmd_vpu_post_valid_i && cmd_vpu_post_i.offsets_mode |->
       cmd_vpu_post_i.pool == PoolNone && cmd_vpu_post_i.offset_groups_log2 != 2'd3
       && cmd_vpu_post_i.c_both == (cmd_vpu_post_i.offset_groups_log2 != 2'd0)
       && (cmd_vpu_post_i.og_index == 2'd0 || (cmd_vpu_post_i.og_index == 2'd2
       && cmd_vpu_post_i.offset_groups_log2 == 2'd2))
-      && int'(cmd_vpu_post_i.tile_w) * int'(cmd_vpu_post_i.tile_h)
-      * (1 << cmd_vpu_post_i.offset_groups_log2) <= TilePixels);
+      && (cmd_vpu_post_i.offsets_store || int'(cmd_vpu_post_i.tile_w)
+      * int'(cmd_vpu_post_i.tile_h) * (1 << cmd_vpu_post_i.offset_groups_log2) <= TilePixels));
 
   a_offset_store_only_in_offset_mode :
   assert property (cmd_vpu_post_valid_i && cmd_vpu_post_i.offsets_store |->
