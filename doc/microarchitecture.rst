@@ -83,7 +83,7 @@ Compute pipeline
      - 512-entry in-order queue, so the walker can run ahead of the array by more than a memory latency
    * - Pop
      - ``kb_gather``
-     - Accumulator hazard rule, miss completion and weight readiness, then fixed latency to the array
+     - Accumulator hazard rule, line flags of the head's miss slot and weight readiness, all from registers, then fixed latency to the array
    * - Read
      - ``kb_gather``, ``kb_act_spad``
      - One, two or four scratchpad words in one cycle from distinct banks
@@ -133,7 +133,7 @@ Every step that leaves the sample queue is in the interpolator's output register
      - Operation
    * - P
      - ``kb_gather``, ``kb_interp``
-     - A hit issues its scratchpad read, and a miss its line RAM read and the release of its slot and lines. The head's fractions go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits) and registers them.
+     - The pop is decided from registers only: the queue's output buffer, the line flags of the head's miss slot, the hazard rule's record of the two steps issued before, the feeder's weight readiness and the clear. A hit issues its scratchpad read, and a miss its line RAM read and the release of its slot and lines. The head's fractions go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits) and registers them.
    * - P + 1
      - ``kb_gather``, ``kb_interp``
      - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad or the line RAM returns the corner words. The interpolator multiplies each product by the mask (by 256 without one), adds 128, keeps bits 8 to 20 and zeroes the weight of a corner outside the image. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
@@ -143,6 +143,8 @@ Every step that leaves the sample queue is in the interpolator's output register
    * - P + 3
      - ``kb_interp``
      - The output register drives the array's input. A step tagged ``replay_write`` writes its word into the replay RAM.
+
+A miss slot holds one flag per row pool, set at allocation when the row needs no line or its line is already complete, and set at the end of the cycle in which the beat that completes the line is written. The head's readiness is the flag pair of its slot, so a miss whose last beat is written in cycle t pops in t + 1 at the earliest and reads the line RAM in that cycle.
 
 A replay step popped in cycle P reads the word of its live step in P + 1. When that live step was popped in P - 1, the word is taken from the output register in P + 2, and when it was popped in P - 2, the word written in P + 1 is captured in the far register. Only one- and two-pixel passes meet these cases. A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. In a one-pixel pass a step pops at least three cycles after the previous step of the same buffer, because it reads the sum that step writes.
 

@@ -129,7 +129,7 @@ module kb_gather_miss
   logic                                                             free_q3;
   logic          [ProductRows-1:0][  LineAddrW-1:0]                 offset_row_d1;
   redundant_t                                                       offset_d1;
-  logic          [  LineAddrW-1:0]                                  addr_row_d2     [Rows];
+  logic          [  LineAddrW-1:0]                                  addr_row_d2      [Rows];
 
   // line table
   kb_line_key_t  [  LinePools-1:0][PoolEntries-1:0]                 key_q;
@@ -160,6 +160,8 @@ module kb_gather_miss
   logic          [  MissSlots-1:0]                                  slot_valid_q;
   kb_miss_slot_t [  MissSlots-1:0]                                  slot_q;
   kb_miss_slot_t                                                    head_slot;
+  logic          [  MissSlots-1:0][  LinePools-1:0]                 slot_line_ok_q;
+  logic          [  LinePools-1:0]                                  slot_line_ok_new;
   logic                                                             release_miss;
   logic          [  LinePools-1:0]                                  line_release;
   logic                                                             read_y0_odd_q;
@@ -168,6 +170,8 @@ module kb_gather_miss
   logic          [  LinePools-1:0]                                  beat_pool;
   logic          [     EntryW-1:0]                                  beat_entry;
   logic                                                             beat_pixel;
+  logic          [  LinePools-1:0][PoolEntries-1:0][LinePixels-1:0] done_by_beat;
+  logic          [  LinePools-1:0]                                  beat_done;
 
   // line RAM, one bank per pool and pixel
   logic          [  LinePools-1:0][ LinePixels-1:0][  ActWordW-1:0] bank_rd_data;
@@ -388,11 +392,37 @@ module kb_gather_miss
     miss_queue_sample_o.slot = alloc_miss ? free_slot : '0;
   end
 
+  // Each slot keeps a flag per pool, set when its line is not needed or has arrived, so the
+  // head's readiness is one lookup of flops and the pop is not decided through the line table.
+  always_comb begin
+    for (int p = 0; p < LinePools; p++) begin
+      slot_line_ok_new[p] = !alloc_q3.line.need[p] || (entry_live[p]
+          && (held[p][alloc_q3.match[p]] || (beat_done[p] && (beat_entry == alloc_q3.match[p]))));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_line_ok_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      slot_line_ok_q <= '0;
+    end else begin
+      for (int s = 0; s < MissSlots; s++) begin
+        for (int p = 0; p < LinePools; p++) begin
+          if (alloc_fire && alloc_miss && (free_slot == SlotW'(s))) begin
+            slot_line_ok_q[s][p] <= slot_line_ok_new[p];
+          end else if (beat_done[p] && (slot_q[s].entry[p] == beat_entry)) begin
+            slot_line_ok_q[s][p] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // release of the miss at the head
   assign head_slot = slot_q[queue_miss_head_slot_i];
-  assign miss_queue_head_ready_o = queue_miss_head_hit_i || (
-      (!head_slot.need[0] || held[0][head_slot.entry[0]])
-      && (!head_slot.need[1] || held[1][head_slot.entry[1]]));
+  assign miss_queue_head_ready_o = queue_miss_head_hit_i
+      || (&slot_line_ok_q[queue_miss_head_slot_i]);
 
   assign release_miss = queue_miss_pop_i && !queue_miss_head_hit_i;
 
@@ -465,6 +495,19 @@ module kb_gather_miss
   always_comb begin
     for (int p = 0; p < LinePools; p++) begin
       beat_pool[p] = dma_gather_line_valid_i && (dma_gather_line_tag_i[EntryW] == p[0]);
+    end
+  end
+
+  // The beat that completes its line. Whether the first or the second beat would complete
+  // an entry is known from its flops, so the beat's tag only selects the answer.
+  always_comb begin
+    for (int p = 0; p < LinePools; p++) begin
+      for (int i = 0; i < PoolEntries; i++) begin
+        done_by_beat[p][i][0] = &(arrived_q[p][i] | ~key_q[p][i].extent
+            | ((key_q[p][i].extent == ExtentSecond) ? ExtentSecond : ~ExtentSecond));
+        done_by_beat[p][i][1] = &(arrived_q[p][i] | ~key_q[p][i].extent | ExtentSecond);
+      end
+      beat_done[p] = beat_pool[p] && done_by_beat[p][beat_entry][dma_gather_line_beat_i];
     end
   end
 
@@ -558,7 +601,7 @@ module kb_gather_miss
       request_rr_q <= 1'b0;
     end else if (request_load) begin
       request_valid_q <= request_any;
-      if (request_any) begin
+      if (request_load && request_any) begin
         request_rr_q <= !request_pick;
       end
     end

@@ -42,5 +42,6 @@ bind kb_gather_miss kb_gather_miss_chk u_kb_gather_miss_chk (
     .slot_valid_q              (slot_valid_q),
     .slot_q                    (slot_q),
     .head_slot                 (head_slot),
-    .request_space             (request_space)
+    .request_space             (request_space),
+    .slot_line_ok_q            (slot_line_ok_q)
 );

@@ -46,7 +46,8 @@ module kb_gather_miss_chk
     input logic          [MissSlots-1:0]                             slot_valid_q,
     input kb_miss_slot_t [MissSlots-1:0]                             slot_q,
     input kb_miss_slot_t                                             head_slot,
-    input logic          [LinePools-1:0]                             request_space
+    input logic          [LinePools-1:0]                             request_space,
+    input logic          [MissSlots-1:0][  LinePools-1:0]            slot_line_ok_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -278,5 +279,14 @@ module kb_gather_miss_chk
 
   c_entries_full :
   cover property (valid_q3 && alloc_miss && |(new_line & ~free_entry_any));
+
+  // a slot's line flags follow the line table
+  for (genvar s = 0; s < MissSlots; s++) begin : g_slot_ready
+    for (genvar p = 0; p < LinePools; p++) begin : g_pool
+      a_slot_line_flag :
+      assert property (slot_valid_q[s] |-> slot_line_ok_q[s][p]
+          == (!slot_q[s].need[p] || held[p][slot_q[s].entry[p]]));
+    end
+  end
 
 endmodule
