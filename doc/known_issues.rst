@@ -67,7 +67,5 @@ Known weaknesses
      - The offset group of a step is counted from the slice's first channel group. No top-level test runs a deformable layer whose window needs more than one slice.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
-   * - Drains and the miss engine
-     - During an abort or error drain the gather buffer does not stop allocating on its own, and relies on the DMA to issue no new line read.
    * - Stall counters during a drain
      - The stall counters keep counting by their rules while an abort or error drain runs, so a queue held by the drain counts as a hazard or miss stall.

@@ -148,6 +148,8 @@ A miss slot holds one flag per row pool, set at allocation when the row needs no
 
 A replay step popped in cycle P reads the word of its live step in P + 1. When that live step was popped in P - 1, the word is taken from the output register in P + 2, and when it was popped in P - 2, the word written in P + 1 is captured in the far register. Only one- and two-pixel passes meet these cases. A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. In a one-pixel pass a step pops at least three cycles after the previous step of the same buffer, because it reads the sum that step writes.
 
+While the command processor drains the block after an abort or an AXI error (``cmd_all_abort``), a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and the line request register loads no new request. A request already offered stays valid until the DMA takes it or the clear removes it. Hits still enter the queue and pop by the usual rules.
+
 Offset buffer
 ~~~~~~~~~~~~~
 

@@ -5,6 +5,7 @@ module kb_gather_miss
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  logic                                         cmd_all_clear_i,
+    input  logic                                         cmd_all_abort_i,
     input  logic                                         agen_gather_sample_valid_i,
     input  kb_sample_t                                   agen_gather_sample_i,
     input  kb_gather_line_t                              agen_gather_line_i,
@@ -183,6 +184,7 @@ module kb_gather_miss
   logic          [  LinePools-1:0][       EntryW:0]                 request_count;
   logic          [  LinePools-1:0]                                  request_space;
   logic                                                             request_load;
+  logic                                                             request_take;
   logic                                                             request_pick;
   logic                                                             request_any;
   logic                                                             request_rr_q;
@@ -372,7 +374,9 @@ module kb_gather_miss
     end
   end
 
-  assign resources_ok = !alloc_miss || (free_slot_any
+  // A miss waits here while the block drains after an abort or an error, so no slot or line
+  // is allocated and no read is queued for the DMA.
+  assign resources_ok = !alloc_miss || (!cmd_all_abort_i && free_slot_any
       && (!new_line[0] || free_entry_any[0]) && (!new_line[1] || free_entry_any[1]));
   assign miss_queue_sample_valid_o = valid_q3 && resources_ok;
   assign alloc_fire = miss_queue_sample_valid_o && miss_queue_sample_ready_i;
@@ -585,11 +589,13 @@ module kb_gather_miss
     );
   end
 
+  // A drain raises no new request. One already offered stays until the DMA takes it.
   assign request_load = !request_valid_q || gather_dma_line_ready_i;
+  assign request_take = request_load && !cmd_all_abort_i;
   assign request_any = |request_valid;
   assign request_pick = (&request_valid) ? request_rr_q : request_valid[1];
-  assign request_pop[0] = request_load && request_valid[0] && !request_pick;
-  assign request_pop[1] = request_load && request_valid[1] && request_pick;
+  assign request_pop[0] = request_take && request_valid[0] && !request_pick;
+  assign request_pop[1] = request_take && request_valid[1] && request_pick;
   assign request_key = key_q[request_pick][request_entry[request_pick]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -600,15 +606,15 @@ module kb_gather_miss
       request_valid_q <= 1'b0;
       request_rr_q <= 1'b0;
     end else if (request_load) begin
-      request_valid_q <= request_any;
-      if (request_load && request_any) begin
+      request_valid_q <= request_any && !cmd_all_abort_i;
+      if (request_take && request_any) begin
         request_rr_q <= !request_pick;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (request_load && request_any) begin
+    if (request_take && request_any) begin
       request_tag_q   <= {request_pick, request_entry[request_pick]};
       request_addr_q  <= request_key.addr + LineAddrW'(request_key.extent == ExtentSecond);
       request_beats_q <= (request_key.extent == ExtentBoth);

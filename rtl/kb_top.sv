@@ -398,6 +398,7 @@ module kb_top
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (cmd_all_clear),
+      .cmd_all_abort_i           (cmd_all_abort),
       .agen_gather_sample_valid_i(agen_gather_sample_valid),
       .agen_gather_sample_i      (agen_gather_sample),
       .agen_gather_line_i        (agen_gather_line),

@@ -2,6 +2,7 @@ bind kb_gather_miss kb_gather_miss_chk u_kb_gather_miss_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
     .cmd_all_clear_i           (cmd_all_clear_i),
+    .cmd_all_abort_i           (cmd_all_abort_i),
     .agen_gather_sample_valid_i(agen_gather_sample_valid_i),
     .agen_gather_sample_i      (agen_gather_sample_i),
     .agen_gather_sample_ready_o(agen_gather_sample_ready_o),

@@ -6,6 +6,7 @@ module kb_gather_miss_chk
     input logic                                                      clk_i,
     input logic                                                      rst_ni,
     input logic                                                      cmd_all_clear_i,
+    input logic                                                      cmd_all_abort_i,
     input logic                                                      agen_gather_sample_valid_i,
     input kb_sample_t                                                agen_gather_sample_i,
     input logic                                                      agen_gather_sample_ready_o,
@@ -288,5 +289,13 @@ module kb_gather_miss_chk
           == (!slot_q[s].need[p] || held[p][slot_q[s].entry[p]]));
     end
   end
+
+  // a drain allocates nothing and raises no new line read
+  a_no_alloc_in_drain :
+  assert property (cmd_all_abort_i |-> !(alloc_fire && alloc_miss) && line_alloc == '0);
+
+  a_no_request_in_drain :
+  assert property (cmd_all_abort_i && (!gather_dma_line_valid_o || gather_dma_line_ready_i)
+      |=> !gather_dma_line_valid_o);
 
 endmodule

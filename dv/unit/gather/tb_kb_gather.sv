@@ -41,6 +41,7 @@ module tb_kb_gather;
   logic                                         clk;
   logic                                         rst_n;
   logic                                         clear;
+  logic                                         abort;
 
   logic                                         in_valid;
   kb_sample_t                                   in_sample;
@@ -105,6 +106,7 @@ module tb_kb_gather;
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
+      .cmd_all_abort_i           (abort),
       .agen_gather_sample_valid_i(in_valid),
       .agen_gather_sample_i      (in_sample),
       .agen_gather_line_i        (in_line),
@@ -752,9 +754,11 @@ module tb_kb_gather;
     if (outstanding < 16) fail($sformatf("only %0d beats outstanding at the abort", outstanding));
     input_percent = 0;
     dma_stop = 1'b1;
+    abort = 1'b1;
     while (bus.size() > 0) @(posedge clk);
     repeat (2) @(posedge clk);
     clear_block();
+    abort = 1'b0;
     dma_stop = 1'b0;
     repeat (2) @(posedge clk);
     if (req_valid || u_dut.miss_queue_valid || u_dut.head_valid) fail("state left after the clear");
@@ -839,6 +843,7 @@ module tb_kb_gather;
   task automatic test_abort();
     layer_t layer;
     int outstanding;
+    int requests_at_abort;
     set_traffic(100, 100, 100, 100, 300);
     layer = make_layer(16, 8, 2, 64'h7_0000_0000);
     queue_random(layer, 600, 30);
@@ -846,11 +851,21 @@ module tb_kb_gather;
     outstanding = bus.size();
     if (outstanding < 16) fail($sformatf("only %0d beats outstanding at the abort", outstanding));
     input_percent = 0;
+
+    // The DMA still takes requests in the first cycles of the drain, so only the request
+    // already offered may be taken.
+    abort = 1'b1;
+    requests_at_abort = requests;
+    repeat (50) @(posedge clk);
+    if (requests > requests_at_abort + 1) begin
+      fail($sformatf("%0d line reads raised in the drain", requests - requests_at_abort));
+    end
     dma_stop = 1'b1;
     dma_discard = 1'b1;
-    repeat (320) @(posedge clk);
+    repeat (270) @(posedge clk);
     bus.delete();
     clear_block();
+    abort = 1'b0;
     dma_stop = 1'b0;
     dma_discard = 1'b0;
     repeat (2) @(posedge clk);
@@ -916,6 +931,7 @@ module tb_kb_gather;
     dma_stop = 1'b0;
     dma_discard = 1'b0;
     clear = 1'b0;
+    abort = 1'b0;
     in_valid = 1'b0;
     req_ready = 1'b0;
     beat_valid = 1'b0;
