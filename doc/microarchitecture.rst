@@ -122,7 +122,7 @@ The replay RAM holds one pass, 128 pixels of two 16-channel samples, in a 1R1W m
 Sampler timing
 ~~~~~~~~~~~~~~
 
-Every step that leaves the sample queue is in the interpolator's output register, which the array takes as its input, exactly three cycles after its pop. This holds for blended, bypassed, pad and replay steps alike, and the weight feeder and the accumulator hazard rule rely on it. In the table, P is the cycle of the pop.
+Every step that leaves the sample queue is in the interpolator's output register, which the array takes as its input, exactly three cycles after its pop. This holds for blended, bypassed, pad and replay steps alike. The weight feeder, the accumulator hazard rule, the host interface's ``PERF_MAC`` count and the command processor's drain rely on it. In the table, P is the cycle of the pop.
 
 .. list-table::
    :header-rows: 1
@@ -199,4 +199,4 @@ Memories
      - 2 KiB
      - 4 x 32 x 128 bits in eight 64 x 64 register files. These instances lower the wrapper's flop limit to 2,048 bits, because as flops they would take a large part of the standard-cell area
 
-Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops.
+Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops. Two-port arrays map onto the 64 x 64 and 32 x 46 register files. The 128 x 64 register file is not used, because its M4 supply stripes end closer to its pins than the M4 spacing rule allows and no route to it is clean.
