@@ -33,7 +33,7 @@ Targets not yet met or measured
      - Missed. The worst setup slack is -201 ps with an ideal clock and +2 ps by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
 
        - the walker's tile base-address adds in ``kb_cmd_tile`` (-201 ps, ``in_base_q``), after two attempts (registered steps, a three-input add). They were then rebuilt so that every add takes its operands from flops, one add per cycle across the tile setup states, and the walker's chunk plan is registered when a slice starts. ``make synth`` on that revision met the clock by the layout estimate (+17 ps, against -53 ps before), and its worst ideal-clock paths in ``kb_cmd_proc`` (-213 ps, ``in_row_q``) are plain 40-bit adds between flops, which synthesis builds no faster than the estimate requires;
-       - the miss engine's address stage in ``kb_gather`` (-86 ps, ``lookup_q2``, a sum of four operands), which became the unit's worst path once the sample queue's pop was decided from registers; no attempt was made yet. In the same run the interpolator's worst path was +23 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle;
+       - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
    * - Layout of ``kb_gather``
      - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
