@@ -64,8 +64,6 @@ Known weaknesses
      - A chain of six fenced 1 x 1 and matrix-multiply layers of 8 to 32 pixels reaches 25.1% utilization (``perf_head_chain`` in ``make test-top-long``). Decode takes 309 cycles for the first layer and is hidden behind the previous layer for the others, but each fence exposes the weight and input loads, about 1,500 cycles per layer.
    * - Matrix multiply of 128 x 512 x 128
      - 60.6% utilization (``perf_matmul``). The sample queue is empty in 10,602 of 27,042 cycles (``PERF_STALL_EMPTY``), in gaps of 540 to 1,044 cycles while input is loaded: the 512-column input is split into two slices and reloaded for each output-channel group, and a one-row matrix uses only half of the scratchpad banks. This is a limit of the slice scheme for long rows.
-   * - Deformable layers with several input-channel slices
-     - The offset group of a step is counted from the slice's first channel group. No top-level test runs a deformable layer whose window needs more than one slice.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Drains and the miss engine
