@@ -6,7 +6,16 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No test of ``make test`` fails. ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
+The tests below fail in ``make test-top`` and ``make test-top-alt`` and are listed in ``dv/known_failures.txt``, which excuses them in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``offset_output_wide_tiles_two_groups``, ``offset_output_wide_tiles_four_groups``
+     - A convolution with ``out_offsets`` whose tile holds more than 128 records (``tile_w`` x ``tile_h`` x G, here 256 and 160 with two groups, 256 and 196 with four) stops on the post-processor's assertion ``a_offset_post_shape`` in the first offset POST. The specification limits records per tile for deformable layers only, so these descriptors are valid. The random regression meets the same layers.
 
 Features not yet built
 ----------------------
