@@ -1,0 +1,423 @@
+#include <algorithm>
+#include <cinttypes>
+#include <string>
+
+#include "common.h"
+#include "sampler_monitor.h"
+
+using namespace kb;
+
+namespace {
+
+bool window_fits(const LayerShape& shape) {
+  const unsigned margin = shape.mode == Opcode::kDeformable ? 2 * shape.margin : 0;
+  const unsigned width = (shape.tile_w - 1) * shape.stride_w + (shape.kernel_w - 1) * shape.dil_w + 1 + margin;
+  const unsigned height = (shape.tile_h - 1) * shape.stride_h + (shape.kernel_h - 1) * shape.dil_h + 1 + margin;
+  return ((width + 1) / 2) * ((height + 1) / 2) <= (shape.int4 ? 512u : 1024u);
+}
+
+// tile sides within the pixel limit, shrunk until the window fits
+void random_tile(Random& random, LayerShape& shape, unsigned pixels) {
+  shape.tile_w = 1 + random.below(16);
+  shape.tile_h = 1 + random.below(std::max(1u, pixels / shape.tile_w));
+  shape.tile_h = std::min(shape.tile_h, 16u);
+  while (!window_fits(shape)) {
+    if (shape.tile_h > 1) --shape.tile_h;
+    else if (shape.tile_w > 1) --shape.tile_w;
+    else break;
+  }
+}
+
+LayerShape random_depthwise(Random& random) {
+  LayerShape shape;
+  shape.mode = Opcode::kDepthwise;
+  shape.kernel_h = shape.kernel_w = random.chance(50) ? 3 : 5;
+  shape.stride_h = 1 + random.below(2);
+  shape.stride_w = 1 + random.below(2);
+  shape.dil_h = 1 + random.below(3);
+  shape.dil_w = 1 + random.below(3);
+  shape.pad_top = random.below(shape.dil_h * (shape.kernel_h - 1) + 1);
+  shape.pad_left = random.below(shape.dil_w * (shape.kernel_w - 1) + 1);
+  shape.in_w = 2 + random.below(18);
+  shape.in_h = 2 + random.below(12);
+  shape.in_c = shape.out_c = 1 + random.below(48);
+  shape.pad_value = static_cast<int8_t>(random.byte());
+  shape.relu = random.chance(30);
+  shape.zero_point = static_cast<int>(random.range(-20, 20));
+  shape.in_layout = static_cast<Layout>(random.below(3));
+  shape.out_layout = static_cast<Layout>(random.below(3));
+  shape.unaligned = random.chance(50);
+  random_tile(random, shape, 128);
+  return shape;
+}
+
+LayerShape random_deformable(Random& random) {
+  LayerShape shape;
+  shape.mode = Opcode::kDeformable;
+  shape.groups_log2 = random.below(3);
+  const unsigned groups = 1u << shape.groups_log2;
+  shape.in_c = 16 * groups * (1 + random.below(groups == 4 ? 2 : 3));
+  shape.out_c = 1 + random.below(72);
+  shape.int4 = random.chance(35);
+  shape.mask_en = random.chance(50);
+  shape.offset_src_mem = random.chance(50);
+  shape.stride_h = shape.stride_w = 1 + random.below(2);
+  shape.dil_h = 1 + random.below(2);
+  shape.dil_w = 1 + random.below(2);
+  shape.pad_top = random.below(shape.dil_h + 1);
+  shape.pad_left = random.below(shape.dil_w + 1);
+  shape.in_w = 5 + random.below(14);
+  shape.in_h = 4 + random.below(10);
+  shape.margin = random.below(5);
+  shape.offset_pixels = 1 + random.below(4);
+  shape.relu = random.chance(30);
+  shape.zero_point = static_cast<int>(random.range(-20, 20));
+  shape.unaligned = random.chance(50);
+  random_tile(random, shape, 128 / groups);
+  return shape;
+}
+
+LayerShape random_matmul(Random& random) {
+  LayerShape shape;
+  shape.mode = Opcode::kMatmul;
+  shape.kernel_h = shape.kernel_w = 1;
+  shape.pad_top = shape.pad_left = 0;
+  shape.in_w = 1 + random.below(64);
+  shape.in_h = random.chance(75) ? 1 : 1 + random.below(4);
+  shape.in_c = 1 + random.below(300);
+  shape.out_c = 1 + random.below(80);
+  shape.int4 = random.chance(30);
+  shape.relu = random.chance(30);
+  shape.zero_point = static_cast<int>(random.range(-20, 20));
+  shape.in_layout = random.chance(70) ? Layout::kInterleaved : static_cast<Layout>(random.below(3));
+  shape.out_layout = random.chance(70) ? Layout::kInterleaved : static_cast<Layout>(random.below(3));
+  shape.unaligned = random.chance(30);
+  shape.tile_h = std::min(shape.in_h, 1 + random.below(4));
+  shape.tile_w = 1 + random.below(128 / shape.tile_h);
+  return shape;
+}
+
+LayerShape random_pooled(Random& random) {
+  LayerShape shape = random_convolution(random, true);
+  shape.pool = 1 + random.below(3);
+  shape.in_w = std::max(shape.in_w, 2u);
+  shape.in_h = std::max(shape.in_h, 2u);
+  const bool pool_x = shape.pool == kPool1x2 || shape.pool == kPool2x2;
+  const bool pool_y = shape.pool == kPool2x1 || shape.pool == kPool2x2;
+  if (pool_x && shape.tile_w % 2) shape.tile_w += shape.tile_w > 1 ? -1 : 1;
+  if (pool_y && shape.tile_h % 2) shape.tile_h += shape.tile_h > 1 ? -1 : 1;
+  while (shape.tile_w * shape.tile_h > 128 || !window_fits(shape)) {
+    if (shape.tile_h > 2 || (!pool_y && shape.tile_h > 1)) shape.tile_h -= pool_y ? 2 : 1;
+    else if (shape.tile_w > 2 || (!pool_x && shape.tile_w > 1)) shape.tile_w -= pool_x ? 2 : 1;
+    else break;
+  }
+  return shape;
+}
+
+// a convolution that writes offset records, and a deformable layer behind a fence that reads them
+std::vector<LayerShape> offset_chain(Random& random, bool record_limit) {
+  LayerShape offsets;
+  offsets.out_offsets = true;
+  offsets.groups_log2 = random.below(3);
+  offsets.out_c = 27u << offsets.groups_log2;
+  offsets.in_c = 1 + random.below(48);
+  offsets.int4 = random.chance(30);
+  offsets.stride_h = offsets.stride_w = 1 + random.below(2);
+  offsets.in_w = 5 + random.below(12);
+  offsets.in_h = 4 + random.below(9);
+  offsets.pad_value = static_cast<int8_t>(random.byte());
+  offsets.in_layout = static_cast<Layout>(random.below(3));
+  offsets.unaligned = random.chance(50);
+  random_tile(random, offsets, record_limit ? 128u >> offsets.groups_log2 : 128u);
+
+  LayerShape deformable = random_deformable(random);
+  deformable.groups_log2 = offsets.groups_log2;
+  const unsigned groups = 1u << deformable.groups_log2;
+  deformable.in_c = 16 * groups * (1 + random.below(2));
+  deformable.offset_src_mem = true;
+  deformable.stride_h = deformable.stride_w = offsets.stride_h;
+  deformable.dil_h = deformable.dil_w = 1;
+  deformable.pad_top = deformable.pad_left = 1;
+  deformable.in_w = offsets.in_w;
+  deformable.in_h = offsets.in_h;
+  deformable.fence = true;
+  random_tile(random, deformable, 128 / groups);
+  return {offsets, deformable};
+}
+
+// one to three layers of a mode drawn at random
+std::vector<LayerShape> random_item(Random& random, bool record_limit) {
+  switch (random.below(7)) {
+    case 0:
+    case 1: return {random_convolution(random, true)};
+    case 2: return {random_depthwise(random)};
+    case 3: return {random_deformable(random), random_deformable(random)};
+    case 4: return {random_matmul(random)};
+    case 5: return {random_pooled(random)};
+    default: return offset_chain(random, record_limit);
+  }
+}
+
+AxiMemoryConfig random_memory(Random& random) {
+  AxiMemoryConfig config;
+  config.read_latency_min = 20 + random.below(120);
+  config.read_latency_max = config.read_latency_min + random.below(300);
+  config.write_latency_min = 20 + random.below(120);
+  config.write_latency_max = config.write_latency_min + random.below(300);
+  config.ar_ready_percent = 40 + random.below(61);
+  config.aw_ready_percent = 40 + random.below(61);
+  config.w_ready_percent = 40 + random.below(61);
+  config.r_gap_percent = random.below(40);
+  config.b_gap_percent = random.below(40);
+  return config;
+}
+
+const char* mode_name(const Descriptor& d) {
+  switch (d.mode()) {
+    case Opcode::kConv: return d.out_offsets ? "offset output" : (d.pool != kPoolNone ? "pooled conv" : "conv");
+    case Opcode::kDepthwise: return "depthwise";
+    case Opcode::kDeformable: return "deformable";
+    case Opcode::kMatmul: return "matmul";
+  }
+  return "unknown";
+}
+
+std::string describe(const Descriptor& d) {
+  char text[240];
+  std::snprintf(text, sizeof text, "%s %s k%ux%u s%u/%u d%u/%u in %ux%ux%u out %ux%ux%u tile %ux%u G %u%s%s%s%s",
+                mode_name(d), d.wgt_int4 ? "INT4" : "INT8", d.kernel_h, d.kernel_w, d.stride_h, d.stride_w, d.dil_h,
+                d.dil_w, d.in_w, d.in_h, d.in_c, d.out_w, d.out_h, d.out_c, d.tile_w, d.tile_h, d.groups(),
+                d.mode() == Opcode::kDeformable ? (d.offset_src_mem ? " memory offsets" : " fused offsets") : "",
+                d.mask_en ? " mask" : "", d.fence ? " fence" : "", d.irq_en ? " irq" : "");
+  return text;
+}
+
+// builds a ring of up to limit layers; a chained deformable layer takes its offsets from the
+// record tensor of the layer before it
+std::vector<Descriptor> build_ring(Session& session, unsigned items, unsigned limit, bool record_limit) {
+  std::vector<Descriptor> ring;
+  for (unsigned item = 0; item < items; ++item) {
+    std::vector<LayerShape> shapes = random_item(session.random, record_limit);
+    if (ring.size() + shapes.size() > limit) break;
+    for (LayerShape& shape : shapes) {
+      shape.irq_en = session.random.chance(50);
+      shape.fence = shape.fence || session.random.chance(20);
+      Descriptor d = session.build(shape);
+      if (shape.mode == Opcode::kDeformable && !ring.empty() && ring.back().out_offsets && shape.offset_src_mem &&
+          shape.fence) {
+        const Descriptor& source = ring.back();
+        d.ofs_base = source.ofs_base;
+        d.ofs_pixel_stride = source.ofs_pixel_stride;
+        d.ofs_row_stride = source.ofs_row_stride;
+      }
+      ring.push_back(d);
+    }
+  }
+  ring.back().irq_en = true;
+  return ring;
+}
+
+bool submit_ring(Session& session, const std::vector<Descriptor>& ring, const char* label) {
+  std::vector<DescriptorWords> words;
+  for (const Descriptor& d : ring) {
+    words.push_back(encode(d));
+    const ErrorCode code = validate(words.back());
+    session.log.note("%s, layer %zu: %s", label, words.size() - 1, describe(d).c_str());
+    if (code != kErrNone) {
+      session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
+      return false;
+    }
+  }
+  session.submit(words);
+  return true;
+}
+
+void report_refusal(Session& session) {
+  const uint32_t code = session.tb.read(reg::kErrCode);
+  if (code != 0 && session.model.read(reg::kErrCode) != code)
+    session.log.error("block refused descriptor %u with %s (0x%02x)", session.tb.read(reg::kErrIndex),
+                      error_name(code), code);
+}
+
+bool run_ring(Session& session, const std::vector<Descriptor>& ring, const char* label) {
+  if (!submit_ring(session, ring, label) || !session.wait_idle()) return false;
+  report_refusal(session);
+  return session.check(label);
+}
+
+void new_ring(Session& session) {
+  session.write(reg::kCtrl, 0);
+  const uint64_t base = session.allocate(kDescriptorBytes * 16, 128, 0, "descriptor ring");
+  session.setup_ring(base, 4);
+  session.write(reg::kCtrl, reg::kCtrlEnable);
+}
+
+// a byte range of the layer that the model says the layer certainly reads (or writes)
+bool pick_fault(Session& session, Random& random, const Descriptor& d, bool chained, uint64_t* low, bool* writes) {
+  const Layer layer(d, session.expected);
+  std::vector<std::pair<uint64_t, bool>> candidates;
+  const unsigned x = random.below(d.in_w);
+  const unsigned y = random.below(d.in_h);
+  const unsigned group = random.below((d.in_c + 15) / 16);
+  if (!chained) {
+    candidates.push_back({d.in_base + uint64_t{x} * d.in_pixel_stride + uint64_t{y} * d.in_row_stride +
+                              uint64_t{group} * d.in_group_stride, false});
+    const uint64_t output = d.out_offsets ? d.ofs_base : d.out_base;
+    candidates.push_back({output, true});
+  }
+  candidates.push_back({d.wgt_base + kWeightBlockBytes * random.below(d.taps()), false});
+  candidates.push_back({d.par_base, false});
+  const unsigned first = random.below(static_cast<uint32_t>(candidates.size()));
+  for (size_t index = 0; index < candidates.size(); ++index) {
+    const auto& [address, write] = candidates[(first + index) % candidates.size()];
+    if (write ? layer.writes(address, address + 1) : layer.reads(address, address + 1)) {
+      *low = address;
+      *writes = write;
+      return true;
+    }
+  }
+  return false;
+}
+
+// an AXI error on a fenced layer of the ring, then ERR_CLR reruns the ring from that layer
+bool run_with_error(Session& session, Random& random, std::vector<Descriptor>& ring, const char* label) {
+  const unsigned faulty = random.below(static_cast<uint32_t>(ring.size()));
+  const bool chained = faulty > 0 && ring[faulty - 1].out_offsets && ring[faulty].mode() == Opcode::kDeformable &&
+                       ring[faulty].offset_src_mem;
+  ring[faulty].fence = true;
+  uint64_t low = 0;
+  bool writes = false;
+  if (!pick_fault(session, random, ring[faulty], chained, &low, &writes)) {
+    session.log.note("%s: no byte of layer %u is certainly read, the ring runs without a fault", label, faulty);
+    return run_ring(session, ring, label);
+  }
+  const AxiResponse response = random.chance(50) ? kAxiSlverr : kAxiDecerr;
+  session.log.note("%s: %s on the %s of 0x%010" PRIx64 " in layer %u", label,
+                   response == kAxiSlverr ? "SLVERR" : "DECERR", writes ? "write" : "read", low, faulty);
+  session.tb.axi.add_error_range(low, low + 1, !writes, writes, response);
+  session.model.add_error_range(low, low + 1, !writes, writes);
+  if (!submit_ring(session, ring, label) || !session.wait_idle()) return false;
+  report_refusal(session);
+  if (!session.check("after the error")) return false;
+  if (!session.tb.axi.idle()) session.log.error("%s: memory still has transactions after the drain", label);
+  const uint32_t expected_code = writes ? kErrAxiWrite : kErrAxiRead;
+  if (session.model.read(reg::kErrCode) != expected_code)
+    session.log.error("%s: model records 0x%02x, the fault was not taken", label, session.model.read(reg::kErrCode));
+
+  session.tb.axi.clear_error_ranges();
+  session.model.clear_error_ranges();
+  session.write(reg::kIntStatus, reg::kIntError);
+  session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+  if (!session.wait_idle()) return false;
+  report_refusal(session);
+  session.model.clear_undefined();
+  return session.check("rerun after the error");
+}
+
+// an abort at a random point of a random layer; the model then runs the layers the block completed
+bool run_with_abort(Session& session, Random& random, const std::vector<Descriptor>& ring, const char* label) {
+  const unsigned target = random.below(static_cast<uint32_t>(ring.size()));
+  const uint64_t delay = random.below(4000);
+  session.model.set_auto_run(false);
+  const unsigned start_head = session.model.head();
+  if (!submit_ring(session, ring, label)) return false;
+  const uint64_t start = session.tb.cycle();
+  while (!session.tb.halted() && session.tb.cycle() - start < 2000000) {
+    session.tb.step(32);
+    const unsigned done = (session.tb.read(reg::kRingHead) + session.model.entries() - start_head) %
+                          session.model.entries();
+    if (done >= target || !(session.tb.read(reg::kStatus) & reg::kStatusBusy)) break;
+  }
+  session.tb.step(delay);
+  session.log.note("%s: abort %" PRIu64 " cycles after layer %u became the oldest", label, delay, target);
+  session.tb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  if (!session.wait_idle()) return false;
+  if (!session.tb.axi.idle()) session.log.error("%s: memory still has transactions after the abort", label);
+
+  const unsigned head = session.tb.read(reg::kRingHead);
+  session.model.run((head + session.model.entries() - session.model.head()) % session.model.entries());
+  session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.model.set_auto_run(true);
+  report_refusal(session);
+  if (!session.check("after the abort")) return false;
+  if (!(session.tb.read(reg::kIntStatus) & reg::kIntAborted)) session.log.error("%s: INT_STATUS.ABORTED not set", label);
+  session.write(reg::kIntStatus, reg::kIntAborted);
+  return true;
+}
+
+enum class Fault { kNone, kError, kAbort };
+
+// rings of random layers on a random memory; one ring of the seed may take a fault
+void random_regression(TestContext& context, unsigned rings) {
+  Random draw(context.options.seed * 0x9e3779b97f4a7c15ull + 3);
+  const AxiMemoryConfig memory = random_memory(draw);
+  Fault fault = static_cast<Fault>(draw.below(3));
+  // diagnosis only: offset-output tiles of at most 128 records, as deformable tiles are
+  const bool record_limit = context.plusarg_number("random_record_limit", 0) != 0;
+  const std::string forced = context.plusarg("random_fault");
+  if (forced == "none") fault = Fault::kNone;
+  if (forced == "error") fault = Fault::kError;
+  if (forced == "abort") fault = Fault::kAbort;
+  const unsigned faulty_ring = draw.below(rings > 1 ? rings - 1 : 1);
+  Random fault_random = draw.fork(1);
+  Session session(context, &memory);
+  context.log.note("memory: read latency %u to %u, write latency %u to %u, ready AR %u%% AW %u%% W %u%%, gaps R %u%% "
+                   "B %u%%",
+                   memory.read_latency_min, memory.read_latency_max, memory.write_latency_min,
+                   memory.write_latency_max, memory.ar_ready_percent, memory.aw_ready_percent,
+                   memory.w_ready_percent, memory.r_gap_percent, memory.b_gap_percent);
+  session.start(4);
+  for (unsigned index = 0; index < rings && !context.log.failed(); ++index) {
+    std::vector<Descriptor> ring = build_ring(session, 2 + session.random.below(3), 8, record_limit);
+    char label[64];
+    std::snprintf(label, sizeof label, "ring %u", index);
+    bool good = false;
+    if (fault == Fault::kError && index == faulty_ring) good = run_with_error(session, fault_random, ring, label);
+    else if (fault == Fault::kAbort && index == faulty_ring) good = run_with_abort(session, fault_random, ring, label);
+    else good = run_ring(session, ring, label);
+    if (!good) return;
+    // the fault draws have a stream of their own, so a seed builds the same layers with any fault
+    if (index == faulty_ring) new_ring(session);
+  }
+}
+
+// a list of seeds, each in a context of its own, so a failing seed reruns with +test=random_rings +seed=N
+void over_seeds(TestContext& context, const std::vector<uint64_t>& seeds, unsigned rings) {
+  std::vector<uint64_t> failed;
+  for (uint64_t seed : seeds) {
+    TestContext one;
+    one.options = context.options;
+    one.options.name = "random_rings";
+    one.options.seed = seed;
+    SamplerMonitor::instance().begin(&one.log);
+    random_regression(one, rings);
+    SamplerMonitor::instance().begin(&context.log);
+    context.log.note("random_rings seed %" PRIu64 ": %s%s", seed, one.log.failed() ? "FAIL " : "pass",
+                     one.log.failed() ? one.log.first_error().c_str() : "");
+    if (one.log.failed()) failed.push_back(seed);
+  }
+  std::string list;
+  for (uint64_t seed : failed) list += " " + std::to_string(seed);
+  context.log.note("random_rings: %zu of %zu seeds passed", seeds.size() - failed.size(), seeds.size());
+  if (!failed.empty()) context.log.error("random_rings: seeds failed:%s", list.c_str());
+}
+
+}  // namespace
+
+// one seed, from +seed or the name
+KB_TEST(random_rings, "random") { random_regression(context, 3); }
+
+// the CI seeds, one test each, so a failing seed is named on its own
+KB_TEST(random_rings_ci_1, "ci") { over_seeds(context, {1}, 3); }
+KB_TEST(random_rings_ci_2, "ci") { over_seeds(context, {2}, 3); }
+KB_TEST(random_rings_ci_5, "ci") { over_seeds(context, {5}, 3); }
+KB_TEST(random_rings_ci_10, "ci") { over_seeds(context, {10}, 3); }
+
+// +random_first and +random_seeds choose the seeds
+KB_TEST(random_rings_long, "long") {
+  const uint64_t first = context.plusarg_number("random_first", 1000);
+  const uint64_t count = context.plusarg_number("random_seeds", 40);
+  std::vector<uint64_t> seeds;
+  for (uint64_t seed = first; seed < first + count; ++seed) seeds.push_back(seed);
+  over_seeds(context, seeds, 4);
+}
