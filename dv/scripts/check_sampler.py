@@ -2,6 +2,7 @@
 """Accuracy of the integer bilinear sampler against double-precision sampling."""
 
 import argparse
+import os
 import re
 import sys
 
@@ -32,7 +33,7 @@ def check_table(path):
     """Prints the accuracy line and returns whether the targets are met."""
     samples = np.load(path)
     if samples.ndim != 2 or len(samples) == 0:
-        print("FAIL sampler: %s holds no samples" % path)
+        print("FAIL sampler %s: holds no samples" % os.path.basename(path))
         return False
     exact = ideal(samples)
     rounded = np.clip(np.floor(exact + 0.5), -128.0, 127.0)
@@ -43,10 +44,10 @@ def check_table(path):
     largest = float(np.abs(result - np.clip(exact, -128.0, 127.0)).max())
     outside_nonzero = int(np.count_nonzero((samples[:, 7:11] == 0) & (samples[:, 3:7] != 0)))
     good = within_one >= SHARE_WITHIN_ONE and beyond_two == 0 and outside_nonzero == 0
-    print("%s sampler: %d channel samples, %.4f%% within 1 LSB of the rounded ideal value, "
+    print("%s sampler %s: %d channel samples, %.4f%% within 1 LSB of the rounded ideal value, "
           "%d beyond 2 LSB (%.4f%%), largest error %.3f LSB before rounding"
-          % ("PASS" if good else "FAIL", len(samples), 100.0 * within_one, beyond_two,
-             100.0 * beyond_two / len(samples), largest))
+          % ("PASS" if good else "FAIL", os.path.basename(path), len(samples), 100.0 * within_one,
+             beyond_two, 100.0 * beyond_two / len(samples), largest))
     return good
 
 
@@ -63,7 +64,7 @@ def test_counts(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("samples", help=".npy table of samples")
+    parser.add_argument("samples", nargs="+", help=".npy tables of samples, each checked on its own")
     parser.add_argument("--tests", help="log of the run that wrote the table, whose counts are added")
     parser.add_argument("--status", type=int, default=0, help="exit status of that run")
     arguments = parser.parse_args()
@@ -71,13 +72,14 @@ def main():
     if arguments.status != 0 and failed == 0:
         print("FAIL sampler run: exit status %d" % arguments.status)
         failed += 1
-    try:
-        good = check_table(arguments.samples)
-    except (OSError, ValueError) as error:
-        print("FAIL sampler: %s" % error)
-        good = False
-    passed += int(good)
-    failed += int(not good)
+    for path in arguments.samples:
+        try:
+            good = check_table(path)
+        except (OSError, ValueError) as error:
+            print("FAIL sampler %s: %s" % (os.path.basename(path), error))
+            good = False
+        passed += int(good)
+        failed += int(not good)
     print("sampler: %d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 

@@ -8,8 +8,21 @@ TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases
 # CI set on both simulators, the long set on Verilator only
 $(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top)))
 $(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt)))
-$(eval $(call kb_verilator_harness_test,test-top-long,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@long $(call TOP_TB_ARGUMENTS,test-top-long)))
-TEST_TARGETS := $(filter-out test-top-long,$(TEST_TARGETS))
+
+# the long set, with the blended samples of the whole run and of each perf seed checked on their own
+LONG_DIR := $(BUILD)/test-top-long
+.PHONY: test-top-long
+test-top-long:
+	@mkdir -p $(BUILD)/logs $(LONG_DIR)
+	@rm -f $(BUILD)/logs/test-top-long.log $(LONG_DIR)/samples*.npy
+	@echo "verilator test-top-long"
+	@$(call kb_verilate,test-top-long,kb_top,--cc --exe $(VERILATOR_SIM_FLAGS) --top-module kb_top \
+	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_TB_OPTIONS))
+	@status=0; $(LONG_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) +test=@long +sampler_out=$(LONG_DIR)/samples.npy \
+	  $(call TOP_TB_ARGUMENTS,test-top-long) > $(LONG_DIR)/tests.log 2>&1 || status=$$?; \
+	  { cat $(LONG_DIR)/tests.log; python3 dv/scripts/check_sampler.py --tests $(LONG_DIR)/tests.log \
+	  --status $$status $(LONG_DIR)/samples*.npy; } 2>&1 | tee $(BUILD)/logs/test-top-long.log
+	@python3 mk/summary.py --check $(BUILD)/logs/test-top-long.log
 
 # reference model against onnxruntime and double-precision sampling
 TOP_VECTORS := $(BUILD)/test-refmodel

@@ -5,6 +5,7 @@
 #include <numeric>
 
 #include "common.h"
+#include "sampler_monitor.h"
 
 using namespace kb;
 
@@ -326,6 +327,26 @@ bool bound_fused_offsets(TestContext& context, Session& session, const Descripto
   return false;
 }
 
+struct SeedResult {
+  uint64_t seed = 0;
+  bool valid = false;
+  bool passed = false;
+  double utilization = 0;
+  double mean_reads = 0;
+  unsigned peak_reads = 0;
+  Counters counters;
+};
+
+SeedResult seed_result(const Profile& profile) {
+  SeedResult result;
+  result.valid = profile.valid;
+  result.utilization = profile.utilization(512);
+  result.mean_reads = profile.mean_reads;
+  result.peak_reads = profile.peak_reads;
+  result.counters = profile.counters;
+  return result;
+}
+
 void report_deformable(TestContext& context, const Profile& profile, const Descriptor& d, const char* label,
                        double target) {
   const uint64_t deformable_macs = uint64_t{d.out_w} * d.out_h * d.out_c * d.in_c * 9;
@@ -527,13 +548,16 @@ KB_TEST(perf_counters, "perf long") {
     context.log.error("counters: PERF_READS_SUM %u, %" PRIu64 " read-cycles at the ports", counters.reads_sum, sum);
 }
 
-// the deformable targets: the layer of the requirements with fused offsets within four pixels
-KB_TEST(perf_deformable, "perf long") {
+namespace {
+
+// the deformable target layer with fused offsets within four pixels
+SeedResult deformable_fused(TestContext& context) {
+  SeedResult result;
   const AxiMemoryConfig config = fixed_latency();
   Session session(context, &config);
   session.start();
   const Descriptor d = session.build(deformable_target());
-  if (!bound_fused_offsets(context, session, d, 64 * 4)) return;
+  if (!bound_fused_offsets(context, session, d, 64 * 4)) return result;
   const OffsetSummary summary = summarize_offsets(d, model_offsets(session, d));
   context.log.note("test layer: %u samples, largest offset %.2f pixels, %u outside the window", summary.samples,
                    summary.largest / 64.0, summary.misses);
@@ -541,14 +565,16 @@ KB_TEST(perf_deformable, "perf long") {
 
   const char* label = "deformable 64 to 64, fused offsets";
   const Profile profile = run_profiled(session, {encode(d)}, label);
-  if (!profile.valid) return;
+  if (!profile.valid) return result;
   report(context, session, profile, label);
   report_gaps(context, session, profile, label);
   report_deformable(context, profile, d, label, 0.75);
+  return seed_result(profile);
 }
 
 // the same layer with offsets from memory and exactly 5% of samples outside the window but inside the image
-KB_TEST(perf_deformable_misses, "perf long") {
+SeedResult deformable_misses(TestContext& context) {
+  SeedResult result;
   const AxiMemoryConfig config = fixed_latency();
   Session session(context, &config);
   session.start();
@@ -591,8 +617,68 @@ KB_TEST(perf_deformable_misses, "perf long") {
 
   const char* label = "deformable with 5% misses";
   const Profile profile = run_profiled(session, {encode(d)}, label);
-  if (!profile.valid) return;
+  if (!profile.valid) return result;
   report(context, session, profile, label);
   report_gaps(context, session, profile, label);
   report_deformable(context, profile, d, label, 0.65);
+  return seed_result(profile);
 }
+
+// the body on +seeds seeds (five unless given) from the test's own seed on, each in a context of
+// its own, so +seeds=1 +seed=N reruns one of them
+void over_seeds(TestContext& context, SeedResult (*body)(TestContext&), double target) {
+  const uint64_t count = context.plusarg_number("seeds", 5);
+  std::vector<SeedResult> results;
+  for (uint64_t index = 0; index < count; ++index) {
+    TestContext one;
+    one.options = context.options;
+    one.options.seed = context.options.seed + index;
+    const uint64_t first_row = SamplerMonitor::instance().recorded();
+    SamplerMonitor::instance().begin(&one.log);
+    SeedResult result = body(one);
+    SamplerMonitor::instance().begin(&context.log);
+
+    // the seed's own blended samples, for the accuracy check of each seed
+    const std::string table = context.plusarg("sampler_out");
+    if (!table.empty()) {
+      const std::string stem = table.size() > 4 && table.compare(table.size() - 4, 4, ".npy") == 0
+                                   ? table.substr(0, table.size() - 4)
+                                   : table;
+      const std::string path = stem + "_" + context.options.name + "_" + std::to_string(one.options.seed) + ".npy";
+      if (!SamplerMonitor::instance().write_table(path, first_row))
+        context.log.error("%s seed %" PRIu64 ": cannot write %s", context.options.name.c_str(), one.options.seed,
+                          path.c_str());
+    }
+    result.seed = one.options.seed;
+    result.passed = result.valid && !one.log.failed();
+    if (!result.passed)
+      context.log.error("%s seed %" PRIu64 ": %s", context.options.name.c_str(), result.seed,
+                        one.log.failed() ? one.log.first_error().c_str() : "no result");
+    results.push_back(result);
+  }
+
+  std::vector<double> utilization;
+  for (const SeedResult& result : results) {
+    const Counters& counters = result.counters;
+    context.log.note("%s seed %" PRIu64 ": utilization %.1f%%, stalls empty %u, miss %u, weight %u, hazard %u of "
+                     "%u cycles, reads in flight %.2f mean, %u peak (PERF_READS_PEAK %u)%s",
+                     context.options.name.c_str(), result.seed, 100.0 * result.utilization, counters.stall_empty,
+                     counters.stall_miss, counters.stall_weight, counters.stall_hazard, counters.cycles,
+                     result.mean_reads, result.peak_reads, counters.reads_peak, result.passed ? "" : ", failed");
+    if (result.valid) utilization.push_back(result.utilization);
+  }
+  if (utilization.empty()) return;
+  std::sort(utilization.begin(), utilization.end());
+  const size_t middle = utilization.size() / 2;
+  const double median = utilization.size() % 2 ? utilization[middle]
+                                               : (utilization[middle - 1] + utilization[middle]) / 2;
+  context.log.note("%s: utilization over %zu seeds minimum %.1f%%, median %.1f%% (target %.0f%% on every seed)",
+                   context.options.name.c_str(), utilization.size(), 100.0 * utilization.front(), 100.0 * median,
+                   100.0 * target);
+}
+
+}  // namespace
+
+KB_TEST(perf_deformable, "perf long") { over_seeds(context, deformable_fused, 0.75); }
+
+KB_TEST(perf_deformable_misses, "perf long") { over_seeds(context, deformable_misses, 0.65); }

@@ -211,8 +211,10 @@ void SamplerMonitor::edge(bool reset, bool clear, bool in_valid, const Input& in
   complete(entered, output);
 }
 
-bool SamplerMonitor::write_table(const std::string& path) const {
-  return write_npy(path, table_, {static_cast<unsigned>(recorded()), kColumns});
+bool SamplerMonitor::write_table(const std::string& path, uint64_t first_row) const {
+  const uint64_t first = std::min<uint64_t>(first_row, recorded());
+  const std::vector<int32_t> rows(table_.begin() + static_cast<std::ptrdiff_t>(first * kColumns), table_.end());
+  return write_npy(path, rows, {static_cast<unsigned>(recorded() - first), kColumns});
 }
 
 }  // namespace kb

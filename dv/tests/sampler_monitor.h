@@ -22,7 +22,7 @@ class SamplerMonitor {
   unsigned errors() const { return errors_; }
   uint64_t recorded() const { return table_.size() / kColumns; }
   // rows of py, px, scale, four corner values, four inside flags and the result, one a channel
-  bool write_table(const std::string& path) const;
+  bool write_table(const std::string& path, uint64_t first_row = 0) const;
 
   static constexpr unsigned kColumns = 12;
   static constexpr unsigned kLatency = 2;
