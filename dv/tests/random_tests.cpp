@@ -419,5 +419,5 @@ KB_TEST(random_rings_long, "long") {
   const uint64_t count = context.plusarg_number("random_seeds", 40);
   std::vector<uint64_t> seeds;
   for (uint64_t seed = first; seed < first + count; ++seed) seeds.push_back(seed);
-  over_seeds(context, seeds, 4);
+  over_seeds(context, seeds, 3);
 }
