@@ -352,8 +352,10 @@ void report_deformable(TestContext& context, const Profile& profile, const Descr
   const uint64_t deformable_macs = uint64_t{d.out_w} * d.out_h * d.out_c * d.in_c * 9;
   const double utilization = profile.utilization(512);
   const double share = profile.window() ? double(deformable_macs) / (512.0 * double(profile.window())) : 0.0;
-  context.log.note("%s: utilization %.1f%% (target %.0f%%), deformable convolution alone %.1f%%", label,
-                   100.0 * utilization, 100.0 * target, 100.0 * share);
+  char held[32] = "reported only";
+  if (target > 0) std::snprintf(held, sizeof held, "target %.0f%%", 100.0 * target);
+  context.log.note("%s: utilization %.1f%% (%s), deformable convolution alone %.1f%%", label, 100.0 * utilization,
+                   held, 100.0 * share);
   if (utilization < target)
     context.log.error("%s: utilization %.1f%% below %.0f%%", label, 100.0 * utilization, 100.0 * target);
 }
@@ -551,9 +553,8 @@ KB_TEST(perf_counters, "perf long") {
 namespace {
 
 // the deformable target layer with fused offsets within four pixels
-SeedResult deformable_fused(TestContext& context) {
+SeedResult deformable_fused(TestContext& context, const AxiMemoryConfig& config, bool hold_target) {
   SeedResult result;
-  const AxiMemoryConfig config = fixed_latency();
   Session session(context, &config);
   session.start();
   const Descriptor d = session.build(deformable_target());
@@ -568,14 +569,13 @@ SeedResult deformable_fused(TestContext& context) {
   if (!profile.valid) return result;
   report(context, session, profile, label);
   report_gaps(context, session, profile, label);
-  report_deformable(context, profile, d, label, 0.75);
+  report_deformable(context, profile, d, label, hold_target ? 0.75 : 0.0);
   return seed_result(profile);
 }
 
 // the same layer with offsets from memory and exactly 5% of samples outside the window but inside the image
-SeedResult deformable_misses(TestContext& context) {
+SeedResult deformable_misses(TestContext& context, const AxiMemoryConfig& config, bool hold_target) {
   SeedResult result;
-  const AxiMemoryConfig config = fixed_latency();
   Session session(context, &config);
   session.start();
   LayerShape shape = deformable_target();
@@ -620,51 +620,55 @@ SeedResult deformable_misses(TestContext& context) {
   if (!profile.valid) return result;
   report(context, session, profile, label);
   report_gaps(context, session, profile, label);
-  report_deformable(context, profile, d, label, 0.65);
+  report_deformable(context, profile, d, label, hold_target ? 0.65 : 0.0);
   return seed_result(profile);
 }
 
-// the body on +seeds seeds (five unless given) from the test's own seed on, each in a context of
-// its own, so +seeds=1 +seed=N reruns one of them
-void over_seeds(TestContext& context, SeedResult (*body)(TestContext&), double target) {
-  const uint64_t count = context.plusarg_number("seeds", 5);
-  std::vector<SeedResult> results;
-  for (uint64_t index = 0; index < count; ++index) {
-    TestContext one;
-    one.options = context.options;
-    one.options.seed = context.options.seed + index;
-    const uint64_t first_row = SamplerMonitor::instance().recorded();
-    SamplerMonitor::instance().begin(&one.log);
-    SeedResult result = body(one);
-    SamplerMonitor::instance().begin(&context.log);
+// a memory of the seed with latencies around 200 cycles and backpressure
+AxiMemoryConfig seed_memory(uint64_t seed) {
+  Random draw(seed * 0x5851f42d4c957f2dull + 7);
+  AxiMemoryConfig config;
+  config.read_latency_min = 120 + draw.below(41);
+  config.read_latency_max = 240 + draw.below(41);
+  config.write_latency_min = 120 + draw.below(41);
+  config.write_latency_max = 240 + draw.below(41);
+  config.ar_ready_percent = 70 + draw.below(26);
+  config.aw_ready_percent = 70 + draw.below(26);
+  config.w_ready_percent = 70 + draw.below(26);
+  config.r_gap_percent = draw.below(16);
+  config.b_gap_percent = draw.below(16);
+  return config;
+}
 
-    // the seed's own blended samples, for the accuracy check of each seed
-    const std::string table = context.plusarg("sampler_out");
-    if (!table.empty()) {
-      const std::string stem = table.size() > 4 && table.compare(table.size() - 4, 4, ".npy") == 0
-                                   ? table.substr(0, table.size() - 4)
-                                   : table;
-      const std::string path = stem + "_" + context.options.name + "_" + std::to_string(one.options.seed) + ".npy";
-      if (!SamplerMonitor::instance().write_table(path, first_row))
-        context.log.error("%s seed %" PRIu64 ": cannot write %s", context.options.name.c_str(), one.options.seed,
-                          path.c_str());
-    }
-    result.seed = one.options.seed;
-    result.passed = result.valid && !one.log.failed();
-    if (!result.passed)
-      context.log.error("%s seed %" PRIu64 ": %s", context.options.name.c_str(), result.seed,
-                        one.log.failed() ? one.log.first_error().c_str() : "no result");
-    results.push_back(result);
-  }
+using SeedBody = SeedResult (*)(TestContext&, const AxiMemoryConfig&, bool);
 
+SeedResult run_seed(TestContext& context, uint64_t seed, SeedBody body, const AxiMemoryConfig& config,
+                    bool hold_target) {
+  TestContext one;
+  one.options = context.options;
+  one.options.seed = seed;
+  SamplerMonitor::instance().begin(&one.log);
+  SeedResult result = body(one, config, hold_target);
+  SamplerMonitor::instance().begin(&context.log);
+  result.seed = seed;
+  result.passed = result.valid && !one.log.failed();
+  if (!result.passed)
+    context.log.error("%s seed %" PRIu64 "%s: %s", context.options.name.c_str(), seed,
+                      hold_target ? "" : " with its random memory",
+                      one.log.failed() ? one.log.first_error().c_str() : "no result");
+  return result;
+}
+
+void summarize(TestContext& context, const std::vector<SeedResult>& results, const char* memory, double target) {
   std::vector<double> utilization;
   for (const SeedResult& result : results) {
     const Counters& counters = result.counters;
-    context.log.note("%s seed %" PRIu64 ": utilization %.1f%%, stalls empty %u, miss %u, weight %u, hazard %u of "
-                     "%u cycles, reads in flight %.2f mean, %u peak (PERF_READS_PEAK %u)%s",
-                     context.options.name.c_str(), result.seed, 100.0 * result.utilization, counters.stall_empty,
-                     counters.stall_miss, counters.stall_weight, counters.stall_hazard, counters.cycles,
-                     result.mean_reads, result.peak_reads, counters.reads_peak, result.passed ? "" : ", failed");
+    context.log.note("%s seed %" PRIu64 ", %s: utilization %.1f%%, stalls empty %u, miss %u, weight %u, hazard %u "
+                     "of %u cycles, reads in flight %.2f mean, %u peak (PERF_READS_PEAK %u)%s",
+                     context.options.name.c_str(), result.seed, memory, 100.0 * result.utilization,
+                     counters.stall_empty, counters.stall_miss, counters.stall_weight, counters.stall_hazard,
+                     counters.cycles, result.mean_reads, result.peak_reads, counters.reads_peak,
+                     result.passed ? "" : ", failed");
     if (result.valid) utilization.push_back(result.utilization);
   }
   if (utilization.empty()) return;
@@ -672,9 +676,50 @@ void over_seeds(TestContext& context, SeedResult (*body)(TestContext&), double t
   const size_t middle = utilization.size() / 2;
   const double median = utilization.size() % 2 ? utilization[middle]
                                                : (utilization[middle - 1] + utilization[middle]) / 2;
-  context.log.note("%s: utilization over %zu seeds minimum %.1f%%, median %.1f%% (target %.0f%% on every seed)",
-                   context.options.name.c_str(), utilization.size(), 100.0 * utilization.front(), 100.0 * median,
-                   100.0 * target);
+  char held[64] = "reported only";
+  if (target > 0) std::snprintf(held, sizeof held, "target %.0f%% on every seed", 100.0 * target);
+  context.log.note("%s, %s: utilization over %zu seeds minimum %.1f%%, median %.1f%% (%s)",
+                   context.options.name.c_str(), memory, utilization.size(), 100.0 * utilization.front(),
+                   100.0 * median, held);
+}
+
+// the body on +seeds seeds (five unless given) from the test's own seed on, each in a context of
+// its own, so +seeds=1 +seed=N reruns one of them. Each seed runs at the fixed latency of the
+// target and again on a random memory of its own, whose figure is reported only;
+// +perf_memory=fixed or random runs one of the two.
+void over_seeds(TestContext& context, SeedBody body, double target) {
+  const uint64_t count = context.plusarg_number("seeds", 5);
+  const bool random_memory = context.plusarg("perf_memory") != "fixed";
+  const bool fixed_memory = context.plusarg("perf_memory") != "random";
+  std::vector<SeedResult> fixed_results;
+  std::vector<SeedResult> random_results;
+  for (uint64_t index = 0; index < count; ++index) {
+    const uint64_t seed = context.options.seed + index;
+    const uint64_t first_row = SamplerMonitor::instance().recorded();
+    if (fixed_memory) fixed_results.push_back(run_seed(context, seed, body, fixed_latency(), true));
+    if (random_memory) {
+      const AxiMemoryConfig memory = seed_memory(seed);
+      context.log.note("%s seed %" PRIu64 ": random memory with read latency %u to %u, write latency %u to %u, "
+                       "ready AR %u%% AW %u%% W %u%%, gaps R %u%% B %u%%",
+                       context.options.name.c_str(), seed, memory.read_latency_min, memory.read_latency_max,
+                       memory.write_latency_min, memory.write_latency_max, memory.ar_ready_percent,
+                       memory.aw_ready_percent, memory.w_ready_percent, memory.r_gap_percent, memory.b_gap_percent);
+      random_results.push_back(run_seed(context, seed, body, memory, false));
+    }
+
+    // the seed's own blended samples, for the accuracy check of each seed
+    const std::string table = context.plusarg("sampler_out");
+    if (!table.empty()) {
+      const std::string stem = table.size() > 4 && table.compare(table.size() - 4, 4, ".npy") == 0
+                                   ? table.substr(0, table.size() - 4)
+                                   : table;
+      const std::string path = stem + "_" + context.options.name + "_" + std::to_string(seed) + ".npy";
+      if (!SamplerMonitor::instance().write_table(path, first_row))
+        context.log.error("%s seed %" PRIu64 ": cannot write %s", context.options.name.c_str(), seed, path.c_str());
+    }
+  }
+  if (fixed_memory) summarize(context, fixed_results, "latency 200", target);
+  if (random_memory) summarize(context, random_results, "random memory", 0.0);
 }
 
 }  // namespace
