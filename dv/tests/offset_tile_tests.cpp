@@ -26,7 +26,7 @@ KB_TEST(offset_output_wide_tiles_two_groups, "ci deform") {
   Session session(context);
   session.start();
   run_layers(session, {record_layer(1, 16, 8, false), record_layer(1, 10, 7, true)},
-             "offset output, 160 and 140 records per tile");
+             "offset output, 256 and 140 records per tile");
 }
 
 KB_TEST(offset_output_wide_tiles_four_groups, "ci deform") {
