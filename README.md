@@ -37,7 +37,7 @@ What runs end to end today, from descriptor fetch to the last write response, an
 | Tests | 572 passed, 0 failed, on Verilator and the second simulator | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), 88.9% to 89.4% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.8%, median 66.1% over five seeds. Stalls on the lowest seed: queue empty 55,997 cycles, miss 20,427, weight 75, hazard 2 of 223,957. Reads in flight 11.7 on average, 16 at the peak. On a random memory of each seed, 69.6% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
-| Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 2,306,240 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
+| Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,854,016 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
 | Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed (2.19 to 2.31 million channel samples each), none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
