@@ -6,18 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-The tests below fail. Those of ``make test-top`` and ``make test-top-alt`` are listed in ``dv/known_failures.txt``, which excuses them in CI.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``offset_output_wide_tiles_two_groups``, ``offset_output_wide_tiles_four_groups``
-     - A convolution with ``out_offsets`` whose tile holds more than 128 records (``tile_w`` x ``tile_h`` x G, here 256 and 140 with two groups, 256 and 196 with four) stops on the post-processor's assertion ``a_offset_post_shape`` in the first offset POST. The specification limits records per tile for deformable layers only, so these descriptors are valid. Such a POST sends its records to the store and does not fill the offset buffer, but the assertion's record bound covers it as well. A bound limited to POSTs that fill the offset buffer was run on another revision with both tests passing against the model, and is not in this one. The random regression meets the same layers.
-   * - ``random_rings_long`` (``make test-top-long``, outside CI)
-     - Seeds 1001, 1009, 1011, 1015, 1024, 1027, 1031, 1034 and 1035 of the 40 stop on the same assertion, each in an offset-output layer whose tile holds more than 128 records. The other 31 seeds pass. With offset-output tiles kept to 128 records (``+random_record_limit=1``, a diagnosis switch), seeds 2000 to 2009 pass as well.
+No test of ``make test`` is known to fail, and ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
 
 Features not yet built
 ----------------------
