@@ -10,6 +10,19 @@ VERILATOR_SIM_FLAGS := --timing --assert -Wall $(LINT_WAIVERS) --x-assign unique
   --x-initial unique -j $(NPROC)
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# Every Verilator test counts lines, branches and cover properties, and each run writes its
+# counts below $(BUILD)/NAME/coverage for make coverage. COVERAGE=0 builds without the counters.
+COVERAGE ?= 1
+VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_TESTS :=
+
+# $(call kb_coverage_clear,NAME) removes the counts of the previous run, and
+# $(call kb_coverage_arguments,NAME) points the run at its folder
+kb_coverage_dir = $(BUILD)/$(1)/coverage
+kb_coverage_clear = rm -rf $(call kb_coverage_dir,$(1)) $(BUILD)/$(1)/cover_points.txt \
+  && mkdir -p $(call kb_coverage_dir,$(1))
+kb_coverage_arguments = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(call kb_coverage_dir,$(1))/run.dat)
+
 # $(call kb_check_log,NAME): the last closing line of the test's log shows no failure
 kb_check_log = python3 mk/summary.py --check $(BUILD)/logs/$(1).log
 
@@ -33,27 +46,33 @@ endef
 # $(eval $(call kb_verilator_test,NAME,TOP,FILE_LISTS,SOURCES,OPTIONS,RUN_ARGUMENTS))
 define kb_verilator_test
 TEST_TARGETS += $(1)
+COVERAGE_TESTS += $(1)
 .PHONY: $(1)
 $(1):
 	@mkdir -p $(BUILD)/logs $(BUILD)/$(1)
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "verilator $(1)"
-	@$(call kb_verilate,$(1),$(2),--main --exe --cc $(VERILATOR_SIM_FLAGS) --top-module $(2) \
-	  $(addprefix -f ,$(3)) $(4) $(5))
-	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
+	@$(call kb_verilate,$(1),$(2),--main --exe --cc $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
+	@$(call kb_coverage_clear,$(1))
+	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,$(1)) $(6) 2>&1 \
+	  | tee $(BUILD)/logs/$(1).log
 	@$(call kb_check_log,$(1))
 endef
 
 # $(eval $(call kb_verilator_harness_test,NAME,TOP,FILE_LISTS,SOURCES_AND_CPP,OPTIONS,RUN_ARGUMENTS))
 define kb_verilator_harness_test
 TEST_TARGETS += $(1)
+COVERAGE_TESTS += $(1)
 .PHONY: $(1)
 $(1):
 	@mkdir -p $(BUILD)/logs $(BUILD)/$(1)
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "verilator $(1)"
-	@$(call kb_verilate,$(1),$(2),--cc --exe $(VERILATOR_SIM_FLAGS) --top-module $(2) \
-	  $(addprefix -f ,$(3)) $(4) $(5))
-	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
+	@$(call kb_verilate,$(1),$(2),--cc --exe $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
+	@$(call kb_coverage_clear,$(1))
+	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,$(1)) $(6) 2>&1 \
+	  | tee $(BUILD)/logs/$(1).log
 	@$(call kb_check_log,$(1))
 endef

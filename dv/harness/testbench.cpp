@@ -2,9 +2,13 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <string>
 
 #include "Vkb_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #if VM_TRACE_FST
 #include "verilated_fst_c.h"
 #endif
@@ -74,6 +78,16 @@ Testbench::~Testbench() {
   }
 #endif
   top_->final();
+#if VM_COVERAGE
+  // one file per test, numbered beside the one the run names, as each test has its own context
+  static unsigned written = 0;
+  if (*context_->commandArgsPlusMatch("verilator+coverage+file+") != '\0') {
+    std::string file = context_->coverageFilename();
+    const std::string::size_type dot = file.rfind(".dat");
+    file.insert(dot == std::string::npos ? file.size() : dot, "_" + std::to_string(written++));
+    context_->coveragep()->write(file);
+  }
+#endif
 }
 
 bool Testbench::in_reset() const { return top_->rst_ni == 0; }

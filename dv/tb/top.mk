@@ -3,7 +3,7 @@ TOP_TB_SOURCES := dv/tb/kb_interp_mon.sv \
   $(sort $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp)) dv/tb/tb_main.cpp
 TOP_TB_OPTIONS := -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -I$(CURDIR)/dv/model \
   -CFLAGS -I$(CURDIR)/dv/tests -MAKEFLAGS OPT_FAST=-O2
-TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases
+TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases +cover_out=$(BUILD)/$(1)/cover_points.txt
 
 # CI set on both simulators, the long set on Verilator only
 $(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top)))
@@ -29,16 +29,20 @@ test-refmodel:
 # the deformable tests with the interpolator's samples kept, against double precision
 SAMPLER_DIR := $(BUILD)/test-sampler
 TEST_TARGETS += test-sampler
+COVERAGE_TESTS += test-sampler
 .PHONY: test-sampler
 test-sampler:
 	@mkdir -p $(BUILD)/logs $(SAMPLER_DIR)
 	@rm -f $(BUILD)/logs/test-sampler.log $(SAMPLER_DIR)/samples.npy
 	@echo "verilator test-sampler"
-	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) --top-module kb_top \
+	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	  --top-module kb_top \
 	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_TB_OPTIONS) --Mdir $(SAMPLER_DIR)/obj -o sim \
 	  > $(BUILD)/logs/test-sampler.build.log 2>&1 || { tail -n 40 $(BUILD)/logs/test-sampler.build.log; false; }
+	@$(call kb_coverage_clear,test-sampler)
 	@# the accuracy is reported also when a test fails, and the check counts the failure
-	@status=0; $(SAMPLER_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) +test=@sampler \
+	@status=0; $(SAMPLER_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,test-sampler) \
+	  +test=@sampler \
 	  +sampler_out=$(SAMPLER_DIR)/samples.npy $(call TOP_TB_ARGUMENTS,test-sampler) \
 	  > $(SAMPLER_DIR)/tests.log 2>&1 || status=$$?; \
 	  { cat $(SAMPLER_DIR)/tests.log; python3 dv/scripts/check_sampler.py --tests $(SAMPLER_DIR)/tests.log \

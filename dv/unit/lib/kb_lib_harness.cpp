@@ -4,6 +4,9 @@
 
 #include "Vkb_lib_tb_core.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -19,6 +22,9 @@ int main(int argc, char** argv) {
     top->eval();
   }
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   if (!context->gotFinish()) {
     std::printf("lib: harness stopped at its time limit\n");
