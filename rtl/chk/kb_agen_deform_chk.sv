@@ -115,4 +115,31 @@ module kb_agen_deform_chk
   c_o_free :
   cover property (agen_cmd_o_free_o);
 
+  // test plan bins, live samples only
+  logic live_sample;
+
+  assign live_sample = agen_gather_sample_valid_o && agen_gather_sample_ready_i
+      && !agen_gather_sample_o.tag.replay;
+
+  c_sample_window_hit :
+  cover property (live_sample && agen_gather_sample_o.hit && !agen_gather_sample_o.pad);
+
+  c_sample_outside_image :
+  cover property (live_sample && agen_gather_line_o.in_image == '0);
+
+  c_sample_integer_position :
+  cover property (live_sample && agen_gather_sample_o.integer_pos && !agen_gather_sample_o.pad);
+
+  c_corner_00_outside :
+  cover property (live_sample && !agen_gather_sample_o.pad && !agen_gather_line_o.in_image[0]);
+
+  c_corner_01_outside :
+  cover property (live_sample && !agen_gather_sample_o.pad && !agen_gather_line_o.in_image[1]);
+
+  c_corner_10_outside :
+  cover property (live_sample && !agen_gather_sample_o.pad && !agen_gather_line_o.in_image[2]);
+
+  c_corner_11_outside :
+  cover property (live_sample && !agen_gather_sample_o.pad && !agen_gather_line_o.in_image[3]);
+
 endmodule

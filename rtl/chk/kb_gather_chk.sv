@@ -151,4 +151,11 @@ module kb_gather_chk
   c_queue_full :
   cover property (agen_gather_sample_valid_i && !agen_gather_sample_ready_o);
 
+  // test plan bins
+  c_stall_empty :
+  cover property (gather_host_stall_o.empty);
+
+  c_stall_weight :
+  cover property (gather_host_stall_o.weight);
+
 endmodule

@@ -279,4 +279,47 @@ module kb_gather_miss_chk
   c_entries_full :
   cover property (valid_q3 && alloc_miss && |(new_line & ~free_entry_any));
 
+  // test plan bins
+  logic                  line_overtakes;
+  logic [    31:0]       line_sequence_q;
+  logic [Tags-1:0][31:0] line_order_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_sequence_q <= '0;
+    end else if (request_fire) begin
+      line_sequence_q <= line_sequence_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request_fire) begin
+      line_order_q[request_index] <= line_sequence_q;
+    end
+  end
+
+  always_comb begin
+    line_overtakes = 1'b0;
+    for (int t = 0; t < Tags; t++) begin
+      if (on_bus_q[t] && (line_order_q[t] < line_order_q[beat_index])) begin
+        line_overtakes = 1'b1;
+      end
+    end
+  end
+
+  c_slots_all_used :
+  cover property (&slot_valid_q);
+
+  c_line_merged :
+  cover property (|line_merge);
+
+  c_request_queue_full_even :
+  cover property (!request_space[0]);
+
+  c_request_queue_full_odd :
+  cover property (!request_space[1]);
+
+  c_line_out_of_order :
+  cover property (dma_gather_line_valid_i && line_overtakes);
+
 endmodule
