@@ -21,6 +21,7 @@ include $(sort $(wildcard dv/*/*.mk dv/unit/*/*.mk))
 include mk/lint.mk
 include mk/elab.mk
 include mk/synth.mk
+include mk/coverage.mk
 
 .PHONY: help ci lint test elab synth model mutants coverage formal clean
 
@@ -34,7 +35,7 @@ help:
 	@echo "make pnr        layout of every unit, sign-off at both corners"
 	@echo "make eq         netlists of every unit proved equal to their RTL"
 	@echo "make model      protocol models"
-	@echo "make coverage   line and branch coverage (not declared yet, fails)"
+	@echo "make coverage   line, branch and cover-point coverage of the runs of make test"
 	@echo "make formal     formal proofs (not declared yet, fails)"
 	@echo "make clean      remove $(BUILD)/"
 

@@ -13,7 +13,8 @@ VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 # Every Verilator test counts lines, branches and cover properties, and each run writes its
 # counts below $(BUILD)/NAME/coverage for make coverage. COVERAGE=0 builds without the counters.
 COVERAGE ?= 1
-VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user \
+  dv/coverage/coverage.vlt)
 COVERAGE_TESTS :=
 
 # $(call kb_coverage_clear,NAME) removes the counts of the previous run, and
