@@ -32,7 +32,7 @@ Targets not yet met or measured
    * - Timing at 2.5 ns in synthesis of the whole design
      - Missed. The worst setup slack is -201 ps with an ideal clock and +2 ps by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
 
-       - the walker's tile base-address adds in ``kb_cmd_tile`` (-201 ps, ``in_base_q``), after two attempts (registered steps, a three-input add);
+       - the walker's tile base-address adds in ``kb_cmd_tile`` (-201 ps, ``in_base_q``), after two attempts (registered steps, a three-input add). They were then rebuilt so that every add takes its operands from flops, one add per cycle across the tile setup states, and the walker's chunk plan is registered when a slice starts. ``make synth`` on that revision met the clock by the layout estimate (+17 ps, against -53 ps before), and its worst ideal-clock paths in ``kb_cmd_proc`` (-213 ps, ``in_row_q``) are plain 40-bit adds between flops, which synthesis builds no faster than the estimate requires;
        - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
        - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
@@ -57,7 +57,7 @@ Known weaknesses
    * - Weakness
      - Reason
    * - Fixed pop-to-copy latency
-     - The weight feeder and the accumulator's hazard rule rely on exactly three cycles from the sample queue's pop to the array's input register. The sequencer's and accumulator's checkers assert it, so a change of that pipeline fails every test until both are updated.
+     - The weight feeder and the accumulator's hazard rule rely on exactly three cycles from the sample queue's pop to the array's input register. The host interface relies on it as well, because it counts a step in ``PERF_MAC`` four cycles after its pop, when the array takes it, and the command processor's drain waits three quiet cycles so that no counted step is cleared before then. The sequencer's, accumulator's and host interface's checkers assert the latency, so a change of that pipeline fails every test until all three and the drain are updated.
    * - Short passes
      - The feeder loads a block in 16 cycles and holds one shadow block, so a pass takes at least 16 cycles. Passes shorter than 16 pixels, and deformable INT4 passes shorter than 8 pixels, wait for their weights. The walker does not yet split an edge remainder across the last two tiles to avoid them.
    * - Small fenced layers
@@ -70,5 +70,3 @@ Known weaknesses
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Drains and the miss engine
      - During an abort or error drain the gather buffer does not stop allocating on its own, and relies on the DMA to issue no new line read.
-   * - Stall counters during a drain
-     - The stall counters keep counting by their rules while an abort or error drain runs, so a queue held by the drain counts as a hazard or miss stall.

@@ -432,6 +432,12 @@ package kb_pkg;
     logic [7:0]               pad_value;
   } kb_blend_in_t;
 
+  // fractions of the step at the pop, a cycle ahead of kb_blend_in_t
+  typedef struct packed {
+    logic [FracW-1:0] frac_y;
+    logic [FracW-1:0] frac_x;
+  } kb_blend_frac_t;
+
   // interpolator to MAC array
   typedef struct packed {
     kb_step_tag_t          tag;
@@ -524,6 +530,7 @@ package kb_pkg;
     logic                busy;
     logic                halted;
     logic                aborting;
+    logic                draining;
     logic                done_event;
     logic                error_event;
     logic [7:0]          error_code;
