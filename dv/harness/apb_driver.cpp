@@ -37,6 +37,7 @@ bool ApbDriver::clock(const ApbSubordinatePins& subordinate, bool in_reset, uint
   if (!access_) {
     access_ = true;
     waited_ = 0;
+    queue_.front().setup_cycle = cycle;
     return false;
   }
   if (!subordinate.pready) {

@@ -33,6 +33,7 @@ struct ApbTransfer {
   bool done = false;
   bool aborted = false;
   uint64_t issue_cycle = 0;
+  uint64_t setup_cycle = 0;
   uint64_t done_cycle = 0;
 };
 
@@ -48,6 +49,7 @@ class ApbDriver {
     return ticket >= completed_ticket_base_ && ticket < completed_ticket_base_ + completed_.size();
   }
   const ApbTransfer& result(uint64_t ticket) const { return completed_[ticket - completed_ticket_base_]; }
+  const ApbTransfer& last() const { return completed_.back(); }
   bool busy() const { return !queue_.empty(); }
 
   ApbManagerPins outputs(bool in_reset) const;

@@ -148,6 +148,12 @@ class AxiMemory {
 
   unsigned reads_in_flight() const { return reads_in_flight_; }
   unsigned writes_in_flight() const { return writes_in_flight_; }
+  // write bursts whose address has arrived but none of their data
+  unsigned writes_without_data() const {
+    unsigned count = 0;
+    for (const WriteBurst& burst : writes_) count += burst.beat == 0;
+    return count;
+  }
   bool idle() const { return reads_in_flight_ == 0 && writes_in_flight_ == 0 && w_beats_.empty(); }
   const AxiStatistics& statistics() const { return statistics_; }
   void clear_statistics() { statistics_ = AxiStatistics{}; }

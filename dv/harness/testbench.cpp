@@ -176,7 +176,7 @@ void Testbench::step(uint64_t cycles) {
       apb.reset();
     } else {
       axi.clock(axi_pins, resetting, cycle_);
-      apb.clock(apb_pins, resetting, cycle_);
+      if (apb.clock(apb_pins, resetting, cycle_) && on_apb_done) on_apb_done(apb.last());
     }
     if (resetting) reset_seen_ = true;
     const bool irq_now = irq();
@@ -295,6 +295,7 @@ void Testbench::check_reset_rules(const ApbSubordinatePins& apb_pins, bool reset
 }
 
 void Testbench::assert_reset() {
+  if (on_reset) on_reset();
   reset_seen_ = top_->rst_ni != 0 || reset_seen_;
   top_->rst_ni = 0;
   top_->eval();

@@ -69,8 +69,13 @@ class Testbench {
   }
   const std::vector<BusEvent>& bus_trace() const { return bus_trace_; }
 
+  // told of every completed APB transfer and of every reset assertion, for the cover points
+  std::function<void(const ApbTransfer&)> on_apb_done;
+  std::function<void()> on_reset;
+
   bool irq() const;
   uint64_t cycle() const { return cycle_; }
+  uint64_t release_cycle() const { return release_cycle_; }
   uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
   // a watchdog or RTL assertion stopped the run; the test should return
   bool halted() const { return halted_; }

@@ -203,6 +203,7 @@ void Model::run(unsigned limit) {
     layer.execute(memory_);
     needed_macs_ += layer.needed_macs();
     ++completed_;
+    if (complete_hook_) complete_hook_(head_, descriptor);
     head_ = (head_ + 1) % entries();
     if (descriptor.irq_en) int_status_ |= reg::kIntDone;
   }

@@ -83,6 +83,16 @@ class Model {
   void on_layer(std::function<void(unsigned, const Descriptor&, Layer&)> hook) {
     layer_hook_ = std::move(hook);
   }
+  // called with each layer once it has completed
+  void on_complete(std::function<void(unsigned, const Descriptor&)> hook) { complete_hook_ = std::move(hook); }
+
+  // read and write ranges that answer with an error, as added
+  std::vector<ByteRange> error_ranges(bool writes) const {
+    std::vector<ByteRange> ranges;
+    for (const auto& range : error_ranges_)
+      if (writes ? range.writes : range.reads) ranges.push_back({range.low, range.high});
+    return ranges;
+  }
 
  private:
   struct ErrorRange {
@@ -116,6 +126,7 @@ class Model {
   uint64_t needed_macs_ = 0;
   unsigned completed_ = 0;
   std::function<void(unsigned, const Descriptor&, Layer&)> layer_hook_;
+  std::function<void(unsigned, const Descriptor&)> complete_hook_;
 };
 
 }  // namespace kb
