@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "cover_points.h"
 #include "registry.h"
 #include "sampler_monitor.h"
 
@@ -163,6 +164,21 @@ int main(int argc, char** argv) {
   const std::string sampler_out = plusarg_value(plusargs, "sampler_out");
   if (!sampler_out.empty() && !sampler.write_table(sampler_out)) {
     std::printf("FAIL sampler table: cannot write %s\n", sampler_out.c_str());
+    ++failed;
+  }
+
+  // the test plan's bins over every test of this run
+  const kb::CoverPoints& cover = kb::CoverPoints::instance();
+  unsigned bins_hit = 0;
+  for (const std::string& bin : cover.bins()) bins_hit += cover.count(bin) != 0;
+  std::printf("cover points: %u of %zu bins hit\n", bins_hit, cover.bins().size());
+  for (const std::string& bin : cover.undefined()) {
+    std::printf("FAIL cover points: bin %s is not defined\n", bin.c_str());
+    ++failed;
+  }
+  const std::string cover_out = plusarg_value(plusargs, "cover_out");
+  if (!cover_out.empty() && !cover.write(cover_out)) {
+    std::printf("FAIL cover points: cannot write %s\n", cover_out.c_str());
     ++failed;
   }
   std::printf("top: %u passed, %u failed\n", passed, failed);

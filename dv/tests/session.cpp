@@ -20,13 +20,18 @@ Session::Session(TestContext& context, const AxiMemoryConfig* config)
       random(context.options.seed * 0x2545f4914f6cdd1dull + 17),
       stimulus(random, {&tb.memory, &expected}, context.options.seed * 0x9e3779b97f4a7c15ull + 5),
       log(context.log),
+      cover(*this),
       context_(context) {
   AxiMemoryConfig chosen = config != nullptr ? *config : default_config();
   chosen.allow_unaligned = context.plusarg_number("allow_unaligned", 0) != 0;
   tb.axi.configure(chosen);
-  tb.axi.observe_reads([this](uint64_t address, unsigned length, unsigned) {
+  tb.axi.observe_reads([this](uint64_t address, unsigned length, unsigned id) {
+    cover.read_issued(address, length, id);
     observe_fetch(address, length);
   });
+  tb.on_apb_done = [this](const ApbTransfer& transfer) { cover.apb_done(transfer); };
+  tb.on_reset = [this] { cover.reset_asserted(); };
+  model.on_complete([this](unsigned, const Descriptor& descriptor) { cover.layer_completed(descriptor); });
   tb.watchdog.set_limit(context.plusarg_number("watchdog", 200000));
 }
 
@@ -167,10 +172,12 @@ bool Session::check(const char* label) {
     log.note("first wrong byte: %s", text);
     write_case(text);
   }
+  cover.checked(log.errors() == errors_before);
   return log.errors() == errors_before;
 }
 
 Session::~Session() {
+  cover.finish();
   // any failure leaves a case file behind, not only a wrong output byte
   if (log.failed() && !case_written_) write_case("none");
 }

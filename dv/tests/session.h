@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "cover_points.h"
 #include "descriptor.h"
 #include "model.h"
 #include "random.h"
@@ -24,6 +25,7 @@ class Session {
   Random random;
   Stimulus stimulus;
   Log& log;
+  CoverTracker cover;
 
   // reset, ring of 2^size_log2 entries, interrupts and ENABLE on
   void start(unsigned size_log2 = 4);

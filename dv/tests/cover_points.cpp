@@ -1,0 +1,407 @@
+#include "cover_points.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "session.h"
+
+namespace kb {
+
+namespace {
+
+const char* const kAbortStates[] = {"idle",   "fetch", "loads", "loads_stores", "compute",
+                                    "stores", "fence", "error_drain", "halted"};
+
+const uint16_t kStallRegisters[] = {reg::kPerfStallEmpty, reg::kPerfStallMiss, reg::kPerfStallWeight,
+                                    reg::kPerfStallHazard};
+const char* const kStallNames[] = {"empty", "miss", "weight", "hazard"};
+
+bool overlaps(const ByteRange& range, uint64_t low, uint64_t high) { return range.low < high && low < range.high; }
+
+uint64_t ceil_div(uint64_t value, uint64_t divisor) { return (value + divisor - 1) / divisor; }
+
+std::string groups_name(unsigned groups) { return std::to_string(groups); }
+
+ReadRegions read_regions(const Descriptor& d) {
+  ReadRegions regions;
+  const uint64_t input_groups = ceil_div(d.in_c, 16);
+  const uint64_t weight_bytes = d.mode() == Opcode::kDepthwise
+                                    ? 16 * input_groups * d.taps()
+                                    : uint64_t{kWeightBlockBytes} * d.output_groups() * d.input_blocks() * d.taps();
+  const uint64_t offset_groups = ceil_div(27 * d.groups(), 32);
+  const uint64_t offset_blocks = d.wgt_int4 ? ceil_div(d.in_c, 32) : input_groups;
+  regions.input = {d.in_base, d.in_base + uint64_t{d.in_w - 1} * d.in_pixel_stride +
+                                  uint64_t{d.in_h - 1} * d.in_row_stride + (input_groups - 1) * d.in_group_stride + 16};
+  regions.weights = {d.wgt_base, d.wgt_base + weight_bytes};
+  regions.parameters = {d.par_base, d.par_base + uint64_t{kParameterBytes} * 32 * d.output_groups()};
+  regions.records = {d.ofs_base, d.ofs_base + uint64_t{d.out_w - 1} * d.ofs_pixel_stride +
+                                     uint64_t{d.out_h - 1} * d.ofs_row_stride +
+                                     uint64_t{kOffsetRecordBytes} * d.groups()};
+  regions.offset_weights = {d.ofs_wgt_base,
+                            d.ofs_wgt_base + uint64_t{kWeightBlockBytes} * offset_groups * offset_blocks * 9};
+  regions.offset_parameters = {d.ofs_par_base, d.ofs_par_base + uint64_t{kParameterBytes} * 32 * offset_groups};
+  const bool deformable = d.mode() == Opcode::kDeformable;
+  regions.memory_offsets = deformable && d.offset_src_mem;
+  regions.fused = deformable && !d.offset_src_mem;
+  return regions;
+}
+
+bool reads_region(const ReadRegions& regions, uint64_t low, uint64_t high) {
+  return overlaps(regions.input, low, high) || overlaps(regions.weights, low, high) ||
+         overlaps(regions.parameters, low, high) || (regions.memory_offsets && overlaps(regions.records, low, high)) ||
+         (regions.fused &&
+          (overlaps(regions.offset_weights, low, high) || overlaps(regions.offset_parameters, low, high)));
+}
+
+}  // namespace
+
+CoverPoints& CoverPoints::instance() {
+  static CoverPoints points;
+  return points;
+}
+
+void CoverPoints::define(const std::string& bin) {
+  names_.push_back(bin);
+  counts_[bin] = 0;
+}
+
+CoverPoints::CoverPoints() {
+  // layer modes and their parameters
+  for (const char* mode : {"convolution", "depthwise", "deformable", "matmul"})
+    define(std::string("layer.mode.") + mode);
+  for (const char* field : {"kernel_h", "kernel_w"})
+    for (unsigned value = 1; value <= 7; ++value) define(std::string("layer.") + field + "." + std::to_string(value));
+  for (const char* field : {"stride_h", "stride_w"})
+    for (unsigned value = 1; value <= 2; ++value) define(std::string("layer.") + field + "." + std::to_string(value));
+  for (const char* field : {"dil_h", "dil_w"})
+    for (unsigned value = 1; value <= 4; ++value) define(std::string("layer.") + field + "." + std::to_string(value));
+  define("layer.depthwise.3x3");
+  define("layer.depthwise.5x5");
+  for (unsigned groups : {1u, 2u, 4u}) define("layer.deformable.groups." + groups_name(groups));
+  define("layer.deformable.mask.on");
+  define("layer.deformable.mask.off");
+  define("layer.deformable.offsets.memory");
+  define("layer.deformable.offsets.fused");
+  for (unsigned groups : {1u, 2u, 4u})
+    for (const char* source : {"memory", "fused"})
+      for (const char* mask : {"mask", "no_mask"})
+        define("layer.deformable.g" + groups_name(groups) + "." + source + "." + mask);
+  for (const char* mode : {"convolution", "matmul", "deformable"})
+    for (const char* width : {"int8", "int4"}) define(std::string("layer.weights.") + mode + "." + width);
+  define("layer.weights.depthwise.int8");
+  for (const char* pool : {"none", "1x2", "2x1", "2x2"}) define(std::string("layer.pool.") + pool);
+  for (unsigned groups : {1u, 2u, 4u}) define("layer.offset_output.groups." + groups_name(groups));
+  define("layer.offset_output.int8");
+  define("layer.offset_output.int4");
+
+  // validity rules, the refused tail and AXI errors by request class
+  for (unsigned code = kErrOpcode; code <= kErrOutputMode; ++code)
+    define(std::string("error.code.") + error_name(code));
+  define("error.tail_range");
+  for (const char* request : {"descriptor_fetch", "activation_load", "weight_load", "parameter_load", "offset_load",
+                              "gather_line"})
+    define(std::string("axi_read_error.") + request);
+  define("axi_write_error.store");
+
+  // abort, reset and the first APB access
+  for (const char* state : kAbortStates) define(std::string("abort.state.") + state);
+  define("abort.reads_outstanding.16");
+  define("reset.mid_traffic");
+  define("apb.setup_in_reset");
+  define("apb.first_cycle_after_reset");
+
+  // what the counters and the read port show
+  for (const char* stall : kStallNames) define(std::string("perf.stall.") + stall);
+  define("axi.reads_in_flight.16");
+}
+
+void CoverPoints::hit(const std::string& bin) {
+  auto found = counts_.find(bin);
+  if (found == counts_.end()) {
+    if (std::find(undefined_.begin(), undefined_.end(), bin) == undefined_.end()) undefined_.push_back(bin);
+    return;
+  }
+  ++found->second;
+}
+
+uint64_t CoverPoints::count(const std::string& bin) const {
+  auto found = counts_.find(bin);
+  return found == counts_.end() ? 0 : found->second;
+}
+
+bool CoverPoints::write(const std::string& path) const {
+  FILE* file = std::fopen(path.c_str(), "w");
+  if (file == nullptr) return false;
+  for (const std::string& name : names_)
+    std::fprintf(file, "%s %llu\n", name.c_str(), static_cast<unsigned long long>(counts_.at(name)));
+  return std::fclose(file) == 0;
+}
+
+void CoverTracker::count_layer(const Descriptor& d) {
+  CoverPoints& points = CoverPoints::instance();
+  const char* width = d.wgt_int4 ? "int4" : "int8";
+  switch (d.mode()) {
+    case Opcode::kConv:
+      points.hit("layer.mode.convolution");
+      points.hit("layer.kernel_h." + std::to_string(d.kernel_h));
+      points.hit("layer.kernel_w." + std::to_string(d.kernel_w));
+      points.hit("layer.stride_h." + std::to_string(d.stride_h));
+      points.hit("layer.stride_w." + std::to_string(d.stride_w));
+      points.hit("layer.dil_h." + std::to_string(d.dil_h));
+      points.hit("layer.dil_w." + std::to_string(d.dil_w));
+      points.hit(std::string("layer.weights.convolution.") + width);
+      if (d.out_offsets) {
+        points.hit("layer.offset_output.groups." + groups_name(d.groups()));
+        points.hit(std::string("layer.offset_output.") + width);
+      }
+      break;
+    case Opcode::kDepthwise:
+      points.hit("layer.mode.depthwise");
+      points.hit("layer.depthwise." + std::to_string(d.kernel_h) + "x" + std::to_string(d.kernel_w));
+      points.hit("layer.weights.depthwise.int8");
+      break;
+    case Opcode::kDeformable: {
+      const std::string source = d.offset_src_mem ? "memory" : "fused";
+      points.hit("layer.mode.deformable");
+      points.hit("layer.deformable.groups." + groups_name(d.groups()));
+      points.hit(std::string("layer.deformable.mask.") + (d.mask_en ? "on" : "off"));
+      points.hit("layer.deformable.offsets." + source);
+      points.hit("layer.deformable.g" + groups_name(d.groups()) + "." + source + (d.mask_en ? ".mask" : ".no_mask"));
+      points.hit(std::string("layer.weights.deformable.") + width);
+      break;
+    }
+    case Opcode::kMatmul:
+      points.hit("layer.mode.matmul");
+      points.hit(std::string("layer.weights.matmul.") + width);
+      break;
+  }
+  if (!d.out_offsets) {
+    static const char* const kPools[] = {"none", "1x2", "2x1", "2x2"};
+    points.hit(std::string("layer.pool.") + kPools[d.pool & 3]);
+  }
+}
+
+bool CoverTracker::ring_address(uint64_t address) const {
+  const uint64_t base = session_.model.ring_base();
+  return address >= base && address < base + uint64_t{kDescriptorBytes} * session_.model.entries();
+}
+
+void CoverTracker::read_issued(uint64_t address, unsigned length, unsigned id) {
+  read_address_[id & 15] = address;
+  const uint64_t last = address + 16ull * (length + 1) - 1;
+  if (ring_address(address) || ring_address(last)) {
+    // the newest entry of the burst, and whether it waits at a fence
+    const uint64_t base = session_.model.ring_base();
+    const uint64_t end = base + uint64_t{kDescriptorBytes} * session_.model.entries() - 1;
+    const uint64_t entry = (std::min(last, end) - base) / kDescriptorBytes * kDescriptorBytes + base;
+    DescriptorWords words;
+    for (unsigned word = 0; word < kDescriptorWords; ++word) words[word] = session_.tb.memory.read32(entry + 4 * word);
+    const Descriptor d = decode(words);
+    fetched_ = true;
+    newest_fenced_ = d.fence && validate(words) == kErrNone;
+    if (newest_fenced_) newest_regions_ = read_regions(d);
+    newest_started_ = false;
+    tensor_read_since_fetch_ = false;
+    return;
+  }
+  tensor_read_since_fetch_ = true;
+  if (newest_fenced_ && reads_region(newest_regions_, address, last + 1)) newest_started_ = true;
+}
+
+// the state of the control sequence that the ports show when the abort write completes
+std::string CoverTracker::classify_abort() const {
+  const AxiMemory& axi = session_.tb.axi;
+  const AxiStatistics& statistics = axi.statistics();
+  const bool error_seen = statistics.read_error_beats + statistics.write_error_bursts > 0;
+  if (session_.model.halted() && error_seen && !axi.idle()) return "error_drain";
+  if (session_.model.halted() && axi.idle() && known_idle_) return "halted";
+
+  const uint16_t in_use = axi.read_ids_in_use();
+  bool ring_reads = false;
+  bool tensor_reads = false;
+  for (unsigned id = 0; id < 16; ++id)
+    if (in_use >> id & 1) (ring_address(read_address_[id]) ? ring_reads : tensor_reads) = true;
+  // a write address issued ahead of its data is not yet a store
+  const bool writes = axi.writes_in_flight() > axi.writes_without_data();
+  const bool port_quiet = !writes && !tensor_reads && !ring_reads;
+  if (tensor_reads) return writes ? "loads_stores" : "loads";
+  if (ring_reads) return writes ? "stores" : "fetch";
+
+  const bool fence_next = fetched_ && newest_fenced_ && !newest_started_;
+  if (fence_next && writes) return "fence";
+  if (writes) return "stores";
+  if (known_idle_ || !(enable_ && rung_)) return port_quiet && axi.idle() ? "idle" : "";
+  if (fence_next) return "fence";
+  if (fetched_ && tensor_read_since_fetch_) return "compute";
+  return "";
+}
+
+void CoverTracker::add_pending(const std::string& bin, bool baseline_now) {
+  for (const Pending& pending : pending_)
+    if (pending.bin == bin) return;
+  pending_.push_back({bin, baseline_now, session_.model.completed()});
+}
+
+void CoverTracker::apb_done(const ApbTransfer& transfer) {
+  CoverPoints& points = CoverPoints::instance();
+  Testbench& tb = session_.tb;
+  if (transfer.aborted) return;
+
+  // setup phase while the block is still in reset, or in its first cycle out of it
+  const uint64_t first_cycle = tb.release_cycle() + 2;
+  if (!session_.log.failed() && transfer.done_cycle > first_cycle) {
+    if (transfer.setup_cycle < first_cycle && transfer.setup_cycle >= tb.release_cycle())
+      points.hit("apb.setup_in_reset");
+    else if (transfer.setup_cycle == first_cycle)
+      points.hit("apb.first_cycle_after_reset");
+  }
+
+  const uint16_t address = transfer.address & 0xffc;
+  if (!transfer.write) {
+    if (address == reg::kStatus && !transfer.slverr) {
+      known_idle_ = (transfer.read_data & (reg::kStatusBusy | reg::kStatusAborting)) == 0;
+      if (known_idle_) rung_ = false;
+    }
+    for (unsigned index = 0; index < 4; ++index)
+      if (address == kStallRegisters[index] && !transfer.slverr && transfer.read_data != 0)
+        points.hit(std::string("perf.stall.") + kStallNames[index]);
+    return;
+  }
+  if (transfer.slverr) return;
+  if (address == reg::kRingTail) {
+    rung_ = true;
+    if (enable_) known_idle_ = false;
+  } else if (address == reg::kRingBaseLo || address == reg::kRingBaseHi || address == reg::kRingSize) {
+    rung_ = false;
+  } else if (address == reg::kCtrl && (transfer.strobe & 1)) {
+    const bool was_enabled = enable_;
+    enable_ = transfer.data & reg::kCtrlEnable;
+    if (transfer.data & reg::kCtrlErrClr) ++error_epoch_;
+    if (transfer.data & reg::kCtrlAbort) {
+      const std::string state = classify_abort();
+      if (state.empty()) {
+        session_.log.note("cover: abort in no defined state");
+      } else {
+        session_.log.note("cover: abort in state %s with %u reads outstanding", state.c_str(),
+                          tb.axi.reads_in_flight());
+        add_pending("abort.state." + state, false);
+      }
+      if (tb.axi.reads_in_flight() == 16) add_pending("abort.reads_outstanding.16", false);
+    }
+    if (enable_ && !was_enabled && rung_) known_idle_ = false;
+    if (transfer.data & reg::kCtrlErrClr && enable_ && rung_) known_idle_ = false;
+  }
+}
+
+void CoverTracker::reset_asserted() {
+  ++error_epoch_;
+  fetched_ = false;
+  enable_ = false;
+  rung_ = false;
+  known_idle_ = true;
+  if (!session_.tb.axi.idle()) add_pending("reset.mid_traffic", true);
+}
+
+std::string CoverTracker::classify_read_error(const Descriptor& d, unsigned index) const {
+  const std::vector<ByteRange> ranges = session_.model.error_ranges(false);
+  const uint64_t entry = session_.model.ring_base() + uint64_t{kDescriptorBytes} * index;
+  const ReadRegions regions = read_regions(d);
+  const bool deformable = d.mode() == Opcode::kDeformable;
+  for (const ByteRange& range : ranges) {
+    if (range.low < entry + kDescriptorBytes && entry < range.high) return "descriptor_fetch";
+    if (overlaps(regions.weights, range.low, range.high) ||
+        (regions.fused && overlaps(regions.offset_weights, range.low, range.high)))
+      return "weight_load";
+    if (overlaps(regions.parameters, range.low, range.high) ||
+        (regions.fused && overlaps(regions.offset_parameters, range.low, range.high)))
+      return "parameter_load";
+    if (regions.memory_offsets && overlaps(regions.records, range.low, range.high)) return "offset_load";
+    if (!overlaps(regions.input, range.low, range.high)) continue;
+    if (!deformable) return "activation_load";
+
+    // an input pixel outside the window of every tile is read only as a gather line
+    const uint64_t offset = range.low - d.in_base;
+    const uint64_t within_group = offset % d.in_group_stride;
+    const int x = static_cast<int>(within_group % d.in_row_stride / d.in_pixel_stride);
+    const int y = static_cast<int>(within_group / d.in_row_stride);
+    unsigned window_w = 0;
+    unsigned window_h = 0;
+    tile_window(d, &window_w, &window_h);
+    bool in_window = false;
+    for (unsigned ty = 0; ty < d.out_h; ty += d.tile_h)
+      for (unsigned tx = 0; tx < d.out_w; tx += d.tile_w) {
+        const int left = static_cast<int>(tx * d.stride_w) - static_cast<int>(d.pad_left + d.margin);
+        const int top = static_cast<int>(ty * d.stride_h) - static_cast<int>(d.pad_top + d.margin);
+        if (x >= left && x < left + static_cast<int>(window_w) && y >= top && y < top + static_cast<int>(window_h))
+          in_window = true;
+      }
+    return in_window ? "activation_load" : "gather_line";
+  }
+  return "";
+}
+
+// the recorded error, once registers and memory agree with the model
+void CoverTracker::record_error() {
+  const Model& model = session_.model;
+  const unsigned code = model.read(reg::kErrCode);
+  const unsigned index = model.read(reg::kErrIndex);
+  if (code == 0) return;
+  if (code == recorded_code_ && index == recorded_index_ && error_epoch_ == recorded_epoch_) return;
+  recorded_code_ = code;
+  recorded_index_ = index;
+  recorded_epoch_ = error_epoch_;
+
+  std::string bin;
+  if (code == kErrTailRange) {
+    bin = "error.tail_range";
+  } else if (code == kErrAxiWrite) {
+    bin = "axi_write_error.store";
+  } else if (code == kErrAxiRead) {
+    DescriptorWords words;
+    const uint64_t address = model.ring_base() + uint64_t{kDescriptorBytes} * index;
+    for (unsigned word = 0; word < kDescriptorWords; ++word)
+      words[word] = session_.expected.read32(address + 4 * word);
+    const std::string request = classify_read_error(decode(words), index);
+    if (!request.empty()) bin = "axi_read_error." + request;
+  } else {
+    bin = std::string("error.code.") + error_name(code);
+  }
+  if (bin.empty()) {
+    session_.log.note("cover: read error at descriptor %u in no request class", index);
+    return;
+  }
+  add_pending(bin, true);
+}
+
+void CoverTracker::checked(bool passed) {
+  const std::vector<Descriptor> completed = std::move(completed_);
+  completed_.clear();
+  if (!passed || session_.log.failed()) return;
+  for (const Descriptor& d : completed) count_layer(d);
+  record_error();
+
+  // an event counts once a layer after it has completed and matched, with the block not halted
+  const unsigned now = session_.model.completed();
+  std::vector<Pending> waiting;
+  for (Pending& pending : pending_) {
+    if (!pending.baseline_set) {
+      pending.baseline_set = true;
+      pending.completed_at = now;
+      waiting.push_back(pending);
+    } else if (now > pending.completed_at && !session_.model.halted()) {
+      CoverPoints::instance().hit(pending.bin);
+    } else {
+      waiting.push_back(pending);
+    }
+  }
+  pending_ = waiting;
+}
+
+void CoverTracker::finish() {
+  if (session_.log.failed()) return;
+  if (session_.tb.axi.statistics().max_reads_in_flight == 16) CoverPoints::instance().hit("axi.reads_in_flight.16");
+  for (const Pending& pending : pending_)
+    session_.log.note("cover: %s seen but no layer completed after it", pending.bin.c_str());
+}
+
+}  // namespace kb
