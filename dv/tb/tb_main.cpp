@@ -137,6 +137,7 @@ int main(int argc, char** argv) {
     context.options.trace_file = context.plusarg("trace");
     std::printf("test %s seed %" PRIu64 "\n", test->name.c_str(), context.options.seed);
     std::fflush(stdout);
+    kb::CoverPoints::instance().begin_test(test->name);
     kb::SamplerMonitor::instance().begin(&context.log);
     try {
       test->body(context);
@@ -179,6 +180,11 @@ int main(int argc, char** argv) {
   const std::string cover_out = plusarg_value(plusargs, "cover_out");
   if (!cover_out.empty() && !cover.write(cover_out)) {
     std::printf("FAIL cover points: cannot write %s\n", cover_out.c_str());
+    ++failed;
+  }
+  const std::string cover_tests = plusarg_value(plusargs, "cover_tests");
+  if (!cover_tests.empty() && !cover.write_tests(cover_tests)) {
+    std::printf("FAIL cover points: cannot write %s\n", cover_tests.c_str());
     ++failed;
   }
   std::printf("top: %u passed, %u failed\n", passed, failed);

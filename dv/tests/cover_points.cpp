@@ -122,6 +122,21 @@ void CoverPoints::hit(const std::string& bin) {
     return;
   }
   ++found->second;
+  std::vector<std::string>& tests = tests_[bin];
+  if (std::find(tests.begin(), tests.end(), test_) == tests.end()) tests.push_back(test_);
+}
+
+bool CoverPoints::write_tests(const std::string& path) const {
+  FILE* file = std::fopen(path.c_str(), "w");
+  if (file == nullptr) return false;
+  for (const std::string& name : names_) {
+    std::string tests;
+    auto found = tests_.find(name);
+    if (found != tests_.end())
+      for (const std::string& test : found->second) tests += (tests.empty() ? "" : ",") + test;
+    std::fprintf(file, "%s %s\n", name.c_str(), tests.empty() ? "-" : tests.c_str());
+  }
+  return std::fclose(file) == 0;
 }
 
 uint64_t CoverPoints::count(const std::string& bin) const {

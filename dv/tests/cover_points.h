@@ -18,6 +18,8 @@ class CoverPoints {
  public:
   static CoverPoints& instance();
 
+  // the test now running, named against the bins it hits
+  void begin_test(const std::string& name) { test_ = name; }
   void hit(const std::string& bin);
   const std::vector<std::string>& bins() const { return names_; }
   uint64_t count(const std::string& bin) const;
@@ -26,6 +28,8 @@ class CoverPoints {
 
   // one line per defined bin, zero counts included
   bool write(const std::string& path) const;
+  // one line per defined bin with the tests that hit it, or a dash
+  bool write_tests(const std::string& path) const;
 
  private:
   CoverPoints();
@@ -33,6 +37,8 @@ class CoverPoints {
 
   std::vector<std::string> names_;
   std::map<std::string, uint64_t> counts_;
+  std::map<std::string, std::vector<std::string>> tests_;
+  std::string test_;
   std::vector<std::string> undefined_;
 };
 
