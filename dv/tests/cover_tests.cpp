@@ -1,4 +1,5 @@
 #include <cinttypes>
+#include <functional>
 
 #include "common.h"
 
