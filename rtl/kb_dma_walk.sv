@@ -150,7 +150,10 @@ module kb_dma_walk
             iter_state_q <= IterIdle;
           end
         end
+        // unreachable, the four states fill the encoding
+        // verilator coverage_off
         default: iter_state_q <= IterIdle;
+        // verilator coverage_on
       endcase
     end
   end
@@ -306,6 +309,8 @@ module kb_dma_walk
     end
   end
 
+  // every call has a constant index, so the case is folded and its counters never run
+  // verilator coverage_off
   function automatic logic [IdxW-1:0] box_count(input int dim);
     unique case (dim)
       0: return box_q.count0;
@@ -314,6 +319,7 @@ module kb_dma_walk
       default: return box_q.count3;
     endcase
   endfunction
+  // verilator coverage_on
 
   // each level keeps its next address ready, so a step only picks a register
   assign stride[0] = box_q.stride0;

@@ -38,6 +38,8 @@ module kb_mac_column
     return count;
   endfunction
 
+  // runs at elaboration only, for Levels
+  // verilator coverage_off
   function automatic int unsigned levels_for(int unsigned operands);
     int unsigned count;
     int unsigned levels;
@@ -49,6 +51,7 @@ module kb_mac_column
     end
     return levels;
   endfunction
+  // verilator coverage_on
 
   localparam int unsigned Levels = levels_for(Operands);
 

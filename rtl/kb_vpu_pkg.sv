@@ -43,6 +43,9 @@ package kb_vpu_pkg;
 
   typedef logic [PlaceCount-1:0][LaneCount-1:0][OffsetW-1:0] kb_vpu_offsets_t;
 
+  // table functions below run at elaboration only, for the localparams
+  // verilator coverage_off
+
   // first byte of output channel k in its pixel's records
   function automatic int channel_byte(input int k);
     int j;
@@ -138,6 +141,8 @@ package kb_vpu_pkg;
     return offsets;
   endfunction
 
+  // verilator coverage_on
+
   localparam logic [PhaseCount-1:0][$bits(kb_vpu_phase_t)-1:0] PhaseTable = phase_table();
   localparam kb_vpu_offsets_t LaneOffsets = lane_offsets();
 
@@ -180,6 +185,8 @@ package kb_vpu_pkg;
     return count;
   endfunction
 
+  // runs at elaboration only, for ProductLevels
+  // verilator coverage_off
   function automatic int unsigned product_levels();
     int unsigned levels;
     levels = 0;
@@ -190,6 +197,7 @@ package kb_vpu_pkg;
     end
     return levels;
   endfunction
+  // verilator coverage_on
 
   localparam int unsigned ProductLevels = product_levels();
 
