@@ -28,7 +28,7 @@ class Failures:
         self.messages.append(message)
 
 
-def expand_list(path, seen=None):
+def expand_list(path):
     """Source files of a file list, nested lists followed."""
     if not os.path.isfile(path):
         raise FileNotFoundError(path)
@@ -40,7 +40,7 @@ def expand_list(path, seen=None):
     take_list = False
     for word in words:
         if take_list:
-            files.extend(expand_list(word, seen))
+            files.extend(expand_list(word))
             take_list = False
         elif word in ("-f", "-F"):
             take_list = True
@@ -190,16 +190,14 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def code_table(points, design_files, unit_of, unit_order, failures):
+def code_table(points, design_files, unit_of, failures):
     """Covered and total lines and branches by file."""
     design = set(design_files)
     lines = {name: {} for name in design_files}
     branches = {name: {} for name in design_files}
-    types = set()
     for keys, count in points:
         name = os.path.normpath(keys.get("f", ""))
         kind = keys.get("t", "")
-        types.add(kind)
         if name not in design or kind not in ("line", "branch"):
             continue
         where = (keys.get("l"), keys.get("n"), keys.get("o"))
@@ -363,7 +361,7 @@ def main():
         failures.add("no coverage points")
 
     # lines and branches
-    per_file, per_unit, line_counts, branch_counts = code_table(points, design_files, unit_of, unit_order, failures)
+    per_file, per_unit, line_counts, branch_counts = code_table(points, design_files, unit_of, failures)
     exclusions = find_exclusions(design_files, failures)
     report.append("Line and branch coverage of the design, merged over %d runs of %d tests"
                   % (len(files), len(args.tests)))
