@@ -43,7 +43,7 @@ Targets not yet met or measured
    * - Equivalence of the whole block
      - ``make eq`` was last run unit by unit on that earlier revision. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes.
    * - CI time of about ten minutes
-     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each.
+     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each. The coverage counters of the Verilator tests add to this, and a clean clone has not been timed with them. On four tests of ``test-top`` they raised the run's CPU time from 29.4 s to 69.6 s (2.4 times), and they make the generated C++ of ``kb_top`` about 15% larger. ``test-top`` runs its tests one after another, so on eight cores its longer run can take CI past 30 minutes.
    * - Synthesized netlist in simulation
      - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
 
@@ -70,3 +70,5 @@ Known weaknesses
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Drains and the miss engine
      - During an abort or error drain the gather buffer does not stop allocating on its own, and relies on the DMA to issue no new line read.
+   * - Depthwise weight chunks that start at an odd block
+     - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
