@@ -18,7 +18,7 @@ Features not yet built
    * - Feature
      - Reason
    * - Coverage and formal stages of CI
-     - Every unit now runs at the top level, so CI is due to add line and branch coverage (90%) and formal proofs of ordering, ownership and progress. Neither stage is declared yet, and ``make coverage`` and ``make formal`` fail with that message.
+     - ``make coverage`` reports line and branch coverage and the test plan's cover points from the counts that ``make test`` leaves, but it is not yet a stage of ``make ci``. The formal proofs of ordering, ownership and progress are not declared yet, and ``make formal`` fails with that message.
 
 Targets not yet met or measured
 -------------------------------
@@ -42,7 +42,7 @@ Targets not yet met or measured
    * - Equivalence of the whole block
      - ``make eq`` was last run unit by unit on that earlier revision. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes.
    * - CI time of about ten minutes
-     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each.
+     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each. The coverage counters of the Verilator tests add to this, and a clean clone has not been timed with them. On four tests of ``test-top`` they raised the run's CPU time from 29.4 s to 69.6 s (2.4 times), and they make the generated C++ of ``kb_top`` about 15% larger. ``test-top`` runs its tests one after another, so on eight cores its longer run can take CI past 30 minutes.
    * - Synthesized netlist in simulation
      - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
 
@@ -65,3 +65,5 @@ Known weaknesses
      - 60.6% utilization (``perf_matmul``). The sample queue is empty in 10,602 of 27,042 cycles (``PERF_STALL_EMPTY``), in gaps of 540 to 1,044 cycles while input is loaded: the 512-column input is split into two slices and reloaded for each output-channel group, and a one-row matrix uses only half of the scratchpad banks. This is a limit of the slice scheme for long rows.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
+   * - Depthwise weight chunks that start at an odd block
+     - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
