@@ -80,11 +80,16 @@ module kb_dma_walk
   logic          [  AxiAddrW-1:0] pos_q;
   logic          [ RunBytesW-1:0] left_q;
   logic                           first_q;
-  logic signed   [   RunBytesW:0] before_last_q;
   logic          [ RunBytesW-1:0] left_page_q;
   logic signed   [   RunBytesW:0] before_page_q;
   logic          [       PageW:0] to_page_q;
   logic          [     BeatW-1:0] past_last;
+  logic                           run_final_q;
+  logic                           in_last_elem_q;
+  logic          [     BeatW-1:0] past_last_q;
+  logic          [       PageW:0] run_to_page;
+  logic                           run_final_next;
+  logic                           run_in_last_elem;
   logic          [      IdxW-1:0] elem_q;
   logic          [     BeatW-1:0] skip_q;
   logic                           tail_q;
@@ -343,14 +348,18 @@ module kb_dma_walk
   // splitter at page boundaries
   assign unused_run = ^split_run_q;
   assign out_free = !out_valid_q || burst_ready_i;
-  // The page room and the distance to the last element come from flops, to keep this path
-  // short. A burst that is not the run's last ends at the page, so the counts that follow it
-  // are kept ready, one page room lower, in left_page_q and before_page_q.
-  assign run_final = split_run_q.empty || (left_q <= RunBytesW'(to_page_q));
+  // The page room, the distance to the last element and the compares on them come from flops,
+  // because the emit decision that they feed enables every register of the burst. A burst that
+  // is not the run's last ends at the page, so the counts that follow it are kept ready, one
+  // page room lower, in left_page_q and before_page_q, and the compares are made on those.
+  assign run_final = run_final_q;
   assign burst_bytes = run_final ? left_q : RunBytesW'(to_page_q);
-  assign past_last = BeatW'(to_page_q) - BeatW'(before_last_q);
+  assign past_last = past_last_q;
   assign beat_span = (RunBytesW + 2)'(pos_q[BeatW-1:0]) + (RunBytesW + 2)'(burst_bytes) - 1'b1;
-  assign in_last_elem = (before_last_q <= $signed((RunBytesW + 1)'(to_page_q)));
+  assign in_last_elem = in_last_elem_q;
+  assign run_to_page = (PageW + 1)'(PageBytes) - {1'b0, run_q.addr[PageW-1:0]};
+  assign run_final_next = run_q.empty || (run_q.bytes <= RunBytesW'(run_to_page));
+  assign run_in_last_elem = (run_q.last_start <= RunBytesW'(run_to_page));
   assign need_div = Elements && !run_final && !in_last_elem;
 
   always_comb begin
@@ -416,8 +425,10 @@ module kb_dma_walk
       pos_q <= run_q.addr;
       left_q <= run_q.bytes;
       first_q <= 1'b1;
-      before_last_q <= $signed({1'b0, run_q.last_start});
-      to_page_q <= (PageW + 1)'(PageBytes) - {1'b0, run_q.addr[PageW-1:0]};
+      to_page_q <= run_to_page;
+      run_final_q <= run_final_next;
+      in_last_elem_q <= run_in_last_elem;
+      past_last_q <= BeatW'(run_to_page) - BeatW'(run_q.last_start);
       left_page_q <= run_q.bytes + RunBytesW'(run_q.addr[PageW-1:0]) - RunBytesW'(PageBytes);
       before_page_q <= $signed(
           {1'b0, run_q.last_start} + (RunBytesW + 1)'(run_q.addr[PageW-1:0])
@@ -431,10 +442,12 @@ module kb_dma_walk
       pos_q <= {pos_q[AxiAddrW-1:PageW] + 1'b1, PageW'(0)};
       left_q <= left_page_q;
       first_q <= 1'b0;
-      before_last_q <= before_page_q;
       left_page_q <= left_page_q - RunBytesW'(PageBytes);
       before_page_q <= before_page_q - $signed((RunBytesW + 1)'(PageBytes));
       to_page_q <= (PageW + 1)'(PageBytes);
+      run_final_q <= split_run_q.empty || (left_page_q <= RunBytesW'(PageBytes));
+      in_last_elem_q <= (before_page_q <= $signed((RunBytesW + 1)'(PageBytes)));
+      past_last_q <= BeatW'(PageBytes) - BeatW'(before_page_q);
       elem_q <= elem_next;
       skip_q <= skip_next;
       tail_q <= head_needed;

@@ -18,6 +18,7 @@ rtl/chk/kb_acc_hazard_chk.sv
 rtl/chk/kb_vpu_chk.sv
 rtl/chk/kb_dma_chk.sv
 rtl/chk/kb_dma_rd_ctx_chk.sv
+rtl/chk/kb_dma_walk_chk.sv
 rtl/chk/kb_host_if_bind.sv
 rtl/chk/kb_cmd_proc_bind.sv
 rtl/chk/kb_cmd_fetch_bind.sv
@@ -37,3 +38,4 @@ rtl/chk/kb_acc_hazard_bind.sv
 rtl/chk/kb_vpu_bind.sv
 rtl/chk/kb_dma_bind.sv
 rtl/chk/kb_dma_rd_ctx_bind.sv
+rtl/chk/kb_dma_walk_bind.sv

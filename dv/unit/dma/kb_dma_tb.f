@@ -12,5 +12,7 @@ rtl/kb_dma.sv
 dv/unit/dma/kb_dma_ref_pkg.sv
 rtl/chk/kb_dma_chk.sv
 rtl/chk/kb_dma_rd_ctx_chk.sv
+rtl/chk/kb_dma_walk_chk.sv
 rtl/chk/kb_dma_bind.sv
 rtl/chk/kb_dma_rd_ctx_bind.sv
+rtl/chk/kb_dma_walk_bind.sv
