@@ -53,6 +53,8 @@ module kb_dma_walk
   logic                           contiguous_body_q;
   logic                           contiguous_tail_q;
   logic          [  AxiAddrW-1:0] level_step_q      [Dims];
+  logic          [  AxiAddrW-1:0] step_base         [Dims];
+  logic          [  AxiAddrW-1:0] step_next         [Dims];
   logic          [          31:0] stride            [Dims];
   logic          [     SizeW-1:0] run_elem_size;
   logic          [     SizeW-1:0] run_last_size;
@@ -286,14 +288,27 @@ module kb_dma_walk
   assign step_any   = step_q.any;
   assign step_dim   = step_q.dim;
 
+  // One adder a level serves the steps and, in the priming cycle, the first stride from the
+  // base, so that no add sits behind the setup's load of the base.
+  always_comb begin
+    for (int d = 0; d < Dims; d++) begin
+      step_base[d] = (iter_state_q == IterPrime) ? level_step_q[d] : level_step_q[step_dim];
+      step_next[d] = kb_dma_add_stride(step_base[d], stride[d]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (iter_state_q == IterSetup) begin
       for (int d = 0; d < Dims; d++) begin
         index_q[d] <= '0;
         level_addr_q[d] <= box_q.base;
-        level_step_q[d] <= box_q.base + AxiAddrW'(stride[d]);
+        level_step_q[d] <= box_q.base;
         at_last_q[d] <= (box_count(d) == IdxW'(1));
         single_q[d] <= (box_count(d) == IdxW'(1));
+      end
+    end else if (iter_state_q == IterPrime) begin
+      for (int d = 0; d < Dims; d++) begin
+        level_step_q[d] <= step_next[d];
       end
     end else if (run_step && step_any) begin
       at_last_q <= at_last_next;
@@ -301,11 +316,11 @@ module kb_dma_walk
         if (d < int'(step_dim)) begin
           index_q[d] <= '0;
           level_addr_q[d] <= level_step_q[step_dim];
-          level_step_q[d] <= kb_dma_add_stride(level_step_q[step_dim], stride[d]);
+          level_step_q[d] <= step_next[d];
         end else if (d == int'(step_dim)) begin
           index_q[d] <= index_q[d] + 1'b1;
           level_addr_q[d] <= level_step_q[step_dim];
-          level_step_q[d] <= kb_dma_add_stride(level_step_q[step_dim], stride[d]);
+          level_step_q[d] <= step_next[d];
         end
       end
     end
