@@ -30,12 +30,14 @@ Targets not yet met or measured
    * - Target
      - Status
    * - Timing at 2.5 ns in synthesis of the whole design
-     - Missed. The worst setup slack is -201 ps with an ideal clock and +2 ps by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
+     - Missed. The worst setup slack is -160.6 ps with an ideal clock and -25 ps by the synthesis layout estimate (``make synth``), and every one of the 20 worst endpoints lies in ``kb_cmd_proc`` or ``kb_gather``. The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
 
        - the walker's tile base-address adds in ``kb_cmd_tile`` (-201 ps, ``in_base_q``), after two attempts (registered steps, a three-input add). They were then rebuilt so that every add takes its operands from flops, one add per cycle across the tile setup states, and the walker's chunk plan is registered when a slice starts. ``make synth`` on that revision met the clock by the layout estimate (+17 ps, against -53 ps before), and its worst ideal-clock paths in ``kb_cmd_proc`` (-213 ps, ``in_row_q``) are plain 40-bit adds between flops, which synthesis builds no faster than the estimate requires;
        - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
        - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
-       - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
+       - the gather's miss-engine product (-140.7 ps, ``u_miss/product_q1``, from ``u_agen/u_deform/valid_q4``).
+
+     The accumulator's write data and the DMA's context write, which failed before, now pass (+216.5 ps and, for the whole DMA, +105.3 ps). The write data drives the same pin of four bank macros, and synthesis now builds that buffer tree itself. The context table is written a cycle after the read grant, and the DMA walker keeps its page compares in flops. Synthesis gives the same netlist for the same revision, but every edit redraws the whole design, so a path near zero can move by about 150 ps between revisions (``tools/README.rst``).
    * - Layout of ``kb_gather``
      - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block
