@@ -200,8 +200,9 @@ def main():
     if abs(worst[0][0] - float(slack.group(1))) > 0.01:
         sys.exit("synth_report: the worst endpoint (%.4f ps) is not the worst slack (%s ps)"
                  % (worst[0][0], slack.group(1)))
+    # a top without instances, such as a leaf unit laid out alone, has an empty section
     unit_rows = endpoints(section(log, "unit-paths"))
-    if not unit_rows:
+    if rows and not unit_rows:
         sys.exit("synth_report: no endpoints by unit in the log")
     summary = unit_summary(unit_rows)
     with open(args.timing, "w") as report:
