@@ -32,10 +32,8 @@ Targets not yet met or measured
    * - Timing at 2.5 ns in synthesis of the whole design
      - Missed. The worst setup slack is -160.6 ps with an ideal clock and -25 ps by the synthesis layout estimate (``make synth``), and every one of the 20 worst endpoints lies in ``kb_cmd_proc`` or ``kb_gather``. The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
 
-       - the walker's tile base-address adds in ``kb_cmd_tile`` (-201 ps, ``in_base_q``), after two attempts (registered steps, a three-input add). They were then rebuilt so that every add takes its operands from flops, one add per cycle across the tile setup states, and the walker's chunk plan is registered when a slice starts. ``make synth`` on that revision met the clock by the layout estimate (+17 ps, against -53 ps before), and its worst ideal-clock paths in ``kb_cmd_proc`` (-213 ps, ``in_row_q``) are plain 40-bit adds between flops, which synthesis builds no faster than the estimate requires;
-       - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
-       - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
-       - the gather's miss-engine product (-140.7 ps, ``u_miss/product_q1``, from ``u_agen/u_deform/valid_q4``).
+       - the walker's address adds in ``kb_cmd_proc``. After two attempts on the tile base (registered steps, a three-input add), the tile's adds were rebuilt so that each takes its operands from flops, one add per cycle across the tile setup states, and the chunk plan is registered when a slice starts. The padding terms of the input base are registered a state ahead, because synthesis folds a select after the subtract back into its operand. ``make synth`` then gives -97 ps at worst in the unit (``col_pad_q``), and the other negative paths there (-95 to -39 ps) are also 40-bit adds between flops, which synthesis builds as ripple chains. Splitting each of them over two cycles is the next step and was not done;
+       - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle.
 
      The accumulator's write data and the DMA's context write, which failed before, now pass (+216.5 ps and, for the whole DMA, +105.3 ps). The write data drives the same pin of four bank macros, and synthesis now builds that buffer tree itself. The context table is written a cycle after the read grant, and the DMA walker keeps its page compares in flops. Synthesis gives the same netlist for the same revision, but every edit redraws the whole design, so a path near zero can move by about 150 ps between revisions (``tools/README.rst``).
    * - Layout of ``kb_gather``
@@ -70,5 +68,3 @@ Known weaknesses
      - The offset group of a step is counted from the slice's first channel group. No top-level test runs a deformable layer whose window needs more than one slice.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
-   * - Drains and the miss engine
-     - During an abort or error drain the gather buffer does not stop allocating on its own, and relies on the DMA to issue no new line read.
