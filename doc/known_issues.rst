@@ -30,12 +30,12 @@ Targets not yet met or measured
    * - Target
      - Status
    * - Timing at 2.5 ns in synthesis of the whole design
-     - Missed. The worst setup slack is -160.6 ps with an ideal clock and -25 ps by the synthesis layout estimate (``make synth``), and every one of the 20 worst endpoints lies in ``kb_cmd_proc`` or ``kb_gather``. The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
+     - Missed. The worst setup slack is -120.0 ps with an ideal clock and +100 ps by the synthesis layout estimate (``make synth``), and every one of the 20 worst endpoints lies in ``kb_cmd_proc``, ``kb_gather`` or ``kb_tile_seq``. The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
 
        - the walker's address adds in ``kb_cmd_proc``. After two attempts on the tile base (registered steps, a three-input add), the tile's adds were rebuilt so that each takes its operands from flops, one add per cycle across the tile setup states, and the chunk plan is registered when a slice starts. The padding terms of the input base are registered a state ahead, because synthesis folds a select after the subtract back into its operand. ``make synth`` then gives -97 ps at worst in the unit (``col_pad_q``), and the other negative paths there (-95 to -39 ps) are also 40-bit adds between flops, which synthesis builds as ripple chains. Splitting each of them over two cycles is the next step and was not done;
        - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle.
 
-     The accumulator's write data and the DMA's context write, which failed before, now pass (+216.5 ps and, for the whole DMA, +105.3 ps). The write data drives the same pin of four bank macros, and synthesis now builds that buffer tree itself. The context table is written a cycle after the read grant, and the DMA walker keeps its page compares in flops. Synthesis gives the same netlist for the same revision, but every edit redraws the whole design, so a path near zero can move by about 150 ps between revisions (``tools/README.rst``).
+     The accumulator's write data and the DMA's context write, which failed before, now pass (+288.0 ps and, for the whole DMA, +57.1 ps). The write data drives the same pin of four bank macros, and synthesis now builds that buffer tree itself. The context table is written a cycle after the read grant, and the DMA walker keeps its page compares in flops. Synthesis gives the same netlist for the same revision, but every edit redraws the whole design, so a path near zero can move by about 150 ps between revisions (``tools/README.rst``).
    * - Layout of ``kb_gather``
      - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block

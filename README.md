@@ -42,9 +42,9 @@ What runs end to end today, from descriptor fetch to the last write response, an
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
 | MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
 | Six fenced 1 x 1 and matrix-multiply layers on 8 to 32 pixels | 1,658 cycles per layer, 25.1% utilization; decode 309 cycles for the first layer and hidden for the others | | `make test-top-long` (`perf_head_chain`) |
-| Standard-cell and macro area | 50,070 µm² of standard cells, 87,205 µm² of SRAM and register-file macros | | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 14.1% (7,100 µm² of 50,265 µm²) | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | -201 ps with an ideal clock, +2 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
+| Standard-cell and macro area | 50,255 µm² of standard cells (366,645 cells), 89,407 µm² of SRAM and register-file macros | | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 14.1% (7,093 µm² of 50,255 µm²) | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | -120 ps with an ideal clock, +100 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
 | Layout, unit by unit | 11 of 12 units routed clean and proved equal to their RTL on a revision before the deformable path was wired in; not rerun since (see the known issues) | every block clean | `make pnr-<unit>` and `make eq` (see `syn/README.rst`) |
 | Mutants | 30 drawn, 30 killed, none waived | every mutant killed or waived, at most two waivers | `make mutants` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states | | `make model` |
