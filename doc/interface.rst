@@ -203,7 +203,7 @@ The memory side must be reset together with the block. The block does not track 
 APB4 port
 ~~~~~~~~~
 
-The port is an APB4 completer with 32-bit data. Every access completes without wait states: ``apb_pready_o`` is high in every access phase once the block is out of reset. A transfer whose setup phase falls in reset, so that its access phase is under way when the block leaves reset, gets one wait state: ``apb_pready_o`` rises in the second cycle after the block leaves reset. A transfer whose setup phase is in the first cycle after the block leaves reset has no wait state. A write takes effect at the end of its access phase, so the next transfer sees it. ``apb_pstrb_i`` selects the bytes written, ``apb_pprot_i`` is ignored, and only the low 12 address bits are decoded. Registers are word aligned, and the two low address bits are ignored.
+The port is an APB4 completer with 32-bit data. Every access completes without wait states: ``apb_pready_o`` is high in every access phase once the block is out of reset. A transfer whose setup phase falls in reset, so that its access phase is under way when the block leaves reset, gets one wait state: ``apb_pready_o`` rises in the second cycle after the block leaves reset. A transfer whose setup phase is in the first cycle after the block leaves reset has no wait state. A write takes effect at the end of its access phase, so the next transfer sees it. The read data and the decision to refuse an access are taken in the setup phase. ``apb_pstrb_i`` selects the bytes written, ``apb_pprot_i`` is ignored, and only the low 12 address bits are decoded. Registers are word aligned, and the two low address bits are ignored.
 
 ``apb_pslverr_o`` is high in the access phase of an access that is refused. A refused write changes nothing, except that a refused ``RING_TAIL`` write records an error as described below. A refused read returns zero. The refused accesses are:
 
@@ -768,7 +768,7 @@ Errors
    * - ``RING_TAIL`` write at or beyond the entry count
      - The write is refused with ``apb_pslverr_o``, ``RING_TAIL`` keeps its value, code 0x30 is recorded with ``ERR_INDEX`` set to the refused value and ``INT_STATUS.ERROR`` is set. The block does not halt.
 
-Writing 1 to ``CTRL.ERR_CLR`` clears ``STATUS.HALTED``, ``ERR_CODE`` and ``ERR_INDEX``. It does not clear ``INT_STATUS.ERROR``. Processing then resumes at ``RING_HEAD``, so an invalid descriptor is fetched and checked again. Software can instead write ``RING_SIZE`` or the ring base, while the block is not busy, to start a new ring. An ``ERR_CLR`` while not halted only clears ``ERR_CODE`` and ``ERR_INDEX``.
+Writing 1 to ``CTRL.ERR_CLR`` clears ``STATUS.HALTED``, ``ERR_CODE`` and ``ERR_INDEX``. It does not clear ``INT_STATUS.ERROR``. Processing then resumes at ``RING_HEAD``, so an invalid descriptor is fetched and checked again. Software can also write ``RING_SIZE`` or the ring base while the block is not busy, to set up a new ring. Such a write does not clear ``STATUS.HALTED``, so the new ring starts only after ``ERR_CLR``. An ``ERR_CLR`` while not halted only clears ``ERR_CODE`` and ``ERR_INDEX``.
 
 The output memory of a descriptor that did not complete is undefined, within the bytes of its output tensor.
 
@@ -777,7 +777,7 @@ Abort
 
 Writing 1 to ``CTRL.ABORT`` sets ``STATUS.ABORTING``. The block issues no new request (a request whose ``axi_arvalid_o`` or ``axi_awvalid_o`` rises later than two cycles after the write's access phase is an error, and a request already presented completes its handshake), takes every outstanding read and discards its data, completes every issued write burst with strobes off for data not yet produced, and takes every write response. It then clears all engines, queues and buffers, sets ``RING_TAIL`` equal to ``RING_HEAD``, clears ``STATUS.ABORTING`` and sets ``INT_STATUS.ABORTED``. ``RING_HEAD`` stays at the oldest descriptor that had not completed. Descriptors that completed before the abort are not affected.
 
-An abort while the block is idle completes in a few cycles with the same register effects. An abort during an error drain completes with that drain, and the error stays recorded and the block stays halted. An abort while halted clears nothing of the error state. Further ``ABORT`` writes while ``STATUS.ABORTING`` is set have no effect.
+An abort while the block is idle completes in a few cycles with the same register effects. An abort during an error drain completes with that drain, and the error stays recorded and the block stays halted. An abort while halted clears nothing of the error state. Further ``ABORT`` writes while ``STATUS.ABORTING`` is set have no effect, except one in the cycle in which the drain finishes, which starts a second drain (see `Concurrent requests`_).
 
 Concurrent requests
 -------------------
@@ -806,6 +806,8 @@ Concurrent requests
      - The abort wins, and ``RING_TAIL`` is set equal to ``RING_HEAD``.
    * - A new error in the same cycle as an ``ERR_CLR`` write
      - The error is recorded.
+   * - A refused ``RING_TAIL`` write whose access phase is the last cycle of an error drain
+     - The write is refused and records nothing. The error of the drain is recorded.
    * - ``ABORT`` and ``ERR_CLR`` written together while halted
      - Both act. The error state clears and the abort runs.
    * - An abort request in the cycle a drain finishes
@@ -820,7 +822,7 @@ Performance
 
 ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
 
-The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase or after the failing AXI response, until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
+The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, or from the cycle after an invalid descriptor reaches the point where it would start, until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
 
 The stall counters split the counted cycles in which no sample left the sample queue, the point after which every step reaches the array four cycles later. In each such cycle exactly one counter advances, chosen in this order: ``PERF_STALL_EMPTY`` when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding, ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_MAC`` counts a step of the array when the cycle in which its sample left the queue was counted, so it can still advance in the first four cycles of a drain and after the last counted cycle of a layer.
 
