@@ -1,0 +1,32 @@
+FORMAL_DIR = $(BUILD)/formal
+FORMAL_GEN = $(FORMAL_DIR)/gen
+FORMAL_PROCS ?= 2
+
+# $(call kb_formal_shrink,SOURCE,TARGET,FROM,TO): a copy of a package with one constant
+# made smaller, which fails when the constant is no longer found
+define kb_formal_shrink
+$(FORMAL_GEN)/$(2): $(1)
+	@mkdir -p $(FORMAL_GEN)
+	@grep -q '$(3)' $(1) || { echo "FAIL formal: '$(3)' not found in $(1)"; false; }
+	@sed 's/$(3)/$(4)/' $(1) > $$@
+endef
+
+# $(eval $(call kb_formal_job,NAME,SBY_FILE,TASKS,GENERATED_FILES))
+define kb_formal_job
+FORMAL_TARGETS += formal-$(1)
+.PHONY: formal-$(1)
+formal-$(1): $(4)
+	@mkdir -p $(BUILD)/logs $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/$(1) $(addprefix $(FORMAL_DIR)/$(1)_,$(3))
+	@echo "proof formal-$(1)"
+	@command -v sby > /dev/null || { echo "FAIL formal-$(1): sby not found"; false; }
+	@cd $(FORMAL_DIR) && KB_ROOT=$(CURDIR) KB_GEN=$(abspath $(FORMAL_GEN)) \
+	  sby -f -j $(FORMAL_PROCS) --prefix $(1) $(CURDIR)/dv/formal/$(2) $(3) > $(1).log 2>&1 || true
+	@python3 dv/formal/report.py --job formal-$(1) --prefix $(FORMAL_DIR)/$(1) --tasks $(3) \
+	  | tee $(BUILD)/logs/formal-$(1).log
+endef
+
+$(eval $(call kb_formal_shrink,rtl/lib/kb_ram_macro_pkg.sv,kb_ram_macro_pkg.sv,FlopBitsMax = 4096;,FlopBitsMax = 8;))
+
+$(eval $(call kb_formal_job,fifo,fifo.sby,flops_3 flops_4 ram_4,$(FORMAL_GEN)/kb_ram_macro_pkg.sv))
+$(eval $(call kb_formal_job,acc_hazard,acc_hazard.sby,shipped,))
