@@ -30,3 +30,4 @@ $(eval $(call kb_formal_shrink,rtl/lib/kb_ram_macro_pkg.sv,kb_ram_macro_pkg.sv,F
 
 $(eval $(call kb_formal_job,fifo,fifo.sby,flops_3 flops_4 ram_4,$(FORMAL_GEN)/kb_ram_macro_pkg.sv))
 $(eval $(call kb_formal_job,acc_hazard,acc_hazard.sby,shipped,))
+$(eval $(call kb_formal_job,ram,ram.sby,flops_5 flops_8,))
