@@ -2,13 +2,11 @@ FORMAL_DIR = $(BUILD)/formal
 FORMAL_GEN = $(FORMAL_DIR)/gen
 FORMAL_PROCS ?= 2
 
-# $(call kb_formal_shrink,SOURCE,TARGET,FROM,TO): a copy of a package with one constant
-# made smaller, which fails when the constant is no longer found
+# $(eval $(call kb_formal_shrink,SOURCE,TARGET,CHANGES)): a copy of a package with constants
+# made smaller, each change written 'OLD=>NEW', which fails when OLD is not found once
 define kb_formal_shrink
-$(FORMAL_GEN)/$(2): $(1)
-	@mkdir -p $(FORMAL_GEN)
-	@grep -q '$(3)' $(1) || { echo "FAIL formal: '$(3)' not found in $(1)"; false; }
-	@sed 's/$(3)/$(4)/' $(1) > $$@
+$(FORMAL_GEN)/$(2): $(1) dv/formal/shrink.py
+	@python3 dv/formal/shrink.py $(1) $$@ $(3)
 endef
 
 # $(eval $(call kb_formal_job,NAME,SBY_FILE,TASKS,GENERATED_FILES))
@@ -26,8 +24,11 @@ formal-$(1): $(4)
 	  | tee $(BUILD)/logs/formal-$(1).log
 endef
 
-$(eval $(call kb_formal_shrink,rtl/lib/kb_ram_macro_pkg.sv,kb_ram_macro_pkg.sv,FlopBitsMax = 4096;,FlopBitsMax = 8;))
+$(eval $(call kb_formal_shrink,rtl/lib/kb_ram_macro_pkg.sv,kb_ram_macro_pkg.sv,'FlopBitsMax = 4096;=>FlopBitsMax = 8;'))
+$(eval $(call kb_formal_shrink,rtl/kb_pkg.sv,kb_pkg.sv,'AxiIdW = 4;=>AxiIdW = 2;' 'AxiReadIds = 16;=>AxiReadIds = 4;'))
+$(eval $(call kb_formal_shrink,rtl/kb_dma_pkg.sv,kb_dma_pkg.sv,'BulkIdsMax = 12;=>BulkIdsMax = 3;'))
 
 $(eval $(call kb_formal_job,fifo,fifo.sby,flops_3 flops_4 ram_4,$(FORMAL_GEN)/kb_ram_macro_pkg.sv))
 $(eval $(call kb_formal_job,acc_hazard,acc_hazard.sby,shipped,))
 $(eval $(call kb_formal_job,ram,ram.sby,flops_5 flops_8,))
+$(eval $(call kb_formal_job,dma_rd,dma_rd.sby,ids_4,$(FORMAL_GEN)/kb_pkg.sv $(FORMAL_GEN)/kb_dma_pkg.sv))

@@ -63,12 +63,16 @@ def report(job, task, workdir):
             seconds = found.group(1)
     mode, depth, engine = read_options(workdir)
     rows = property_rows(workdir, task)
-    if not rows:
+    prep = workdir / "model" / "design_prep.il"
+    names = set(rows)
+    if prep.is_file():
+        names |= set(re.findall(r"^\s*cell \$assert \\(\S+)", prep.read_text(), re.M))
+    if not names:
         print(f"FAIL {job}.{task}: {status}, no property status, see {workdir}/logfile.txt")
         return 0, 0, 1
     proved = bounded = failed = 0
-    for name in sorted(rows):
-        row = rows[name]
+    for name in sorted(names):
+        row = rows.get(name, {"status": "UNKNOWN"})
         if status == "PASS" and row["status"] in ("PASS", "UNKNOWN"):
             verdict = method_of(mode, depth, engine)
             if mode == "prove":
