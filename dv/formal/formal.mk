@@ -26,9 +26,13 @@ endef
 
 $(eval $(call kb_formal_shrink,rtl/lib/kb_ram_macro_pkg.sv,kb_ram_macro_pkg.sv,'FlopBitsMax = 4096;=>FlopBitsMax = 8;'))
 $(eval $(call kb_formal_shrink,rtl/kb_pkg.sv,kb_pkg.sv,'AxiIdW = 4;=>AxiIdW = 2;' 'AxiReadIds = 16;=>AxiReadIds = 4;'))
+$(eval $(call kb_formal_shrink,rtl/kb_pkg.sv,kb_pkg_gather.sv,'AxiAddrW = 40;=>AxiAddrW = 20;'))
+$(eval $(call kb_formal_shrink,rtl/kb_gather_pkg.sv,kb_gather_pkg.sv,'MissSlots = 32;=>MissSlots = 4;' 'SlotW = 5;=>SlotW = 2;' 'PoolEntries = 32;=>PoolEntries = 4;' 'EntryW = 5;=>EntryW = 2;' 'LineTagW = 6;=>LineTagW = 3;' 'UserW = 6;=>UserW = 3;'))
 $(eval $(call kb_formal_shrink,rtl/kb_dma_pkg.sv,kb_dma_pkg.sv,'BulkIdsMax = 12;=>BulkIdsMax = 3;'))
 
 $(eval $(call kb_formal_job,fifo,fifo.sby,flops_3 flops_4 ram_4,$(FORMAL_GEN)/kb_ram_macro_pkg.sv))
 $(eval $(call kb_formal_job,acc_hazard,acc_hazard.sby,shipped,))
 $(eval $(call kb_formal_job,ram,ram.sby,flops_5 flops_8,))
 $(eval $(call kb_formal_job,dma_rd,dma_rd.sby,ids_4,$(FORMAL_GEN)/kb_pkg.sv $(FORMAL_GEN)/kb_dma_pkg.sv))
+$(eval $(call kb_formal_job,gather_miss,gather_miss.sby,slots_4,$(FORMAL_GEN)/kb_pkg_gather.sv $(FORMAL_GEN)/kb_gather_pkg.sv))
+$(eval $(call kb_formal_job,cmd_sched,cmd_sched.sby,shipped,))

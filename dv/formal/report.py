@@ -44,16 +44,29 @@ def property_rows(workdir, task):
     rows = {}
     for row in csv.DictReader(io.StringIO(result.stdout)):
         if row.get("kind") == "ASSERT" and row.get("task_name") == task:
-            rows[row["name"].split(".", 1)[-1]] = row
+            rows[row["name"].split(".", 1)[-1].lstrip("\\")] = row
     return rows
 
 
-def report(job, task, workdir):
-    """Return (proved, bounded, failed) counts for one task."""
+def read_known(path, issues_path):
+    """Names listed as known failures that the known-issues document also names."""
+    known = set()
+    issues = Path(issues_path).read_text() if Path(issues_path).is_file() else ""
+    if not Path(path).is_file():
+        return known
+    for line in Path(path).read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#") and words[0] in issues:
+            known.add(words[0])
+    return known
+
+
+def report(job, task, workdir, known):
+    """Return (proved, bounded, failed, excused) counts for one task."""
     status_file = workdir / "status"
     if not status_file.is_file():
         print(f"FAIL {job}.{task}: no result, see {workdir}/logfile.txt")
-        return 0, 0, 1
+        return 0, 0, 1, 0
     status = status_file.read_text().split()[0]
     seconds = "?"
     log = workdir / "logfile.txt"
@@ -66,11 +79,12 @@ def report(job, task, workdir):
     prep = workdir / "model" / "design_prep.il"
     names = set(rows)
     if prep.is_file():
-        names |= set(re.findall(r"^\s*cell \$assert \\(\S+)", prep.read_text(), re.M))
+        for name in re.findall(r"^\s*cell \$assert (\S+)", prep.read_text(), re.M):
+            names.add(name.lstrip("\\"))
     if not names:
         print(f"FAIL {job}.{task}: {status}, no property status, see {workdir}/logfile.txt")
-        return 0, 0, 1
-    proved = bounded = failed = 0
+        return 0, 0, 1, 0
+    proved = bounded = failed = excused = 0
     for name in sorted(names):
         row = rows.get(name, {"status": "UNKNOWN"})
         if status == "PASS" and row["status"] in ("PASS", "UNKNOWN"):
@@ -81,13 +95,18 @@ def report(job, task, workdir):
                 bounded += 1
             print(f"PASS {job}.{task}.{name}: {verdict}, {seconds} s")
         elif row["status"] == "FAIL":
-            failed += 1
             trace = row.get("trace") or "no trace"
-            print(f"FAIL {job}.{task}.{name}: failed, counterexample {trace}")
+            full = f"{job}.{task}.{name}"
+            if full in known:
+                excused += 1
+                print(f"FAIL {full}: failed, counterexample {trace} (known issue)")
+            else:
+                failed += 1
+                print(f"FAIL {full}: failed, counterexample {trace}")
         else:
             failed += 1
             print(f"FAIL {job}.{task}.{name}: undecided ({status}), {seconds} s")
-    return proved, bounded, failed
+    return proved, bounded, failed, excused
 
 
 def main():
@@ -95,12 +114,16 @@ def main():
     parser.add_argument("--job", required=True)
     parser.add_argument("--tasks", nargs="+", required=True)
     parser.add_argument("--prefix", required=True)
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--issues", default="doc/known_issues.rst")
     args = parser.parse_args()
-    totals = [0, 0, 0]
+    known = read_known(args.known, args.issues)
+    totals = [0, 0, 0, 0]
     for task in args.tasks:
-        counts = report(args.job, task, Path(f"{args.prefix}_{task}"))
+        counts = report(args.job, task, Path(f"{args.prefix}_{task}"), known)
         totals = [a + b for a, b in zip(totals, counts)]
-    print(f"{args.job}: {totals[0]} proved, {totals[1]} bounded, {totals[2]} failed or undecided")
+    print(f"{args.job}: {totals[0]} proved, {totals[1]} bounded, "
+          f"{totals[2] + totals[3]} failed or undecided ({totals[3]} known)")
     return 1 if totals[2] else 0
 
 

@@ -1,0 +1,381 @@
+module fv_cmd_sched
+  import kb_pkg::*;
+  import kb_cmd_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic          [            3:0] host_cmd_ring_size_log2_i,
+    input kb_host_cmd_t                    host_cmd_pulse_i,
+    input logic                            walk_sched_start_i,
+    input logic                            walk_sched_irq_en_i,
+    input logic                            walk_sched_error_i,
+    input kb_err_e                         walk_sched_error_code_i,
+    input logic          [LoadClasses-1:0] walk_sched_load_valid_i,
+    input kb_load_t                        walk_sched_load_i,
+    input logic                            walk_sched_compute_valid_i,
+    input kb_compute_t                     walk_sched_compute_i,
+    input logic                            walk_sched_post_valid_i,
+    input kb_post_t                        walk_sched_post_i,
+    input logic                            walk_sched_store_valid_i,
+    input kb_cmd_store_t                   walk_sched_store_i,
+    input logic                            walk_busy_i,
+    input logic                            fetch_busy_i,
+    input logic                            cmd_dma_desc_valid_i,
+    input logic                            cmd_dma_desc_ready_i,
+    input logic          [LoadClasses-1:0] cmd_dma_load_ready_i,
+    input logic                            cmd_dma_store_ready_i,
+    input logic                            cmd_seq_compute_ready_i,
+    input logic                            cmd_vpu_post_ready_i,
+    input kb_events_t                      unit_cmd_events_i,
+    input logic                            dma_cmd_error_i,
+    input logic                            dma_cmd_error_write_i,
+    input logic                            dma_cmd_idle_i
+);
+
+  typedef struct packed {
+    logic writing;
+    logic filled;
+    logic held;
+  } token_t;
+
+  kb_cmd_status_t                   cmd_host_status;
+  logic           [LoadClasses-1:0] sched_walk_load_ready;
+  logic                             sched_walk_compute_ready;
+  logic                             sched_walk_post_ready;
+  logic                             sched_walk_store_ready;
+  logic                             sched_walk_run;
+  logic                             sched_walk_idle;
+  logic                             sched_walk_room;
+  logic           [   RingIdxW-1:0] sched_fetch_head;
+  logic           [LoadClasses-1:0] cmd_dma_load_valid;
+  kb_load_t       [LoadClasses-1:0] cmd_dma_load;
+  logic                             cmd_dma_store_valid;
+  kb_store_t                        cmd_dma_store;
+  logic                             cmd_seq_compute_valid;
+  kb_compute_t                      cmd_seq_compute;
+  logic                             cmd_vpu_post_valid;
+  kb_post_t                         cmd_vpu_post;
+  logic                             cmd_all_abort;
+  logic                             cmd_all_clear;
+
+  logic                             init_q = 1'b1;
+  token_t         [            1:0] a_q;
+  token_t         [            1:0] w_q;
+  token_t         [            1:0] p_q;
+  token_t         [            1:0] c_q;
+  token_t                           o_q;
+  token_t         [            1:0] a_d;
+  token_t         [            1:0] w_d;
+  token_t         [            1:0] p_d;
+  token_t         [            1:0] c_d;
+  token_t                           o_d;
+  logic           [            1:0] c_open_q;
+  logic                             o_open_q;
+  logic                             compute_push;
+  logic                             post_push;
+  logic           [            1:0] compute_writes;
+  logic                             post_writes_o;
+  logic                             c_free_half_q;
+  logic                             c_free_first_q;
+  logic                             p_free_half_q;
+  logic                             p_free_first_q;
+
+  logic           [LoadClasses-1:0] load_fire;
+  logic                             compute_fire;
+  logic                             post_fire;
+  kb_load_t       [LoadClasses-1:0] load;
+  kb_compute_t                      compute;
+  kb_post_t                         post;
+  logic                             load_ofs;
+  logic                             post_o_write;
+  logic                             o_writers_race;
+  logic                             c_free_target;
+  logic                             p_free_target;
+
+  kb_cmd_sched u_dut (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .host_cmd_ring_size_log2_i (host_cmd_ring_size_log2_i),
+      .host_cmd_pulse_i          (host_cmd_pulse_i),
+      .cmd_host_status_o         (cmd_host_status),
+      .walk_sched_start_i        (walk_sched_start_i),
+      .walk_sched_irq_en_i       (walk_sched_irq_en_i),
+      .walk_sched_error_i        (walk_sched_error_i),
+      .walk_sched_error_code_i   (walk_sched_error_code_i),
+      .walk_sched_load_valid_i   (walk_sched_load_valid_i),
+      .walk_sched_load_i         (walk_sched_load_i),
+      .sched_walk_load_ready_o   (sched_walk_load_ready),
+      .walk_sched_compute_valid_i(walk_sched_compute_valid_i),
+      .walk_sched_compute_i      (walk_sched_compute_i),
+      .sched_walk_compute_ready_o(sched_walk_compute_ready),
+      .walk_sched_post_valid_i   (walk_sched_post_valid_i),
+      .walk_sched_post_i         (walk_sched_post_i),
+      .sched_walk_post_ready_o   (sched_walk_post_ready),
+      .walk_sched_store_valid_i  (walk_sched_store_valid_i),
+      .walk_sched_store_i        (walk_sched_store_i),
+      .sched_walk_store_ready_o  (sched_walk_store_ready),
+      .sched_walk_run_o          (sched_walk_run),
+      .sched_walk_idle_o         (sched_walk_idle),
+      .sched_walk_room_o         (sched_walk_room),
+      .walk_busy_i               (walk_busy_i),
+      .sched_fetch_head_o        (sched_fetch_head),
+      .fetch_busy_i              (fetch_busy_i),
+      .cmd_dma_desc_valid_i      (cmd_dma_desc_valid_i),
+      .cmd_dma_desc_ready_i      (cmd_dma_desc_ready_i),
+      .cmd_dma_load_valid_o      (cmd_dma_load_valid),
+      .cmd_dma_load_o            (cmd_dma_load),
+      .cmd_dma_load_ready_i      (cmd_dma_load_ready_i),
+      .cmd_dma_store_valid_o     (cmd_dma_store_valid),
+      .cmd_dma_store_o           (cmd_dma_store),
+      .cmd_dma_store_ready_i     (cmd_dma_store_ready_i),
+      .cmd_seq_compute_valid_o   (cmd_seq_compute_valid),
+      .cmd_seq_compute_o         (cmd_seq_compute),
+      .cmd_seq_compute_ready_i   (cmd_seq_compute_ready_i),
+      .cmd_vpu_post_valid_o      (cmd_vpu_post_valid),
+      .cmd_vpu_post_o            (cmd_vpu_post),
+      .cmd_vpu_post_ready_i      (cmd_vpu_post_ready_i),
+      .unit_cmd_events_i         (unit_cmd_events_i),
+      .dma_cmd_error_i           (dma_cmd_error_i),
+      .dma_cmd_error_write_i     (dma_cmd_error_write_i),
+      .dma_cmd_idle_i            (dma_cmd_idle_i),
+      .cmd_all_abort_o           (cmd_all_abort),
+      .cmd_all_clear_o           (cmd_all_clear)
+  );
+
+  assign load_fire = cmd_dma_load_valid & cmd_dma_load_ready_i;
+  assign compute_fire = cmd_seq_compute_valid && cmd_seq_compute_ready_i;
+  assign post_fire = cmd_vpu_post_valid && cmd_vpu_post_ready_i;
+  assign load = cmd_dma_load;
+  assign compute = cmd_seq_compute;
+  assign post = cmd_vpu_post;
+  assign load_ofs = (load[LoadPof].map.dst == DstOfs);
+  assign post_o_write = post.offsets_mode && !post.offsets_store;
+  assign o_writers_race = load_fire[LoadPof] && load_ofs && post_fire && post_o_write;
+  assign c_free_target = u_dut.c_free_expect.both ? unit_cmd_events_i.c_free_buffer
+      : u_dut.c_free_expect.buffer;
+  assign p_free_target = u_dut.p_expect.both ? unit_cmd_events_i.p_free_buffer
+      : u_dut.p_expect.buffer;
+
+  // writer chains in program order: a first writer opens a buffer, its last writer closes it
+  assign compute_push = walk_sched_compute_valid_i && sched_walk_compute_ready;
+  assign post_push = walk_sched_post_valid_i && sched_walk_post_ready;
+  assign compute_writes = walk_sched_compute_i.pair ? 2'b11
+      : (2'b01 << walk_sched_compute_i.c_buffer);
+  assign post_writes_o = walk_sched_post_i.offsets_mode && !walk_sched_post_i.offsets_store;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_open_q <= '0;
+      o_open_q <= 1'b0;
+    end else if (cmd_all_clear) begin
+      c_open_q <= '0;
+      o_open_q <= 1'b0;
+    end else begin
+      if (compute_push) begin
+        c_open_q <= walk_sched_compute_i.c_last ? (c_open_q & ~compute_writes)
+            : (c_open_q | compute_writes);
+      end
+      if (post_push && post_writes_o) begin
+        o_open_q <= !walk_sched_post_i.o_last;
+      end
+    end
+  end
+
+  // reset in the first cycle
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // Engines report only work they were given, in program order, and the two halves of
+  // a POST over both buffers free different buffers. After a clear, engines hold nothing.
+  // The walker marks the last offset reader only in the deformable phase, and starts every
+  // chain of writers of a buffer with a first writer after the last writer of the one before.
+  always_comb begin
+    assume (rst_ni == !init_q);
+    if (!init_q) begin
+      assume (!compute_push || (walk_sched_compute_i.c_first ? ((c_open_q & compute_writes) == '0)
+          : ((c_open_q & compute_writes) == compute_writes)));
+      assume (!(post_push && post_writes_o) || (walk_sched_post_i.o_first ? !o_open_q : o_open_q));
+`ifndef FV_O_RACE
+      assume (!o_writers_race);
+`endif
+      assume (!walk_sched_compute_valid_i || !walk_sched_compute_i.o_last
+          || walk_sched_compute_i.deform_phase);
+      for (int k = 0; k < LoadClasses; k++) begin
+        assume (!unit_cmd_events_i.load_done[k] || u_dut.load_expect_valid[k]);
+      end
+      assume (!unit_cmd_events_i.a_free || u_dut.a_expect_valid);
+      assume (!unit_cmd_events_i.w_free || u_dut.w_expect_valid);
+      assume (!unit_cmd_events_i.c_ready || u_dut.c_ready_expect_valid);
+      assume (!unit_cmd_events_i.c_free || u_dut.c_free_expect_valid);
+      assume (!unit_cmd_events_i.p_free || u_dut.p_expect_valid);
+      assume (!unit_cmd_events_i.o_ready || u_dut.o_ready_expect_valid);
+      assume (!unit_cmd_events_i.o_free || u_dut.o_free_expect_valid);
+      assume (!unit_cmd_events_i.store_done || u_dut.store_expect_valid);
+      assume (!(unit_cmd_events_i.c_free && u_dut.c_free_expect.both && c_free_half_q)
+          || (unit_cmd_events_i.c_free_buffer != c_free_first_q));
+      assume (!(unit_cmd_events_i.p_free && u_dut.p_expect.both && p_free_half_q)
+          || (unit_cmd_events_i.p_free_buffer != p_free_first_q));
+      assume (!cmd_all_clear || (unit_cmd_events_i == '0));
+    end
+  end
+
+  // reference tokens: a writer in flight, data complete, readers holding it
+  always_comb begin
+    a_d = a_q;
+    w_d = w_q;
+    p_d = p_q;
+    c_d = c_q;
+    o_d = o_q;
+
+    // completions
+    if (unit_cmd_events_i.load_done[LoadAct]) begin
+      a_d[u_dut.load_expect[LoadAct].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    end
+    if (unit_cmd_events_i.load_done[LoadWgt]) begin
+      w_d[u_dut.load_expect[LoadWgt].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    end
+    if (unit_cmd_events_i.load_done[LoadPof] && u_dut.load_expect[LoadPof].ofs) begin
+      o_d = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    end else if (unit_cmd_events_i.load_done[LoadPof]) begin
+      p_d[u_dut.load_expect[LoadPof].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    end
+    if (unit_cmd_events_i.a_free) begin
+      a_d[u_dut.a_expect_buffer] = '0;
+    end
+    if (unit_cmd_events_i.w_free) begin
+      w_d[u_dut.w_expect_buffer] = '0;
+    end
+    if (unit_cmd_events_i.c_ready) begin
+      c_d[u_dut.c_ready_buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    end
+    if (unit_cmd_events_i.c_free) begin
+      c_d[c_free_target] = '0;
+    end
+    if (unit_cmd_events_i.p_free) begin
+      p_d[p_free_target] = '0;
+    end
+    if (unit_cmd_events_i.o_ready) begin
+      o_d = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    end
+    if (unit_cmd_events_i.o_free) begin
+      o_d = '0;
+    end
+
+    // dispatches
+    if (load_fire[LoadAct]) begin
+      a_d[load[LoadAct].map.buffer].writing = 1'b1;
+    end
+    if (load_fire[LoadWgt]) begin
+      w_d[load[LoadWgt].map.buffer].writing = 1'b1;
+    end
+    if (load_fire[LoadPof] && load_ofs) begin
+      o_d.writing = 1'b1;
+    end else if (load_fire[LoadPof]) begin
+      p_d[load[LoadPof].map.buffer].writing = 1'b1;
+    end
+    if (compute_fire) begin
+      a_d[compute.a_buffer].held = 1'b1;
+      w_d[compute.w_buffer].held = 1'b1;
+      if (compute.pair) begin
+        c_d[0].writing = 1'b1;
+        c_d[1].writing = 1'b1;
+      end else begin
+        c_d[compute.c_buffer].writing = 1'b1;
+      end
+      if (compute.deform_phase) begin
+        o_d.held = 1'b1;
+      end
+    end
+    if (post_fire) begin
+      c_d[post.c_buffer].held = 1'b1;
+      p_d[post.p_buffer].held = 1'b1;
+      if (post.c_both) begin
+        c_d[0].held = 1'b1;
+        c_d[1].held = 1'b1;
+        p_d[0].held = 1'b1;
+        p_d[1].held = 1'b1;
+      end
+      if (post_o_write) begin
+        o_d.writing = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_q <= '0;
+      w_q <= '0;
+      p_q <= '0;
+      c_q <= '0;
+      o_q <= '0;
+      c_free_half_q <= 1'b0;
+      p_free_half_q <= 1'b0;
+    end else if (cmd_all_clear) begin
+      a_q <= '0;
+      w_q <= '0;
+      p_q <= '0;
+      c_q <= '0;
+      o_q <= '0;
+      c_free_half_q <= 1'b0;
+      p_free_half_q <= 1'b0;
+    end else begin
+      a_q <= a_d;
+      w_q <= w_d;
+      p_q <= p_d;
+      c_q <= c_d;
+      o_q <= o_d;
+      if (unit_cmd_events_i.c_free && u_dut.c_free_expect.both) begin
+        c_free_half_q  <= !c_free_half_q;
+        c_free_first_q <= unit_cmd_events_i.c_free_buffer;
+      end
+      if (unit_cmd_events_i.p_free && u_dut.p_expect.both) begin
+        p_free_half_q  <= !p_free_half_q;
+        p_free_first_q <= unit_cmd_events_i.p_free_buffer;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      // a buffer is read only after the load or the writer that fills it has completed
+      a_compute_reads_filled :
+      assert (!compute_fire || (a_q[compute.a_buffer].filled && !a_q[compute.a_buffer].writing
+          && w_q[compute.w_buffer].filled && !w_q[compute.w_buffer].writing
+          && (!compute.deform_phase || (o_q.filled && !o_q.writing))));
+      a_post_reads_filled :
+      assert (!post_fire || (c_q[post.c_buffer].filled && !c_q[post.c_buffer].writing
+          && p_q[post.p_buffer].filled && !p_q[post.p_buffer].writing && (!post.c_both
+          || (c_q[0].filled && c_q[1].filled && !c_q[0].writing && !c_q[1].writing
+          && p_q[0].filled && p_q[1].filled && !p_q[0].writing && !p_q[1].writing))));
+
+      // one writer of the offset buffer at a time
+      a_one_o_writer : assert (!o_writers_race);
+
+      // a first writer finds the buffer empty and held by no reader
+      a_load_a_free : assert (!load_fire[LoadAct] || (a_q[load[LoadAct].map.buffer] == '0));
+      a_load_w_free : assert (!load_fire[LoadWgt] || (w_q[load[LoadWgt].map.buffer] == '0));
+      a_load_p_free :
+      assert (!load_fire[LoadPof] || (load_ofs ? (o_q == '0) : (p_q[load[LoadPof].map.buffer] == '0)));
+      a_compute_c_free :
+      assert (!(compute_fire && compute.c_first) || (compute.pair ? (c_q == '0)
+          : (c_q[compute.c_buffer] == '0)));
+      a_compute_c_unread :
+      assert (!compute_fire || (compute.pair ? (!c_q[0].held && !c_q[1].held && !c_q[0].filled
+          && !c_q[1].filled) : (!c_q[compute.c_buffer].held && !c_q[compute.c_buffer].filled)));
+      a_post_o_free :
+      assert (!(post_fire && post_o_write) || (!o_q.held && !o_q.filled
+          && (!post.o_first || (o_q == '0))));
+
+      // every token is freed once, by the reader that holds it
+      a_free_a_held : assert (!unit_cmd_events_i.a_free || a_q[u_dut.a_expect_buffer].held);
+      a_free_w_held : assert (!unit_cmd_events_i.w_free || w_q[u_dut.w_expect_buffer].held);
+      a_free_c_held : assert (!unit_cmd_events_i.c_free || c_q[c_free_target].held);
+      a_free_p_held : assert (!unit_cmd_events_i.p_free || p_q[p_free_target].held);
+      a_free_o_held : assert (!unit_cmd_events_i.o_free || o_q.held);
+      a_ready_c_writing : assert (!unit_cmd_events_i.c_ready || c_q[u_dut.c_ready_buffer].writing);
+      a_ready_o_writing : assert (!unit_cmd_events_i.o_ready || o_q.writing);
+    end
+  end
+
+endmodule
