@@ -8,6 +8,7 @@ module kb_fifo_chk #(
     input logic              clr_i,
     input logic              in_valid_i,
     input logic              in_ready_o,
+    input logic [ Width-1:0] in_data_i,
     input logic              out_valid_o,
     input logic              out_ready_i,
     input logic [ Width-1:0] out_data_o,
@@ -67,5 +68,36 @@ module kb_fifo_chk #(
 
   c_push_pop_full :
   cover property (count_o == CountW'(Depth) && pop ##1 push);
+
+  // every word pushed leaves once, in order
+  logic        [Width-1:0] model_q     [$];
+  logic        [Width-1:0] model_head;
+  int unsigned             model_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_q.delete();
+    end else if (clr_i) begin
+      model_q.delete();
+    end else begin
+      if (pop && (model_q.size() != 0)) begin
+        void'(model_q.pop_front());
+      end
+      if (push) begin
+        model_q.push_back(in_data_i);
+      end
+    end
+  end
+
+  always_comb begin
+    model_count = model_q.size();
+    model_head  = (model_q.size() != 0) ? model_q[0] : '0;
+  end
+
+  a_count_matches_model :
+  assert property (int'(count_o) == model_count);
+
+  a_pop_in_order :
+  assert property (pop && !clr_i |-> model_count != 0 && out_data_o === model_head);
 
 endmodule
