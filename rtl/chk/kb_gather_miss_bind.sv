@@ -42,5 +42,10 @@ bind kb_gather_miss kb_gather_miss_chk u_kb_gather_miss_chk (
     .slot_valid_q              (slot_valid_q),
     .slot_q                    (slot_q),
     .head_slot                 (head_slot),
-    .request_space             (request_space)
+    .request_space             (request_space),
+    .alloc_key                 (alloc_q3.line.key),
+    .alloc_need                (alloc_q3.line.need),
+    .arrived_q                 (arrived_q),
+    .beat_entry                (beat_entry),
+    .beat_pixel                (beat_pixel)
 );

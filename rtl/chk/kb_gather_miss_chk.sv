@@ -3,50 +3,55 @@ module kb_gather_miss_chk
   import kb_gather_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                                      clk_i,
-    input logic                                                      rst_ni,
-    input logic                                                      cmd_all_clear_i,
-    input logic                                                      agen_gather_sample_valid_i,
-    input kb_sample_t                                                agen_gather_sample_i,
-    input logic                                                      agen_gather_sample_ready_o,
-    input logic                                                      miss_queue_sample_valid_o,
-    input kb_sample_t                                                miss_queue_sample_o,
-    input logic                                                      miss_queue_sample_ready_i,
-    input logic                                                      queue_miss_head_hit_i,
-    input logic          [    SlotW-1:0]                             queue_miss_head_slot_i,
-    input logic                                                      miss_queue_head_ready_o,
-    input logic                                                      queue_miss_pop_i,
-    input logic                                                      gather_dma_line_valid_o,
-    input logic          [ AxiAddrW-1:0]                             gather_dma_line_addr_o,
-    input logic                                                      gather_dma_line_beats_o,
-    input logic          [ LineTagW-1:0]                             gather_dma_line_tag_o,
-    input logic                                                      gather_dma_line_ready_i,
-    input logic                                                      dma_gather_line_valid_i,
-    input logic          [ LineTagW-1:0]                             dma_gather_line_tag_i,
-    input logic                                                      dma_gather_line_beat_i,
-    input kb_line_key_t  [LinePools-1:0][PoolEntries-1:0]            key_q,
-    input logic          [LinePools-1:0][PoolEntries-1:0][UserW-1:0] users_q,
-    input logic          [LinePools-1:0][PoolEntries-1:0]            held,
-    input logic          [LinePools-1:0]                             line_alloc,
-    input logic          [LinePools-1:0]                             line_merge,
-    input logic          [LinePools-1:0]                             line_release,
-    input logic          [LinePools-1:0][     EntryW-1:0]            free_entry,
-    input logic          [LinePools-1:0]                             bypass,
-    input logic          [LinePools-1:0]                             entry_live,
-    input logic          [LinePools-1:0]                             alloc_matched,
-    input logic          [LinePools-1:0][     EntryW-1:0]            alloc_match,
-    input logic                                                      alloc_fire,
-    input logic                                                      alloc_miss,
-    input logic                                                      free_slot_any,
-    input logic          [LinePools-1:0]                             free_entry_any,
-    input logic          [LinePools-1:0]                             new_line,
-    input logic                                                      valid_q2,
-    input logic                                                      valid_q3,
-    input logic                                                      free_q3,
-    input logic          [MissSlots-1:0]                             slot_valid_q,
-    input kb_miss_slot_t [MissSlots-1:0]                             slot_q,
-    input kb_miss_slot_t                                             head_slot,
-    input logic          [LinePools-1:0]                             request_space
+    input logic clk_i,
+    input logic rst_ni,
+    input logic cmd_all_clear_i,
+    input logic agen_gather_sample_valid_i,
+    input kb_sample_t agen_gather_sample_i,
+    input logic agen_gather_sample_ready_o,
+    input logic miss_queue_sample_valid_o,
+    input kb_sample_t miss_queue_sample_o,
+    input logic miss_queue_sample_ready_i,
+    input logic queue_miss_head_hit_i,
+    input logic [SlotW-1:0] queue_miss_head_slot_i,
+    input logic miss_queue_head_ready_o,
+    input logic queue_miss_pop_i,
+    input logic gather_dma_line_valid_o,
+    input logic [AxiAddrW-1:0] gather_dma_line_addr_o,
+    input logic gather_dma_line_beats_o,
+    input logic [LineTagW-1:0] gather_dma_line_tag_o,
+    input logic gather_dma_line_ready_i,
+    input logic dma_gather_line_valid_i,
+    input logic [LineTagW-1:0] dma_gather_line_tag_i,
+    input logic dma_gather_line_beat_i,
+    input kb_line_key_t [LinePools-1:0][PoolEntries-1:0] key_q,
+    input logic [LinePools-1:0][PoolEntries-1:0][UserW-1:0] users_q,
+    input logic [LinePools-1:0][PoolEntries-1:0] held,
+    input logic [LinePools-1:0] line_alloc,
+    input logic [LinePools-1:0] line_merge,
+    input logic [LinePools-1:0] line_release,
+    input logic [LinePools-1:0][EntryW-1:0] free_entry,
+    input logic [LinePools-1:0] bypass,
+    input logic [LinePools-1:0] entry_live,
+    input logic [LinePools-1:0] alloc_matched,
+    input logic [LinePools-1:0][EntryW-1:0] alloc_match,
+    input logic alloc_fire,
+    input logic alloc_miss,
+    input logic free_slot_any,
+    input logic [LinePools-1:0] free_entry_any,
+    input logic [LinePools-1:0] new_line,
+    input logic valid_q2,
+    input logic valid_q3,
+    input logic free_q3,
+    input logic [MissSlots-1:0] slot_valid_q,
+    input kb_miss_slot_t [MissSlots-1:0] slot_q,
+    input kb_miss_slot_t head_slot,
+    input logic [LinePools-1:0] request_space,
+    input kb_line_key_t [LinePools-1:0] alloc_key,
+    input logic [LinePools-1:0] alloc_need,
+    input logic [LinePools-1:0][PoolEntries-1:0][LinePixels-1:0] arrived_q,
+    input logic [EntryW-1:0] beat_entry,
+    input logic beat_pixel
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -278,5 +283,52 @@ module kb_gather_miss_chk
 
   c_entries_full :
   cover property (valid_q3 && alloc_miss && |(new_line & ~free_entry_any));
+
+  // lines of each slot as named when it was taken, and the lines of the miss at the head
+  kb_line_key_t [MissSlots-1:0][LinePools-1:0] slot_key_q;
+  logic                                        slot_line_moved;
+  logic                                        head_lines_home;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire && alloc_miss) begin
+      slot_key_q[miss_queue_sample_o.slot[SlotW-1:0]] <= alloc_key;
+    end
+  end
+
+  always_comb begin
+    slot_line_moved = 1'b0;
+    head_lines_home = 1'b1;
+    for (int p = 0; p < LinePools; p++) begin
+      for (int s = 0; s < MissSlots; s++) begin
+        if (slot_valid_q[s] && slot_q[s].need[p]
+            && (key_q[p][slot_q[s].entry[p]] != slot_key_q[s][p])) begin
+          slot_line_moved = 1'b1;
+        end
+      end
+      if (head_slot.need[p] && !(requested_q[p*PoolEntries+int'(head_slot.entry[p])]
+          && !on_bus_q[p*PoolEntries+int'(head_slot.entry[p])])) begin
+        head_lines_home = 1'b0;
+      end
+    end
+  end
+
+  a_beat_once :
+  assert property (dma_gather_line_valid_i |-> !arrived_q[beat_index[EntryW]][beat_entry][beat_pixel]);
+
+  a_slot_lines_kept :
+  assert property (!slot_line_moved);
+
+  a_ready_when_home :
+  assert property (!queue_miss_head_hit_i && slot_valid_q[queue_miss_head_slot_i] && head_lines_home
+                   |-> miss_queue_head_ready_o);
+
+  for (genvar p = 0; p < LinePools; p++) begin : g_pool_formal
+    a_users_no_wrap :
+    assert property (line_merge[p] |-> users_q[p][alloc_match[p]] != '1);
+
+    a_merge_same_line :
+    assert property (alloc_fire && alloc_miss && alloc_need[p] && !new_line[p]
+                     |-> key_q[p][alloc_match[p]] == alloc_key[p]);
+  end
 
 endmodule
