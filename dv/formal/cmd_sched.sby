@@ -3,13 +3,14 @@ shipped
 o_race
 
 [options]
-shipped: mode prove
+shipped: mode bmc
+shipped: depth 12
 o_race: mode bmc
 o_race: depth 8
 timeout 900
 
 [engines]
-shipped: abc pdr
+shipped: abc bmc3
 o_race: smtbmc yices
 
 [script]

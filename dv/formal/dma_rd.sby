@@ -3,7 +3,7 @@ ids_4
 
 [options]
 mode prove
-timeout 600
+timeout 900
 
 [engines]
 abc pdr

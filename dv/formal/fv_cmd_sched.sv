@@ -338,6 +338,10 @@ module fv_cmd_sched
 
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
+`ifdef FV_O_RACE
+      // one writer of the offset buffer at a time
+      a_one_o_writer : assert (!o_writers_race);
+`else
       // a buffer is read only after the load or the writer that fills it has completed
       a_compute_reads_filled :
       assert (!compute_fire || (a_q[compute.a_buffer].filled && !a_q[compute.a_buffer].writing
@@ -348,9 +352,6 @@ module fv_cmd_sched
           && p_q[post.p_buffer].filled && !p_q[post.p_buffer].writing && (!post.c_both
           || (c_q[0].filled && c_q[1].filled && !c_q[0].writing && !c_q[1].writing
           && p_q[0].filled && p_q[1].filled && !p_q[0].writing && !p_q[1].writing))));
-
-      // one writer of the offset buffer at a time
-      a_one_o_writer : assert (!o_writers_race);
 
       // a first writer finds the buffer empty and held by no reader
       a_load_a_free : assert (!load_fire[LoadAct] || (a_q[load[LoadAct].map.buffer] == '0));
@@ -375,6 +376,7 @@ module fv_cmd_sched
       a_free_o_held : assert (!unit_cmd_events_i.o_free || o_q.held);
       a_ready_c_writing : assert (!unit_cmd_events_i.c_ready || c_q[u_dut.c_ready_buffer].writing);
       a_ready_o_writing : assert (!unit_cmd_events_i.o_ready || o_q.writing);
+`endif
     end
   end
 

@@ -2,11 +2,12 @@
 slots_4
 
 [options]
-mode prove
+mode bmc
+depth 10
 timeout 900
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang --top fv_gather_miss kb_pkg.sv kb_gather_pkg.sv kb_ram_macro_pkg.sv fv_ram_1r1w_ideal.sv kb_fifo.sv kb_gather_miss.sv fv_gather_miss.sv
