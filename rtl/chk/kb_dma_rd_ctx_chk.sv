@@ -1,7 +1,8 @@
 module kb_dma_rd_ctx_chk
   import kb_pkg::*;
 #(
-    parameter int unsigned BeatBits = 1
+    parameter int unsigned BeatBits  = 1,
+    parameter int unsigned OwnerBits = 1
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -18,7 +19,12 @@ module kb_dma_rd_ctx_chk
     input logic                  spare_valid_q,
     input logic [  BeatBits-1:0] spare_q,
     input logic [    AxiIdW-1:0] spare_id,
-    input logic [AxiReadIds-1:0] spare_select_q
+    input logic [AxiReadIds-1:0] spare_select_q,
+    input logic                  alloc_valid_i,
+    input logic [    AxiIdW-1:0] alloc_id_i,
+    input logic [ OwnerBits-1:0] alloc_owner,
+    input logic                  work,
+    input logic [ OwnerBits-1:0] head_owner
 );
 
   logic                push;
@@ -81,5 +87,17 @@ module kb_dma_rd_ctx_chk
 
   a_cleared :
   assert property (clear |=> !head_valid_q && !spare_valid_q);
+
+  // every beat is worked with the context of the request that took its ID
+  logic [OwnerBits-1:0] owner_q[AxiReadIds];
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      owner_q[alloc_id_i] <= alloc_owner;
+    end
+  end
+
+  a_beat_owner :
+  assert property (work |-> head_owner == owner_q[head_id]);
 
 endmodule
