@@ -6,7 +6,16 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No test of ``make test`` fails. ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
+No test of ``make test`` fails. One formal check fails and is listed in ``dv/known_failures.txt``, which excuses a listed failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Reason
+   * - ``formal-cmd_sched.o_race.a_one_o_writer``
+     - The scoreboard can issue an offset LOAD (class P, destination O) and an offset-writing POST with ``o_first`` in the same cycle, because both see O free and neither checks the other (``make formal-cmd_sched``, 7 cycles from reset). O then has two writers, and the first completion marks it READY while the other still writes. Whether the walker can bring both to the queue heads at once was not checked.
 
 Features not yet built
 ----------------------
@@ -18,7 +27,7 @@ Features not yet built
    * - Feature
      - Reason
    * - Coverage and formal stages of CI
-     - Every unit now runs at the top level, so CI is due to add line and branch coverage (90%) and formal proofs of ordering, ownership and progress. Neither stage is declared yet, and ``make coverage`` and ``make formal`` fail with that message.
+     - Every unit now runs at the top level, so CI is due to add line and branch coverage (90%) and formal proofs of ordering, ownership and progress. The coverage stage is not declared yet, and ``make coverage`` fails with that message. ``make formal`` runs the proofs listed in the test plan but is not yet part of ``make ci``.
 
 Targets not yet met or measured
 -------------------------------
@@ -36,6 +45,8 @@ Targets not yet met or measured
        - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
        - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
+   * - Proofs of the miss engine and the scoreboard
+     - Bounded, not proved. ``make formal-gather_miss`` checks the miss engine to depth 10 and ``make formal-cmd_sched`` the scoreboard to depth 12 from reset. Property-directed reachability did not finish within 15 minutes on either, nor within 6 minutes on the miss engine at 2 slots and 2 entries per pool, and induction needs invariants over the contents of the line-request FIFOs and the completion queues that were not written.
    * - Layout of ``kb_gather``
      - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block
