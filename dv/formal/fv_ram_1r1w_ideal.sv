@@ -1,5 +1,5 @@
-// Stands in for the two-port RAM wrapper in proofs of its users. The wrapper itself is
-// proved against the same behaviour on its own.
+// Stands in for the two-port RAM wrapper in the proofs of its users, which need no macro
+// model. The wrapper in flops is proved against the same behaviour by the RAM job.
 module kb_ram_1r1w #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 32,
@@ -31,9 +31,5 @@ module kb_ram_1r1w #(
   end
 
   assign rd_data_o = rd_data_q;
-
-  // verilator lint_off UNUSEDPARAM
-  localparam int unsigned UnusedFlopBits = FlopBits;
-  // verilator lint_on UNUSEDPARAM
 
 endmodule
