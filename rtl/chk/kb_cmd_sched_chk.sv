@@ -316,4 +316,31 @@ module kb_cmd_sched_chk
   c_o_released :
   cover property (o_state_q == BufReleasing ##1 o_state_q == BufFree);
 
+  // one writer of the offset buffer at a time
+  a_one_o_writer :
+  assert property (!(load_fire[LoadPof] && load_ofs && post_fire && post_o_write));
+
+  // the other free and ready events, as for A and C above
+  a_w_free_releasing :
+  assert property (unit_cmd_events_i.w_free && w_expect_valid && !stop
+                   |-> w_state_q[w_expect_buffer] == BufReleasing);
+
+  a_c_free_releasing :
+  assert property (unit_cmd_events_i.c_free && c_free_expect_valid && !stop
+                   |-> c_state_q[c_free_expect.both ? unit_cmd_events_i.c_free_buffer
+                   : c_free_expect.buffer] == BufReleasing);
+
+  a_p_free_releasing :
+  assert property (unit_cmd_events_i.p_free && p_expect_valid && !stop
+                   |-> p_state_q[p_expect.both ? unit_cmd_events_i.p_free_buffer
+                   : p_expect.buffer] == BufReleasing);
+
+  a_o_free_releasing :
+  assert property (unit_cmd_events_i.o_free && o_free_expect_valid && !stop
+                   |-> o_state_q == BufReleasing);
+
+  a_o_ready_filling :
+  assert property (unit_cmd_events_i.o_ready && o_ready_expect_valid && !stop
+                   |-> o_state_q == BufFilling);
+
 endmodule
