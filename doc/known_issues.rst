@@ -45,8 +45,8 @@ Targets not yet met or measured
        - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
        - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
-   * - Proofs of the miss engine, the scoreboard and the RAM macros
-     - Bounded, not proved. ``make formal-gather_miss`` checks the miss engine to depth 10 and ``make formal-cmd_sched`` the scoreboard to depth 12 from reset. Property-directed reachability did not finish within 15 minutes on either, nor within 6 minutes on the miss engine at 2 slots and 2 entries per pool, and induction needs invariants over the contents of the line-request FIFOs and the completion queues that were not written. The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values.
+   * - Proofs of the scoreboard and the RAM macros
+     - Bounded, not proved. ``make formal-cmd_sched`` checks the scoreboard to depth 12 from reset. Property-directed reachability did not finish within 15 minutes, and induction needs invariants over the contents of the completion queues that were not written. The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values.
    * - Layout of ``kb_gather``
      - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block

@@ -45,7 +45,7 @@ module fv_gather_miss
   kb_line_key_t [  MissSlots-1:0][LinePools-1:0] slot_key_q;
 
   // the sample queue after the engine, hits and misses in order
-  order_t                                        queue_q                  [QueueDepth];
+  order_t       [ QueueDepth-1:0]                queue_q;
   logic         [     QueueW-1:0]                queue_rd_q;
   logic         [     QueueW-1:0]                queue_wr_q;
   logic         [QueueCountW-1:0]                queue_count_q;
@@ -270,6 +270,162 @@ module fv_gather_miss
         a_users_no_wrap :
         assert (!u_dut.line_merge[p] || (u_dut.users_q[p][u_dut.alloc_q3.match[p]] != '1));
       end
+    end
+  end
+
+  // auxiliary invariants, which the induction needs
+  logic aux_tag_wrong;
+  logic aux_request_wrong;
+  logic aux_queue_wrong;
+  logic aux_match_wrong;
+  logic aux_count_wrong;
+
+  // pixel that a beat writes, as the engine picks it
+  function automatic logic pixel_of(logic beat, logic [LinePixels-1:0] extent);
+    return (extent == 2'b10) || beat;
+  endfunction
+
+  always_comb begin
+    aux_tag_wrong = 1'b0;
+    for (int p = 0; p < LinePools; p++) begin
+      for (int i = 0; i < PoolEntries; i++) begin
+        int t;
+        logic [LinePixels-1:0] extent;
+        logic [LinePixels-1:0] arrived;
+        t = p * PoolEntries + i;
+        extent = u_dut.key_q[p][i].extent;
+        arrived = u_dut.arrived_q[p][i];
+        if ((beats_due_q[t] != '0) != on_bus_q[t]) aux_tag_wrong = 1'b1;
+        if (on_bus_q[t] && !requested_q[t]) aux_tag_wrong = 1'b1;
+        if (requested_q[t] && (u_dut.users_q[p][i] == '0) && on_bus_q[t]) aux_tag_wrong = 1'b1;
+        if (on_bus_q[t] && (u_dut.users_q[p][i] == '0)) aux_tag_wrong = 1'b1;
+        for (int b = 0; b < 2; b++) begin
+          if (beats_due_q[t][b] && arrived[pixel_of(b[0], extent)]) aux_tag_wrong = 1'b1;
+        end
+        if ((u_dut.users_q[p][i] != '0) && (extent == '0)) aux_tag_wrong = 1'b1;
+        if (on_bus_q[t] && (extent != 2'b11) && beats_due_q[t][1]) aux_tag_wrong = 1'b1;
+        if (on_bus_q[t] && (((arrived | ~extent) | {beats_due_q[t][1] || (beats_due_q[t][0] && extent == 2'b10),
+            beats_due_q[t][0] && extent != 2'b10}) != 2'b11))
+          aux_tag_wrong = 1'b1;
+        if ((u_dut.users_q[p][i] != '0) && requested_q[t] && !on_bus_q[t]
+            && ((arrived | ~extent) != 2'b11))
+          aux_tag_wrong = 1'b1;
+        if ((u_dut.users_q[p][i] != '0) && !requested_q[t] && (arrived != '0)) aux_tag_wrong = 1'b1;
+      end
+    end
+  end
+
+  // every live line not yet requested waits once in its pool's request FIFO or the request register
+  always_comb begin
+    aux_request_wrong = 1'b0;
+    for (int p = 0; p < LinePools; p++) begin
+      int waiting;
+      int queued;
+      waiting = 0;
+      for (int i = 0; i < PoolEntries; i++) begin
+        if ((u_dut.users_q[p][i] != '0) && !requested_q[p*PoolEntries+i]) waiting++;
+      end
+      queued = int'(u_dut.request_count[p]);
+      if (u_dut.request_valid_q && (u_dut.request_tag_q[EntryW] == p[0])) queued++;
+      if (waiting != queued) aux_request_wrong = 1'b1;
+    end
+    if (u_dut.request_valid_q && ((u_dut.users_q[u_dut.request_tag_q[EntryW]][u_dut.request_tag_q[EntryW-1:0]] == '0)
+        || requested_q[u_dut.request_tag_q]))
+      aux_request_wrong = 1'b1;
+    if (u_dut.request_valid_q && (u_dut.request_beats_q
+        != (u_dut.key_q[u_dut.request_tag_q[EntryW]][u_dut.request_tag_q[EntryW-1:0]].extent == 2'b11)))
+      aux_request_wrong = 1'b1;
+    for (int k = 0; k < PoolEntries; k++) begin
+      for (int m = k + 1; m < PoolEntries; m++) begin
+        if ((m < int'(u_dut.request_count[0])) && (u_dut.g_request[0].u_request_fifo.g_flops.mem_q[EntryW'(u_dut.g_request[0].u_request_fifo.g_flops.rd_ptr_q + k)]
+            == u_dut.g_request[0].u_request_fifo.g_flops.mem_q[EntryW'(u_dut.g_request[0].u_request_fifo.g_flops.rd_ptr_q + m)]))
+          aux_request_wrong = 1'b1;
+        if ((m < int'(u_dut.request_count[1])) && (u_dut.g_request[1].u_request_fifo.g_flops.mem_q[EntryW'(u_dut.g_request[1].u_request_fifo.g_flops.rd_ptr_q + k)]
+            == u_dut.g_request[1].u_request_fifo.g_flops.mem_q[EntryW'(u_dut.g_request[1].u_request_fifo.g_flops.rd_ptr_q + m)]))
+          aux_request_wrong = 1'b1;
+      end
+      if (k < int'(u_dut.request_count[0])) begin
+        logic [EntryW-1:0] e;
+        e = u_dut.g_request[0].u_request_fifo.g_flops.mem_q[EntryW'(u_dut.g_request[0].u_request_fifo.g_flops.rd_ptr_q + k)];
+        if ((u_dut.users_q[0][e] == '0) || requested_q[e]) aux_request_wrong = 1'b1;
+        if (u_dut.request_valid_q && (u_dut.request_tag_q == {1'b0, e})) aux_request_wrong = 1'b1;
+      end
+      if (k < int'(u_dut.request_count[1])) begin
+        logic [EntryW-1:0] e;
+        e = u_dut.g_request[1].u_request_fifo.g_flops.mem_q[EntryW'(u_dut.g_request[1].u_request_fifo.g_flops.rd_ptr_q + k)];
+        if ((u_dut.users_q[1][e] == '0) || requested_q[PoolEntries+int'(e)])
+          aux_request_wrong = 1'b1;
+        if (u_dut.request_valid_q && (u_dut.request_tag_q == {1'b1, e})) aux_request_wrong = 1'b1;
+      end
+    end
+  end
+
+  // queued misses name valid slots, once each, every valid slot is queued, and the pointers agree
+  always_comb begin
+    int misses;
+    aux_queue_wrong = 1'b0;
+    aux_count_wrong = 1'b0;
+    misses = 0;
+    for (int k = 0; k < QueueDepth; k++) begin
+      int a;
+      a = (int'(queue_rd_q) + k) % QueueDepth;
+      if (k < int'(queue_count_q) && !queue_q[a].hit) begin
+        misses++;
+        if (!u_dut.slot_valid_q[queue_q[a].slot]) aux_queue_wrong = 1'b1;
+        for (int m = k + 1; m < QueueDepth; m++) begin
+          int b;
+          b = (int'(queue_rd_q) + m) % QueueDepth;
+          if (m < int'(queue_count_q) && !queue_q[b].hit && (queue_q[b].slot == queue_q[a].slot))
+            aux_queue_wrong = 1'b1;
+        end
+      end
+    end
+    if (misses != $countones(u_dut.slot_valid_q)) aux_queue_wrong = 1'b1;
+    if ((int'(queue_rd_q) >= QueueDepth) || (int'(queue_wr_q) >= QueueDepth)
+        || (int'(queue_count_q) > QueueDepth)
+        || (int'(queue_wr_q) != (int'(queue_rd_q) + int'(queue_count_q)) % QueueDepth))
+      aux_queue_wrong = 1'b1;
+    for (int p = 0; p < LinePools; p++) begin
+      if (int'(u_dut.request_count[p]) > PoolEntries) aux_count_wrong = 1'b1;
+    end
+    if (u_dut.g_request[0].u_request_fifo.g_flops.wr_ptr_q != EntryW'(u_dut.g_request[0].u_request_fifo.g_flops.rd_ptr_q + u_dut.request_count[0]))
+      aux_queue_wrong = 1'b1;
+    if (u_dut.g_request[1].u_request_fifo.g_flops.wr_ptr_q != EntryW'(u_dut.g_request[1].u_request_fifo.g_flops.rd_ptr_q + u_dut.request_count[1]))
+      aux_queue_wrong = 1'b1;
+  end
+
+  // a registered match on a live entry names the same line, and a needed line lies in the image
+  always_comb begin
+    aux_match_wrong = 1'b0;
+    for (int r = 0; r < 2; r++) begin
+      if (u_dut.valid_q1 && u_dut.product_q1.need_row[r] && (u_dut.product_q1.extent_row[r] == '0))
+        aux_match_wrong = 1'b1;
+    end
+    for (int p = 0; p < LinePools; p++) begin
+      if (u_dut.valid_q2 && u_dut.lookup_q2.need[p] && (u_dut.lookup_q2.key[p].extent == '0))
+        aux_match_wrong = 1'b1;
+      if (u_dut.valid_q3 && u_dut.alloc_q3.line.need[p] && (u_dut.alloc_q3.line.key[p].extent == '0))
+        aux_match_wrong = 1'b1;
+      for (int i = 0; i < PoolEntries; i++) begin
+        if (u_dut.valid_q3 && u_dut.alloc_q3.line.need[p] && !u_dut.entry_live[p]
+            && (u_dut.users_q[p][i] != '0) && (u_dut.key_q[p][i] == u_dut.alloc_q3.line.key[p]))
+          aux_match_wrong = 1'b1;
+      end
+    end
+    for (int p = 0; p < LinePools; p++) begin
+      if (u_dut.valid_q3 && u_dut.alloc_q3.matched[p] && (u_dut.users_q[p][u_dut.alloc_q3.match[p]] != '0)
+          && (u_dut.key_q[p][u_dut.alloc_q3.match[p]] != u_dut.alloc_q3.line.key[p]))
+        aux_match_wrong = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      a_aux_tags : assert (!aux_tag_wrong);
+      a_aux_requests : assert (!aux_request_wrong);
+      a_aux_queue : assert (!aux_queue_wrong);
+      a_aux_pipeline : assert (!aux_match_wrong);
+      a_aux_request_count : assert (!aux_count_wrong);
     end
   end
 

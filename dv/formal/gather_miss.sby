@@ -2,8 +2,8 @@
 slots_4
 
 [options]
-mode bmc
-depth 10
+mode prove
+depth 3
 timeout 900
 
 [engines]
