@@ -47,6 +47,8 @@ Targets not yet met or measured
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
    * - Proofs of the scoreboard and the RAM macros
      - Bounded, not proved. ``make formal-cmd_sched`` checks the scoreboard to depth 12 from reset. Property-directed reachability did not finish within 15 minutes, and induction needs invariants over the contents of the completion queues that were not written. The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values.
+   * - Proof sizes
+     - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved.
    * - Layout of ``kb_gather``
      - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block
