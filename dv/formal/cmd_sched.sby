@@ -3,14 +3,14 @@ shipped
 o_race
 
 [options]
-shipped: mode bmc
-shipped: depth 12
+shipped: mode prove
+shipped: depth 3
 o_race: mode bmc
 o_race: depth 8
 timeout 900
 
 [engines]
-shipped: abc bmc3
+shipped: smtbmc yices
 o_race: smtbmc yices
 
 [script]

@@ -71,10 +71,7 @@ module fv_cmd_sched
   token_t                           o_d;
   logic           [            1:0] c_open_q;
   logic                             o_open_q;
-  logic                             compute_push;
-  logic                             post_push;
   logic           [            1:0] compute_writes;
-  logic                             post_writes_o;
   logic                             c_free_half_q;
   logic                             c_free_first_q;
   logic                             p_free_half_q;
@@ -156,12 +153,8 @@ module fv_cmd_sched
   assign p_free_target = u_dut.p_expect.both ? unit_cmd_events_i.p_free_buffer
       : u_dut.p_expect.buffer;
 
-  // writer chains in program order: a first writer opens a buffer, its last writer closes it
-  assign compute_push = walk_sched_compute_valid_i && sched_walk_compute_ready;
-  assign post_push = walk_sched_post_valid_i && sched_walk_post_ready;
-  assign compute_writes = walk_sched_compute_i.pair ? 2'b11
-      : (2'b01 << walk_sched_compute_i.c_buffer);
-  assign post_writes_o = walk_sched_post_i.offsets_mode && !walk_sched_post_i.offsets_store;
+  // writer chains as issued: a first writer opens a buffer, its last writer closes it
+  assign compute_writes = compute.pair ? 2'b11 : (2'b01 << compute.c_buffer);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,12 +164,11 @@ module fv_cmd_sched
       c_open_q <= '0;
       o_open_q <= 1'b0;
     end else begin
-      if (compute_push) begin
-        c_open_q <= walk_sched_compute_i.c_last ? (c_open_q & ~compute_writes)
-            : (c_open_q | compute_writes);
+      if (compute_fire) begin
+        c_open_q <= compute.c_last ? (c_open_q & ~compute_writes) : (c_open_q | compute_writes);
       end
-      if (post_push && post_writes_o) begin
-        o_open_q <= !walk_sched_post_i.o_last;
+      if (post_fire && post_o_write) begin
+        o_open_q <= !post.o_last;
       end
     end
   end
@@ -188,19 +180,19 @@ module fv_cmd_sched
 
   // Engines report only work they were given, in program order, and the two halves of
   // a POST over both buffers free different buffers. After a clear, engines hold nothing.
-  // The walker marks the last offset reader only in the deformable phase, and starts every
+  // The program marks the last offset reader only in the deformable phase, and starts every
   // chain of writers of a buffer with a first writer after the last writer of the one before.
+  // Both are stated on issue, which the queues keep in program order.
   always_comb begin
     assume (rst_ni == !init_q);
     if (!init_q) begin
-      assume (!compute_push || (walk_sched_compute_i.c_first ? ((c_open_q & compute_writes) == '0)
+      assume (!compute_fire || (compute.c_first ? ((c_open_q & compute_writes) == '0)
           : ((c_open_q & compute_writes) == compute_writes)));
-      assume (!(post_push && post_writes_o) || (walk_sched_post_i.o_first ? !o_open_q : o_open_q));
+      assume (!(post_fire && post_o_write) || (post.o_first ? !o_open_q : o_open_q));
 `ifndef FV_O_RACE
       assume (!o_writers_race);
 `endif
-      assume (!walk_sched_compute_valid_i || !walk_sched_compute_i.o_last
-          || walk_sched_compute_i.deform_phase);
+      assume (!compute_fire || !compute.o_last || compute.deform_phase);
       for (int k = 0; k < LoadClasses; k++) begin
         assume (!unit_cmd_events_i.load_done[k] || u_dut.load_expect_valid[k]);
       end
@@ -379,5 +371,212 @@ module fv_cmd_sched
 `endif
     end
   end
+
+`ifndef FV_O_RACE
+  // auxiliary invariants, which the induction needs
+  logic aux_wrong_a;
+  logic aux_wrong_w;
+  logic aux_wrong_p;
+
+  function automatic logic tok_ok(kb_buf_state_e state, token_t tok);
+    case (state)
+      BufFree:    return tok == '0;
+      BufFilling: return tok.writing && !tok.filled && !tok.held;
+      BufReady:   return !tok.writing && tok.filled;
+      default:    return tok.held && tok.filled && !tok.writing;
+    endcase
+  endfunction
+
+  always_comb begin
+    aux_wrong_a = 1'b0;
+    aux_wrong_w = 1'b0;
+    aux_wrong_p = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      int nla, nlw, nlp, nfa, nfw;
+      nla = 0;
+      nlw = 0;
+      nlp = 0;
+      nfa = 0;
+      nfw = 0;
+      for (int i = 0; i < 2; i++) begin
+        if (i < int'(u_dut.load_expect_count[LoadAct])
+            && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
+          nla++;
+        if (i < int'(u_dut.load_expect_count[LoadWgt])
+            && (u_dut.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
+          nlw++;
+        if (i < int'(u_dut.load_expect_count[LoadPof])
+            && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
+            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
+          nlp++;
+        if (i < int'(u_dut.a_expect_count)
+            && (u_dut.u_a_expect.g_flops.mem_q[u_dut.u_a_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
+          nfa++;
+        if (i < int'(u_dut.w_expect_count)
+            && (u_dut.u_w_expect.g_flops.mem_q[u_dut.u_w_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
+          nfw++;
+      end
+      if (!tok_ok(u_dut.a_state_q[b], a_q[b])) aux_wrong_a = 1'b1;
+      if (nla != int'(u_dut.a_state_q[b] == BufFilling)) aux_wrong_a = 1'b1;
+      if (nfa != int'(u_dut.a_state_q[b] == BufReleasing)) aux_wrong_a = 1'b1;
+      if (!tok_ok(u_dut.w_state_q[b], w_q[b])) aux_wrong_w = 1'b1;
+      if ((u_dut.w_state_q[b] == BufReady) && w_q[b].held) aux_wrong_w = 1'b1;
+      if (nlw != int'(u_dut.w_state_q[b] == BufFilling)) aux_wrong_w = 1'b1;
+      if (nfw != int'(u_dut.w_state_q[b] == BufReleasing)) aux_wrong_w = 1'b1;
+      if (!tok_ok(u_dut.p_state_q[b], p_q[b])) aux_wrong_p = 1'b1;
+      if ((u_dut.p_state_q[b] == BufReady) && p_q[b].held) aux_wrong_p = 1'b1;
+      if (nlp != int'(u_dut.p_state_q[b] == BufFilling)) aux_wrong_p = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      a_aux_a : assert (!aux_wrong_a);
+      a_aux_w : assert (!aux_wrong_w);
+      a_aux_p : assert (!aux_wrong_p);
+    end
+  end
+
+  logic aux_wrong_c;
+  logic aux_wrong_o;
+  logic aux_wrong_pf;
+
+  always_comb begin
+    int nlo;
+    aux_wrong_c  = 1'b0;
+    aux_wrong_o  = 1'b0;
+    aux_wrong_pf = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      int cov_r, cov_f, cov_p;
+      cov_r = 0;
+      cov_f = 0;
+      cov_p = 0;
+      for (int j = 0; j < 2; j++) begin
+        kb_expect_t e;
+        e = u_dut.u_c_ready_expect.g_flops.mem_q[u_dut.u_c_ready_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.c_ready_expect_count)) begin
+          if (!e.both) begin
+            if (e.buffer == b[0]) cov_r++;
+          end else if ((j == 0) && u_dut.c_ready_half_q) begin
+            if ((e.buffer ^ 1'b1) == b[0]) cov_r++;
+          end else begin
+            cov_r++;
+          end
+        end
+        e = u_dut.u_c_free_expect.g_flops.mem_q[u_dut.u_c_free_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.c_free_expect_count)) begin
+          if (!e.both) begin
+            if (e.buffer == b[0]) cov_f++;
+          end else if ((j == 0) && c_free_half_q) begin
+            if ((c_free_first_q ^ 1'b1) == b[0]) cov_f++;
+          end else begin
+            cov_f++;
+          end
+        end
+        e = u_dut.u_p_expect.g_flops.mem_q[u_dut.u_p_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.p_expect_count)) begin
+          if (!e.both) begin
+            if (e.buffer == b[0]) cov_p++;
+          end else if ((j == 0) && p_free_half_q) begin
+            if ((p_free_first_q ^ 1'b1) == b[0]) cov_p++;
+          end else begin
+            cov_p++;
+          end
+        end
+      end
+      case (u_dut.c_state_q[b])
+        BufFree:
+        if (!((c_q[b] == '0) && !c_open_q[b] && (cov_r == 0) && (cov_f == 0))) aux_wrong_c = 1'b1;
+        BufFilling:
+        if (!(c_q[b].writing && !c_q[b].filled && !c_q[b].held
+            && (int'(c_open_q[b]) + cov_r == 1) && (cov_f == 0)))
+          aux_wrong_c = 1'b1;
+        BufReady:
+        if (!(!c_q[b].writing && c_q[b].filled && !c_q[b].held && !c_open_q[b]
+            && (cov_r == 0) && (cov_f == 0)))
+          aux_wrong_c = 1'b1;
+        default:
+        if (!(c_q[b].held && c_q[b].filled && !c_q[b].writing && !c_open_q[b]
+            && (cov_r == 0) && (cov_f == 1)))
+          aux_wrong_c = 1'b1;
+      endcase
+      if ((u_dut.p_state_q[b] == BufReleasing) != (cov_p == 1)) aux_wrong_pf = 1'b1;
+      if (cov_p > 1) aux_wrong_pf = 1'b1;
+    end
+    if (u_dut.c_free_half_q != c_free_half_q) aux_wrong_c = 1'b1;
+    if (u_dut.p_free_half_q != p_free_half_q) aux_wrong_pf = 1'b1;
+    if (u_dut.c_free_half_q && !(u_dut.c_free_expect_valid && u_dut.c_free_expect.both))
+      aux_wrong_c = 1'b1;
+    if (u_dut.p_free_half_q && !(u_dut.p_expect_valid && u_dut.p_expect.both)) aux_wrong_pf = 1'b1;
+    if (u_dut.c_ready_half_q && !(u_dut.c_ready_expect_valid && u_dut.c_ready_expect.both))
+      aux_wrong_c = 1'b1;
+    nlo = 0;
+    for (int i = 0; i < 2; i++) begin
+      if (i < int'(u_dut.load_expect_count[LoadPof])
+          && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
+        nlo++;
+    end
+    case (u_dut.o_state_q)
+      BufFree:
+      if (!((o_q == '0) && (nlo == 0) && !o_open_q && (u_dut.o_ready_expect_count == 0)
+          && (u_dut.o_free_expect_count == 0)))
+        aux_wrong_o = 1'b1;
+      BufFilling:
+      if (!(o_q.writing && !o_q.filled && !o_q.held
+          && (nlo + int'(o_open_q) + int'(u_dut.o_ready_expect_count) == 1)
+          && (u_dut.o_free_expect_count == 0)))
+        aux_wrong_o = 1'b1;
+      BufReady:
+      if (!(!o_q.writing && o_q.filled && (nlo == 0) && !o_open_q
+          && (u_dut.o_ready_expect_count == 0) && (u_dut.o_free_expect_count == 0)))
+        aux_wrong_o = 1'b1;
+      default:
+      if (!(o_q.held && o_q.filled && !o_q.writing && (nlo == 0) && !o_open_q
+          && (u_dut.o_ready_expect_count == 0) && (u_dut.o_free_expect_count == 1)))
+        aux_wrong_o = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      a_aux_c : assert (!aux_wrong_c);
+      a_aux_o : assert (!aux_wrong_o);
+      a_aux_p_free : assert (!aux_wrong_pf);
+    end
+  end
+
+  // completion queues hold at most two and their pointers agree with their counts
+  logic aux_wrong_fifo;
+
+  always_comb begin
+    aux_wrong_fifo = 1'b0;
+    if ((u_dut.g_load_expect[0].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[0].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[0].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[0].u_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.g_load_expect[1].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[1].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[1].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[1].u_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.g_load_expect[2].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[2].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[2].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[2].u_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.u_a_expect.count_q > 2'd2) || (u_dut.u_a_expect.g_flops.wr_ptr_q != (u_dut.u_a_expect.g_flops.rd_ptr_q ^ u_dut.u_a_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.u_w_expect.count_q > 2'd2) || (u_dut.u_w_expect.g_flops.wr_ptr_q != (u_dut.u_w_expect.g_flops.rd_ptr_q ^ u_dut.u_w_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.u_c_ready_expect.count_q > 2'd2) || (u_dut.u_c_ready_expect.g_flops.wr_ptr_q != (u_dut.u_c_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_c_ready_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.u_c_free_expect.count_q > 2'd2) || (u_dut.u_c_free_expect.g_flops.wr_ptr_q != (u_dut.u_c_free_expect.g_flops.rd_ptr_q ^ u_dut.u_c_free_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.u_p_expect.count_q > 2'd2) || (u_dut.u_p_expect.g_flops.wr_ptr_q != (u_dut.u_p_expect.g_flops.rd_ptr_q ^ u_dut.u_p_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.u_o_ready_expect.count_q > 2'd2) || (u_dut.u_o_ready_expect.g_flops.wr_ptr_q != (u_dut.u_o_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_o_ready_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+    if ((u_dut.u_o_free_expect.count_q > 2'd2) || (u_dut.u_o_free_expect.g_flops.wr_ptr_q != (u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ u_dut.u_o_free_expect.count_q[0])))
+      aux_wrong_fifo = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      a_aux_queues : assert (!aux_wrong_fifo);
+    end
+  end
+`endif
 
 endmodule
