@@ -45,8 +45,8 @@ Targets not yet met or measured
        - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
        - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
-   * - Proofs of the scoreboard and the RAM macros
-     - Bounded, not proved. ``make formal-cmd_sched`` checks the scoreboard to depth 12 from reset. Property-directed reachability did not finish within 15 minutes, and induction needs invariants over the contents of the completion queues that were not written. The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values.
+   * - Proof of the RAM macros
+     - The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values. Its checker assertion runs in simulation.
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved.
    * - Layout of ``kb_gather``
