@@ -316,11 +316,11 @@ module kb_cmd_sched_chk
   c_o_released :
   cover property (o_state_q == BufReleasing ##1 o_state_q == BufFree);
 
-  // one writer of the offset buffer at a time
-  a_one_o_writer :
+  // the offset buffer takes one first writer at a time
+  a_one_o_first_writer :
   assert property (!(load_fire[LoadPof] && load_ofs && post_fire && post_o_write));
 
-  // the other free and ready events, as for A and C above
+  // free and ready events other than those of A and C above
   a_w_free_releasing :
   assert property (unit_cmd_events_i.w_free && w_expect_valid && !stop
                    |-> w_state_q[w_expect_buffer] == BufReleasing);
