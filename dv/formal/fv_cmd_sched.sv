@@ -189,9 +189,6 @@ module fv_cmd_sched
       assume (!compute_fire || (compute.c_first ? ((c_open_q & compute_writes) == '0)
           : ((c_open_q & compute_writes) == compute_writes)));
       assume (!(post_fire && post_o_write) || (post.o_first ? !o_open_q : o_open_q));
-`ifndef FV_O_RACE
-      assume (!o_writers_race);
-`endif
       assume (!compute_fire || !compute.o_last || compute.deform_phase);
       for (int k = 0; k < LoadClasses; k++) begin
         assume (!unit_cmd_events_i.load_done[k] || u_dut.load_expect_valid[k]);
@@ -330,10 +327,9 @@ module fv_cmd_sched
 
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
-`ifdef FV_O_RACE
-      // one writer of the offset buffer at a time
+      // one first writer of the offset buffer at a time
       a_one_o_writer : assert (!o_writers_race);
-`else
+
       // a buffer is read only after the load or the writer that fills it has completed
       a_compute_reads_filled :
       assert (!compute_fire || (a_q[compute.a_buffer].filled && !a_q[compute.a_buffer].writing
@@ -368,11 +364,9 @@ module fv_cmd_sched
       a_free_o_held : assert (!unit_cmd_events_i.o_free || o_q.held);
       a_ready_c_writing : assert (!unit_cmd_events_i.c_ready || c_q[u_dut.c_ready_buffer].writing);
       a_ready_o_writing : assert (!unit_cmd_events_i.o_ready || o_q.writing);
-`endif
     end
   end
 
-`ifndef FV_O_RACE
   // auxiliary invariants, which the induction needs
   logic aux_wrong_a;
   logic aux_wrong_w;
@@ -577,6 +571,5 @@ module fv_cmd_sched
       a_aux_queues : assert (!aux_wrong_fifo);
     end
   end
-`endif
 
 endmodule

@@ -64,6 +64,7 @@ module fv_gather_miss
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (cmd_all_clear_i),
+      .cmd_all_abort_i           (cmd_all_abort_i),
       .agen_gather_sample_valid_i(agen_gather_sample_valid_i),
       .agen_gather_sample_i      (agen_gather_sample_i),
       .agen_gather_line_i        (agen_gather_line_i),
@@ -381,6 +382,13 @@ module fv_gather_miss
       end
     end
     if (misses != $countones(u_dut.slot_valid_q)) aux_queue_wrong = 1'b1;
+    for (int q = 0; q < MissSlots; q++) begin
+      for (int p = 0; p < LinePools; p++) begin
+        if (u_dut.slot_valid_q[q] && (u_dut.slot_line_ok_q[q][p]
+            != (!u_dut.slot_q[q].need[p] || u_dut.held[p][u_dut.slot_q[q].entry[p]])))
+          aux_queue_wrong = 1'b1;
+      end
+    end
     if ((int'(queue_rd_q) >= QueueDepth) || (int'(queue_wr_q) >= QueueDepth)
         || (int'(queue_count_q) > QueueDepth)
         || (int'(queue_wr_q) != (int'(queue_rd_q) + int'(queue_count_q)) % QueueDepth))
