@@ -6,16 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No test of ``make test`` fails. One formal check fails and is listed in ``dv/known_failures.txt``, which excuses a listed failure.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Check
-     - Reason
-   * - ``formal-cmd_sched.o_race.a_one_o_writer``
-     - The scoreboard can issue an offset LOAD (class P, destination O) and an offset-writing POST with ``o_first`` in the same cycle, because both see O free and neither checks the other (``make formal-cmd_sched``, 7 cycles from reset). O then has two writers, and the first completion marks it READY while the other still writes. Whether the walker can bring both to the queue heads at once was not checked.
+No test of ``make test`` and no check of ``make formal`` fails. ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
 
 Features not yet built
 ----------------------
