@@ -6,7 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No test of ``make test`` and no check of ``make formal`` fails. ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
+No test of ``make test`` and no check of ``make formal`` is known to fail, and ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
 
 Features not yet built
 ----------------------
@@ -18,7 +18,7 @@ Features not yet built
    * - Feature
      - Reason
    * - Coverage and formal stages of CI
-     - Every unit now runs at the top level, so CI is due to add line and branch coverage (90%) and formal proofs of ordering, ownership and progress. The coverage stage is not declared yet, and ``make coverage`` fails with that message. ``make formal`` runs the proofs listed in the test plan but is not yet part of ``make ci``.
+     - ``make coverage`` reports line and branch coverage and the test plan's cover points from the counts that ``make test`` leaves, but it is not yet a stage of ``make ci``. ``make formal`` runs the proofs listed in the test plan, and it is not yet a stage of ``make ci`` either.
 
 Targets not yet met or measured
 -------------------------------
@@ -46,7 +46,7 @@ Targets not yet met or measured
    * - Equivalence of the whole block
      - ``make eq`` was last run unit by unit on that earlier revision. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes.
    * - CI time of about ten minutes
-     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each.
+     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each. The coverage counters of the Verilator tests add to this, and a clean clone has not been timed with them. On four tests of ``test-top`` they raised the run's CPU time from 29.4 s to 69.6 s (2.4 times), and they make the generated C++ of ``kb_top`` about 15% larger. ``test-top`` runs its tests one after another, so on eight cores its longer run can take CI past 30 minutes.
    * - Synthesized netlist in simulation
      - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
 
@@ -67,7 +67,7 @@ Known weaknesses
      - A chain of six fenced 1 x 1 and matrix-multiply layers of 8 to 32 pixels reaches 25.1% utilization (``perf_head_chain`` in ``make test-top-long``). Decode takes 309 cycles for the first layer and is hidden behind the previous layer for the others, but each fence exposes the weight and input loads, about 1,500 cycles per layer.
    * - Matrix multiply of 128 x 512 x 128
      - 60.6% utilization (``perf_matmul``). The sample queue is empty in 10,602 of 27,042 cycles (``PERF_STALL_EMPTY``), in gaps of 540 to 1,044 cycles while input is loaded: the 512-column input is split into two slices and reloaded for each output-channel group, and a one-row matrix uses only half of the scratchpad banks. This is a limit of the slice scheme for long rows.
-   * - Deformable layers with several input-channel slices
-     - The offset group of a step is counted from the slice's first channel group. No top-level test runs a deformable layer whose window needs more than one slice.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
+   * - Depthwise weight chunks that start at an odd block
+     - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.

@@ -2,9 +2,13 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <string>
 
 #include "Vkb_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #if VM_TRACE_FST
 #include "verilated_fst_c.h"
 #endif
@@ -74,6 +78,16 @@ Testbench::~Testbench() {
   }
 #endif
   top_->final();
+#if VM_COVERAGE
+  // one file per test, numbered beside the one the run names, as each test has its own context
+  static unsigned written = 0;
+  if (*context_->commandArgsPlusMatch("verilator+coverage+file+") != '\0') {
+    std::string file = context_->coverageFilename();
+    const std::string::size_type dot = file.rfind(".dat");
+    file.insert(dot == std::string::npos ? file.size() : dot, "_" + std::to_string(written++));
+    context_->coveragep()->write(file);
+  }
+#endif
 }
 
 bool Testbench::in_reset() const { return top_->rst_ni == 0; }
@@ -176,7 +190,7 @@ void Testbench::step(uint64_t cycles) {
       apb.reset();
     } else {
       axi.clock(axi_pins, resetting, cycle_);
-      apb.clock(apb_pins, resetting, cycle_);
+      if (apb.clock(apb_pins, resetting, cycle_) && on_apb_done) on_apb_done(apb.last());
     }
     if (resetting) reset_seen_ = true;
     const bool irq_now = irq();
@@ -295,6 +309,7 @@ void Testbench::check_reset_rules(const ApbSubordinatePins& apb_pins, bool reset
 }
 
 void Testbench::assert_reset() {
+  if (on_reset) on_reset();
   reset_seen_ = top_->rst_ni != 0 || reset_seen_;
   top_->rst_ni = 0;
   top_->eval();

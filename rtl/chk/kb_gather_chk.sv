@@ -161,4 +161,11 @@ module kb_gather_chk
   assert property (pop |-> gather_interp_frac_o.frac_y == head.frac_y
       && gather_interp_frac_o.frac_x == head.frac_x);
 
+  // test plan bins
+  c_stall_empty :
+  cover property (gather_host_stall_o.empty);
+
+  c_stall_weight :
+  cover property (gather_host_stall_o.weight);
+
 endmodule
