@@ -6,7 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail, and ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
+No test of ``make test`` and no check of ``make formal`` is known to fail, and ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
 
 Features not yet built
 ----------------------
@@ -18,7 +18,7 @@ Features not yet built
    * - Feature
      - Reason
    * - Coverage and formal stages of CI
-     - ``make coverage`` reports line and branch coverage and the test plan's cover points from the counts that ``make test`` leaves, but it is not yet a stage of ``make ci``. The formal proofs of ordering, ownership and progress are not declared yet, and ``make formal`` fails with that message.
+     - ``make coverage`` reports line and branch coverage and the test plan's cover points from the counts that ``make test`` leaves, but it is not yet a stage of ``make ci``. ``make formal`` runs the proofs listed in the test plan, and it is not yet a stage of ``make ci`` either.
 
 Targets not yet met or measured
 -------------------------------
@@ -36,6 +36,10 @@ Targets not yet met or measured
        - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle.
 
      The accumulator's write data and the DMA's context write, which failed before, now pass (+288.0 ps and, for the whole DMA, +57.1 ps). The write data drives the same pin of four bank macros, and synthesis now builds that buffer tree itself. The context table is written a cycle after the read grant, and the DMA walker keeps its page compares in flops. Synthesis gives the same netlist for the same revision, but every edit redraws the whole design, so a path near zero can move by about 150 ps between revisions (``tools/README.rst``).
+   * - Proof of the RAM macros
+     - The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values. Its checker assertion runs in simulation.
+   * - Proof sizes
+     - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved.
    * - Layout of ``kb_gather``
      - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block

@@ -44,5 +44,10 @@ bind kb_gather_miss kb_gather_miss_chk u_kb_gather_miss_chk (
     .slot_q                    (slot_q),
     .head_slot                 (head_slot),
     .request_space             (request_space),
-    .slot_line_ok_q            (slot_line_ok_q)
+    .slot_line_ok_q            (slot_line_ok_q),
+    .alloc_key                 (alloc_q3.line.key),
+    .alloc_need                (alloc_q3.line.need),
+    .arrived_q                 (arrived_q),
+    .beat_entry                (beat_entry),
+    .beat_pixel                (beat_pixel)
 );
