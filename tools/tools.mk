@@ -29,7 +29,7 @@ $(1):
 	@$(call kb_check_log,$(1))
 endef
 
-# $(eval $(call kb_sim_harness_test,NAME,TOP,FILE_LISTS,SOURCES_AND_CPP,OPTIONS,RUN_ARGUMENTS))
+# $(eval $(call kb_sim_harness_test,NAME,TOP,FILE_LISTS,SOURCES_AND_CPP,OPTIONS,RUN_ARGUMENTS[,SHARDS]))
 define kb_sim_harness_test
 TEST_TARGETS += $(1)
 .PHONY: $(1)
@@ -40,7 +40,8 @@ $(1):
 	@$(SIM) verilate --cc --exe --build $(SIM_HARNESS_FLAGS) --top-module $(2) \
 	  $(addprefix -f ,$(3)) $(4) $(5) --Mdir $(BUILD)/$(1)/obj -o sim \
 	  > $(BUILD)/logs/$(1).build.log 2>&1 || { tail -n 40 $(BUILD)/logs/$(1).build.log; false; }
-	@$(BUILD)/$(1)/obj/sim +verilator+seed+$(SEED) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
+	@$(call kb_shard_runner,$(1),$(7)) $(BUILD)/$(1)/obj/sim +verilator+seed+$(SEED) $(6) 2>&1 \
+	  | tee $(BUILD)/logs/$(1).log
 	@$(call kb_check_log,$(1))
 endef
 
