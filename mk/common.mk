@@ -20,9 +20,15 @@ COVERAGE_TESTS :=
 # $(call kb_coverage_clear,NAME) removes the counts of the previous run, and
 # $(call kb_coverage_arguments,NAME) points the run at its folder
 kb_coverage_dir = $(BUILD)/$(1)/coverage
-kb_coverage_clear = rm -rf $(call kb_coverage_dir,$(1)) $(BUILD)/$(1)/cover_points.txt \
+kb_coverage_clear = rm -rf $(call kb_coverage_dir,$(1)) $(BUILD)/$(1)/cover_points*.txt \
   && mkdir -p $(call kb_coverage_dir,$(1))
-kb_coverage_arguments = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(call kb_coverage_dir,$(1))/run.dat)
+kb_coverage_arguments = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(call \
+  kb_coverage_dir,$(1))/run$(if $(2),.{shard}).dat)
+
+# $(call kb_shard_runner,NAME,SHARDS): with SHARDS set, the binary runs as that many shards in
+# parallel, each with every SHARDS-th test, and {shard} in its arguments names the shard
+kb_shard_runner = $(if $(2),python3 mk/run_shards.py --shards $(2) --logs $(BUILD)/$(1)/shards \
+  --cover $(BUILD)/$(1)/cover_points.txt --)
 
 # $(call kb_check_log,NAME): the last closing line of the test's log shows no failure
 kb_check_log = python3 mk/summary.py --check $(BUILD)/logs/$(1).log
@@ -61,7 +67,7 @@ $(1):
 	@$(call kb_check_log,$(1))
 endef
 
-# $(eval $(call kb_verilator_harness_test,NAME,TOP,FILE_LISTS,SOURCES_AND_CPP,OPTIONS,RUN_ARGUMENTS))
+# $(eval $(call kb_verilator_harness_test,NAME,TOP,FILE_LISTS,SOURCES_AND_CPP,OPTIONS,RUN_ARGUMENTS[,SHARDS]))
 define kb_verilator_harness_test
 TEST_TARGETS += $(1)
 COVERAGE_TESTS += $(1)
@@ -73,7 +79,7 @@ $(1):
 	@$(call kb_verilate,$(1),$(2),--cc --exe $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
 	@$(call kb_coverage_clear,$(1))
-	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,$(1)) $(6) 2>&1 \
-	  | tee $(BUILD)/logs/$(1).log
+	@$(call kb_shard_runner,$(1),$(7)) $(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) \
+	  $(call kb_coverage_arguments,$(1),$(7)) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
 	@$(call kb_check_log,$(1))
 endef

@@ -71,6 +71,7 @@ int main(int argc, char** argv) {
   std::string skipped;
   bool stop_on_fail = false;
   std::string seed_text;
+  std::string shard_text;
   bool list = false;
   for (int index = 1; index < argc; ++index) {
     const std::string argument = argv[index];
@@ -88,6 +89,8 @@ int main(int argc, char** argv) {
       skipped = argument.substr(6);
     } else if (argument.compare(0, 6, "+seed=") == 0) {
       seed_text = argument.substr(6);
+    } else if (argument.compare(0, 7, "+shard=") == 0) {
+      shard_text = argument.substr(7);
     } else if (argument[0] == '+') {
       plusargs.push_back(argument);
     } else {
@@ -123,6 +126,21 @@ int main(int argc, char** argv) {
       std::printf("top: 0 passed, 1 failed\n");
       return 1;
     }
+  }
+
+  // +shard=I/N keeps every N-th test from the I-th on, so that N runs share one selection
+  if (!shard_text.empty()) {
+    unsigned shard = 0;
+    unsigned shards = 0;
+    if (std::sscanf(shard_text.c_str(), "%u/%u", &shard, &shards) != 2 || shards == 0 || shard >= shards) {
+      std::printf("bad shard %s\n", shard_text.c_str());
+      std::printf("top: 0 passed, 1 failed\n");
+      return 1;
+    }
+    std::vector<const kb::TestCase*> kept;
+    for (std::size_t index = shard; index < selected.size(); index += shards) kept.push_back(selected[index]);
+    std::printf("shard %u of %u: %zu of %zu tests\n", shard, shards, kept.size(), selected.size());
+    selected = kept;
   }
 
   unsigned passed = 0;

@@ -3,11 +3,12 @@ TOP_TB_SOURCES := dv/tb/kb_interp_mon.sv \
   $(sort $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp)) dv/tb/tb_main.cpp
 TOP_TB_OPTIONS := -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -I$(CURDIR)/dv/model \
   -CFLAGS -I$(CURDIR)/dv/tests -MAKEFLAGS OPT_FAST=-O2
-TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases +cover_out=$(BUILD)/$(1)/cover_points.txt
+TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases +cover_out=$(BUILD)/$(1)/cover_points$(2).txt
 
-# CI set on both simulators, the long set on Verilator only
-$(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top)))
-$(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt)))
+# the CI set runs as shards of one binary, on both simulators; the long set on Verilator only
+TOP_SHARDS ?= 4
+$(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
+$(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
 
 # the long set, with the blended samples of the whole run and of each perf seed checked on their own
 LONG_DIR := $(BUILD)/test-top-long
