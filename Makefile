@@ -30,19 +30,19 @@ help:
 	@echo "make test       every unit and top-level test, with a summary line"
 	@echo "make elab       synthesis lint of the design (latches, loops, drivers)"
 	@echo "make mutants    mutant runs against their tests"
-	@echo "make ci         lint, test, elab and mutants, as CI runs them"
+	@echo "make ci         lint, test, elab, coverage, formal and mutants, as CI runs them"
 	@echo "make synth      full-design synthesis, area by unit and worst slack"
 	@echo "make pnr        layout of every unit, sign-off at both corners"
 	@echo "make eq         netlists of every unit proved equal to their RTL"
 	@echo "make model      protocol models"
 	@echo "make coverage   line, branch and cover-point coverage of the runs of make test"
-	@echo "make formal     formal proofs (not declared yet, fails)"
+	@echo "make formal     formal proofs of ordering, ownership and progress at small sizes"
 	@echo "make clean      remove $(BUILD)/"
 
 # every stage runs, and the test summary is printed last
 ci:
 	@status=0; \
-	for goal in lint test elab mutants; do \
+	for goal in lint test elab coverage formal mutants; do \
 	  echo "=== make $$goal"; \
 	  $(MAKE) --no-print-directory $$goal || { echo "=== make $$goal failed"; status=1; }; \
 	done; \
@@ -72,7 +72,7 @@ coverage:
 
 formal:
 	@[[ -n "$(strip $(FORMAL_TARGETS))" ]] || { echo "formal: no fragment declares FORMAL_TARGETS"; false; }
-	@$(MAKE) --no-print-directory $(FORMAL_TARGETS)
+	@$(MAKE) --no-print-directory -k -j $(NPROC) $(FORMAL_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
