@@ -21,7 +21,7 @@ done
 # in a resolved folder with its inputs one level below.
 mkdir -p "$out"
 out=$(cd "$out" && pwd -P)
-rm -rf "$out/rtl" "$out/routed" "$out/verdict.txt"
+rm -rf "$out/rtl" "$out/routed" "$out/verdict.txt" "$out/seconds.txt"
 libs=$(sed -e "s/.*/'&'/" "$synth/libs.txt" | paste -sd, - | sed -e 's/,/, /g')
 
 # $1 job folder, $2 golden file, $3 mode, $4 golden_x, then extra job lines
@@ -50,7 +50,9 @@ run_job() {
     printf '%s\n' "$@"
   } > "$dir/job.yaml"
   local status=0
+  local start=$SECONDS
   (cd "$dir" && eqcheck --config job.yaml > run.txt 2>&1) || status=$?
+  echo "$(basename "$dir") $((SECONDS - start))" >> "$out/seconds.txt"
   local verdict
   verdict=$(grep -o 'Verdict: .*' "$dir/run.txt" | tail -n 1 || true)
   echo "$(basename "$dir"): ${verdict:-Verdict: none (exit $status)}" >> "$out/verdict.txt"

@@ -47,3 +47,4 @@ endef
 # layout and proof scripts
 PNR_RUN := tools/pnr.sh
 EQ_RUN := tools/eq.sh
+NETLIST_RUN := tools/netlist.sh
