@@ -31,7 +31,7 @@ export MACRO_ROWS_HALO_X = 7
 export MACRO_ROWS_HALO_Y = 7
 
 # units with macros need room for the halos
-KB_MACRO_BLOCKS = kb_act_spad kb_wgt_spad kb_gather kb_accum
+KB_MACRO_BLOCKS = kb_act_spad kb_wgt_spad kb_agen kb_gather kb_interp kb_accum
 ifneq ($(filter $(DESIGN_NAME),$(KB_MACRO_BLOCKS)),)
 export CORE_UTILIZATION = 20
 endif
