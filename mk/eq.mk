@@ -1,5 +1,5 @@
-# Each block's synthesis netlist is proved against its RTL. make pnr proves the routed
-# netlists the same way.
+# Each routed unit of make pnr is proved against its RTL again, from the synthesis run and the
+# routed netlist that make pnr left. A unit that has not been laid out fails.
 EQ_TARGETS := $(addprefix eq-,$(PNR_BLOCKS))
 
 .PHONY: eq $(EQ_TARGETS)
@@ -11,6 +11,5 @@ eq:
 
 $(EQ_TARGETS): eq-%:
 	@mkdir -p $(BUILD)/eq/$*
-	@KB_SYNTH_EQ=1 $(SYNTH_RUN) $* $(SYNTH_SDC) $(BUILD)/eq/$*/synth rtl/lib/macros/macros.f \
-	  $(KB_DESIGN_FILES) > $(BUILD)/eq/$*/synth.txt
-	@$(EQ_RUN) $* $(BUILD)/eq/$*/proof $(BUILD)/eq/$*/synth
+	@$(EQ_RUN) $* $(BUILD)/eq/$* $(BUILD)/pnr/$*/synth \
+	  $(BUILD)/pnr/$*/flow/results/asap7/$*/base/6_final.v

@@ -113,14 +113,21 @@ def layout_summary(args):
 
 
 def proof_summary(args):
-    lines = ["synthesis netlist against RTL by block"]
+    """Both steps of every unit must end with a pass."""
+    lines = ["routed netlist against RTL by block"]
     failed = 0
     for block in args.blocks:
-        path = os.path.join(args.dir, block, "proof", "verdict.txt")
+        folder = os.path.join(args.dir, block)
+        path = os.path.join(folder, "verdict.txt")
         rows = [line for line in read_text(path).splitlines() if line.strip()] \
             if os.path.isfile(path) else []
-        passed = bool(rows) and all("Verdict: EQUIVALENT" in row for row in rows)
+        steps = [row.split(":", 1)[0] for row in rows]
+        passed = steps == ["rtl", "routed"] and all("Verdict: EQUIVALENT" in row for row in rows)
+        seconds_path = os.path.join(folder, "seconds.txt")
         detail = "; ".join(short_verdict(row) for row in rows) or "no result"
+        if os.path.isfile(seconds_path):
+            detail += ", %d s" % sum(int(line.split()[1])
+                                     for line in read_text(seconds_path).splitlines() if line.strip())
         failed += 0 if passed else 1
         lines.append("%-4s %-14s %s" % ("PASS" if passed else "FAIL", block, detail[:110]))
     lines.append("%d passed, %d failed" % (len(args.blocks) - failed, failed))
