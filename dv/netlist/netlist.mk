@@ -1,5 +1,6 @@
 # Gate-level runs of the synthesized kb_top are release steps and stay out of CI. They take the
-# netlist of make synth and run synthesis first when it is missing or older than the RTL.
+# netlist of make synth and synthesize when it is missing or older than the RTL. Synthesis is
+# run without the area and slack checks of make synth, which do not bear on function.
 NETLIST := $(BUILD)/synth/netlist.v
 NETLIST_RTL := $(shell mk/expand_list.sh rtl/kb_top.f 2> /dev/null)
 NETLIST_MACROS := rtl/lib/macros/macros.f
@@ -10,7 +11,7 @@ NETLIST_TESTS := conv_smoke,deform_corner_cases
 .PHONY: netlist-sim netlist-xstart
 
 $(NETLIST): $(NETLIST_RTL) syn/kb_top.sdc
-	@$(MAKE) --no-print-directory synth
+	@$(SYNTH_RUN) kb_top $(SYNTH_SDC) $(BUILD)/synth rtl/kb_top.f $(NETLIST_MACROS)
 
 netlist-xstart: $(NETLIST)
 	@mkdir -p $(BUILD)/logs
