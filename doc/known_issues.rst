@@ -36,16 +36,16 @@ Targets not yet met or measured
        - the sample queue's occupancy count in ``kb_gather`` (-179 ps), whose pop condition runs through the miss engine's slot lookup; no attempt was made yet;
        - the interpolator's corner-weight product (-109 ps, ``blend_weight_q1``), after two attempts (carry-save weights, an explicit compressor tree), which measured -21 ps in synthesis of the unit alone;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
-   * - Layout of ``kb_gather``
-     - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block
-     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. ``make pnr`` was last run unit by unit on a revision before the deformable path was wired in, and was not rerun.
+     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. Every unit passes ``make pnr-UNIT``, eleven at the last revision measured and the MAC array at an earlier one, before the synthesis settings changed.
+   * - Synthesis report of a unit taken alone
+     - ``make pnr-kb_host_if`` and ``make pnr-kb_mac_array`` stop in synthesis, because the timing report of synthesis finds no endpoints by unit and fails. The netlist is written before the report, and ``kb_host_if`` was laid out from a copy with that check skipped.
    * - Equivalence of the whole block
-     - ``make eq`` was last run unit by unit on that earlier revision. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes.
+     - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time of about ten minutes
      - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each.
    * - Synthesized netlist in simulation
-     - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
+     - ``make netlist-sim`` runs only ``conv_smoke`` and ``deform_corner_cases`` on the synthesized netlist, and the monitor of the interpolator is not bound there. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 
 Known weaknesses
 ----------------
