@@ -36,7 +36,7 @@ Targets not yet met or measured
        - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
    * - Layout of the whole block
-     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. Every unit passes ``make pnr-UNIT``: eleven units at one revision, nine of which synthesize to the same netlist at the next, and the MAC array at an earlier revision, before the synthesis settings changed. The revisions of each unit are given with the layout results.
+     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. Every unit passes ``make pnr-UNIT``: eleven units at the last revision examined (nine of them laid out one revision earlier with the same netlist), and the MAC array at an earlier revision, before the synthesis settings changed. The revisions of each unit are given with the layout results.
    * - Synthesis report of a unit taken alone
      - ``make pnr-kb_host_if`` and ``make pnr-kb_mac_array`` stop in synthesis, because the timing report of synthesis finds no endpoints by unit and fails. The netlist is written before the report, and ``kb_host_if`` was laid out from a copy with that check skipped.
    * - Equivalence of the whole block
