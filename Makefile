@@ -21,6 +21,7 @@ include $(sort $(wildcard dv/*/*.mk dv/unit/*/*.mk))
 include mk/lint.mk
 include mk/elab.mk
 include mk/synth.mk
+include mk/coverage.mk
 
 .PHONY: help ci lint test elab synth model mutants coverage formal clean
 
@@ -36,7 +37,7 @@ help:
 	@echo "make netlist-sim       kb_top netlist on the C++ testbench (conv_smoke, one deformable test)"
 	@echo "make netlist-xstart    kb_top netlist from unknown values through reset and the first reads"
 	@echo "make model      protocol models"
-	@echo "make coverage   line and branch coverage (not declared yet, fails)"
+	@echo "make coverage   line, branch and cover-point coverage of the runs of make test"
 	@echo "make formal     formal proofs (not declared yet, fails)"
 	@echo "make clean      remove $(BUILD)/"
 

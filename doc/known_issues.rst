@@ -6,7 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No test of ``make test`` fails. ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
+No test of ``make test`` is known to fail, and ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
 
 Features not yet built
 ----------------------
@@ -18,7 +18,7 @@ Features not yet built
    * - Feature
      - Reason
    * - Coverage and formal stages of CI
-     - Every unit now runs at the top level, so CI is due to add line and branch coverage (90%) and formal proofs of ordering, ownership and progress. Neither stage is declared yet, and ``make coverage`` and ``make formal`` fail with that message.
+     - ``make coverage`` reports line and branch coverage and the test plan's cover points from the counts that ``make test`` leaves, but it is not yet a stage of ``make ci``. The formal proofs of ordering, ownership and progress are not declared yet, and ``make formal`` fails with that message.
 
 Targets not yet met or measured
 -------------------------------
@@ -30,19 +30,20 @@ Targets not yet met or measured
    * - Target
      - Status
    * - Timing at 2.5 ns in synthesis of the whole design
-     - Missed. The worst setup slack is -201 ps with an ideal clock and +2 ps by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
+     - Missed. The worst setup slack is -120.0 ps with an ideal clock and +100 ps by the synthesis layout estimate (``make synth``), and every one of the 20 worst endpoints lies in ``kb_cmd_proc``, ``kb_gather`` or ``kb_tile_seq``. The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
 
        - the walker's address adds in ``kb_cmd_proc``. After two attempts on the tile base (registered steps, a three-input add), the tile's adds were rebuilt so that each takes its operands from flops, one add per cycle across the tile setup states, and the chunk plan is registered when a slice starts. The padding terms of the input base are registered a state ahead, because synthesis folds a select after the subtract back into its operand. ``make synth`` then gives -97 ps at worst in the unit (``col_pad_q``), and the other negative paths there (-95 to -39 ps) are also 40-bit adds between flops, which synthesis builds as ripple chains. Splitting each of them over two cycles is the next step and was not done;
-       - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle;
-       - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
+       - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle.
+
+     The accumulator's write data and the DMA's context write, which failed before, now pass (+288.0 ps and, for the whole DMA, +57.1 ps). The write data drives the same pin of four bank macros, and synthesis now builds that buffer tree itself. The context table is written a cycle after the read grant, and the DMA walker keeps its page compares in flops. Synthesis gives the same netlist for the same revision, but every edit redraws the whole design, so a path near zero can move by about 150 ps between revisions (``tools/README.rst``).
    * - Layout of the whole block
      - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. Every unit passes ``make pnr-UNIT``: eleven units at the last revision examined (nine of them laid out one revision earlier with the same netlist), and the MAC array at an earlier revision, before the synthesis settings changed. The revisions of each unit are given with the layout results.
    * - Synthesis report of a unit taken alone
-     - ``make pnr-kb_host_if`` and ``make pnr-kb_mac_array`` stop in synthesis, because the timing report of synthesis finds no endpoints by unit and fails. The netlist is written before the report, and ``kb_host_if`` was laid out from a copy with that check skipped.
+     - ``make pnr-kb_mac_array`` stops in synthesis, because the timing report of synthesis finds no endpoints by unit and fails although the unit has instances. ``kb_host_if`` stopped the same way until the report accepted a top without instances, and its layout was made from a copy with that check skipped. The netlist is written before the report, which does not bear on it.
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time of about ten minutes
-     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each.
+     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each. The coverage counters of the Verilator tests add to this, and a clean clone has not been timed with them. On four tests of ``test-top`` they raised the run's CPU time from 29.4 s to 69.6 s (2.4 times), and they make the generated C++ of ``kb_top`` about 15% larger. ``test-top`` runs its tests one after another, so on eight cores its longer run can take CI past 30 minutes.
    * - Synthesized netlist in simulation
      - ``make netlist-sim`` runs only ``conv_smoke`` and ``deform_corner_cases`` on the synthesized netlist, and the monitor of the interpolator is not bound there. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 
@@ -63,7 +64,7 @@ Known weaknesses
      - A chain of six fenced 1 x 1 and matrix-multiply layers of 8 to 32 pixels reaches 25.1% utilization (``perf_head_chain`` in ``make test-top-long``). Decode takes 309 cycles for the first layer and is hidden behind the previous layer for the others, but each fence exposes the weight and input loads, about 1,500 cycles per layer.
    * - Matrix multiply of 128 x 512 x 128
      - 60.6% utilization (``perf_matmul``). The sample queue is empty in 10,602 of 27,042 cycles (``PERF_STALL_EMPTY``), in gaps of 540 to 1,044 cycles while input is loaded: the 512-column input is split into two slices and reloaded for each output-channel group, and a one-row matrix uses only half of the scratchpad banks. This is a limit of the slice scheme for long rows.
-   * - Deformable layers with several input-channel slices
-     - The offset group of a step is counted from the slice's first channel group. No top-level test runs a deformable layer whose window needs more than one slice.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
+   * - Depthwise weight chunks that start at an odd block
+     - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.

@@ -53,6 +53,8 @@ module kb_dma_walk
   logic                           contiguous_body_q;
   logic                           contiguous_tail_q;
   logic          [  AxiAddrW-1:0] level_step_q      [Dims];
+  logic          [  AxiAddrW-1:0] step_base         [Dims];
+  logic          [  AxiAddrW-1:0] step_next         [Dims];
   logic          [          31:0] stride            [Dims];
   logic          [     SizeW-1:0] run_elem_size;
   logic          [     SizeW-1:0] run_last_size;
@@ -80,11 +82,16 @@ module kb_dma_walk
   logic          [  AxiAddrW-1:0] pos_q;
   logic          [ RunBytesW-1:0] left_q;
   logic                           first_q;
-  logic signed   [   RunBytesW:0] before_last_q;
   logic          [ RunBytesW-1:0] left_page_q;
   logic signed   [   RunBytesW:0] before_page_q;
   logic          [       PageW:0] to_page_q;
   logic          [     BeatW-1:0] past_last;
+  logic                           run_final_q;
+  logic                           in_last_elem_q;
+  logic          [     BeatW-1:0] past_last_q;
+  logic          [       PageW:0] run_to_page;
+  logic                           run_final_next;
+  logic                           run_in_last_elem;
   logic          [      IdxW-1:0] elem_q;
   logic          [     BeatW-1:0] skip_q;
   logic                           tail_q;
@@ -150,7 +157,10 @@ module kb_dma_walk
             iter_state_q <= IterIdle;
           end
         end
+        // unreachable, the four states fill the encoding
+        // verilator coverage_off
         default: iter_state_q <= IterIdle;
+        // verilator coverage_on
       endcase
     end
   end
@@ -281,14 +291,27 @@ module kb_dma_walk
   assign step_any   = step_q.any;
   assign step_dim   = step_q.dim;
 
+  // One adder a level serves the steps and, in the priming cycle, the first stride from the
+  // base, so that no add sits behind the setup's load of the base.
+  always_comb begin
+    for (int d = 0; d < Dims; d++) begin
+      step_base[d] = (iter_state_q == IterPrime) ? level_step_q[d] : level_step_q[step_dim];
+      step_next[d] = kb_dma_add_stride(step_base[d], stride[d]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (iter_state_q == IterSetup) begin
       for (int d = 0; d < Dims; d++) begin
         index_q[d] <= '0;
         level_addr_q[d] <= box_q.base;
-        level_step_q[d] <= box_q.base + AxiAddrW'(stride[d]);
+        level_step_q[d] <= box_q.base;
         at_last_q[d] <= (box_count(d) == IdxW'(1));
         single_q[d] <= (box_count(d) == IdxW'(1));
+      end
+    end else if (iter_state_q == IterPrime) begin
+      for (int d = 0; d < Dims; d++) begin
+        level_step_q[d] <= step_next[d];
       end
     end else if (run_step && step_any) begin
       at_last_q <= at_last_next;
@@ -296,16 +319,18 @@ module kb_dma_walk
         if (d < int'(step_dim)) begin
           index_q[d] <= '0;
           level_addr_q[d] <= level_step_q[step_dim];
-          level_step_q[d] <= kb_dma_add_stride(level_step_q[step_dim], stride[d]);
+          level_step_q[d] <= step_next[d];
         end else if (d == int'(step_dim)) begin
           index_q[d] <= index_q[d] + 1'b1;
           level_addr_q[d] <= level_step_q[step_dim];
-          level_step_q[d] <= kb_dma_add_stride(level_step_q[step_dim], stride[d]);
+          level_step_q[d] <= step_next[d];
         end
       end
     end
   end
 
+  // every call has a constant index, so the case is folded and its counters never run
+  // verilator coverage_off
   function automatic logic [IdxW-1:0] box_count(input int dim);
     unique case (dim)
       0: return box_q.count0;
@@ -314,6 +339,7 @@ module kb_dma_walk
       default: return box_q.count3;
     endcase
   endfunction
+  // verilator coverage_on
 
   // each level keeps its next address ready, so a step only picks a register
   assign stride[0] = box_q.stride0;
@@ -343,14 +369,18 @@ module kb_dma_walk
   // splitter at page boundaries
   assign unused_run = ^split_run_q;
   assign out_free = !out_valid_q || burst_ready_i;
-  // The page room and the distance to the last element come from flops, to keep this path
-  // short. A burst that is not the run's last ends at the page, so the counts that follow it
-  // are kept ready, one page room lower, in left_page_q and before_page_q.
-  assign run_final = split_run_q.empty || (left_q <= RunBytesW'(to_page_q));
+  // The page room, the distance to the last element and the compares on them come from flops,
+  // because the emit decision that they feed enables every register of the burst. A burst that
+  // is not the run's last ends at the page, so the counts that follow it are kept ready, one
+  // page room lower, in left_page_q and before_page_q, and the compares are made on those.
+  assign run_final = run_final_q;
   assign burst_bytes = run_final ? left_q : RunBytesW'(to_page_q);
-  assign past_last = BeatW'(to_page_q) - BeatW'(before_last_q);
+  assign past_last = past_last_q;
   assign beat_span = (RunBytesW + 2)'(pos_q[BeatW-1:0]) + (RunBytesW + 2)'(burst_bytes) - 1'b1;
-  assign in_last_elem = (before_last_q <= $signed((RunBytesW + 1)'(to_page_q)));
+  assign in_last_elem = in_last_elem_q;
+  assign run_to_page = (PageW + 1)'(PageBytes) - {1'b0, run_q.addr[PageW-1:0]};
+  assign run_final_next = run_q.empty || (run_q.bytes <= RunBytesW'(run_to_page));
+  assign run_in_last_elem = (run_q.last_start <= RunBytesW'(run_to_page));
   assign need_div = Elements && !run_final && !in_last_elem;
 
   always_comb begin
@@ -416,8 +446,10 @@ module kb_dma_walk
       pos_q <= run_q.addr;
       left_q <= run_q.bytes;
       first_q <= 1'b1;
-      before_last_q <= $signed({1'b0, run_q.last_start});
-      to_page_q <= (PageW + 1)'(PageBytes) - {1'b0, run_q.addr[PageW-1:0]};
+      to_page_q <= run_to_page;
+      run_final_q <= run_final_next;
+      in_last_elem_q <= run_in_last_elem;
+      past_last_q <= BeatW'(run_to_page) - BeatW'(run_q.last_start);
       left_page_q <= run_q.bytes + RunBytesW'(run_q.addr[PageW-1:0]) - RunBytesW'(PageBytes);
       before_page_q <= $signed(
           {1'b0, run_q.last_start} + (RunBytesW + 1)'(run_q.addr[PageW-1:0])
@@ -431,10 +463,12 @@ module kb_dma_walk
       pos_q <= {pos_q[AxiAddrW-1:PageW] + 1'b1, PageW'(0)};
       left_q <= left_page_q;
       first_q <= 1'b0;
-      before_last_q <= before_page_q;
       left_page_q <= left_page_q - RunBytesW'(PageBytes);
       before_page_q <= before_page_q - $signed((RunBytesW + 1)'(PageBytes));
       to_page_q <= (PageW + 1)'(PageBytes);
+      run_final_q <= split_run_q.empty || (left_page_q <= RunBytesW'(PageBytes));
+      in_last_elem_q <= (before_page_q <= $signed((RunBytesW + 1)'(PageBytes)));
+      past_last_q <= BeatW'(PageBytes) - BeatW'(before_page_q);
       elem_q <= elem_next;
       skip_q <= skip_next;
       tail_q <= head_needed;
