@@ -37,7 +37,7 @@ Targets not yet met or measured
 
      The accumulator's write data and the DMA's context write, which failed before, now pass (+288.0 ps and, for the whole DMA, +57.1 ps). The write data drives the same pin of four bank macros, and synthesis now builds that buffer tree itself. The context table is written a cycle after the read grant, and the DMA walker keeps its page compares in flops. Synthesis gives the same netlist for the same revision, but every edit redraws the whole design, so a path near zero can move by about 150 ps between revisions (``tools/README.rst``).
    * - Layout of the whole block
-     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. Every unit passes ``make pnr-UNIT``: eleven units at the last revision examined (nine of them laid out one revision earlier with the same netlist), and the MAC array at an earlier revision, before the synthesis settings changed. The revisions of each unit are given with the layout results.
+     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. Every unit passes ``make pnr-UNIT`` at the last revision examined (ten of them laid out one revision earlier with the same netlist). The revisions of each unit are given with the layout results.
    * - Synthesis report of a unit taken alone
      - ``make pnr-kb_mac_array`` stops in synthesis, because the timing report of synthesis finds no endpoints by unit and fails although the unit has instances. ``kb_host_if`` stopped the same way until the report accepted a top without instances, and its layout was made from a copy with that check skipped. The netlist is written before the report, which does not bear on it.
    * - Equivalence of the whole block

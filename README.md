@@ -46,7 +46,7 @@ What runs end to end today, from descriptor fetch to the last write response, an
 | Standard-cell and macro area | 50,255 µm² of standard cells (366,645 cells), 89,407 µm² of SRAM and register-file macros | | `make synth` |
 | Share of address generator, gather buffer and interpolator in the standard-cell area | 14.1% (7,093 µm² of 50,255 µm²) | at most 15% | `make synth` |
 | Worst setup slack at 2.5 ns, slow corner | -120 ps with an ideal clock, +100 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
-| Layout, unit by unit (the block is far past 40,000 standard cells, so each unit is laid out alone) | 12 of 12 units routed with no DRC violation and no unrouted net, setup and hold met at WC and BC, routed netlist proved equal to the RTL; 11 units at 0fe0447 (9 of them laid out at b38497c with the same netlist), the MAC array at an earlier revision | every block clean | `make pnr-<unit>` (see `syn/README.rst`) |
+| Layout, unit by unit (the block is far past 40,000 standard cells, so each unit is laid out alone) | 12 of 12 units routed with no DRC violation and no unrouted net, setup and hold met at WC and BC, routed netlist proved equal to the RTL; all 12 at 0fe0447 (10 of them laid out at b38497c with the same netlist) | every block clean | `make pnr-<unit>` (see `syn/README.rst`) |
 | Mutants | 30 drawn, 30 killed, none waived | every mutant killed or waived, at most two waivers | `make mutants` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states | | `make model` |
 
