@@ -40,16 +40,16 @@ Targets not yet met or measured
      - The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values. Its checker assertion runs in simulation.
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved.
-   * - Layout of ``kb_gather``
-     - ``make pnr-kb_gather`` ended with 117 router DRC violations at the pins of its register-file macros on an earlier revision. The unit's line memories and miss engine have changed since and the layout was not rerun.
    * - Layout of the whole block
-     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. ``make pnr`` was last run unit by unit on a revision before the deformable path was wired in, and was not rerun.
+     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. Every unit passes ``make pnr-UNIT`` at the last revision examined (ten of them laid out one revision earlier with the same netlist). The revisions of each unit are given with the layout results.
+   * - Synthesis report of a unit taken alone
+     - ``make pnr-kb_mac_array`` stops in synthesis, because the timing report of synthesis finds no endpoints by unit and fails although the unit has instances. ``kb_host_if`` stopped the same way until the report accepted a top without instances, and its layout was made from a copy with that check skipped. The netlist is written before the report, which does not bear on it.
    * - Equivalence of the whole block
-     - ``make eq`` was last run unit by unit on that earlier revision. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes.
+     - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time of about ten minutes
      - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each. The coverage counters of the Verilator tests add to this, and a clean clone has not been timed with them. On four tests of ``test-top`` they raised the run's CPU time from 29.4 s to 69.6 s (2.4 times), and they make the generated C++ of ``kb_top`` about 15% larger. ``test-top`` runs its tests one after another, so on eight cores its longer run can take CI past 30 minutes.
    * - Synthesized netlist in simulation
-     - The release check that the synthesized netlist passes a top-level test and leaves reset with every control output known, started from X, has not been run.
+     - ``make netlist-sim`` runs only ``conv_smoke`` and ``deform_corner_cases`` on the synthesized netlist, and the monitor of the interpolator is not bound there. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 
 Known weaknesses
 ----------------

@@ -7,7 +7,7 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))kb_top.sdc
 
 # every macro that the RAM wrapper can choose
 KB_MACROS = fakeram_256x128 fakeram_256x64 fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
-  fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+  fakeram7_2048x39 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(KB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(KB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -31,7 +31,7 @@ export MACRO_ROWS_HALO_X = 7
 export MACRO_ROWS_HALO_Y = 7
 
 # units with macros need room for the halos
-KB_MACRO_BLOCKS = kb_act_spad kb_wgt_spad kb_gather kb_accum
+KB_MACRO_BLOCKS = kb_act_spad kb_wgt_spad kb_agen kb_gather kb_interp kb_accum
 ifneq ($(filter $(DESIGN_NAME),$(KB_MACRO_BLOCKS)),)
 export CORE_UTILIZATION = 20
 endif
