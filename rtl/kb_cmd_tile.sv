@@ -15,6 +15,7 @@ module kb_cmd_tile
     input  logic                       reach_i,
     input  logic                       window_i,
     input  logic                       base_i,
+    input  logic                       unit_i,
     input  logic                       next_i,
     output logic        [         7:0] tile_w_o,
     output logic        [         7:0] tile_h_o,
@@ -30,6 +31,9 @@ module kb_cmd_tile
     output logic        [AxiAddrW-1:0] out_base_o,
     output logic        [AxiAddrW-1:0] ofs_base_o
 );
+
+  localparam int unsigned LowW = AxiAddrW / 2;
+  localparam int unsigned HighW = AxiAddrW - LowW;
 
   typedef logic signed [CoordW-1:0] coord_t;
 
@@ -59,6 +63,16 @@ module kb_cmd_tile
   logic   [AxiAddrW-1:0] in_base_q;
   logic   [AxiAddrW-1:0] out_base_q;
   logic   [AxiAddrW-1:0] ofs_base_q;
+  logic                  col_step_q;
+  logic                  row_step_q;
+  logic                  col_pad_borrow_q;
+  logic                  row_pad_borrow_q;
+  logic                  in_row_borrow_q;
+  logic                  in_base_borrow_q;
+  logic                  out_row_carry_q;
+  logic                  ofs_row_carry_q;
+  logic                  out_base_carry_q;
+  logic                  ofs_base_carry_q;
 
   logic   [    DimW-1:0] out_left_w;
   logic   [    DimW-1:0] out_left_h;
@@ -76,6 +90,9 @@ module kb_cmd_tile
 
   // Tile origin, kept as running sums so no stride is multiplied per tile. The padding
   // distances count down, so a new row reloads them from the layer instead of negating them.
+  // Every 40-bit step is split at bit LowW: the low half and its carry are registered on the
+  // step to the next tile, and the high half in the size state. The sums are first read in
+  // the reach state.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       ox0_q      <= '0;
@@ -86,19 +103,39 @@ module kb_cmd_tile
       row_pad_q  <= start_layer_i.pad_row_offset;
       out_row_q  <= start_layer_i.out_base;
       ofs_row_q  <= start_layer_i.ofs_base;
+      col_step_q <= 1'b0;
+      row_step_q <= 1'b0;
     end else if (next_i && !last_x_q) begin
-      ox0_q      <= ox0_q + DimW'(layer_i.tile_w);
+      ox0_q <= ox0_q + DimW'(layer_i.tile_w);
       origin_x_q <= origin_x_q + (coord_t'(layer_i.tile_w) <<< (layer_i.stride_w == 2'd2));
-      col_pad_q  <= col_pad_q - layer_i.tile_col_step;
+      {col_pad_borrow_q, col_pad_q[LowW-1:0]} <= {1'b0, col_pad_q[LowW-1:0]}
+          - {1'b0, layer_i.tile_col_step[LowW-1:0]};
+      col_step_q <= 1'b1;
+      row_step_q <= 1'b0;
     end else if (next_i) begin
-      ox0_q      <= '0;
-      oy0_q      <= oy0_q + DimW'(layer_i.tile_h);
+      ox0_q <= '0;
+      oy0_q <= oy0_q + DimW'(layer_i.tile_h);
       origin_x_q <= -coord_t'(layer_i.pad_left);
       origin_y_q <= origin_y_q + (coord_t'(layer_i.tile_h) <<< (layer_i.stride_h == 2'd2));
-      col_pad_q  <= layer_i.pad_col_offset;
-      row_pad_q  <= row_pad_q - layer_i.tile_row_step;
-      out_row_q  <= out_row_q + layer_i.out_row_step;
-      ofs_row_q  <= ofs_row_q + layer_i.ofs_row_step;
+      col_pad_q <= layer_i.pad_col_offset;
+      {row_pad_borrow_q, row_pad_q[LowW-1:0]} <= {1'b0, row_pad_q[LowW-1:0]}
+          - {1'b0, layer_i.tile_row_step[LowW-1:0]};
+      {out_row_carry_q, out_row_q[LowW-1:0]} <= {1'b0, out_row_q[LowW-1:0]}
+          + {1'b0, layer_i.out_row_step[LowW-1:0]};
+      {ofs_row_carry_q, ofs_row_q[LowW-1:0]} <= {1'b0, ofs_row_q[LowW-1:0]}
+          + {1'b0, layer_i.ofs_row_step[LowW-1:0]};
+      col_step_q <= 1'b0;
+      row_step_q <= 1'b1;
+    end else if (size_i && col_step_q) begin
+      col_pad_q[AxiAddrW-1:LowW] <= col_pad_q[AxiAddrW-1:LowW]
+          - layer_i.tile_col_step[AxiAddrW-1:LowW] - HighW'(col_pad_borrow_q);
+    end else if (size_i && row_step_q) begin
+      row_pad_q[AxiAddrW-1:LowW] <= row_pad_q[AxiAddrW-1:LowW]
+          - layer_i.tile_row_step[AxiAddrW-1:LowW] - HighW'(row_pad_borrow_q);
+      out_row_q[AxiAddrW-1:LowW] <= out_row_q[AxiAddrW-1:LowW]
+          + layer_i.out_row_step[AxiAddrW-1:LowW] + HighW'(out_row_carry_q);
+      ofs_row_q[AxiAddrW-1:LowW] <= ofs_row_q[AxiAddrW-1:LowW]
+          + layer_i.ofs_row_step[AxiAddrW-1:LowW] + HighW'(ofs_row_carry_q);
     end
   end
 
@@ -141,16 +178,25 @@ module kb_cmd_tile
     end
   end
 
-  // Tile base addresses, one addition per cycle with every operand from a flop. The output
-  // bases step along the row and restart from the row's base on its first tile. The input
-  // base subtracts the row and then the column padding distance, each taken as zero where the
-  // window corner lies outside the image. Both terms are registered a state ahead, because
-  // synthesis folds a select after the subtract back into its operand.
+  // Tile base addresses, one half-width addition per cycle with every operand from a flop.
+  // The output bases step along the row and restart from the row's base on its first tile,
+  // once the row's own step is complete. The input base subtracts the row and then the
+  // column padding distance, each taken as zero where the window corner lies outside the
+  // image. Both terms are registered a state ahead, because synthesis folds a select after
+  // the subtract back into its operand. The high half of the input base is added in every
+  // unit state, which repeats the same sum, and the base is first read by the unit's loads.
   always_ff @(posedge clk_i) begin
     if (next_i && !last_x_q) begin
-      out_base_q <= out_base_q + layer_i.out_col_step;
-      ofs_base_q <= ofs_base_q + layer_i.ofs_col_step;
-    end else if (size_i && (ox0_q == '0)) begin
+      {out_base_carry_q, out_base_q[LowW-1:0]} <= {1'b0, out_base_q[LowW-1:0]}
+          + {1'b0, layer_i.out_col_step[LowW-1:0]};
+      {ofs_base_carry_q, ofs_base_q[LowW-1:0]} <= {1'b0, ofs_base_q[LowW-1:0]}
+          + {1'b0, layer_i.ofs_col_step[LowW-1:0]};
+    end else if (size_i && col_step_q) begin
+      out_base_q[AxiAddrW-1:LowW] <= out_base_q[AxiAddrW-1:LowW]
+          + layer_i.out_col_step[AxiAddrW-1:LowW] + HighW'(out_base_carry_q);
+      ofs_base_q[AxiAddrW-1:LowW] <= ofs_base_q[AxiAddrW-1:LowW]
+          + layer_i.ofs_col_step[AxiAddrW-1:LowW] + HighW'(ofs_base_carry_q);
+    end else if (reach_i && (ox0_q == '0)) begin
       out_base_q <= out_row_q;
       ofs_base_q <= ofs_row_q;
     end
@@ -165,13 +211,21 @@ module kb_cmd_tile
 
   always_ff @(posedge clk_i) begin
     if (window_i) begin
-      in_row_q <= layer_i.in_base - row_term_q;
+      {in_row_borrow_q, in_row_q[LowW-1:0]} <= {1'b0, layer_i.in_base[LowW-1:0]}
+          - {1'b0, row_term_q[LowW-1:0]};
+    end else if (base_i) begin
+      in_row_q[AxiAddrW-1:LowW] <= layer_i.in_base[AxiAddrW-1:LowW]
+          - row_term_q[AxiAddrW-1:LowW] - HighW'(in_row_borrow_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (base_i) begin
-      in_base_q <= in_row_q - col_term_q;
+      {in_base_borrow_q, in_base_q[LowW-1:0]} <= {1'b0, in_row_q[LowW-1:0]}
+          - {1'b0, col_term_q[LowW-1:0]};
+    end else if (unit_i) begin
+      in_base_q[AxiAddrW-1:LowW] <= in_row_q[AxiAddrW-1:LowW]
+          - col_term_q[AxiAddrW-1:LowW] - HighW'(in_base_borrow_q);
     end
   end
 

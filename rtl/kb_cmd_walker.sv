@@ -41,6 +41,8 @@ module kb_cmd_walker
   localparam int unsigned RecordElems = 3;
   localparam int unsigned RecordPitch = 4;
   localparam int unsigned RecordSplitBytes = 116;
+  localparam int unsigned LowW = AxiAddrW / 2;
+  localparam int unsigned HighW = AxiAddrW - LowW;
 
   typedef enum logic [3:0] {
     WIdle,
@@ -84,6 +86,9 @@ module kb_cmd_walker
 
   // phase and unit of output-channel groups
   logic                             phase_ofs_q;
+  logic                             deform_phase_q;
+  logic                             unit_both_q;
+  logic           [        OgW-1:0] og_last_q;
   logic                             window_pending_q;
   logic                             ofs_pending_q;
   logic           [        OgW-1:0] og_q;
@@ -101,6 +106,8 @@ module kb_cmd_walker
   logic           [   AxiAddrW-1:0] slice_base_q;
   logic           [   AxiAddrW-1:0] act_next_q;
   logic           [   AxiAddrW-1:0] slice_next_q;
+  logic                             act_next_carry_q;
+  logic                             slice_next_carry_q;
   logic           [BlockCountW-1:0] blocks_left_q;
   logic           [     ChunkW-1:0] plan_blocks_q;
   logic           [       TapW-1:0] plan_taps_q;
@@ -124,7 +131,6 @@ module kb_cmd_walker
   // derived per step
   logic                             is_dw;
   logic                             multi_slice;
-  logic           [        OgW-1:0] og_last;
   logic                             unit_pair;
   logic                             unit_both;
   logic                             unit_two;
@@ -172,6 +178,7 @@ module kb_cmd_walker
       .reach_i      (state_q == WTileReach),
       .window_i     (state_q == WTileWindow),
       .base_i       (state_q == WTileBase),
+      .unit_i       (state_q == WUnit),
       .next_i       (state_q == WNextTile),
       .tile_w_o     (tile_w),
       .tile_h_o     (tile_h),
@@ -195,14 +202,13 @@ module kb_cmd_walker
   assign is_dw = (layer_q.op == OpDwConv);
   assign multi_slice = (layer_q.slice_last != '0);
   assign groups = 3'd1 << layer_q.groups_log2;
-  assign og_last = phase_ofs_q ? OgW'(groups - 1'b1) : layer_q.og_last;
-  assign unit_both = (phase_ofs_q || layer_q.out_offsets) && (layer_q.groups_log2 != '0);
-  assign unit_pair = layer_q.deform && !phase_ofs_q && (og_q != og_last);
+  assign unit_both = unit_both_q;
+  assign unit_pair = deform_phase_q && (og_q != og_last_q);
   assign unit_two = unit_both || unit_pair;
-  assign unit_final = ((og_q + OgW'(unit_two)) == og_last);
+  assign unit_final = ((og_q + OgW'(unit_two)) == og_last_q);
   assign tile_final_unit = unit_final && !phase_ofs_q && (!unit_both || sub_q);
   assign og_post = og_q + OgW'(unit_pair && sub_q);
-  assign og_post_final = (og_post == og_last);
+  assign og_post_final = (og_post == og_last_q);
   assign act_needed = is_dw || multi_slice || window_pending_q;
 
   // A depthwise output-channel group reads only its own two input groups, so every group
@@ -364,10 +370,16 @@ module kb_cmd_walker
   end
 
   // Phases of a tile: a fused deformable tile first runs its offset convolution, whose
-  // weights and parameters have their own bases, and then the deformable convolution.
+  // weights and parameters have their own bases, and then the deformable convolution. The
+  // phase's last group and unit kind are registered with the phase, because the phase flag
+  // fans out to most of the unit and chunk logic.
   always_ff @(posedge clk_i) begin
     if (state_q == WTileWindow) begin
       phase_ofs_q <= layer_q.deform && !layer_q.ofs_mem;
+      deform_phase_q <= layer_q.deform && layer_q.ofs_mem;
+      unit_both_q <= ((layer_q.deform && !layer_q.ofs_mem) || layer_q.out_offsets)
+          && (layer_q.groups_log2 != '0);
+      og_last_q <= (layer_q.deform && !layer_q.ofs_mem) ? OgW'(groups - 1'b1) : layer_q.og_last;
       window_pending_q <= 1'b1;
       ofs_pending_q <= layer_q.ofs_mem;
       og_q <= '0;
@@ -387,10 +399,13 @@ module kb_cmd_walker
         wgt_addr_q <= wgt_addr_q + (AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift));
       end
       if (unit_done && unit_final && phase_ofs_q) begin
-        phase_ofs_q <= 1'b0;
-        og_q        <= '0;
-        par_addr_q  <= layer_q.par_base;
-        wgt_addr_q  <= layer_q.wgt_base;
+        phase_ofs_q    <= 1'b0;
+        deform_phase_q <= layer_q.deform;
+        unit_both_q    <= layer_q.out_offsets && (layer_q.groups_log2 != '0);
+        og_last_q      <= layer_q.og_last;
+        og_q           <= '0;
+        par_addr_q     <= layer_q.par_base;
+        wgt_addr_q     <= layer_q.wgt_base;
       end else if (unit_done) begin
         og_q <= og_q + OgW'(unit_two) + 1'b1;
         // the second group of a pair took its blocks beside the first group's
@@ -458,11 +473,20 @@ module kb_cmd_walker
   end
 
   // Both slice bases are stepped while the chunk is planned, because every COMPUTE follows a
-  // chunk step and the full-width add would otherwise sit behind the COMPUTE handshake.
+  // chunk step and the full-width add would otherwise sit behind the COMPUTE handshake. The
+  // low halves and their carries are added in the chunk state and the high halves while the
+  // weights load, which repeats the same sum until the load is taken.
   always_ff @(posedge clk_i) begin
     if (state_q == WChunk) begin
-      slice_next_q <= slice_base_q + layer_q.slice_step;
-      act_next_q   <= act_base_q + layer_q.slice_step;
+      {slice_next_carry_q, slice_next_q[LowW-1:0]} <= {1'b0, slice_base_q[LowW-1:0]}
+          + {1'b0, layer_q.slice_step[LowW-1:0]};
+      {act_next_carry_q, act_next_q[LowW-1:0]} <= {1'b0, act_base_q[LowW-1:0]}
+          + {1'b0, layer_q.slice_step[LowW-1:0]};
+    end else if (state_q == WLoadWgt) begin
+      slice_next_q[AxiAddrW-1:LowW] <= slice_base_q[AxiAddrW-1:LowW]
+          + layer_q.slice_step[AxiAddrW-1:LowW] + HighW'(slice_next_carry_q);
+      act_next_q[AxiAddrW-1:LowW] <= act_base_q[AxiAddrW-1:LowW]
+          + layer_q.slice_step[AxiAddrW-1:LowW] + HighW'(act_next_carry_q);
     end
   end
 
@@ -666,7 +690,7 @@ module kb_cmd_walker
     walk_sched_compute_o.group_odd          = chunk_odd_q;
     walk_sched_compute_o.group_last         = GroupW'(slice_groups - 1'b1);
     walk_sched_compute_o.offset_groups_log2 = layer_q.groups_log2;
-    if (layer_q.deform && !phase_ofs_q) begin
+    if (deform_phase_q) begin
       walk_sched_compute_o.deform_phase      = 1'b1;
       walk_sched_compute_o.mask_en           = layer_q.mask_en;
       walk_sched_compute_o.pair              = unit_pair;
