@@ -96,6 +96,7 @@ module kb_cmd_walker
   logic                             sub_q;
   logic           [   AxiAddrW-1:0] store_base_q;
   logic           [   AxiAddrW-1:0] store_next_q;
+  logic                             store_next_carry_q;
   logic           [   AxiAddrW-1:0] par_addr_q;
   logic           [   AxiAddrW-1:0] wgt_addr_q;
 
@@ -152,6 +153,7 @@ module kb_cmd_walker
   logic           [GroupCountW-1:0] slice_groups;
   logic           [            1:0] og_groups;
   logic           [            4:0] og_last_bytes;
+  logic           [   AxiAddrW-1:0] store_step;
   logic           [            7:0] store_w;
   logic           [            7:0] store_h;
   logic           [           15:0] run_elems;
@@ -241,6 +243,8 @@ module kb_cmd_walker
     end
   end
 
+  assign store_step = layer_q.out_offsets ? AxiAddrW'(RecordSplitBytes)
+      : AxiAddrW'({layer_q.out_group_stride, 1'b0});
   assign store_w = tile_w >> layer_q.pool_x;
   assign store_h = tile_h >> layer_q.pool_y;
 
@@ -432,11 +436,14 @@ module kb_cmd_walker
   end
 
   // The next store base is added while the POST is out, so that the full-width add does not
-  // sit behind the store handshake. Every STORE follows its POST by at least one cycle.
+  // sit behind the store handshake. Every STORE follows its POST by at least one cycle, which
+  // is too short for two halves in turn, so both halves are added at once and the low half's
+  // carry is added to the high half when the store is taken.
   always_ff @(posedge clk_i) begin
     if (state_q == WPost) begin
-      store_next_q <= store_base_q + (layer_q.out_offsets ? AxiAddrW'(RecordSplitBytes)
-          : AxiAddrW'({layer_q.out_group_stride, 1'b0}));
+      {store_next_carry_q, store_next_q[LowW-1:0]} <= {1'b0, store_base_q[LowW-1:0]}
+          + {1'b0, store_step[LowW-1:0]};
+      store_next_q[AxiAddrW-1:LowW] <= store_base_q[AxiAddrW-1:LowW] + store_step[AxiAddrW-1:LowW];
     end
   end
 
@@ -444,7 +451,8 @@ module kb_cmd_walker
     if ((state_q == WUnit) && (og_q == '0)) begin
       store_base_q <= tile_out_base;
     end else if (store_taken) begin
-      store_base_q <= store_next_q;
+      store_base_q[LowW-1:0] <= store_next_q[LowW-1:0];
+      store_base_q[AxiAddrW-1:LowW] <= store_next_q[AxiAddrW-1:LowW] + HighW'(store_next_carry_q);
     end
   end
 
