@@ -99,6 +99,10 @@ module kb_cmd_walker
   logic                             store_next_carry_q;
   logic           [   AxiAddrW-1:0] par_addr_q;
   logic           [   AxiAddrW-1:0] wgt_addr_q;
+  logic           [   AxiAddrW-1:0] wgt_step_q;
+  logic                             wgt_low_q;
+  logic                             wgt_high_q;
+  logic                             wgt_carry_q;
 
   // slice and chunk
   logic           [GroupCountW-1:0] slice_q;
@@ -399,8 +403,13 @@ module kb_cmd_walker
       if (par_taken) begin
         par_addr_q <= par_addr_q + AxiAddrW'(ParBytes);
       end
-      if (wgt_taken) begin
-        wgt_addr_q <= wgt_addr_q + (AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift));
+      if (wgt_low_q) begin
+        {wgt_carry_q, wgt_addr_q[LowW-1:0]} <= {1'b0, wgt_addr_q[LowW-1:0]}
+            + {1'b0, wgt_step_q[LowW-1:0]};
+      end
+      if (wgt_high_q) begin
+        wgt_addr_q[AxiAddrW-1:LowW] <= wgt_addr_q[AxiAddrW-1:LowW]
+            + wgt_step_q[AxiAddrW-1:LowW] + HighW'(wgt_carry_q);
       end
       if (unit_done && unit_final && phase_ofs_q) begin
         phase_ofs_q    <= 1'b0;
@@ -412,11 +421,31 @@ module kb_cmd_walker
         wgt_addr_q     <= layer_q.wgt_base;
       end else if (unit_done) begin
         og_q <= og_q + OgW'(unit_two) + 1'b1;
-        // the second group of a pair took its blocks beside the first group's
-        if (unit_pair) begin
-          wgt_addr_q <= wgt_addr_q + layer_q.og_wgt_stride;
-        end
       end
+    end
+  end
+
+  // The weight address steps after a weight load and after a pair, the pair's second group
+  // having taken its blocks beside the first group's. The step is registered and added one
+  // half per cycle in the two cycles that follow, which ends before the next weight load.
+  always_ff @(posedge clk_i) begin
+    if (wgt_taken) begin
+      wgt_step_q <= AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift);
+    end else if (unit_done && unit_pair) begin
+      wgt_step_q <= layer_q.og_wgt_stride;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wgt_low_q  <= 1'b0;
+      wgt_high_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      wgt_low_q  <= 1'b0;
+      wgt_high_q <= 1'b0;
+    end else begin
+      wgt_low_q  <= wgt_taken || (unit_done && unit_pair);
+      wgt_high_q <= wgt_low_q;
     end
   end
 
