@@ -32,7 +32,7 @@ Targets not yet met or measured
    * - Timing at 2.5 ns in synthesis of the whole design
      - Missed. The worst setup slack is -201 ps with an ideal clock and +2 ps by the synthesis layout estimate (``make synth``). The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
 
-       - the walker's address adds in ``kb_cmd_proc``. After two attempts on the tile base (registered steps, a three-input add), the tile's adds were rebuilt so that each takes its operands from flops, one add per cycle across the tile setup states, and the chunk plan is registered when a slice starts. The padding terms of the input base are registered a state ahead, because synthesis folds a select after the subtract back into its operand. ``make synth`` then gives -97 ps at worst in the unit (``col_pad_q``), and the other negative paths there (-95 to -39 ps) are also 40-bit adds between flops, which synthesis builds as ripple chains. Splitting each of them over two cycles is the next step and was not done;
+       - the walker's tile base in ``kb_cmd_proc``. The tile, slice and weight addresses are stepped over two cycles, the low half with a registered carry and then the high half, and the store address adds its carry when the store is taken. The last output-channel group and the unit kind are registered with the offset phase. ``make synth`` gives -30.6 ps at worst in the unit, at the top bit of both halves of the offset base (``ofs_base_q[19]`` and ``ofs_base_q[39]``), from the walker's state register. Every other path in the unit is positive;
        - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle;
        - an accumulator write-data path (-45 ps) and a DMA context write (-44 ps), which measured +365 ps and +5.5 ps in other runs. Unchanged units move by up to 270 ps between runs, because synthesis relaxes its effort across the design to the worst path.
    * - Layout of ``kb_gather``
