@@ -41,6 +41,8 @@ module kb_cmd_walker
   localparam int unsigned RecordElems = 3;
   localparam int unsigned RecordPitch = 4;
   localparam int unsigned RecordSplitBytes = 116;
+  localparam int unsigned LowW = AxiAddrW / 2;
+  localparam int unsigned HighW = AxiAddrW - LowW;
 
   typedef enum logic [3:0] {
     WIdle,
@@ -84,6 +86,9 @@ module kb_cmd_walker
 
   // phase and unit of output-channel groups
   logic                             phase_ofs_q;
+  logic                             deform_phase_q;
+  logic                             unit_both_q;
+  logic           [        OgW-1:0] og_last_q;
   logic                             window_pending_q;
   logic                             ofs_pending_q;
   logic           [        OgW-1:0] og_q;
@@ -91,8 +96,13 @@ module kb_cmd_walker
   logic                             sub_q;
   logic           [   AxiAddrW-1:0] store_base_q;
   logic           [   AxiAddrW-1:0] store_next_q;
+  logic                             store_next_carry_q;
   logic           [   AxiAddrW-1:0] par_addr_q;
   logic           [   AxiAddrW-1:0] wgt_addr_q;
+  logic           [   AxiAddrW-1:0] wgt_step_q;
+  logic                             wgt_low_q;
+  logic                             wgt_high_q;
+  logic                             wgt_carry_q;
 
   // slice and chunk
   logic           [GroupCountW-1:0] slice_q;
@@ -101,6 +111,8 @@ module kb_cmd_walker
   logic           [   AxiAddrW-1:0] slice_base_q;
   logic           [   AxiAddrW-1:0] act_next_q;
   logic           [   AxiAddrW-1:0] slice_next_q;
+  logic                             act_next_carry_q;
+  logic                             slice_next_carry_q;
   logic           [BlockCountW-1:0] blocks_left_q;
   logic           [     ChunkW-1:0] plan_blocks_q;
   logic           [       TapW-1:0] plan_taps_q;
@@ -124,7 +136,6 @@ module kb_cmd_walker
   // derived per step
   logic                             is_dw;
   logic                             multi_slice;
-  logic           [        OgW-1:0] og_last;
   logic                             unit_pair;
   logic                             unit_both;
   logic                             unit_two;
@@ -146,6 +157,7 @@ module kb_cmd_walker
   logic           [GroupCountW-1:0] slice_groups;
   logic           [            1:0] og_groups;
   logic           [            4:0] og_last_bytes;
+  logic           [   AxiAddrW-1:0] store_step;
   logic           [            7:0] store_w;
   logic           [            7:0] store_h;
   logic           [           15:0] run_elems;
@@ -172,6 +184,7 @@ module kb_cmd_walker
       .reach_i      (state_q == WTileReach),
       .window_i     (state_q == WTileWindow),
       .base_i       (state_q == WTileBase),
+      .unit_i       (state_q == WUnit),
       .next_i       (state_q == WNextTile),
       .tile_w_o     (tile_w),
       .tile_h_o     (tile_h),
@@ -195,14 +208,13 @@ module kb_cmd_walker
   assign is_dw = (layer_q.op == OpDwConv);
   assign multi_slice = (layer_q.slice_last != '0);
   assign groups = 3'd1 << layer_q.groups_log2;
-  assign og_last = phase_ofs_q ? OgW'(groups - 1'b1) : layer_q.og_last;
-  assign unit_both = (phase_ofs_q || layer_q.out_offsets) && (layer_q.groups_log2 != '0);
-  assign unit_pair = layer_q.deform && !phase_ofs_q && (og_q != og_last);
+  assign unit_both = unit_both_q;
+  assign unit_pair = deform_phase_q && (og_q != og_last_q);
   assign unit_two = unit_both || unit_pair;
-  assign unit_final = ((og_q + OgW'(unit_two)) == og_last);
+  assign unit_final = ((og_q + OgW'(unit_two)) == og_last_q);
   assign tile_final_unit = unit_final && !phase_ofs_q && (!unit_both || sub_q);
   assign og_post = og_q + OgW'(unit_pair && sub_q);
-  assign og_post_final = (og_post == og_last);
+  assign og_post_final = (og_post == og_last_q);
   assign act_needed = is_dw || multi_slice || window_pending_q;
 
   // A depthwise output-channel group reads only its own two input groups, so every group
@@ -235,6 +247,8 @@ module kb_cmd_walker
     end
   end
 
+  assign store_step = layer_q.out_offsets ? AxiAddrW'(RecordSplitBytes)
+      : AxiAddrW'({layer_q.out_group_stride, 1'b0});
   assign store_w = tile_w >> layer_q.pool_x;
   assign store_h = tile_h >> layer_q.pool_y;
 
@@ -364,10 +378,16 @@ module kb_cmd_walker
   end
 
   // Phases of a tile: a fused deformable tile first runs its offset convolution, whose
-  // weights and parameters have their own bases, and then the deformable convolution.
+  // weights and parameters have their own bases, and then the deformable convolution. The
+  // phase's last group and unit kind are registered with the phase, because the phase flag
+  // fans out to most of the unit and chunk logic.
   always_ff @(posedge clk_i) begin
     if (state_q == WTileWindow) begin
       phase_ofs_q <= layer_q.deform && !layer_q.ofs_mem;
+      deform_phase_q <= layer_q.deform && layer_q.ofs_mem;
+      unit_both_q <= ((layer_q.deform && !layer_q.ofs_mem) || layer_q.out_offsets)
+          && (layer_q.groups_log2 != '0);
+      og_last_q <= (layer_q.deform && !layer_q.ofs_mem) ? OgW'(groups - 1'b1) : layer_q.og_last;
       window_pending_q <= 1'b1;
       ofs_pending_q <= layer_q.ofs_mem;
       og_q <= '0;
@@ -383,21 +403,49 @@ module kb_cmd_walker
       if (par_taken) begin
         par_addr_q <= par_addr_q + AxiAddrW'(ParBytes);
       end
-      if (wgt_taken) begin
-        wgt_addr_q <= wgt_addr_q + (AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift));
+      if (wgt_low_q) begin
+        {wgt_carry_q, wgt_addr_q[LowW-1:0]} <= {1'b0, wgt_addr_q[LowW-1:0]}
+            + {1'b0, wgt_step_q[LowW-1:0]};
+      end
+      if (wgt_high_q) begin
+        wgt_addr_q[AxiAddrW-1:LowW] <= wgt_addr_q[AxiAddrW-1:LowW]
+            + wgt_step_q[AxiAddrW-1:LowW] + HighW'(wgt_carry_q);
       end
       if (unit_done && unit_final && phase_ofs_q) begin
-        phase_ofs_q <= 1'b0;
-        og_q        <= '0;
-        par_addr_q  <= layer_q.par_base;
-        wgt_addr_q  <= layer_q.wgt_base;
+        phase_ofs_q    <= 1'b0;
+        deform_phase_q <= layer_q.deform;
+        unit_both_q    <= layer_q.out_offsets && (layer_q.groups_log2 != '0);
+        og_last_q      <= layer_q.og_last;
+        og_q           <= '0;
+        par_addr_q     <= layer_q.par_base;
+        wgt_addr_q     <= layer_q.wgt_base;
       end else if (unit_done) begin
         og_q <= og_q + OgW'(unit_two) + 1'b1;
-        // the second group of a pair took its blocks beside the first group's
-        if (unit_pair) begin
-          wgt_addr_q <= wgt_addr_q + layer_q.og_wgt_stride;
-        end
       end
+    end
+  end
+
+  // The weight address steps after a weight load and after a pair, the pair's second group
+  // having taken its blocks beside the first group's. The step is registered and added one
+  // half per cycle in the two cycles that follow, which ends before the next weight load.
+  always_ff @(posedge clk_i) begin
+    if (wgt_taken) begin
+      wgt_step_q <= AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift);
+    end else if (unit_done && unit_pair) begin
+      wgt_step_q <= layer_q.og_wgt_stride;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wgt_low_q  <= 1'b0;
+      wgt_high_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      wgt_low_q  <= 1'b0;
+      wgt_high_q <= 1'b0;
+    end else begin
+      wgt_low_q  <= wgt_taken || (unit_done && unit_pair);
+      wgt_high_q <= wgt_low_q;
     end
   end
 
@@ -417,11 +465,14 @@ module kb_cmd_walker
   end
 
   // The next store base is added while the POST is out, so that the full-width add does not
-  // sit behind the store handshake. Every STORE follows its POST by at least one cycle.
+  // sit behind the store handshake. Every STORE follows its POST by at least one cycle, which
+  // is too short for two halves in turn, so both halves are added at once and the low half's
+  // carry is added to the high half when the store is taken.
   always_ff @(posedge clk_i) begin
     if (state_q == WPost) begin
-      store_next_q <= store_base_q + (layer_q.out_offsets ? AxiAddrW'(RecordSplitBytes)
-          : AxiAddrW'({layer_q.out_group_stride, 1'b0}));
+      {store_next_carry_q, store_next_q[LowW-1:0]} <= {1'b0, store_base_q[LowW-1:0]}
+          + {1'b0, store_step[LowW-1:0]};
+      store_next_q[AxiAddrW-1:LowW] <= store_base_q[AxiAddrW-1:LowW] + store_step[AxiAddrW-1:LowW];
     end
   end
 
@@ -429,7 +480,8 @@ module kb_cmd_walker
     if ((state_q == WUnit) && (og_q == '0)) begin
       store_base_q <= tile_out_base;
     end else if (store_taken) begin
-      store_base_q <= store_next_q;
+      store_base_q[LowW-1:0] <= store_next_q[LowW-1:0];
+      store_base_q[AxiAddrW-1:LowW] <= store_next_q[AxiAddrW-1:LowW] + HighW'(store_next_carry_q);
     end
   end
 
@@ -458,11 +510,20 @@ module kb_cmd_walker
   end
 
   // Both slice bases are stepped while the chunk is planned, because every COMPUTE follows a
-  // chunk step and the full-width add would otherwise sit behind the COMPUTE handshake.
+  // chunk step and the full-width add would otherwise sit behind the COMPUTE handshake. The
+  // low halves and their carries are added in the chunk state and the high halves while the
+  // weights load, which repeats the same sum until the load is taken.
   always_ff @(posedge clk_i) begin
     if (state_q == WChunk) begin
-      slice_next_q <= slice_base_q + layer_q.slice_step;
-      act_next_q   <= act_base_q + layer_q.slice_step;
+      {slice_next_carry_q, slice_next_q[LowW-1:0]} <= {1'b0, slice_base_q[LowW-1:0]}
+          + {1'b0, layer_q.slice_step[LowW-1:0]};
+      {act_next_carry_q, act_next_q[LowW-1:0]} <= {1'b0, act_base_q[LowW-1:0]}
+          + {1'b0, layer_q.slice_step[LowW-1:0]};
+    end else if (state_q == WLoadWgt) begin
+      slice_next_q[AxiAddrW-1:LowW] <= slice_base_q[AxiAddrW-1:LowW]
+          + layer_q.slice_step[AxiAddrW-1:LowW] + HighW'(slice_next_carry_q);
+      act_next_q[AxiAddrW-1:LowW] <= act_base_q[AxiAddrW-1:LowW]
+          + layer_q.slice_step[AxiAddrW-1:LowW] + HighW'(act_next_carry_q);
     end
   end
 
@@ -666,7 +727,7 @@ module kb_cmd_walker
     walk_sched_compute_o.group_odd          = chunk_odd_q;
     walk_sched_compute_o.group_last         = GroupW'(slice_groups - 1'b1);
     walk_sched_compute_o.offset_groups_log2 = layer_q.groups_log2;
-    if (layer_q.deform && !phase_ofs_q) begin
+    if (deform_phase_q) begin
       walk_sched_compute_o.deform_phase      = 1'b1;
       walk_sched_compute_o.mask_en           = layer_q.mask_en;
       walk_sched_compute_o.pair              = unit_pair;
