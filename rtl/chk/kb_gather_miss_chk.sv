@@ -341,4 +341,33 @@ module kb_gather_miss_chk
   c_line_out_of_order :
   cover property (dma_gather_line_valid_i && line_overtakes);
 
+  // a miss shares a line in the cycle in which the line's last beat is written
+  logic [LinePools-1:0]             merge_on_beat;
+  logic [LinePools-1:0]             merge_on_beat_q;
+  logic [LinePools-1:0][EntryW-1:0] merge_entry_q;
+
+  for (genvar p = 0; p < LinePools; p++) begin : g_merge_on_beat
+    assign merge_on_beat[p] = line_merge[p] && !held[p][alloc_match[p]] && dma_gather_line_valid_i
+        && (dma_gather_line_tag_i == {1'(p), alloc_match[p]});
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_on_beat_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      merge_on_beat_q <= '0;
+    end else begin
+      merge_on_beat_q <= merge_on_beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    merge_entry_q <= alloc_match;
+  end
+
+  for (genvar p = 0; p < LinePools; p++) begin : g_merge_last_beat
+    c_merge_with_last_beat :
+    cover property (merge_on_beat_q[p] && held[p][merge_entry_q[p]]);
+  end
+
 endmodule

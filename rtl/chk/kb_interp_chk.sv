@@ -303,4 +303,10 @@ module kb_interp_chk
   c_staged_out :
   cover property (interp_mac_valid_o && $past(in_partner, Latency));
 
+  // A replay read served by the far register. Only one-pixel INT4 and two-pixel INT8 passes of a
+  // pair reach it at the top level, and c_replay_forward is reached by the unit testbench only.
+  c_replay_forward_far :
+  cover property (replay_rd_en_d1 && $past(replay_wr_en_d2 && !cmd_all_clear_i)
+      && ($past(replay_wr_addr_d2) == replay_rd_addr_d1));
+
 endmodule
