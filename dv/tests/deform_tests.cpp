@@ -196,6 +196,24 @@ KB_TEST(deform_int4, "ci deform sampler") {
              "deformable int4");
 }
 
+// one- and two-pixel tiles, where a replay step follows its live step closely and a pass
+// follows the previous pass of its buffer closely
+KB_TEST(deform_short_passes, "ci deform sampler") {
+  Session session(context);
+  session.start();
+  LayerShape corner_int4 = deformable(48, 64, 0, true, true, true);
+  corner_int4.in_w = 9;
+  corner_int4.in_h = 9;
+  LayerShape narrow_int8 = deformable(16, 64, 0, true, false, false);
+  narrow_int8.in_w = 6;
+  narrow_int8.in_h = 3;
+  narrow_int8.tile_w = 2;
+  narrow_int8.tile_h = 1;
+  LayerShape narrow_alone = narrow_int8;
+  narrow_alone.out_c = 32;
+  run_shapes(session, {corner_int4, narrow_int8, narrow_alone}, "deformable, short passes");
+}
+
 // the sampler's corner cases placed by hand in the offset records
 KB_TEST(deform_corner_cases, "ci deform sampler") {
   Session session(context);
