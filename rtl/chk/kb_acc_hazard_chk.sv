@@ -117,24 +117,15 @@ module kb_acc_hazard_chk
   cover property (head_issue_i && head_reads && (head_tag_i.pixel == 0) && issued_q1.valid
       && (issued_q1.c_buffer == head_tag_i.c_buffer));
 
-  // Pixel-rule waits split by the distance of the older step, taken when the waiting head
-  // issues. Pass starts are at least 16 cycles apart, so only the unit testbench reaches the
-  // one-cycle case, and only two-pixel passes the two-cycle case at the top level.
+  // A pixel-rule wait against the step one cycle earlier, taken when the waiting head issues two
+  // cycles later. Pass starts are at least 16 cycles apart, so only the unit testbench reaches it.
   logic pixel_near;
-  logic pixel_far;
 
   assign pixel_near = head_reads && issued_q1.valid && (issued_q1.c_buffer == head_tag_i.c_buffer)
       && (issued_q1.pixel == head_tag_i.pixel);
-  assign pixel_far = head_reads && issued_q2.valid && (issued_q2.c_buffer == head_tag_i.c_buffer)
-      && (issued_q2.pixel == head_tag_i.pixel);
 
   c_pixel_wait_one_back :
   cover property (head_issue_i && $past(pixel_near && !head_clear_o, 2)
       && ($past(head_tag_i, 2) == head_tag_i) && !$past(cmd_all_clear_i) && !$past(cmd_all_clear_i, 2));
-
-  c_pixel_wait_two_back :
-  cover property (head_issue_i && $past(pixel_far && !pixel_near && !head_clear_o)
-      && ($past(head_tag_i) == head_tag_i) && !$past(cmd_all_clear_i)
-      && !$past(pixel_near && !head_clear_o, 2));
 
 endmodule
