@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, and rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault.
 
 .. list-table::
    :header-rows: 1
@@ -102,6 +102,36 @@ The architecture was reviewed before design work by working concrete cases throu
      - medium
      - ``acc_map_low`` is set per step, only in the deformable phase. The accumulator keeps the map of each buffer from its first write and uses it for the post-processor's reads.
      - ``make test-accum-map-low``, ``deform_int4``
+   * - 19
+     - The feeder was said to report ready "while its last two rows are still being read". With the copy taken at the clock edge that loads the output register, a pass start popped in the cycle that reads row 14 would copy row 15 of the old block (a 15-pixel matrix-multiply tile), and ready cleared from a registered claim would let a second one-pixel pass start claim the same block.
+     - medium
+     - None in the RTL. The copy is at the end of cycle P + 3, one edge later, so a pop in the cycle that reads row 14 copies one edge after row 15 is written, and the pop itself clears ready at the next edge. The weight feeder paragraph of the microarchitecture states both and the 16-cycle spacing of pass starts.
+     - ``kb_tile_seq_chk`` in every top-level test: 16 rows written before every copy, ready low after every claim, one claim per load, and the copied block compared with the pass's own. Cover ``c_claim_before_last_write`` (claims in the cycle of a row read). ``make test-seq``, ``make test-top``
+   * - 20
+     - The output-register forward of a replay word (live step popped in P - 1) and the same-pixel hazard check one cycle back cannot be reached, because pass starts are at least 16 cycles apart, and "only one- and two-pixel passes meet these cases" is wrong for INT8 one-pixel passes. The far register is reached only by a one-pixel INT4 pass and by a two-pixel INT8 pass whose pixel 1 leaves late.
+     - medium
+     - None in the RTL. The select stays and is reached by the interpolator's unit testbench, which keeps its branches covered. The sampler timing section names the two far-register cases and the spacing. New covers ``c_replay_forward_far`` in ``kb_interp_chk`` and ``c_pixel_wait_one_back`` in ``kb_acc_hazard_chk``, and the new test ``deform_short_passes`` with one-pixel INT4 and two-pixel INT8 passes.
+     - ``deform_short_passes`` reaches ``c_replay_forward_far`` (5 times). In ``make test-top``, ``c_replay_forward`` and ``c_pixel_wait_one_back`` are not hit, and ``make test-interp`` and ``make test-accum`` reach them. No cover isolates the two-cycle same-pixel wait
+   * - 21
+     - Two line-table operations in one cycle: (a) a miss shares line X in the cycle in which X's last beat is written, and the beat's broadcast misses the new slot, so the miss would block the head. (b) The head miss releases the last reference to X while a miss in allocation shares it, and X could be refilled before the new miss pops.
+     - low
+     - None in the RTL. The flag at allocation is X's complete bit ORed with a match on the completing beat, and a merge and a release of one entry in one cycle cancel in its user count, so the share wins. The sampler timing section states both. New cover ``c_merge_with_last_beat`` in ``kb_gather_miss_chk``.
+     - The assertion ``a_slot_line_flag`` of ``kb_gather_miss_chk`` (every slot's flag equals its line's state in every cycle) and its user-count assertions in every top-level test. ``c_merge_with_last_beat`` is hit by ``make test-gather`` (13 times) and ``make test-top`` (4 times), and ``gather.model_cases`` of ``make test-gather`` reaches a merge with a release 8 times
+   * - 22
+     - The drain was said to rely on the three-cycle latency without saying what it waits for. A drain that waited for an empty queue or a completed COMPUTE would hang on a two-line miss whose second row was never requested, on a line read whose data was discarded or failed, or on a pass start whose weight chunk was cut off. Whether the DMA takes an offered line request after ``cmd_all_abort`` was open.
+     - low
+     - None in the RTL. The drain ends after three consecutive cycles in which the DMA is idle and no handshake occurs, and the clear removes queued steps, slots, lines and the offered request. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises and never presents one it took. The sampler timing section states this, and that every step needing no slot still enters and pops.
+     - ``deform_abort_lines`` (abort with line reads outstanding, no AR later than two cycles after the abort write), ``deform_line_error`` (SLVERR on a gather line), ``abort_reads_outstanding``, ``reg_perf_drain``, the assertions ``a_no_alloc_in_drain`` and ``a_no_request_in_drain`` of ``kb_gather_miss_chk``, ``make test-gather`` (``gather.abort_outstanding``, ``gather.clear_after_responses``). No directed test aborts one cycle after a two-line miss or while a pass start waits for a cut-off chunk
+   * - 23
+     - No counter rule a reference model could check: the stall reason of a pass-start miss at the head, the cycles of stage_low steps in a deformable INT4 layer, what ``PERF_MAC`` counts for a zero odd step or a depthwise step, ``STATUS.BUSY`` during the drain, and the steps popped just before the clear.
+     - medium
+     - None in the RTL. The interface specification's section "Performance" already gives the counted cycles (busy, no drain), the stall priority (empty, miss, weight, hazard) and ``PERF_MAC`` as steps counted by the cycle of their pop. The microarchitecture names that section and adds that a stage_low step counts neither a stall nor a step, that every step counts one whatever its mode, and that the shortest drain outlasts the four cycles from a counted pop to the array.
+     - ``reg_perf_stalls``, ``reg_perf_stalls_deformable`` and ``reg_perf_drain`` (steps and stalls against the counted cycles, counters still during a drain), ``make test-top``
+   * - 24
+     - The masking of a zero-weight corner was not described: the line RAM or scratchpad returns an undefined word for an out-of-image corner, and 0 x X is X in simulation. Whether the zero odd step of an INT4 layer with an odd group count is tagged ``replay_write`` was open, and stage_low was described both as a staging register and as the low half of the output register.
+     - low
+     - None in the RTL. The interpolator already zeroes the word with the weight in P + 1, and the walker tags every live step of a pair ``replay_write``, the zero odd step included. The text now says both and describes stage_low once, as the low half of the output register.
+     - The assertions ``a_outside_corner_zero`` (weight and word zero) and ``a_replay_written`` (every replay read finds a written word) of ``kb_interp_chk`` in every top-level test, ``deform_short_passes`` (INT4, three input-channel groups, a pair), ``deform_int4``, ``deform_corner_cases``, ``make test-interp``
 
 Decisions recorded with the review
 ----------------------------------

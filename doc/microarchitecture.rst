@@ -100,7 +100,7 @@ Compute pipeline
      - ``kb_vpu``
      - Requantization of the other accumulator buffer, 16 channels per cycle
 
-The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and three cycles later, when that step enters the array, the shadow block becomes active. The pop-to-copy latency is fixed, so the feeder starts reading the next block one cycle before the copy, one 256-bit row per cycle, and writes each row after the copy has taken the old one. It reports the shadow ready while its last two rows are still being read, because they land before a step popped then reaches the array. Passes of 16 or more pixels therefore never wait for weights. The sequencer's checker asserts the swap latency, so a change of the pipeline depth between the queue and the array is caught.
+The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and three cycles later, when that step enters the array, the shadow block becomes active. The pop clears the feeder's ready at the next clock edge, so a second pass start cannot claim the same block. The array copies the shadow block at the end of cycle P + 3, P being the cycle of the pop, when the step is in the array's input register. A row read issued in cycle c is written into the shadow registers at the end of cycle c + 1. The feeder issues the read of row 0 of the next block in P + 2 at the earliest, so that row is written at the copy's own clock edge and the copy still takes the old row. Ready rises in the cycle that issues the read of row 14, 16 cycles after the claiming pop at the earliest. A pass start popped in that cycle has its copy one clock edge after row 15 is written. Pass starts are therefore at least 16 cycles apart, and passes of 16 or more pixels never wait for weights. The sequencer's checker asserts the swap latency, so a change of the pipeline depth between the queue and the array is caught.
 
 Depthwise layers keep 16 weights per channel group and tap, two such vectors to a 256-bit weight word. The feeder reads the word for each row and writes a diagonal row: row r holds the weight of channel r in column r + 16 (g mod 2) and zeros elsewhere, so the pass adds zero to the other half of the 32 accumulator channels and the array does 16 MACs per cycle. One window load brings the output-channel group's two input groups.
 
@@ -115,9 +115,9 @@ A deformable tile runs in two phases on the array. With fused offsets the offset
 
 In the deformable phase output-channel groups run in pairs. The pair's first group uses one accumulator buffer and the second group the other. A weight chunk of a pair holds n blocks of the first group followed by the same n blocks of the second group. For each block k the sequencer walks a live pass for the first group, whose samples go through the address generator, the gather buffer and the interpolator and are also written to the replay RAM (tag ``replay_write``), and then a replay pass for the second group, whose steps carry only their tags through the queue (tag ``replay``) and take their samples from the replay RAM at the interpolator's output stage. Each line is therefore fetched once per pair and each sample interpolated once. An odd last group runs alone, with live passes only. A pair's chunk holds at most 16 blocks of each group, so a group's blocks are split evenly into ceil(n / 16) chunks. Because a pair holds both accumulator buffers, the next pair of the same tile starts only after both have been drained, about 530 cycles per pair boundary, which the target layer with its single pair does not pay.
 
-A deformable INT4 block covers two channel groups, which need eight corner reads. Each pixel therefore takes two steps: the even group's sample (tag ``stage_low``) fills a staging register after the interpolator, and the odd group's sample, which carries the pass and accumulator tags, completes the 256-bit vector that the array takes. The array fires at most every other cycle, 512 MACs per cycle. The odd step of a layer with an odd number of groups is a zero sample that fetches nothing.
+A deformable INT4 block covers two channel groups, which need eight corner reads. Each pixel therefore takes two steps: the even group's sample (tag ``stage_low``) fills the low half of the interpolator's output register, and the odd group's sample, which carries the pass and accumulator tags, completes the 256-bit vector that the array takes. The array fires at most every other cycle, 512 MACs per cycle. The odd step of a layer with an odd number of groups is a zero sample that fetches nothing. In a live pass of a pair it is tagged ``replay_write`` like every live step, so its replay partner reads a written word.
 
-The replay RAM holds one pass, 128 pixels of two 16-channel samples, in a 1R1W memory addressed by pixel and half. A replay step reads the word that its live step wrote at least one pass earlier. The RAM is written from the interpolator's output register, one cycle after the blend, to keep the macro's setup time off the blend path. In a one- or two-pixel pass a replay read can come before the write of its word, and the word is then forwarded from the output register or from a 128-bit register that captures the word written in the cycle of the read.
+The replay RAM holds one pass, 128 pixels of two 16-channel samples, in a 1R1W memory addressed by pixel and half. A replay step reads the word that its live step wrote at least one pass earlier. The RAM is written from the interpolator's output register, one cycle after the blend, to keep the macro's setup time off the blend path. In a short pass the write of a word can fall in the cycle of its replay read, and a 128-bit register then captures the word written in that cycle.
 
 Sampler timing
 ~~~~~~~~~~~~~~
@@ -136,7 +136,7 @@ Every step that leaves the sample queue is in the interpolator's output register
      - The pop is decided from registers only: the queue's output buffer, the line flags of the head's miss slot, the hazard rule's record of the two steps issued before, the feeder's weight readiness and the clear. A hit issues its scratchpad read, and a miss its line RAM read and the release of its slot and lines. The head's fractions go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits) and registers them.
    * - P + 1
      - ``kb_gather``, ``kb_interp``
-     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad or the line RAM returns the corner words. The interpolator multiplies each product by the mask (by 256 without one), adds 128, keeps bits 8 to 20 and zeroes the weight of a corner outside the image. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
+     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad or the line RAM returns the corner words. The interpolator multiplies each product by the mask (by 256 without one), adds 128, keeps bits 8 to 20 and zeroes both the weight and the corner word of a corner outside the image. The word must be zeroed too, because the scratchpad and the line RAM return an undefined word for such a corner. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
    * - P + 2
      - ``kb_interp``
      - The blend of 16 channels, or the bypass, pad or replay word, is registered in the output register. A stage_low step loads only the low half and sends nothing.
@@ -144,11 +144,13 @@ Every step that leaves the sample queue is in the interpolator's output register
      - ``kb_interp``
      - The output register drives the array's input. A step tagged ``replay_write`` writes its word into the replay RAM.
 
-A miss slot holds one flag per row pool, set at allocation when the row needs no line or its line is already complete, and set at the end of the cycle in which the beat that completes the line is written. The head's readiness is the flag pair of its slot, so a miss whose last beat is written in cycle t pops in t + 1 at the earliest and reads the line RAM in that cycle.
+A miss slot holds one flag per row pool, set at allocation when the row needs no line or its line is already complete, and set at the end of the cycle in which the beat that completes the line is written. The head's readiness is the flag pair of its slot, so a miss whose last beat is written in cycle t pops in t + 1 at the earliest and reads the line RAM in that cycle. A miss that shares a line in the cycle in which the line's last beat is written has its flag set at allocation, because the flag at allocation is the line's complete bit ORed with a match on that beat. When the head miss releases the last reference to a line in the cycle in which a miss in the allocation stage shares it, the share wins: the line's user count stays at one and the entry stays held. A share whose line was released in an earlier cycle is dropped, and the line is allocated again.
 
-A replay step popped in cycle P reads the word of its live step in P + 1. When that live step was popped in P - 1, the word is taken from the output register in P + 2, and when it was popped in P - 2, the word written in P + 1 is captured in the far register. Only one- and two-pixel passes meet these cases. A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. In a one-pixel pass a step pops at least three cycles after the previous step of the same buffer, because it reads the sum that step writes.
+A replay step popped in cycle P reads the word of its live step from the replay RAM in P + 1. A live step popped in P - 2 writes its word in P + 1, and the far register captures that word for the replay step. A live step popped in P - 1 would still be in the output register, from which the word is then selected in P + 2. Because pass starts are at least 16 cycles apart, the far register can be reached in two cases only: the replay stage_low step of a one-pixel INT4 pass when it pops two cycles after its live stage_low step, and replay pixel 1 of a two-pixel INT8 pass when live pixel 1 left the queue 15 or more cycles after live pixel 0, for example behind a miss. No step reaches the output-register select at the top level. The select is kept and is exercised by the interpolator's unit testbench.
 
-While the command processor drains the block after an abort or an AXI error (``cmd_all_abort``), a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and the line request register loads no new request. A request already offered stays valid until the DMA takes it or the clear removes it. Hits still enter the queue and pop by the usual rules.
+A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. Steps of one buffer and pixel are at least 16 cycles apart in one-pixel passes and at least two cycles apart in two-pixel passes, so the rule's same-pixel check against the step one cycle earlier is never met at the top level, and the check against the step two cycles earlier only in an unpaired two-pixel pass whose pixel 1 left the queue 15 or more cycles after its pixel 0.
+
+The command processor's drain after an abort or an AXI error (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for three consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and the line request register loads no new request. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage four cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
 
 Offset buffer
 ~~~~~~~~~~~~~
@@ -160,7 +162,7 @@ The post-processor writes the record bytes of the output channels it drains. Out
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
 
-The gather buffer reports in every cycle why no sample left the queue (``kb_stall_t``), and the DMA the number of reads in flight. The host interface counts them while ``STATUS.BUSY`` is set.
+The gather buffer reports in every cycle why no sample left the queue (``kb_stall_t``), and the DMA the number of reads in flight. The host interface counts them in the counted cycles and counts the array's steps by the cycle of their pop, by the rules of the interface specification's section "Performance". A stage_low step leaves the queue without a step of its own, so its cycle counts neither a stall nor a step. ``PERF_MAC`` counts steps, whatever their mode, so the zero odd step of a deformable INT4 layer and a depthwise step count one each.
 
 Activation scratchpad mapping
 -----------------------------
