@@ -117,4 +117,15 @@ module kb_acc_hazard_chk
   cover property (head_issue_i && head_reads && (head_tag_i.pixel == 0) && issued_q1.valid
       && (issued_q1.c_buffer == head_tag_i.c_buffer));
 
+  // A pixel-rule wait against the step one cycle earlier, taken when the waiting head issues two
+  // cycles later. Pass starts are at least 16 cycles apart, so only the unit testbench reaches it.
+  logic pixel_near;
+
+  assign pixel_near = head_reads && issued_q1.valid && (issued_q1.c_buffer == head_tag_i.c_buffer)
+      && (issued_q1.pixel == head_tag_i.pixel);
+
+  c_pixel_wait_one_back :
+  cover property (head_issue_i && $past(pixel_near && !head_clear_o, 2)
+      && ($past(head_tag_i, 2) == head_tag_i) && !$past(cmd_all_clear_i) && !$past(cmd_all_clear_i, 2));
+
 endmodule
