@@ -79,6 +79,7 @@ module kb_host_if
   logic                     slverr_q;
   logic      [ApbDataW-1:0] rdata_q;
   logic                     tail_range_q;
+  logic      [RingIdxW-1:0] tail_refused_index_q;
 
   // register state
   logic                     enable_q;
@@ -95,7 +96,7 @@ module kb_host_if
   logic      [ApbDataW-1:0] perf_cycles_q;
   logic      [ApbDataW-1:0] perf_mac_q;
   kb_stall_t                stall_cause;
-  logic      [ApbDataW-1:0] perf_stall_q      [StallCauses];
+  logic      [ApbDataW-1:0] perf_stall_q         [StallCauses];
   logic      [         4:0] perf_reads_peak_q;
   logic      [ApbDataW-1:0] perf_reads_sum_q;
   logic                     irq_q;
@@ -248,13 +249,15 @@ module kb_host_if
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slverr_q     <= 1'b0;
-      rdata_q      <= '0;
-      tail_range_q <= 1'b0;
+      slverr_q             <= 1'b0;
+      rdata_q              <= '0;
+      tail_range_q         <= 1'b0;
+      tail_refused_index_q <= '0;
     end else if (setup) begin
-      slverr_q     <= access_error;
-      rdata_q      <= apb_pwrite_i ? '0 : read_value;
-      tail_range_q <= apb_pwrite_i && tail_refused;
+      slverr_q             <= access_error;
+      rdata_q              <= apb_pwrite_i ? '0 : read_value;
+      tail_range_q         <= apb_pwrite_i && tail_refused;
+      tail_refused_index_q <= tail_merged[RingIdxW-1:0];
     end
   end
 
@@ -337,7 +340,7 @@ module kb_host_if
     end else if (access && tail_range_q) begin
       error_event = 1'b1;
       error_code  = ErrTailRange;
-      error_index = apb_pwdata_i[RingIdxW-1:0];
+      error_index = tail_refused_index_q;
     end
   end
 

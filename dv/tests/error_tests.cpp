@@ -320,3 +320,30 @@ KB_TEST(reset_mid_traffic, "ci") {
   after.out_c = 20;
   run_layers(session, {after}, "layer after reset");
 }
+
+// with ERR_CODE clear, a refused tail records the value merged under the strobes
+KB_TEST(error_tail_merged_index, "ci") {
+  Session session(context);
+  session.start(4);
+  session.write(reg::kCtrl, 0);
+  struct RefusedTail {
+    uint32_t tail;
+    uint32_t data;
+    uint8_t strobe;
+  };
+  const RefusedTail cases[] = {
+      {5, 0x00001000, 0x2}, {9, 0x00ab0000, 0x4}, {3, 0x12000000, 0x8}, {14, 0x00000110, 0x3}};
+  for (const RefusedTail& refused : cases) {
+    session.write(reg::kRingTail, refused.tail);
+    session.write(reg::kRingTail, refused.data, refused.strobe);
+    session.read(reg::kErrCode);
+    session.read(reg::kErrIndex);
+    session.check("refused tail");
+    session.write(reg::kCtrl, reg::kCtrlErrClr);
+  }
+
+  session.write(reg::kRingTail, 0);
+  session.write(reg::kIntStatus, reg::kIntError);
+  session.write(reg::kCtrl, reg::kCtrlEnable);
+  run_layers(session, {tiny()}, "layer after the refused tails");
+}
