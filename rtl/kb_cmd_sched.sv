@@ -742,13 +742,17 @@ module kb_cmd_sched
       if (host_cmd_pulse_i.abort_request) begin
         abort_pending_q <= 1'b1;
       end
+
+      // The clear acts in every state, in the same cycle as ERR_CODE and ERR_INDEX clear, so
+      // a read never sees HALTED set with ERR_CODE zero. An error recorded in CtlFinish wins.
+      if (host_cmd_pulse_i.error_clear) begin
+        halted_q <= 1'b0;
+      end
+
       unique case (ctl_q)
         CtlRun: begin
           if (error_seen || host_cmd_pulse_i.abort_request) begin
             ctl_q <= CtlDrain;
-          end
-          if (host_cmd_pulse_i.error_clear) begin
-            halted_q <= 1'b0;
           end
         end
         CtlDrain: begin

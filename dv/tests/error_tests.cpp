@@ -1,3 +1,4 @@
+#include <cinttypes>
 #include <functional>
 
 #include "common.h"
@@ -346,4 +347,30 @@ KB_TEST(error_tail_merged_index, "ci") {
   session.write(reg::kIntStatus, reg::kIntError);
   session.write(reg::kCtrl, reg::kCtrlEnable);
   run_layers(session, {tiny()}, "layer after the refused tails");
+}
+
+// ERR_CLR in the short drain of an abort while halted clears HALTED with the error registers
+KB_TEST(error_clear_in_abort_drain, "ci") {
+  Session session(context);
+  session.start(3);
+  Descriptor bad = session.build(tiny());
+  bad.opcode = 4;
+  session.submit({encode(session.build(tiny())), encode(bad)});
+  if (!session.wait_idle()) return;
+  session.check("halted");
+
+  // both writes queued, so the second follows the first on the next transfer
+  const uint64_t abort = session.tb.issue_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  const uint64_t clear = session.tb.issue_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+  if (!session.tb.wait_until([&] { return session.tb.apb_done(clear); }, 100, "the two CTRL writes")) return;
+  const uint64_t gap = session.tb.apb_result(clear).done_cycle - session.tb.apb_result(abort).done_cycle;
+  if (gap > 3) context.log.error("ERR_CLR came %" PRIu64 " cycles after the abort, past the drain", gap);
+  session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+  if (!session.wait_idle()) return;
+  session.check("cleared in the drain");
+
+  // processing resumes at RING_HEAD
+  session.write(reg::kIntStatus, reg::kIntError | reg::kIntAborted);
+  run_layers(session, {tiny()}, "layer after the clear");
 }

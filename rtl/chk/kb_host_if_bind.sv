@@ -14,6 +14,8 @@ bind kb_host_if kb_host_if_chk u_kb_host_if_chk (
     .int_status_q       (int_status_q),
     .int_enable_q       (int_enable_q),
     .irq_o              (irq_o),
+    .cmd_host_status_i  (cmd_host_status_i),
+    .err_code_q         (err_code_q),
     .mac_host_fire_i    (mac_host_fire_i),
     .gather_host_stall_i(gather_host_stall_i),
     .dma_host_reads_i   (dma_host_reads_i)

@@ -3,24 +3,26 @@ module kb_host_if_chk
 (
     // a checker reads only some fields of its wide ports
     // verilator lint_off UNUSEDSIGNAL
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        apb_psel_i,
-    input logic                        apb_penable_i,
-    input logic                        apb_pwrite_i,
-    input logic         [ApbAddrW-1:0] apb_paddr_i,
-    input logic         [ApbDataW-1:0] apb_pwdata_i,
-    input logic         [         3:0] apb_pstrb_i,
-    input logic         [ApbDataW-1:0] apb_prdata_o,
-    input logic                        apb_pready_o,
-    input logic                        apb_pslverr_o,
-    input kb_host_cmd_t                host_cmd_pulse_o,
-    input logic         [    IntW-1:0] int_status_q,
-    input logic         [    IntW-1:0] int_enable_q,
-    input logic                        irq_o,
-    input logic                        mac_host_fire_i,
-    input kb_stall_t                   gather_host_stall_i,
-    input logic         [         4:0] dma_host_reads_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          apb_psel_i,
+    input logic                          apb_penable_i,
+    input logic                          apb_pwrite_i,
+    input logic           [ApbAddrW-1:0] apb_paddr_i,
+    input logic           [ApbDataW-1:0] apb_pwdata_i,
+    input logic           [         3:0] apb_pstrb_i,
+    input logic           [ApbDataW-1:0] apb_prdata_o,
+    input logic                          apb_pready_o,
+    input logic                          apb_pslverr_o,
+    input kb_host_cmd_t                  host_cmd_pulse_o,
+    input logic           [    IntW-1:0] int_status_q,
+    input logic           [    IntW-1:0] int_enable_q,
+    input logic                          irq_o,
+    input kb_cmd_status_t                cmd_host_status_i,
+    input logic           [         7:0] err_code_q,
+    input logic                          mac_host_fire_i,
+    input kb_stall_t                     gather_host_stall_i,
+    input logic           [         4:0] dma_host_reads_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -95,5 +97,9 @@ module kb_host_if_chk
 
   a_reads_in_range :
   assert property (!$isunknown(dma_host_reads_i) && int'(dma_host_reads_i) <= AxiReadIds);
+
+  // a halted block always shows the code of its error, in every cycle a read can sample
+  a_halted_has_code :
+  assert property (cmd_host_status_i.halted |-> err_code_q != ErrNone);
 
 endmodule
