@@ -134,6 +134,8 @@ module kb_dma
   end
 
   // error and abort drain
+  // The first error since the clear is reported even when an abort drain already runs,
+  // because the command processor records it at the end of that drain.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_q <= 1'b0;
@@ -148,8 +150,8 @@ module kb_dma
     end else begin
       drain_q <= drain_q || rd_error || wr_error || cmd_all_abort_i;
       error_q <= error_q || rd_error || wr_error;
-      error_pulse_q <= (rd_error || wr_error) && !drain_q;
-      if ((rd_error || wr_error) && !drain_q) begin
+      error_pulse_q <= (rd_error || wr_error) && !error_q;
+      if ((rd_error || wr_error) && !error_q) begin
         error_write_q <= !rd_error;
       end
     end

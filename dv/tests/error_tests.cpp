@@ -374,3 +374,69 @@ KB_TEST(error_clear_in_abort_drain, "ci") {
   session.write(reg::kIntStatus, reg::kIntError | reg::kIntAborted);
   run_layers(session, {tiny()}, "layer after the clear");
 }
+
+// SLVERR on a read held across an abort: recorded at the end of the abort drain
+KB_TEST(axi_error_in_abort_drain, "ci") {
+  Session session(context);
+  session.start(3);
+  session.model.set_auto_run(false);
+  LayerShape shape = tiny();
+  shape.in_w = 12;
+  shape.in_h = 8;
+  shape.tile_w = 6;
+  const Descriptor d = session.build(shape);
+  const uint64_t low = d.in_base;
+  session.tb.axi.add_error_range(low, low + 4, true, false, kAxiSlverr);
+  session.model.add_error_range(low, low + 4, true, false);
+  session.submit(d);
+
+  // hold every read after the descriptor fetch until the failing one is out
+  const AxiMemory& axi = session.tb.axi;
+  if (!session.tb.wait_until([&] { return axi.statistics().read_beats >= kDescriptorBytes / 16; }, 5000,
+                             "descriptor fetch"))
+    return;
+  session.tb.axi.pause_reads(true);
+  auto failing_read_out = [&] {
+    for (const AxiReadRequest& request : axi.read_requests())
+      if (request.address <= low && low < request.address + uint64_t{request.length + 1u} * 16) return true;
+    return false;
+  };
+  if (!session.tb.wait_until(failing_read_out, 5000, "the read of the failing address")) return;
+  session.tb.step(20);
+
+  session.tb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.tb.step(200);
+  const uint32_t held = session.tb.read(reg::kStatus);
+  if (!(held & reg::kStatusAborting)) context.log.error("STATUS.ABORTING clear while the reads are held");
+  if (axi.statistics().read_error_beats != 0) context.log.error("the error response came before the abort");
+  session.tb.axi.pause_reads(false);
+
+  // nothing of the error shows before the drain ends
+  for (unsigned poll = 0; poll < 2000; ++poll) {
+    const uint32_t error_code = session.tb.read(reg::kErrCode);
+    const uint32_t int_status = session.tb.read(reg::kIntStatus);
+    const uint32_t status = session.tb.read(reg::kStatus);
+    if (!(status & reg::kStatusAborting)) break;
+    if (error_code != 0 || (int_status & reg::kIntError) || (status & reg::kStatusHalted)) {
+      context.log.error("error recorded while STATUS.ABORTING is set (ERR_CODE 0x%02x, INT_STATUS 0x%x, "
+                        "STATUS 0x%x)",
+                        error_code, int_status, status);
+      break;
+    }
+  }
+  if (!session.wait_idle()) return;
+  if (!axi.idle()) context.log.error("memory still has transactions after the drain");
+  if (axi.statistics().read_error_beats == 0) context.log.error("no error response was given");
+
+  // the model takes the error of the first descriptor, then the abort while halted
+  session.model.run(1);
+  session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.model.set_auto_run(true);
+  session.check("error in the abort drain");
+
+  session.tb.axi.clear_error_ranges();
+  session.model.clear_error_ranges();
+  session.write(reg::kIntStatus, reg::kIntError | reg::kIntAborted);
+  session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+  run_layers(session, {tiny()}, "layer after the drain");
+}
