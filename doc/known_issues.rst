@@ -11,14 +11,7 @@ No test of ``make test`` and no check of ``make formal`` is known to fail, and `
 Features not yet built
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - Reason
-   * - Coverage and formal stages of CI
-     - ``make coverage`` reports line and branch coverage and the test plan's cover points from the counts that ``make test`` leaves, but it is not yet a stage of ``make ci``. ``make formal`` runs the proofs listed in the test plan, and it is not yet a stage of ``make ci`` either.
+Every feature of the requirements is built and runs at the top level.
 
 Targets not yet met or measured
 -------------------------------
@@ -30,18 +23,20 @@ Targets not yet met or measured
    * - Target
      - Status
    * - Timing at 2.5 ns in synthesis of the whole design
-     - Missed. The worst setup slack is -120.0 ps with an ideal clock and +100 ps by the synthesis layout estimate (``make synth``), and every one of the 20 worst endpoints lies in ``kb_cmd_proc``, ``kb_gather`` or ``kb_tile_seq``. The accumulator's read-modify-write, the old worst path, was rebuilt with its read two cycles ahead of its write, and the multiply, post-processor and DMA paths were restructured. The paths that still fail, with their best figures:
+     - Missed. ``make synth`` gives a worst setup slack of -87.8 ps with an ideal clock and +157 ps by the synthesis layout estimate. Synthesis runs at a fixed effort and seed, so a revision always gives the same netlist and figure, but every edit redraws the whole design and a path near zero moves by up to about 150 ps between revisions (``tools/README.rst``). The 19 negative endpoints of the shipped revision lie in four places:
 
-       - the walker's tile base in ``kb_cmd_proc``. The tile, slice and weight addresses are stepped over two cycles, the low half with a registered carry and then the high half, and the store address adds its carry when the store is taken. The last output-channel group and the unit kind are registered with the offset phase. ``make synth`` gives -30.6 ps at worst in the unit, at the top bit of both halves of the offset base (``ofs_base_q[19]`` and ``ofs_base_q[39]``), from the walker's state register. Every other path in the unit is positive;
-       - the miss engine in ``kb_gather``, at its line request address (-74.7 ps, ``request_addr_q``) and its address stage (-60.7 ps, ``lookup_q2``, a sum of four operands), and the ready chain from its allocation stage back through the address generator into the walker (-91.0 ps at ``walk_q`` in ``kb_tile_seq``); no attempt was made yet. The sample queue's pop is decided from registers and no longer fails, and the interpolator's worst path is +32.4 ps (``blend_weight_q1``), after its corner products were moved into the pop cycle.
+       - the miss engine's line request address in ``kb_gather`` (-87.8 ps, ``request_addr_q``), from the request queue's read pointer through the line table's key to a 36-bit increment. No change was made to this path, which an earlier revision put at -152.8 ps;
+       - the interpolator's corner weights (-72.6 ps, ``blend_weight_q1``). The corner products are now formed in the pop cycle and the mask scaling in the next, which gave +48.8 ps in one revision and -72.6 ps in this one;
+       - the decoder's arithmetic unit in ``kb_cmd_proc`` (-56.7 ps, ``acc_q``), positive in every earlier run;
+       - the walker's padding distance in ``kb_cmd_proc`` (-30.4 ps, ``col_pad_q``). The walker's address adds take every operand from a flop and are split over two cycles with a registered carry.
 
-     The accumulator's write data and the DMA's context write, which failed before, now pass (+288.0 ps and, for the whole DMA, +57.1 ps). The write data drives the same pin of four bank macros, and synthesis now builds that buffer tree itself. The context table is written a cycle after the read grant, and the DMA walker keeps its page compares in flops. Synthesis gives the same netlist for the same revision, but every edit redraws the whole design, so a path near zero can move by about 150 ps between revisions (``tools/README.rst``).
+     Earlier revisions also showed the ready chain from the miss engine's allocation stage back into the sequencer's walker (-148.4 ps at ``walk_q``) and the walker's tile rows from the APB address input (-73.8 ps at ``out_row_q``), which pass in this revision. The sample queue's pop, the accumulator's write data and the DMA's context write, which failed before, pass in every run since their changes.
    * - Proof of the RAM macros
      - The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values. Its checker assertion runs in simulation.
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved.
-   * - Layout of the whole block
-     - The glue of ``kb_top`` is not laid out, so paths between units are timed only in synthesis. Every unit passes ``make pnr-UNIT`` at the last revision examined (ten of them laid out one revision earlier with the same netlist). The revisions of each unit are given with the layout results.
+   * - Layout of the whole block and of the last revision
+     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Every unit passed ``make pnr-UNIT`` with every net routed, no router violation and no negative setup or hold slack at WC and BC on the revisions named in ``syn/README.rst``. The RTL of ``kb_cmd_proc``, ``kb_dma``, ``kb_host_if``, ``kb_mac_array`` and ``kb_vpu`` changed after those runs, and these units were not laid out again.
    * - Synthesis report of a unit taken alone
      - ``make pnr-kb_mac_array`` stops in synthesis, because the timing report of synthesis finds no endpoints by unit and fails although the unit has instances. ``kb_host_if`` stopped the same way until the report accepted a top without instances, and its layout was made from a copy with that check skipped. The netlist is written before the report, which does not bear on it.
    * - Equivalence of the whole block
