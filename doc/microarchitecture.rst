@@ -150,7 +150,7 @@ A replay step popped in cycle P reads the word of its live step from the replay 
 
 A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. Steps of one buffer and pixel are at least 16 cycles apart in one-pixel passes and at least two cycles apart in two-pixel passes, so the rule's same-pixel check against the step one cycle earlier is never met at the top level, and the check against the step two cycles earlier only in an unpaired two-pixel pass whose pixel 1 left the queue 15 or more cycles after its pixel 0.
 
-The command processor's drain after an abort or an AXI error (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for three consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and the line request register loads no new request. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage four cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
+The command processor's drain after an abort, an AXI error or an invalid descriptor (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for three consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and the line request register loads no new request. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage four cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
 
 Offset buffer
 ~~~~~~~~~~~~~
