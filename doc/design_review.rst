@@ -51,7 +51,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The target layer at 5% misses with one gather pass per output-channel group needs about 20 line reads in flight against 16 IDs, and reaches only about 63.5%.
      - high
      - In the deformable phase, output-channel groups run in pairs in C0 and C1, the second group replaying the first group's samples from a one-pass replay RAM, so each line is fetched once per pair.
-     - ``perf_deformable_misses`` in ``make test-top-long``: 66.2% utilization, 11.8 reads in flight on average and 16 at the peak
+     - ``perf_deformable_misses`` in ``make test-top-long``: 65.8% to 66.2% utilization over five seeds (median 66.1%), 11.7 reads in flight on average on the lowest seed and 16 at the peak
    * - 9
      - Kernel 7 with dilation 4 on a 16 x 8 tile needs a 40 x 32 window, so at most three channel groups fit a buffer, and layers with 112 or more input channels could not run.
      - high

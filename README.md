@@ -28,27 +28,36 @@ What runs end to end today, from descriptor fetch to the last write response, an
 - requantization with bias, multiplier, rounding shift, zero point, ReLU and clip, and max pooling over 1 x 2, 2 x 1 and 2 x 2;
 - a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort, and performance counters that split the array's idle cycles by cause.
 
-`doc/known_issues.rst` lists what is open, among them the timing miss at 2.5 ns and the checks of the whole block that were not run.
+## Release 1.0
+
+Release 1.0 contains every feature above in one design, `rtl/kb_top.f`, with its specification, microarchitecture, review record, test plan, reference model and testbench. On the released revision, `make ci` was run on a clean clone (lint, tests on both simulators, elaboration, coverage, formal proofs and mutants) and `make synth` on the whole design. On revisions shortly before it, which differ in the command processor, the DMA, the host interface and the gather buffer's checkers, the following were run: the performance tests of `make test-top-long` on five seeds each and its long random regression (test by test from its binary, not as one target), `make pnr-<unit>` with the routed-netlist proof of every unit, and `make netlist-sim` and `make netlist-xstart` on the synthesized netlist. The layout of the whole block, a proof of the whole `kb_top` netlist, a simulation of a routed netlist and the protocol models were not run for the release.
+
+The release misses one target. Synthesis of the whole design at 2.5 ns ends at -87.8 ps with an ideal clock, in the miss engine's line request address, the interpolator's corner weights and two command-processor paths. `doc/known_issues.rst` lists it with the open weaknesses. None of them is a missing feature, a known data corruption or a known hang.
 
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 572 passed, 0 failed, on Verilator and the second simulator | no unknown failure | `make test` |
-| MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), 88.9% to 89.4% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
+| Tests | TESTS_FIGURE | no unknown failure | `make test` |
+| MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), 88.9% to 89.4% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.8%, median 66.1% over five seeds. Stalls on the lowest seed: queue empty 55,997 cycles, miss 20,427, weight 75, hazard 2 of 223,957. Reads in flight 11.7 on average, 16 at the peak. On a random memory of each seed, 69.6% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,854,016 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
 | Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed (2.19 to 2.31 million channel samples each), none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
+| Random regression | Seeds 1, 2, 5 and 10 in CI (two with an injected AXI error, one with an abort). Of the 40 long seeds 1000 to 1039, 31 passed and 9 stopped on a checker bound that was then corrected, after which those 9 passed when rerun alone | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
 | MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
 | Six fenced 1 x 1 and matrix-multiply layers on 8 to 32 pixels | 1,658 cycles per layer, 25.1% utilization; decode 309 cycles for the first layer and hidden for the others | | `make test-top-long` (`perf_head_chain`) |
-| Standard-cell and macro area | 50,255 µm² of standard cells (366,645 cells), 89,407 µm² of SRAM and register-file macros | | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 14.1% (7,093 µm² of 50,255 µm²) | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | -120 ps with an ideal clock, +100 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
-| Layout, unit by unit (the block is far past 40,000 standard cells, so each unit is laid out alone) | 12 of 12 units routed with no DRC violation and no unrouted net, setup and hold met at WC and BC, routed netlist proved equal to the RTL; all 12 at 0fe0447 (10 of them laid out at b38497c with the same netlist) | every block clean | `make pnr-<unit>` (see `syn/README.rst`) |
-| Mutants | 30 drawn, 30 killed, none waived | every mutant killed or waived, at most two waivers | `make mutants` |
-| Protocol models | no error in 177,717, 90,293 and 469,170 states | | `make model` |
+| Standard-cell and macro area | 50,236 µm² of standard cells (367,368 cells), 89,407 µm² of SRAM and register-file macros (92 macros) | | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 14.1% (7,097 µm² of 50,236 µm²) | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | -87.8 ps with an ideal clock, +157 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
+| Layout, unit by unit | Every one of the 12 units routed with no router violation and no negative setup or hold slack at WC and BC, and its routed netlist proved equal to its RTL, on the revisions named in `syn/README.rst`. The smallest margins are 84.7 ps of setup (`kb_accum`, WC) and 3.0 ps of hold (`kb_act_spad`, BC). Five units changed afterwards and were not laid out again | every unit clean | `make pnr-<unit>`, `make eq` (see `syn/README.rst`) |
+| Synthesized netlist | `conv_smoke` and `deform_corner_cases` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
+| Line and branch coverage of the design | COVERAGE_FIGURE | at least 90% of each | `make coverage` |
+| Cover points of the test plan | COVER_FIGURE | every bin hit or listed as a gap | `make coverage` |
+| Formal proofs | 86 properties of six units proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine and the scoreboard by induction (depth 3 or 4). The DMA read path (4 of 16 IDs) and the miss engine (4 of 32 slots) are proved at reduced sizes | | `make formal` |
+| Mutants | MUTANT_FIGURE | every mutant killed or waived, at most two waivers | `make mutants` |
+| Protocol models | no error in 177,717, 90,293 and 469,170 states (not rerun for this release) | | `make model` |
 
 ## Documents
 
@@ -70,4 +79,4 @@ CI runs `bash .ci/run`, which installs what the build needs and then runs the te
 make ci
 ```
 
-A clean clone passed it in 19 minutes on an 8-core machine, and in 55 minutes restricted to two cores (measured with `taskset` on a revision shortly before the last timing changes). `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults) and `make mutants`. Outside CI, `make model` runs the protocol models and `make synth` synthesizes the design. The tools behind each step are listed in `tools/README.rst`.
+CI_TIME_SENTENCE `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, with line and cover-property counters, the top-level set in four shards on each simulator, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`. Outside CI, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
