@@ -145,7 +145,8 @@ module kb_lib_fifo_test #(
           end
         endcase
       end
-      clr = ($urandom_range(499) == 0);
+      // no clear while filling, so that even the deepest queue reaches full in every fill phase
+      clr = ((cycle / PhaseCycles) % 4 != 0) && ($urandom_range(499) == 0);
       if (!in_valid || in_ready || clr) begin
         in_valid = ($urandom_range(99) < push_percent);
         in_data  = random_item();
