@@ -41,8 +41,8 @@ Targets not yet met or measured
      - ``make pnr-kb_mac_array`` stops in synthesis, because the timing report of synthesis finds no endpoints by unit and fails although the unit has instances. ``kb_host_if`` stopped the same way until the report accepted a top without instances, and its layout was made from a copy with that check skipped. The netlist is written before the report, which does not bear on it.
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
-   * - CI time of about ten minutes
-     - A clean clone takes 19 minutes on an 8-core machine and about 55 minutes on two cores (the two-core figure was measured on a revision shortly before the last timing changes). Most of it is the two simulators' top-level builds and runs, and the top-level mutants, which now share one build and run one named test each. The coverage counters of the Verilator tests add to this, and a clean clone has not been timed with them. On four tests of ``test-top`` they raised the run's CPU time from 29.4 s to 69.6 s (2.4 times), and they make the generated C++ of ``kb_top`` about 15% larger. ``test-top`` runs its tests one after another, so on eight cores its longer run can take CI past 30 minutes.
+   * - CI time of half an hour on eight cores
+     - Not measured on eight cores. A clean clone of the released revision passed ``.ci/run`` in 30 minutes restricted to six cores, while another run used the remaining two. Restricted to two cores, a clean clone of a revision a few commits earlier took 78 minutes, within the 120-minute limit, with four of its 30 mutant runs cut short, so that figure is short by four unit-test builds.
    * - Synthesized netlist in simulation
      - ``make netlist-sim`` runs only ``conv_smoke`` and ``deform_corner_cases`` on the synthesized netlist, and the monitor of the interpolator is not bound there. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 
