@@ -188,7 +188,7 @@ module kb_cmd_decode
       || (|desc.in_size.reserved_hi) || (|desc.in_size.reserved_lo)
       || (|desc.channels.reserved_hi) || (|desc.channels.reserved_lo)
       || (|desc.out_size.reserved_hi) || (|desc.out_size.reserved_lo)
-      || (|desc.tile.reserved) || (|desc.clip.reserved) || (|desc.reserved_w7)
+      || (|desc.tile.reserved) || (|desc.clip.reserved) || (|desc.attn)
       || (|desc.in_base_hi.reserved) || (|desc.out_base_hi.reserved)
       || (|desc.wgt_base_hi.reserved) || (|desc.par_base_hi.reserved)
       || (|desc.ofs_base_hi.reserved) || (|desc.ofs_wgt_base_hi.reserved)
@@ -531,6 +531,17 @@ module kb_cmd_decode
       layer_q.ofs_row_stride <= desc.ofs_row_stride;
       layer_q.ofs_wgt_base <= kb_desc_addr(desc.ofs_wgt_base_lo, desc.ofs_wgt_base_hi.hi);
       layer_q.ofs_par_base <= kb_desc_addr(desc.ofs_par_base_lo, desc.ofs_par_base_hi.hi);
+      layer_q.attn <= 1'b0;
+      layer_q.levels_last <= '0;
+      layer_q.points_last <= '0;
+      layer_q.level_points <= '0;
+      layer_q.head_groups_last <= '0;
+      layer_q.queries <= '0;
+      layer_q.ref_word <= '0;
+      layer_q.rec_tile_step <= '0;
+      layer_q.level_live <= '0;
+      layer_q.levels <= '0;
+      layer_q.level_window_base <= '0;
       // offset records are the output tensor of an out_offsets convolution
       if (desc.ctrl.out_offsets) begin
         layer_q.out_base <= kb_desc_addr(desc.ofs_base_lo, desc.ofs_base_hi.hi);

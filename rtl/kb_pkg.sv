@@ -62,11 +62,26 @@ package kb_pkg;
   localparam int unsigned DescBeats = DescBytes / (AxiDataW / 8);
   localparam int unsigned DescW = DescBytes * 8;
 
+  // attention sampling
+  localparam int unsigned AttnLevels = 4;
+  localparam int unsigned AttnLevelW = 2;
+  localparam int unsigned AttnPointW = 2;
+  localparam int unsigned AttnPointsMax = 16;
+  localparam int unsigned AttnPosW = 20;
+  localparam int unsigned RefW = 16;
+  localparam int unsigned AttnWeightW = 8;
+  localparam int unsigned LevelTableBytes = 128;
+  localparam int unsigned LevelTableBeats = LevelTableBytes / (AxiDataW / 8);
+  localparam int unsigned AttnWindowMax = 256;
+  localparam int unsigned OfsHalfWords = OfsWords / 2;
+  localparam int unsigned OfsHalfAddrW = OfsAddrW - 1;
+
   typedef enum logic [3:0] {
     OpConv   = 4'd0,
     OpDwConv = 4'd1,
     OpDeform = 4'd2,
-    OpMatmul = 4'd3
+    OpMatmul = 4'd3,
+    OpAttn   = 4'd4
   } kb_op_e;
 
   typedef enum logic [1:0] {
@@ -77,27 +92,34 @@ package kb_pkg;
   } kb_pool_e;
 
   typedef enum logic [7:0] {
-    ErrNone         = 8'h00,
-    ErrOpcode       = 8'h01,
-    ErrReserved     = 8'h02,
-    ErrKernel       = 8'h03,
-    ErrStride       = 8'h04,
-    ErrDilation     = 8'h05,
-    ErrSize         = 8'h06,
-    ErrTileShape    = 8'h07,
-    ErrTileFit      = 8'h08,
-    ErrOffsetGroups = 8'h09,
-    ErrAlign        = 8'h0a,
-    ErrDeformLayout = 8'h0b,
-    ErrDeformPad    = 8'h0c,
-    ErrChannels     = 8'h0d,
-    ErrPool         = 8'h0e,
-    ErrClip         = 8'h0f,
-    ErrWeightWidth  = 8'h10,
-    ErrOutputMode   = 8'h11,
-    ErrAxiRead      = 8'h20,
-    ErrAxiWrite     = 8'h21,
-    ErrTailRange    = 8'h30
+    ErrNone          = 8'h00,
+    ErrOpcode        = 8'h01,
+    ErrReserved      = 8'h02,
+    ErrKernel        = 8'h03,
+    ErrStride        = 8'h04,
+    ErrDilation      = 8'h05,
+    ErrSize          = 8'h06,
+    ErrTileShape     = 8'h07,
+    ErrTileFit       = 8'h08,
+    ErrOffsetGroups  = 8'h09,
+    ErrAlign         = 8'h0a,
+    ErrDeformLayout  = 8'h0b,
+    ErrDeformPad     = 8'h0c,
+    ErrChannels      = 8'h0d,
+    ErrPool          = 8'h0e,
+    ErrClip          = 8'h0f,
+    ErrWeightWidth   = 8'h10,
+    ErrOutputMode    = 8'h11,
+    ErrAttnField     = 8'h12,
+    ErrAttnShape     = 8'h13,
+    ErrAttnChannels  = 8'h14,
+    ErrAttnLayout    = 8'h15,
+    ErrAttnWindow    = 8'h16,
+    ErrAttnWindowFit = 8'h17,
+    ErrAttnRecords   = 8'h18,
+    ErrAxiRead       = 8'h20,
+    ErrAxiWrite      = 8'h21,
+    ErrTailRange     = 8'h30
   } kb_err_e;
 
   // register map
@@ -186,6 +208,18 @@ package kb_pkg;
     logic [7:0]  hi;
   } kb_desc_addr_hi_t;
 
+  // word 7, reserved in every mode but attention sampling
+  typedef struct packed {
+    logic [10:0] reserved_hi;
+    logic [4:0]  heads;
+    logic        reserved_b15;
+    logic [6:0]  head_size;
+    logic        reserved_b7;
+    logic [2:0]  points;
+    logic        reserved_b3;
+    logic [2:0]  levels;
+  } kb_desc_attn_t;
+
   typedef struct packed {
     logic [31:0]      reserved_w31;
     logic [31:0]      reserved_w30;
@@ -211,7 +245,7 @@ package kb_pkg;
     logic [31:0]      in_pixel_stride;
     kb_desc_addr_hi_t in_base_hi;
     logic [31:0]      in_base_lo;
-    logic [31:0]      reserved_w7;
+    kb_desc_attn_t    attn;
     kb_desc_clip_t    clip;
     kb_desc_tile_t    tile;
     kb_desc_pair_t    out_size;
@@ -220,6 +254,35 @@ package kb_pkg;
     kb_desc_geom_t    geom;
     kb_desc_ctrl_t    ctrl;
   } kb_desc_t;
+
+  // one level of the attention level table in memory, word 7 down to word 0
+  typedef struct packed {
+    logic [31:0]      reserved_w7;
+    kb_desc_pair_t    window_size;
+    kb_desc_pair_t    window_origin;
+    kb_desc_pair_t    size;
+    logic [31:0]      group_stride;
+    logic [31:0]      row_stride;
+    kb_desc_addr_hi_t base_hi;
+    logic [31:0]      base_lo;
+  } kb_level_desc_t;
+
+  typedef kb_level_desc_t [AttnLevels-1:0] kb_level_table_t;
+
+  // decoded level, memory addresses and strides in 16-byte units
+  typedef struct packed {
+    logic [LineAddrW-1:0]   line_base;
+    logic [LineStrideW-1:0] line_row_stride;
+    logic [LineStrideW-1:0] line_group_stride;
+    logic [DimW-1:0]        width;
+    logic [DimW-1:0]        height;
+    logic [DimW-1:0]        window_x;
+    logic [DimW-1:0]        window_y;
+    logic [HalfWidthW-1:0]  window_w;
+    logic [HalfWidthW-1:0]  window_h;
+    logic [HalfWidthW-1:0]  half_width;
+    logic [ActAddrW-1:0]    spad_base;
+  } kb_level_t;
 
   // buffer tokens
   typedef enum logic [1:0] {
@@ -248,7 +311,8 @@ package kb_pkg;
     DstPar  = 3'd2,
     DstOfs  = 3'd3,
     DstDesc = 3'd4,
-    DstLine = 3'd5
+    DstLine = 3'd5,
+    DstRec  = 3'd6
   } kb_dst_e;
 
   // 4-D memory box, dimension 0 fastest
@@ -267,7 +331,9 @@ package kb_pkg;
     logic [31:0]         stride3;
   } kb_dma_box_t;
 
-  // on-chip side of a load
+  // On-chip side of a load. A DstAct word address is word_base plus the scratchpad map, and
+  // word_base is nonzero only for attention windows. DstRec names the offset-buffer half in
+  // buffer and the word in the half in word_base and the word strides.
   typedef struct packed {
     kb_dst_e               dst;
     logic                  buffer;
@@ -289,49 +355,57 @@ package kb_pkg;
   typedef struct packed {kb_dma_box_t box;} kb_store_t;
 
   typedef struct packed {
-    kb_op_e                 op;
-    logic                   int4;
-    logic                   deform_phase;
-    logic                   mask_en;
-    logic [1:0]             offset_groups_log2;
-    logic [2:0]             kernel_h;
-    logic [2:0]             kernel_w;
-    logic [1:0]             stride_h;
-    logic [1:0]             stride_w;
-    logic [2:0]             dil_h;
-    logic [2:0]             dil_w;
-    logic [7:0]             tile_w;
-    logic [7:0]             tile_h;
-    logic signed [PosW-1:0] origin_y;
-    logic signed [PosW-1:0] origin_x;
-    logic signed [PosW-1:0] window_y;
-    logic signed [PosW-1:0] window_x;
-    logic [DimW-1:0]        in_h;
-    logic [DimW-1:0]        in_w;
-    logic [HalfWidthW-1:0]  half_width;
-    logic [PlaneW-1:0]      plane;
-    logic [7:0]             pad_value;
-    logic                   a_buffer;
-    logic                   w_buffer;
-    logic                   c_buffer;
-    logic [GroupW-1:0]      first_group;
-    logic [TapW-1:0]        first_tap;
-    logic [5:0]             blocks;
-    logic                   c_first;
-    logic                   c_last;
-    logic                   a_last;
-    logic                   group_odd;
-    logic [GroupW-1:0]      group_last;
+    kb_op_e                  op;
+    logic                    int4;
+    logic                    deform_phase;
+    logic                    mask_en;
+    logic [1:0]              offset_groups_log2;
+    logic [2:0]              kernel_h;
+    logic [2:0]              kernel_w;
+    logic [1:0]              stride_h;
+    logic [1:0]              stride_w;
+    logic [2:0]              dil_h;
+    logic [2:0]              dil_w;
+    logic [7:0]              tile_w;
+    logic [7:0]              tile_h;
+    logic signed [PosW-1:0]  origin_y;
+    logic signed [PosW-1:0]  origin_x;
+    logic signed [PosW-1:0]  window_y;
+    logic signed [PosW-1:0]  window_x;
+    logic [DimW-1:0]         in_h;
+    logic [DimW-1:0]         in_w;
+    logic [HalfWidthW-1:0]   half_width;
+    logic [PlaneW-1:0]       plane;
+    logic [7:0]              pad_value;
+    logic                    a_buffer;
+    logic                    w_buffer;
+    logic                    c_buffer;
+    logic [GroupW-1:0]       first_group;
+    logic [TapW-1:0]         first_tap;
+    logic [5:0]              blocks;
+    logic                    c_first;
+    logic                    c_last;
+    logic                    a_last;
+    logic                    group_odd;
+    logic [GroupW-1:0]       group_last;
     // deformable phase, line addresses in 16-byte units
-    logic                   pair;
-    logic [GroupW-1:0]      ofs_group_size;
-    logic [GroupW-1:0]      slice_first_group;
-    logic                   o_last;
-    logic [LineAddrW-1:0]   line_base;
-    logic [LineStrideW-1:0] line_row_stride;
-    logic [LineStrideW-1:0] line_group_stride;
-    logic [HalfWidthW-1:0]  window_h;
-    logic [HalfWidthW-1:0]  window_w;
+    logic                    pair;
+    logic [GroupW-1:0]       ofs_group_size;
+    logic [GroupW-1:0]       slice_first_group;
+    logic                    o_last;
+    logic [LineAddrW-1:0]    line_base;
+    logic [LineStrideW-1:0]  line_row_stride;
+    logic [LineStrideW-1:0]  line_group_stride;
+    logic [HalfWidthW-1:0]   window_h;
+    logic [HalfWidthW-1:0]   window_w;
+    // attention sampling
+    logic                    level_entry;
+    logic [AttnLevelW-1:0]   level;
+    logic [AttnLevelW-1:0]   levels_last;
+    logic [AttnPointW-1:0]   points_last;
+    logic                    o_half;
+    logic                    a_unused;
+    logic [OfsHalfAddrW-1:0] ref_word;
   } kb_compute_t;
 
   typedef struct packed {
@@ -371,6 +445,9 @@ package kb_pkg;
     logic              replay;
     logic              replay_write;
     logic              acc_map_low;
+    // attention points, reduced per query and group
+    logic              attn;
+    logic              point_last;
   } kb_step_tag_t;
 
   // tile sequencer to address generator
@@ -392,6 +469,31 @@ package kb_pkg;
     logic [7:0]             pad_value;
     logic                   second_absent;
   } kb_step_t;
+
+  // Per-step fields of an attention point, beside kb_step_t and kb_deform_step_t. The level's
+  // size, window origin and half width ride in kb_step_t and its window size, memory base and
+  // strides in kb_deform_step_t, with their deformable meaning.
+  typedef struct packed {
+    logic [AttnLevelW-1:0]      level;
+    logic [AttnPointW-1:0]      point;
+    logic                       o_half;
+    logic [ActAddrW-1:0]        spad_base;
+    logic signed [AttnPosW-1:0] base_y;
+    logic signed [AttnPosW-1:0] base_x;
+  } kb_attn_step_t;
+
+  // tile sequencer to address generator: where a tile's reference points sit in its half
+  typedef struct packed {
+    logic                    o_half;
+    logic [OfsHalfAddrW-1:0] word;
+    logic [7:0]              queries;
+  } kb_ref_request_t;
+
+  // address generator to tile sequencer, one query's reference point
+  typedef struct packed {
+    logic [RefW-1:0] ry;
+    logic [RefW-1:0] rx;
+  } kb_ref_point_t;
 
   // one scratchpad read lane
   typedef struct packed {
@@ -508,6 +610,7 @@ package kb_pkg;
     logic                   p_free_buffer;
     logic                   o_ready;
     logic                   o_free;
+    logic                   o_free_half;
     logic                   store_done;
   } kb_events_t;
 
@@ -558,6 +661,45 @@ package kb_pkg;
     loc.bank = {buffer, y[0], x[0] ^ g[0]};
     loc.addr = group_base + row_base + column;
     return loc;
+  endfunction
+
+  // A level entry of the COMPUTE queue carries one decoded level in the geometry fields of a
+  // deformable COMPUTE, with the scratchpad base in plane, so the queue does not widen.
+  function automatic kb_compute_t kb_level_entry(input kb_level_t level,
+                                                 input logic [AttnLevelW-1:0] index);
+    kb_compute_t entry;
+    entry                   = '0;
+    entry.op                = OpAttn;
+    entry.level_entry       = 1'b1;
+    entry.level             = index;
+    entry.line_base         = level.line_base;
+    entry.line_row_stride   = level.line_row_stride;
+    entry.line_group_stride = level.line_group_stride;
+    entry.in_w              = level.width;
+    entry.in_h              = level.height;
+    entry.window_x          = PosW'(level.window_x);
+    entry.window_y          = PosW'(level.window_y);
+    entry.window_w          = level.window_w;
+    entry.window_h          = level.window_h;
+    entry.half_width        = level.half_width;
+    entry.plane             = PlaneW'(level.spad_base);
+    return entry;
+  endfunction
+
+  function automatic kb_level_t kb_entry_level(input kb_compute_t entry);
+    kb_level_t level;
+    level.line_base         = entry.line_base;
+    level.line_row_stride   = entry.line_row_stride;
+    level.line_group_stride = entry.line_group_stride;
+    level.width             = entry.in_w;
+    level.height            = entry.in_h;
+    level.window_x          = DimW'(entry.window_x);
+    level.window_y          = DimW'(entry.window_y);
+    level.window_w          = entry.window_w;
+    level.window_h          = entry.window_h;
+    level.half_width        = entry.half_width;
+    level.spad_base         = ActAddrW'(entry.plane);
+    return level;
   endfunction
 
   function automatic logic [AxiAddrW-1:0] kb_desc_addr(input logic [31:0] lo, input logic [7:0] hi);

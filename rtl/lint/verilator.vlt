@@ -14,3 +14,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/kb_pkg.sv"
 
 // The gather package carries the constants of the miss engine for its own testbench.
 lint_off -rule UNUSEDPARAM -file "*rtl/kb_gather_pkg.sv"
+
+// A level entry of the COMPUTE queue is read back through a function of the whole entry, of
+// which only the level's fields are used.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kb_pkg.sv" -match "*'entry'*"
+
+// The step walker does not read the attention fields of a COMPUTE.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kb_tile_seq_walk.sv" -match "*'cmd_walk_i'*"
