@@ -401,8 +401,8 @@ A descriptor is 128 bytes, read as 32 little-endian 32-bit words. Addresses are 
      - ``clip``
      - Bits 7:0 ``clip_min`` (signed), bits 15:8 ``clip_max`` (signed)
    * - 7
-     - reserved
-     -
+     - ``attn``
+     - Attention shape (see `Attention descriptors`_), reserved in other modes
    * - 8, 9
      - ``in_base``
      - Input tensor base address
@@ -452,7 +452,7 @@ A descriptor is 128 bytes, read as 32 little-endian 32-bit words. Addresses are 
      - reserved
      -
 
-In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. Every bit of words 0 to 6 that no field names is reserved, as are words 7, 30 and 31. Every reserved bit must be zero.
+In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. Every bit of words 0 to 6 that no field names is reserved, as are words 30 and 31 and, except in attention sampling, word 7. Every reserved bit must be zero.
 
 .. list-table:: Word 0, ``ctrl``
    :header-rows: 1
@@ -463,7 +463,7 @@ In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 
      - Meaning
    * - 3:0
      - ``opcode``
-     - 0 convolution, 1 depthwise convolution, 2 deformable convolution, 3 matrix multiply
+     - 0 convolution, 1 depthwise convolution, 2 deformable convolution, 3 matrix multiply, 4 attention sampling
    * - 4
      - ``wgt_int4``
      - Weights are INT4 (0: INT8)
@@ -541,12 +541,113 @@ In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 
 
 The output size is given explicitly, so padding below and right of the image is implied by ``out_w`` and ``out_h``. The tile fields set the size of the output tiles the block computes one at a time (at most 128 pixels). They affect performance and validity but not the result. The margin widens the input window that is held on chip for a deformable layer. It affects performance only.
 
+Attention descriptors
+~~~~~~~~~~~~~~~~~~~~~
+
+An attention-sampling layer (opcode 4) samples H heads of D channels each from L feature levels, at P points per level and query, and sums the points of each query, head and channel with their attention weights. The layer has C = H x D channels, so every 16-channel group belongs to one head. Its queries form a grid of ``out_w`` x ``out_h``, and query (ox, oy) has the index q = oy x ``out_w`` + ox. A list of queries has ``out_h`` = 1. The levels are described by a level table in memory (see `Attention level table`_), and every query has a reference point and one attention record per head (see `Attention records and reference points`_).
+
+In this mode the descriptor words are read as follows. A field that must be 0 fails ``ErrAttnField`` otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Word
+     - Name
+     - Use in attention sampling
+   * - 0
+     - ``ctrl``
+     - ``opcode`` 4. ``irq_en``, ``fence`` and ``relu`` as in other modes. ``wgt_int4``, ``mask_en``, ``offset_src_mem``, ``offset_groups_log2``, ``pool``, ``out_offsets`` and ``pad_value`` must be 0
+   * - 1
+     - ``geom``
+     - Must be 0
+   * - 2
+     - ``in_size``
+     - Must be 0
+   * - 3
+     - ``channels``
+     - ``in_c`` and ``out_c``, both equal to H x D
+   * - 4
+     - ``out_size``
+     - Query grid ``out_w`` x ``out_h``
+   * - 5
+     - ``tile``
+     - ``tile_w`` queries per tile (1 to 128), ``tile_h`` = 1, ``out_zero_point``
+   * - 6
+     - ``clip``
+     - As in other modes
+   * - 7
+     - ``attn``
+     - L, P, D and H (below)
+   * - 8, 9
+     - ``in_base``
+     - Level table base address, a multiple of 128
+   * - 10 to 12
+     - ``in_pixel_stride``, ``in_row_stride``, ``in_group_stride``
+     - Must be 0
+   * - 13 to 17
+     - ``out_base`` and output strides
+     - Output tensor, as in other modes
+   * - 18, 19
+     - ``wgt_base``
+     - Must be 0, because the block uses unit weights and reads none
+   * - 20, 21
+     - ``par_base``
+     - Post-processing parameters, as in other modes
+   * - 22, 23
+     - ``ofs_base``
+     - Record base address, a multiple of 8
+   * - 24
+     - ``ofs_pixel_stride``
+     - Record head stride, a multiple of 8
+   * - 25
+     - ``ofs_row_stride``
+     - Must be 0
+   * - 26, 27
+     - ``ofs_wgt_base``
+     - Reference-point base address, a multiple of 4
+   * - 28, 29
+     - ``ofs_par_base``
+     - Must be 0
+   * - 30, 31
+     - reserved
+     -
+
+In words 19 and 29 only bits 7:0 must be 0 by ``ErrAttnField``, and bits 31:8 are reserved as in other modes.
+
+.. list-table:: Word 7, ``attn``
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``levels``
+     - Feature levels L, 1 to 4
+   * - 6:4
+     - ``points``
+     - Points per level P, 1 to 4
+   * - 14:8
+     - ``head_size``
+     - Channels per head D, 16, 32, 48 or 64
+   * - 20:16
+     - ``heads``
+     - Heads H, 1 to 16
+   * - 3, 7, 15, 31:21
+     - reserved
+     -
+
+The block processes a layer in tiles of ``tile_w`` consecutive queries of one row of the query grid, and the last tile of a row holds the queries that remain. The tile width affects performance and validity but not the result.
+
+The level table is read together with the descriptor, eight beats from ``in_base`` after the descriptor's own eight, whenever the descriptor's ``opcode`` field is 4. It is therefore read before the descriptor is checked, and before earlier descriptors complete even when ``fence`` is set. Software must not change a level table between the doorbell and the completion of the descriptors that name it, and no descriptor may write it.
+
 Validity rules
 ~~~~~~~~~~~~~~
 
 A descriptor is checked before it starts. The rules are checked in the order of the table, and the first that fails gives the error code. A descriptor that fails does not start. The error is recorded when the descriptor would start, that is while ``ENABLE`` is set and once every earlier descriptor has completed, so ``ERR_INDEX`` equals ``RING_HEAD`` (see `Errors`_).
 
-In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to descriptors of that mode.
+In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to descriptors of that mode. In an attention layer, L, P, D and H are the fields of word 7, and a level l is used when l < L.
 
 .. list-table::
    :header-rows: 1
@@ -557,22 +658,31 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
      - The descriptor fails when
    * - 0x01
      - ``ErrOpcode``
-     - ``opcode`` is above 3
+     - ``opcode`` is above 4
    * - 0x02
      - ``ErrReserved``
      - any reserved bit is set
+   * - 0x12
+     - ``ErrAttnField``
+     - an attention layer has a nonzero field that must be 0 in `Attention descriptors`_
+   * - 0x13
+     - ``ErrAttnShape``
+     - an attention layer has L or P outside 1 to 4, D other than 16, 32, 48 or 64, or H outside 1 to 16
    * - 0x03
      - ``ErrKernel``
-     - ``kernel_h`` or ``kernel_w`` is 0, a depthwise kernel is not 3 x 3 or 5 x 5, a deformable kernel is not 3 x 3, or a matrix-multiply kernel is not 1 x 1
+     - a layer other than attention sampling has ``kernel_h`` or ``kernel_w`` 0, a depthwise kernel is not 3 x 3 or 5 x 5, a deformable kernel is not 3 x 3, or a matrix-multiply kernel is not 1 x 1
    * - 0x04
      - ``ErrStride``
-     - a stride is not 1 or 2, or a matrix-multiply stride is not 1
+     - a layer other than attention sampling has a stride that is not 1 or 2, or a matrix-multiply stride is not 1
    * - 0x05
      - ``ErrDilation``
-     - a dilation is 0 or above 4, or a matrix-multiply dilation is not 1
+     - a layer other than attention sampling has a dilation that is 0 or above 4, or a matrix-multiply dilation is not 1
    * - 0x06
      - ``ErrSize``
-     - any of ``in_w``, ``in_h``, ``in_c``, ``out_c``, ``out_w``, ``out_h`` is 0, or a matrix multiply has nonzero padding or ``out_w`` different from ``in_w`` or ``out_h`` different from ``in_h``
+     - any of ``in_c``, ``out_c``, ``out_w``, ``out_h`` is 0, a layer other than attention sampling has ``in_w`` or ``in_h`` 0, or a matrix multiply has nonzero padding or ``out_w`` different from ``in_w`` or ``out_h`` different from ``in_h``
+   * - 0x14
+     - ``ErrAttnChannels``
+     - an attention layer has ``in_c`` or ``out_c`` different from H x D
    * - 0x0D
      - ``ErrChannels``
      - a depthwise layer has ``out_c`` different from ``in_c``
@@ -584,7 +694,7 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
      - ``offset_groups_log2`` is 3, a deformable layer has ``in_c`` not a multiple of 16 x G, a layer that is not deformable has ``mask_en`` or ``offset_src_mem`` set, or a layer that is neither deformable nor a convolution with ``out_offsets`` has a nonzero ``offset_groups_log2``
    * - 0x07
      - ``ErrTileShape``
-     - ``tile_w`` or ``tile_h`` is 0, ``tile_w`` x ``tile_h`` is above 128, a deformable layer has ``tile_w`` x ``tile_h`` x G above 128, or a pooled direction has an odd tile size
+     - ``tile_w`` or ``tile_h`` is 0, ``tile_w`` x ``tile_h`` is above 128, a deformable layer has ``tile_w`` x ``tile_h`` x G above 128, a pooled direction has an odd tile size, or an attention layer has ``tile_h`` other than 1
    * - 0x0E
      - ``ErrPool``
      - pooling with an odd ``out_w`` (1 x 2 and 2 x 2) or an odd ``out_h`` (2 x 1 and 2 x 2), or pooling together with ``out_offsets``
@@ -596,18 +706,32 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
      - ``out_offsets`` is set on a layer that is not a convolution, or ``out_offsets`` is set and ``out_c`` is not 27 x G
    * - 0x0A
      - ``ErrAlign``
-     - ``wgt_base`` is not a multiple of 32, ``par_base`` is not a multiple of 16, or a deformable layer with fused offsets has ``ofs_wgt_base`` not a multiple of 32 or ``ofs_par_base`` not a multiple of 16
+     - ``wgt_base`` is not a multiple of 32, ``par_base`` is not a multiple of 16, a deformable layer with fused offsets has ``ofs_wgt_base`` not a multiple of 32 or ``ofs_par_base`` not a multiple of 16, or an attention layer has ``in_base`` not a multiple of 128, ``ofs_base`` or ``ofs_pixel_stride`` not a multiple of 8, or ``ofs_wgt_base`` not a multiple of 4
    * - 0x0B
      - ``ErrDeformLayout``
      - a deformable layer has ``in_pixel_stride`` other than 16, or ``in_base``, ``in_row_stride`` or ``in_group_stride`` not a multiple of 16
    * - 0x0C
      - ``ErrDeformPad``
      - a deformable layer has a nonzero ``pad_value``
+   * - 0x15
+     - ``ErrAttnLayout``
+     - a used level has a base, row stride or group stride that is not a multiple of 16, a width or height of 0, or a reserved bit of its level table entry set
+   * - 0x16
+     - ``ErrAttnWindow``
+     - a used level's window does not lie inside the level (below), or is empty and has a nonzero width, height or origin
+   * - 0x17
+     - ``ErrAttnWindowFit``
+     - the windows of the used levels do not fit one activation buffer (below)
+   * - 0x18
+     - ``ErrAttnRecords``
+     - the records and reference points of one tile do not fit half the offset buffer (below)
    * - 0x08
      - ``ErrTileFit``
-     - the tile's input window does not fit one activation buffer (below)
+     - a layer other than attention sampling has a tile whose input window does not fit one activation buffer (below)
 
 The input window of a tile is ``window_w`` = (``tile_w`` - 1) x ``stride_w`` + (``kernel_w`` - 1) x ``dil_w`` + 1 columns by ``window_h`` rows, defined the same way, plus 2 x ``margin`` in each direction for a deformable layer. The window fits when ceil(``window_h`` / 2) x ceil(``window_w`` / 2) is at most 1024, or at most 512 with INT4 weights.
+
+A window of a level is empty when its width or height is 0. A window that is not empty lies inside its level when origin x + width <= W, origin y + height <= H, and its width and height are at most 256. The windows fit when the sum over the used levels of ceil(height / 2) x ceil(width / 2) is at most 1024, where an empty window counts 0. The records and reference points of a tile fit when ceil(``tile_w`` x L x P / 2) + ceil(``tile_w`` / 4) is at most 256.
 
 The deformable rules exist because of how the block samples its input. A deformable input must have a zero input zero point, because a masked or partly outside sample scales the zero point with the mask and the corner weights, and no bias can correct that. The pad value must therefore be 0. Samples near the edge of the on-chip window are read from memory as 32-byte lines of two horizontally adjacent pixels, so the input must be stored with a 16-byte pixel stride and 16-byte alignment.
 
@@ -621,7 +745,7 @@ Activations are INT8. A tensor of W x H pixels and C channels is divided into ce
 
 With these strides one format covers channel-group planar tensors (pixel stride 16, row stride 16W, group stride 16WH) and interleaved ones (pixel stride C, row stride CW, group stride 16). A matrix of M rows and K columns is a tensor of M x 1 pixels with K channels (pixel stride K, group stride 16).
 
-The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a tensor, weight, parameter or offset array that a descriptor names, so no read touches a 16-byte unit outside them. Output elements must not overlap each other or the layer's inputs.
+The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a level table, tensor, weight, parameter, offset, record or reference-point array that a descriptor names, so no read touches a 16-byte unit outside them. Output elements must not overlap each other or the layer's inputs.
 
 Weights
 ~~~~~~~
@@ -651,6 +775,43 @@ Offsets and masks
 ~~~~~~~~~~~~~~~~~
 
 Offsets and masks of one output pixel and offset group form a record of 48 bytes. For tap t (0 to 8), bytes 4t and 4t + 1 hold the vertical offset dy and bytes 4t + 2 and 4t + 3 the horizontal offset dx, each a signed 16-bit little-endian value in Q10.6 format (the value in pixels is the integer divided by 64). Byte 36 + t holds the tap's mask, an unsigned value m that stands for m / 256. Bytes 45 to 47 are zero. The record of output pixel (x, y) and group g is at ``ofs_base`` + x x ``ofs_pixel_stride`` + y x ``ofs_row_stride`` + 48g.
+
+Attention level table
+~~~~~~~~~~~~~~~~~~~~~
+
+The level table is 128 bytes at ``in_base``, 32 bytes for each level l = 0 to 3 at ``in_base`` + 32l. Only the entries of the used levels are checked and used, and the others are read and ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Contents
+   * - 0, 1
+     - Base address of the level's tensor. Bits 7:0 of word 1 are address bits 39:32 and bits 31:8 are reserved
+   * - 2
+     - Row stride in bytes
+   * - 3
+     - Group stride in bytes
+   * - 4
+     - Bits 11:0 width W, bits 27:16 height H
+   * - 5
+     - Bits 11:0 window origin x, bits 27:16 window origin y
+   * - 6
+     - Bits 11:0 window width, bits 27:16 window height
+   * - 7
+     - Reserved
+
+Level l is an activation tensor of W x H pixels and C channels with pixel stride 16 (channel-group planar). The window is the part of the level that the block holds on chip. It affects performance only: a point whose corners leave the window is read from memory. An empty window leaves the whole level to such reads.
+
+Attention records and reference points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference point of query q is 4 bytes at ``ofs_wgt_base`` + 4q: bytes 0 and 1 hold rx and bytes 2 and 3 hold ry, unsigned 16-bit little-endian values that stand for rx / 65536 of each level's width and ry / 65536 of its height.
+
+The attention record of query q and head h holds the L x P points of the query and head, 8 bytes each, and is at ``ofs_base`` + h x ``ofs_pixel_stride`` + 8 x L x P x q. Point k = l x P + p, point p on level l, takes bytes 8k to 8k + 7 of the record: bytes 0 and 1 hold dy and bytes 2 and 3 hold dx, signed 16-bit little-endian values in Q10.6 pixels of level l, byte 4 holds the attention weight a, an unsigned value that stands for a / 256, and bytes 5 to 7 are ignored.
+
+The output element of query (ox, oy) and channel group g is 16 bytes at ``out_base`` + ox x ``out_pixel_stride`` + oy x ``out_row_stride`` + g x ``out_group_stride``.
 
 Arithmetic
 ----------
@@ -702,6 +863,25 @@ where value(c, corner) is the input byte of channel c at the corner (0 for a cor
 Offsets and masks come from the record in memory when ``offset_src_mem`` is set. Otherwise they are computed by the fused offset convolution: a 3 x 3 convolution over the same input, with the layer's stride, dilation and padding (padding value 0), ``ofs_wgt_base`` and ``ofs_par_base``, whose output channel k = 27g + j gives, for group g, the dy of tap j / 2 when j < 18 is even, the dx of tap (j - 1) / 2 when j < 18 is odd, and the mask of tap j - 18 when j >= 18. Its values are converted as in `Offset output`_.
 
 The block holds the records of one output tile, at most 128 (``tile_w`` x ``tile_h`` x G, see ``ErrTileShape``), in an 8 KiB offset buffer of 64 bytes per record: the 48 bytes of the record and a second copy of its last 16 bytes, so that a tap's offsets and mask are read in one cycle. Records are loaded, or predicted by the fused offset convolution, once per tile, and the buffer is released after the tile's last deformable read.
+
+Attention sampling
+~~~~~~~~~~~~~~~~~~
+
+For query q, head h and point k = l x P + p, the record gives dy, dx and a, and the reference point rx and ry. With W and H the width and height of level l, the position in units of 1/64 pixel is
+
+   Px = ((rx x W) >> 10) - 32 + dx,  Py = ((ry x H) >> 10) - 32 + dy,
+
+which places pixel centres at integer positions. From Px and Py, the corners (y0, x0) to (y0 + 1, x0 + 1), the fractions fy and fx and the corner weights w are formed as in `Deformable convolution`_, and a corner outside 0 <= x < W, 0 <= y < H has weight 0. Each weight becomes
+
+   w' = (w x a + 128) >> 8.
+
+For channel c of channel group g, with g in head h = g / (D / 16), the points are summed before one rounding:
+
+   sample(c) = clamp((sum over the L x P points and their corners of value(c, l, corner) x w' + 2048) >> 12, -128, 127)
+
+where value(c, l, corner) is the byte of channel c of level l at the corner (0 for a corner outside the level). Every point takes this path, so a point at an integer position is still scaled by a, and a point wholly outside its level adds 0.
+
+The layer then computes acc = sample(c) for output channel n = c, as a depthwise layer of one tap with weight 1 would, and requantizes it as below. The output is a tensor of the queries with C channels.
 
 Requantization
 ~~~~~~~~~~~~~~
@@ -763,7 +943,7 @@ Errors
      - Outcome
    * - Invalid descriptor
      - Once every earlier descriptor has completed, the error code and the descriptor's index are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the invalid descriptor.
-   * - AXI error on a read or write
+   * - AXI error on a read or write, including the read of a level table
      - The data of the failing response is discarded and the block issues no new request. Every outstanding read is taken and its data discarded, every issued write burst is completed with strobes off for data not yet produced, and every write response is taken. Then all engines, queues and buffers are cleared. Code 0x20 (read) or 0x21 (write) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set. ``RING_HEAD`` stays at that descriptor.
    * - ``RING_TAIL`` write at or beyond the entry count
      - The write is refused with ``apb_pslverr_o``, ``RING_TAIL`` keeps its value, code 0x30 is recorded with ``ERR_INDEX`` set to the refused value and ``INT_STATUS.ERROR`` is set. The block does not halt.
@@ -814,6 +994,8 @@ Concurrent requests
      - A second drain runs, and the abort completes at its end.
    * - Reads of one descriptor and writes of the previous one, without fence
      - Order free. Software must keep their memory apart or set the fence flag.
+   * - The read of a level table and writes of earlier descriptors, with or without fence
+     - Order free, because the table is read with its descriptor. No descriptor may write a level table.
    * - Reads and writes of the same descriptor to overlapping memory
      - Undefined. Inputs and outputs of a descriptor must not overlap.
 
@@ -826,6 +1008,75 @@ The performance counters advance only in counted cycles, which are the cycles wi
 
 The stall counters split the counted cycles in which no sample left the sample queue, the point after which every step reaches the array four cycles later. In each such cycle exactly one counter advances, chosen in this order: ``PERF_STALL_EMPTY`` when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding, ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_MAC`` counts a step of the array when the cycle in which its sample left the queue was counted, so it can still advance in the first four cycles of a drain and after the last counted cycle of a layer.
 
-Every sample that leaves the queue makes one step, except in an INT4 deformable layer, where the even channel group's sample of each pixel is staged and makes no step of its own. So, once the array has taken its last step, ``PERF_MAC`` and the four stall counters add up to ``PERF_CYCLES`` when the counters were cleared while the block was idle and no INT4 deformable layer ran since, and to less otherwise.
+Every sample that leaves the queue makes one step, except in an INT4 deformable layer, where the even channel group's sample of each pixel is staged and makes no step of its own, and in an attention layer, where only the last point of each query and channel group makes a step. So, once the array has taken its last step, ``PERF_MAC`` and the four stall counters add up to ``PERF_CYCLES`` when the counters were cleared while the block was idle and no INT4 deformable or attention layer ran since, and to less otherwise.
 
 A read is in flight from the cycle after its ``axi_ar*`` handshake to the cycle of its last data beat's handshake. The mean number of reads in flight is ``PERF_READS_SUM`` / ``PERF_CYCLES``.
+
+The rate of an attention layer is its point samples per cycle: Q x H x (D / 16) x L x P, with Q = ``out_w`` x ``out_h``, divided by the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency, and the counters do not give it.
+
+The block samples one point per cycle while the records of the next tile load into the other half of the offset buffer. A tile of w queries samples for w x L x P cycles and loads ceil(w x L x P / 2) + ceil(w / 4) beats of records and reference points, which take about the memory latency plus 16 cycles plus one cycle per beat. The table gives the rate expected from this for each L x P at a memory latency of 200 cycles, with the largest tile width that ``ErrAttnRecords`` allows (at most 128), about 8 cycles between tiles, every point inside its level's window, and a layer long enough that its first loads and last store do not count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 18 18 16 16
+
+   * - L x P
+     - ``tile_w``
+     - Sampling cycles per tile
+     - Load cycles per tile
+     - Cycles per tile
+     - Expected rate
+   * - 1
+     - 128
+     - 128
+     - 312
+     - 312
+     - 0.41
+   * - 2
+     - 128
+     - 256
+     - 376
+     - 376
+     - 0.68
+   * - 3
+     - 128
+     - 384
+     - 440
+     - 440
+     - 0.87
+   * - 4
+     - 113
+     - 452
+     - 471
+     - 471
+     - 0.96
+   * - 6
+     - 78
+     - 468
+     - 470
+     - 476
+     - 0.98
+   * - 8
+     - 60
+     - 480
+     - 471
+     - 488
+     - 0.98
+   * - 9
+     - 53
+     - 477
+     - 469
+     - 485
+     - 0.98
+   * - 12
+     - 40
+     - 480
+     - 466
+     - 488
+     - 0.98
+   * - 16
+     - 31
+     - 496
+     - 472
+     - 504
+     - 0.98

@@ -37,7 +37,7 @@ Units
    * - ``kb_wgt_spad``
      - Weight scratchpad, 32 KiB in two single-port banks of 512 x 256 bits
    * - ``kb_tile_seq``
-     - Loop walker that emits one step per cycle, and the weight feeder that loads the array's shadow registers
+     - Loop walker that emits one step per cycle, the level table of attention layers, and the weight feeder that loads the array's shadow registers
    * - ``kb_agen``
      - Sample position, in-image test, scratchpad addresses through the mapping function, window hit test and the offset buffer
    * - ``kb_gather``
@@ -163,6 +163,46 @@ Performance counters
 ~~~~~~~~~~~~~~~~~~~~
 
 The gather buffer reports in every cycle why no sample left the queue (``kb_stall_t``), and the DMA the number of reads in flight. The host interface counts them in the counted cycles and counts the array's steps by the cycle of their pop, by the rules of the interface specification's section "Performance". A stage_low step leaves the queue without a step of its own, so its cycle counts neither a stall nor a step. ``PERF_MAC`` counts steps, whatever their mode, so the zero odd step of a deformable INT4 layer and a depthwise step count one each.
+
+Attention sampling
+------------------
+
+An attention layer runs on the sampler with the array as a pass-through. Every point of a query is one step of the tile sequencer, one sample of the address generator and one blend of the interpolator, so the block samples one point per cycle. The interpolator sums the points of a query and channel group and rounds once, the array multiplies the sum by a unit weight, and the post-processor requantizes it as for a depthwise layer.
+
+Loops and instructions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The walker runs channel groups outer and query tiles inner. For channel group g it emits a LOAD of every used level's window, group g only, into the next activation buffer. The windows are packed one after another: level l starts at the scratchpad word base_l, the sum of ceil(height / 2) x ceil(width / 2) of the levels before it, and uses the bank mapping with its own half width ceil(width / 2), window-relative coordinates and group 0. The DMA adds the LOAD's word base to the mapped word address. A level with an empty window gets no LOAD, and a group whose windows are all empty names no activation buffer (``a_unused``).
+
+For each tile of ``tile_w`` queries the walker emits a LOAD of the tile's records, one run of ``tile_w`` x L x P x 8 bytes of the head of group g packed from word 0 of the tile's half of the offset buffer, and a LOAD of its reference points, one run of ``tile_w`` x 4 bytes packed from word ceil(``tile_w`` x L x P / 2) (``ref_word``). Both go to the destination ``DstRec``, which names the half in the map's buffer bit. Then follow the parameter LOAD when the group's output-channel group changes, the COMPUTE, the POST and the STORE of ``tile_w`` queries x 16 channels. The COMPUTE is the first and last writer of its accumulator buffer, the last reader of the tile's half, and the last reader of the activation buffer on the group's last tile. The records of a head are read once for each of its D / 16 channel groups.
+
+Offset-buffer halves
+~~~~~~~~~~~~~~~~~~~~
+
+In this mode the offset buffer is two halves of 256 words with tokens O0 and O1, and tiles alternate between them. Each half is one of the buffer's two memories, so the DMA writes the next tile's half while the address generator reads the current one and neither takes a cycle from the other. A deformable tile takes both tokens, because its records use both memories. A tile's records and reference points must fit one half (``ErrAttnRecords``).
+
+Level table
+~~~~~~~~~~~
+
+The fetch unit reads the 128-byte level table after the descriptor, as a second eight-beat read, when the opcode field is 4. The decoder checks the used levels, computes each level's scratchpad base and half width and the memory address of its window, and hands the table to the walker with the layer.
+
+The table reaches the tile sequencer in COMPUTE order. Before the first COMPUTE of a layer the walker sends one level entry per used level through the COMPUTE queue. A level entry is a COMPUTE-queue entry with ``level_entry`` set, whose geometry fields carry one decoded level (``kb_level_entry`` in the package), so the queue is no wider. The tile sequencer writes the entry into its level table and emits no step for it. A COMPUTE therefore always walks with the table of its own layer, even when the next descriptor's table has already been fetched.
+
+Points and reference points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tile sequencer walks a COMPUTE query by query, level by level and point by point. For each query and level it forms the base position ((rx x W) >> 10) - 32 and likewise for y from the query's reference point and the level's size, and sends it with each point step, together with the level's size, window, scratchpad base, half width, memory base and strides, the level and point indices and the tag bits ``attn`` and ``point_last``.
+
+The reference points sit in the offset buffer, which the address generator reads. At the start of a COMPUTE the tile sequencer names the half, the first reference word and the query count (``kb_ref_request_t``). The address generator reads each reference word once into a register, which holds four queries, and returns one reference point per query (``kb_ref_point_t``) over a valid/ready stream. The reads of reference words and of records share the half's read port. The address generator reads the records as a stream, one 16-byte word of two points at most every other step, adds each point's offset to the step's base position and runs the corner, image, window and bank logic of deformable sampling on the step's level fields. The point's weight a takes the place of the mask, and neither the integer pass-through nor the pad step is used, so every point is blended.
+
+A point whose footprint leaves its level's window is a miss. The gather buffer forms its two line addresses from the level's memory base and strides carried by the step.
+
+Reducer and accumulator
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The interpolator scales the corner weights by a as it scales them by a mask, and adds the 16 channel sums of each point, unrounded (25 bits signed), into a reducer. The point tagged ``point_last`` adds the rounding constant, shifts, clamps and sends the reduced sample. The other points leave the interpolator as bubbles, so the pop-to-array latency and the weight feeder are unchanged. The feeder gives the array a unit diagonal block without reading the weight scratchpad.
+
+Each query and channel group makes one step of the array, a first write of its accumulator pixel without a read. With two or more points per query these steps are at least two cycles apart, and they take the low-bit bank map, so the accumulator hazard rule never holds them. The POST drains the 16 channels of the group as a depthwise POST does.
 
 Activation scratchpad mapping
 -----------------------------

@@ -68,6 +68,13 @@
 #define KB_ERR_CLIP                 0x0Fu
 #define KB_ERR_WEIGHT_WIDTH         0x10u
 #define KB_ERR_OUTPUT_MODE          0x11u
+#define KB_ERR_ATTN_FIELD           0x12u
+#define KB_ERR_ATTN_SHAPE           0x13u
+#define KB_ERR_ATTN_CHANNELS        0x14u
+#define KB_ERR_ATTN_LAYOUT          0x15u
+#define KB_ERR_ATTN_WINDOW          0x16u
+#define KB_ERR_ATTN_WINDOW_FIT      0x17u
+#define KB_ERR_ATTN_RECORDS         0x18u
 #define KB_ERR_AXI_READ             0x20u
 #define KB_ERR_AXI_WRITE            0x21u
 #define KB_ERR_TAIL_RANGE           0x30u
@@ -77,6 +84,7 @@
 #define KB_OP_DWCONV                1u
 #define KB_OP_DEFORM                2u
 #define KB_OP_MATMUL                3u
+#define KB_OP_ATTN                  4u
 
 #define KB_POOL_NONE                0u
 #define KB_POOL_1X2                 1u
@@ -130,6 +138,33 @@
 #define KB_CLIP_MIN_SHIFT           0u
 #define KB_CLIP_MAX_SHIFT           8u
 
+/* descriptor word 7, attention sampling only */
+#define KB_ATTN_LEVELS_SHIFT        0u
+#define KB_ATTN_LEVELS_MASK         0x7u
+#define KB_ATTN_POINTS_SHIFT        4u
+#define KB_ATTN_POINTS_MASK         0x7u
+#define KB_ATTN_HEAD_SIZE_SHIFT     8u
+#define KB_ATTN_HEAD_SIZE_MASK      0x7Fu
+#define KB_ATTN_HEADS_SHIFT         16u
+#define KB_ATTN_HEADS_MASK          0x1Fu
+
+/* attention level table entry, words 4 to 6 use the pair layout of words 2 to 4 */
+#define KB_LEVEL_TABLE_BYTES        128u
+#define KB_LEVEL_TABLE_ALIGN        128u
+#define KB_LEVEL_BYTES              32u
+#define KB_LEVEL_WORD_BASE_LO       0u
+#define KB_LEVEL_WORD_BASE_HI       1u
+#define KB_LEVEL_WORD_ROW_STRIDE    2u
+#define KB_LEVEL_WORD_GROUP_STRIDE  3u
+#define KB_LEVEL_WORD_SIZE          4u
+#define KB_LEVEL_WORD_WINDOW_ORIGIN 5u
+#define KB_LEVEL_WORD_WINDOW_SIZE   6u
+#define KB_LEVEL_WINDOW_MAX         256u
+
+/* attention records and reference points */
+#define KB_ATTN_POINT_BYTES         8u
+#define KB_ATTN_REF_BYTES           4u
+
 #define KB_DESC_BYTES               128u
 #define KB_WEIGHT_BLOCK_BYTES       512u
 #define KB_PARAM_BYTES              8u
@@ -143,7 +178,7 @@ typedef struct {
   uint32_t out_size;
   uint32_t tile;
   uint32_t clip;
-  uint32_t reserved7;
+  uint32_t attn;
   uint32_t in_base_lo;
   uint32_t in_base_hi;
   uint32_t in_pixel_stride;
@@ -169,5 +204,16 @@ typedef struct {
   uint32_t reserved30;
   uint32_t reserved31;
 } kb_desc_t;
+
+typedef struct {
+  uint32_t base_lo;
+  uint32_t base_hi;
+  uint32_t row_stride;
+  uint32_t group_stride;
+  uint32_t size;
+  uint32_t window_origin;
+  uint32_t window_size;
+  uint32_t reserved7;
+} kb_level_t;
 
 #endif
