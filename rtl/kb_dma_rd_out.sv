@@ -40,6 +40,7 @@ module kb_dma_rd_out
     logic [GroupW-1:0]     g;
     logic [HalfWidthW-1:0] half_width;
     logic [PlaneW-1:0]     plane;
+    logic [ActAddrW-1:0]   act_base;
     logic [MapIdxW-1:0]    base;
     logic [MapIdxW-1:0]    part1;
     logic [MapIdxW-1:0]    part2;
@@ -117,6 +118,7 @@ module kb_dma_rd_out
     place_next.g = GroupW'(index[slot.group_dim]);
     place_next.half_width = slot.map.half_width;
     place_next.plane = slot.map.plane;
+    place_next.act_base = ActAddrW'(slot.map.word_base);
     place_next.base = slot.map.word_base + op_i.i0;
     place_next.part1 = MapIdxW'(op_i.i1 * slot.map.word_stride1);
     place_next.part2 = MapIdxW'(op_i.i2 * slot.map.word_stride2);
@@ -152,7 +154,7 @@ module kb_dma_rd_out
     wr_next.data = place_q.data;
     if (place_q.dst == DstAct) begin
       wr_next.bank = act_loc.bank;
-      wr_next.addr = 11'(act_loc.addr);
+      wr_next.addr = 11'(act_loc.addr + place_q.act_base);
     end else if (place_q.dst == DstWgt) begin
       wr_next.bank = ActBankW'(place_q.buffer);
       wr_next.addr = 11'(unit[MapIdxW-1:1]);

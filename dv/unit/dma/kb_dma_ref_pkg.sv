@@ -92,7 +92,8 @@ package kb_dma_ref_pkg;
     end
   endfunction
 
-  // activation placement: bank {buffer, y[0], x[0] ^ g[0]}, word g * plane + (y / 2) * half_width + x / 2
+  // activation placement: bank {buffer, y[0], x[0] ^ g[0]},
+  // word word_base + g * plane + (y / 2) * half_width + x / 2
   function automatic void act_place(kb_onchip_map_t map, int unsigned x, int unsigned y,
                                     int unsigned g, output int unsigned bank,
                                     output int unsigned addr);
@@ -100,7 +101,7 @@ package kb_dma_ref_pkg;
     y &= 9'h1ff;
     g &= 8'hff;
     bank = (int'(map.buffer) << 2) | ((y & 1) << 1) | ((x ^ g) & 1);
-    addr = (g * map.plane + (y / 2) * map.half_width + x / 2) % 1024;
+    addr = (map.word_base + g * map.plane + (y / 2) * map.half_width + x / 2) % 1024;
   endfunction
 
   function automatic int unsigned linear_unit(kb_onchip_map_t map, idx_t idx);

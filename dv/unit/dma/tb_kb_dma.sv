@@ -960,6 +960,10 @@ module tb_kb_dma;
       count0 = urange(1, 24);
       count1 = urange(1, 6);
       ld = act_box(base, size, last_size, stride, count0, count1, urange(1, 3), chance(50));
+      // attention windows start at a level's own word
+      if (chance(30)) begin
+        ld.map.word_base = 11'(urange(0, 1023));
+      end
     end else if (dst == DstWgt) begin
       count0 = 2 * urange(1, 64);
       count1 = urange(1, 3);
