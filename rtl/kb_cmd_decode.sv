@@ -2,30 +2,34 @@ module kb_cmd_decode
   import kb_pkg::*;
   import kb_cmd_pkg::*;
 (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      cmd_all_clear_i,
-    input  logic      host_cmd_ring_reset_i,
-    input  logic      fetch_decode_valid_i,
-    input  kb_desc_t  fetch_decode_desc_i,
-    output logic      decode_fetch_ready_o,
-    output logic      decode_walk_valid_o,
-    output kb_layer_t decode_walk_layer_o,
-    input  logic      walk_decode_ready_i
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            cmd_all_clear_i,
+    input  logic            host_cmd_ring_reset_i,
+    input  logic            fetch_decode_valid_i,
+    input  kb_desc_t        fetch_decode_desc_i,
+    input  kb_level_table_t fetch_decode_levels_i,
+    output logic            decode_fetch_ready_o,
+    output logic            decode_walk_valid_o,
+    output kb_layer_t       decode_walk_layer_o,
+    input  logic            walk_decode_ready_i
 );
 
   localparam int unsigned OperandW = 16;
   localparam int unsigned FactorW = 32;
   localparam int unsigned SpanW = 10;
-  localparam int unsigned RuleCount = 16;
   localparam int unsigned ActWordsPerBank = 1024;
   localparam int unsigned PlaneMaxInt8 = 1024;
   localparam int unsigned PlaneMaxInt4 = 512;
-  localparam int unsigned TilePixelsMax = 128;
-  localparam int unsigned OffsetChannels = 27;
   localparam int unsigned BlockShift = 9;
+  localparam int unsigned AreaW = 17;
+  localparam int unsigned RecordWordsW = 11;
+  localparam int unsigned AttnAreaMax = 1024;
+  localparam int unsigned AttnHalfWords = 256;
+  localparam int unsigned PointBytesShift = 3;
+  localparam int unsigned LineShift = 4;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     StIdle,
     StCheck,
     StPick,
@@ -53,102 +57,102 @@ module kb_cmd_decode
     StPairTapsLast,
     StOfsCol,
     StOfsRow,
+    StAttnArea0,
+    StAttnArea1,
+    StAttnArea2,
+    StAttnArea3,
+    StAttnPoints,
+    StAttnFit,
+    StAttnLastDiv,
+    StAttnLastPoints,
+    StAttnRow,
+    StAttnWin0,
+    StAttnWin1,
+    StAttnWin2,
+    StAttnWin3,
     StDone
   } state_e;
 
-  // rules in the order they are reported
-  typedef enum logic [3:0] {
-    RuleOpcode,
-    RuleReserved,
-    RuleKernel,
-    RuleStride,
-    RuleDilation,
-    RuleSize,
-    RuleChannels,
-    RuleWeightWidth,
-    RuleOffsetGroups,
-    RuleTileShape,
-    RulePool,
-    RuleClip,
-    RuleOutputMode,
-    RuleAlign,
-    RuleDeformLayout,
-    RuleDeformPad
-  } rule_e;
-
-  state_e                      state_q;
-  state_e                      state_d;
-  kb_layer_t                   layer_q;
-  logic                        layer_valid_q;
-  logic      [  RuleCount-1:0] rules_q;
-  logic      [      SpanW-1:0] half_h_q;
-  logic      [      SpanW-1:0] half_w_q;
-  logic      [GroupCountW-1:0] groups_q;
-  logic      [    2*SpanW-1:0] plane_q;
-  logic                        started_q;
+  state_e                                      state_q;
+  state_e                                      state_d;
+  kb_layer_t                                   layer_q;
+  logic                                        layer_valid_q;
+  logic      [   RuleCount-1:0]                rules_q;
+  logic      [       SpanW-1:0]                half_h_q;
+  logic      [       SpanW-1:0]                half_w_q;
+  logic      [ GroupCountW-1:0]                groups_q;
+  logic      [     2*SpanW-1:0]                plane_q;
+  logic                                        started_q;
+  logic      [       AreaW-1:0]                area_sum_q;
+  logic      [RecordWordsW-1:0]                record_words_q;
 
   // descriptor fields
-  kb_desc_t                    desc;
-  kb_op_e                      op;
-  logic                        is_conv;
-  logic                        is_dw;
-  logic                        is_deform;
-  logic                        is_matmul;
-  logic      [       DimW-1:0] in_w;
-  logic      [       DimW-1:0] in_h;
-  logic      [       DimW-1:0] in_c;
-  logic      [       DimW-1:0] out_w;
-  logic      [       DimW-1:0] out_h;
-  logic      [       DimW-1:0] out_c;
-  logic      [            2:0] kernel_h;
-  logic      [            2:0] kernel_w;
-  logic      [            1:0] stride_h;
-  logic      [            1:0] stride_w;
-  logic      [            2:0] dil_h;
-  logic      [            2:0] dil_w;
-  logic      [            1:0] groups_log2;
-  logic                        pool_x;
-  logic                        pool_y;
-  logic      [           15:0] tile_pixels;
-  logic      [           17:0] tile_samples;
-  logic      [            5:0] reach_w;
-  logic      [            5:0] reach_h;
-  logic      [      SpanW-1:0] span_w;
-  logic      [      SpanW-1:0] span_h;
-  logic      [GroupCountW-1:0] in_groups;
-  logic      [         DimW:0] out_groups;
-  logic      [         DimW:0] out_og;
-  logic      [  RuleCount-1:0] rules;
-  logic                        reserved_set;
+  kb_desc_t                                    desc;
+  kb_op_e                                      op;
+  logic                                        is_conv;
+  logic                                        is_deform;
+  logic                                        is_attn;
+  logic      [        DimW-1:0]                in_w;
+  logic      [        DimW-1:0]                in_h;
+  logic      [        DimW-1:0]                in_c;
+  logic      [        DimW-1:0]                out_w;
+  logic      [        DimW-1:0]                out_h;
+  logic      [        DimW-1:0]                out_c;
+  logic      [             2:0]                kernel_h;
+  logic      [             2:0]                kernel_w;
+  logic      [             1:0]                stride_h;
+  logic      [             1:0]                stride_w;
+  logic      [             2:0]                dil_h;
+  logic      [             2:0]                dil_w;
+  logic      [             1:0]                groups_log2;
+  logic                                        pool_x;
+  logic                                        pool_y;
+  logic      [             5:0]                reach_w;
+  logic      [             5:0]                reach_h;
+  logic      [       SpanW-1:0]                span_w;
+  logic      [       SpanW-1:0]                span_h;
+  logic      [ GroupCountW-1:0]                in_groups;
+  logic      [          DimW:0]                out_groups;
+  logic      [          DimW:0]                out_og;
+  logic      [   RuleCount-1:0]                rules;
+
+  // attention shape and level table
+  logic      [             2:0]                attn_levels;
+  logic      [             2:0]                attn_points;
+  logic      [             2:0]                attn_head_groups;
+  kb_level_t [  AttnLevels-1:0]                level_decoded;
+  logic      [  AttnLevels-1:0][LineAddrW-1:0] level_window_line;
+  logic      [  AttnLevels-1:0]                level_live;
+  logic      [  AttnLevelW-1:0]                arith_level;
+  logic      [    OperandW-1:0]                attn_product;
 
   // sequential arithmetic
-  logic                        arith_start;
-  logic                        arith_divide;
-  logic      [   OperandW-1:0] arith_a;
-  logic      [    FactorW-1:0] arith_b;
-  logic                        arith_done;
-  logic      [   AxiAddrW-1:0] arith_product;
-  logic      [   OperandW-1:0] arith_quotient;
-  logic      [   OperandW-1:0] arith_remainder;
-  logic                        arith_step;
-  logic      [GroupCountW-1:0] groups_fit;
-  logic      [GroupCountW-1:0] groups_per_slice;
-  logic      [GroupCountW-1:0] dw_slice_groups;
-  logic      [GroupCountW-1:0] blocks_full_inputs;
-  logic      [GroupCountW-1:0] blocks_last_inputs;
-  logic      [BlockCountW-1:0] chunks_full;
-  logic      [BlockCountW-1:0] chunks_last;
-  logic      [BlockCountW-1:0] pair_chunks_full;
-  logic      [BlockCountW-1:0] pair_chunks_last;
-  logic      [GroupCountW-1:0] in_blocks;
-  logic      [   OperandW-1:0] plane_max;
+  logic                                        arith_start;
+  logic                                        arith_divide;
+  logic      [    OperandW-1:0]                arith_a;
+  logic      [     FactorW-1:0]                arith_b;
+  logic                                        arith_done;
+  logic      [    AxiAddrW-1:0]                arith_product;
+  logic      [    OperandW-1:0]                arith_quotient;
+  logic      [    OperandW-1:0]                arith_remainder;
+  logic                                        arith_step;
+  logic      [ GroupCountW-1:0]                groups_fit;
+  logic      [ GroupCountW-1:0]                groups_per_slice;
+  logic      [ GroupCountW-1:0]                dw_slice_groups;
+  logic      [ GroupCountW-1:0]                blocks_full_inputs;
+  logic      [ GroupCountW-1:0]                blocks_last_inputs;
+  logic      [ BlockCountW-1:0]                chunks_full;
+  logic      [ BlockCountW-1:0]                chunks_last;
+  logic      [ BlockCountW-1:0]                pair_chunks_full;
+  logic      [ BlockCountW-1:0]                pair_chunks_last;
+  logic      [ GroupCountW-1:0]                in_blocks;
+  logic      [    OperandW-1:0]                plane_max;
 
   assign desc = fetch_decode_desc_i;
   assign op = desc.ctrl.opcode;
   assign is_conv = (op == OpConv);
-  assign is_dw = (op == OpDwConv);
   assign is_deform = (op == OpDeform);
-  assign is_matmul = (op == OpMatmul);
+  assign is_attn = (op == OpAttn);
   assign in_w = desc.in_size.lo;
   assign in_h = desc.in_size.hi;
   assign in_c = desc.channels.lo;
@@ -165,9 +169,21 @@ module kb_cmd_decode
   assign pool_x = (desc.ctrl.pool == Pool1x2) || (desc.ctrl.pool == Pool2x2);
   assign pool_y = (desc.ctrl.pool == Pool2x1) || (desc.ctrl.pool == Pool2x2);
 
+  assign attn_levels = desc.attn.levels;
+  assign attn_points = desc.attn.points;
+  assign attn_head_groups = desc.attn.head_size[6:4];
+
+  // validity rules and the level table
+  kb_cmd_check u_check (
+      .desc_i             (desc),
+      .levels_i           (fetch_decode_levels_i),
+      .check_rules_o      (rules),
+      .check_levels_o     (level_decoded),
+      .check_level_live_o (level_live),
+      .check_window_line_o(level_window_line)
+  );
+
   // window of one full tile
-  assign tile_pixels = desc.tile.tile_w * desc.tile.tile_h;
-  assign tile_samples = {2'b0, tile_pixels} << groups_log2;
   // a deformable window is widened by the margin on both sides
   assign reach_w = 6'(kernel_w - 3'd1) * 6'(dil_w) + (is_deform ? {1'b0, desc.geom.margin, 1'b0} : '0);
   assign reach_h = 6'(kernel_h - 3'd1) * 6'(dil_h) + (is_deform ? {1'b0, desc.geom.margin, 1'b0} : '0);
@@ -183,85 +199,6 @@ module kb_cmd_decode
   assign out_groups = ({1'b0, out_c} + 13'd15) >> 4;
   assign out_og = ({1'b0, out_c} + 13'd31) >> 5;
 
-  // validity rules
-  assign reserved_set = (|desc.ctrl.reserved) || desc.ctrl.reserved_bit || (|desc.geom.reserved)
-      || (|desc.in_size.reserved_hi) || (|desc.in_size.reserved_lo)
-      || (|desc.channels.reserved_hi) || (|desc.channels.reserved_lo)
-      || (|desc.out_size.reserved_hi) || (|desc.out_size.reserved_lo)
-      || (|desc.tile.reserved) || (|desc.clip.reserved) || (|desc.attn)
-      || (|desc.in_base_hi.reserved) || (|desc.out_base_hi.reserved)
-      || (|desc.wgt_base_hi.reserved) || (|desc.par_base_hi.reserved)
-      || (|desc.ofs_base_hi.reserved) || (|desc.ofs_wgt_base_hi.reserved)
-      || (|desc.ofs_par_base_hi.reserved) || (|desc.reserved_w30) || (|desc.reserved_w31);
-
-  always_comb begin
-    rules = '0;
-    rules[RuleOpcode] = (op[3:2] != 2'b00);
-    rules[RuleReserved] = reserved_set;
-    rules[RuleKernel] = (kernel_h == 3'd0) || (kernel_w == 3'd0)
-        || (is_dw && !((kernel_h == kernel_w) && ((kernel_h == 3'd3) || (kernel_h == 3'd5))))
-        || (is_deform && !((kernel_h == 3'd3) && (kernel_w == 3'd3)))
-        || (is_matmul && !((kernel_h == 3'd1) && (kernel_w == 3'd1)));
-    rules[RuleStride] = !(stride_h inside {2'd1, 2'd2}) || !(stride_w inside {2'd1, 2'd2})
-        || (is_matmul && ((stride_h != 2'd1) || (stride_w != 2'd1)));
-    rules[RuleDilation] = (dil_h == 3'd0) || (dil_h > 3'd4) || (dil_w == 3'd0) || (dil_w > 3'd4)
-        || (is_matmul && ((dil_h != 3'd1) || (dil_w != 3'd1)));
-    rules[RuleSize] = (in_w == '0) || (in_h == '0) || (in_c == '0) || (out_c == '0)
-        || (out_w == '0) || (out_h == '0)
-        || (is_matmul && ((desc.geom.pad_top != '0) || (desc.geom.pad_left != '0)
-        || (out_w != in_w) || (out_h != in_h)));
-    rules[RuleChannels] = is_dw && (out_c != in_c);
-    rules[RuleWeightWidth] = desc.ctrl.wgt_int4 && is_dw;
-    rules[RuleOffsetGroups] = (groups_log2 == 2'd3)
-        || (is_deform && ((in_c & ((DimW'(16) << groups_log2) - 1'b1)) != '0))
-        || (!is_deform && (desc.ctrl.mask_en || desc.ctrl.offset_src_mem))
-        || (!is_deform && !(is_conv && desc.ctrl.out_offsets) && (groups_log2 != 2'd0));
-    rules[RuleTileShape] = (desc.tile.tile_w == '0) || (desc.tile.tile_h == '0)
-        || (tile_pixels > 16'(TilePixelsMax))
-        || (is_deform && (tile_samples > 18'(TilePixelsMax)))
-        || (pool_x && desc.tile.tile_w[0]) || (pool_y && desc.tile.tile_h[0]);
-    rules[RulePool] = (pool_x && out_w[0]) || (pool_y && out_h[0])
-        || ((desc.ctrl.pool != PoolNone) && desc.ctrl.out_offsets);
-    rules[RuleClip] = $signed(desc.clip.clip_min) > $signed(desc.clip.clip_max);
-    rules[RuleOutputMode] = desc.ctrl.out_offsets
-        && (!is_conv || (out_c != (DimW'(OffsetChannels) << groups_log2)));
-    rules[RuleAlign] = (desc.wgt_base_lo[4:0] != '0) || (desc.par_base_lo[3:0] != '0)
-        || (is_deform && !desc.ctrl.offset_src_mem
-        && ((desc.ofs_wgt_base_lo[4:0] != '0) || (desc.ofs_par_base_lo[3:0] != '0)));
-    rules[RuleDeformLayout] = is_deform && ((desc.in_pixel_stride != 32'd16)
-        || (desc.in_base_lo[3:0] != '0) || (desc.in_row_stride[3:0] != '0)
-        || (desc.in_group_stride[3:0] != '0));
-    rules[RuleDeformPad] = is_deform && (desc.ctrl.pad_value != '0);
-  end
-
-  function automatic kb_err_e rule_code(input logic [RuleCount-1:0] failed);
-    kb_err_e code;
-    code = ErrNone;
-    for (int r = RuleCount - 1; r >= 0; r--) begin
-      if (failed[r]) begin
-        unique case (rule_e'(r))
-          RuleOpcode:       code = ErrOpcode;
-          RuleReserved:     code = ErrReserved;
-          RuleKernel:       code = ErrKernel;
-          RuleStride:       code = ErrStride;
-          RuleDilation:     code = ErrDilation;
-          RuleSize:         code = ErrSize;
-          RuleChannels:     code = ErrChannels;
-          RuleWeightWidth:  code = ErrWeightWidth;
-          RuleOffsetGroups: code = ErrOffsetGroups;
-          RuleTileShape:    code = ErrTileShape;
-          RulePool:         code = ErrPool;
-          RuleClip:         code = ErrClip;
-          RuleOutputMode:   code = ErrOutputMode;
-          RuleAlign:        code = ErrAlign;
-          RuleDeformLayout: code = ErrDeformLayout;
-          default:          code = ErrDeformPad;
-        endcase
-      end
-    end
-    return code;
-  endfunction
-
   // decode sequence
   always_comb begin
     state_d = state_q;
@@ -272,8 +209,32 @@ module kb_cmd_decode
         end
       end
       StCheck: state_d = StPick;
-      StPick:  state_d = (rules_q != '0) ? StDone : StPlane;
+      StPick: begin
+        if (rules_q != '0) begin
+          state_d = StDone;
+        end else begin
+          state_d = layer_q.attn ? StAttnArea0 : StPlane;
+        end
+      end
       StFit:   state_d = (plane_q > (2 * SpanW)'(plane_max)) ? StDone : StGroups;
+      StAttnFit: begin
+        if ((area_sum_q > AreaW'(AttnAreaMax)) || (record_words_q > RecordWordsW'(AttnHalfWords)))
+        begin
+          state_d = StDone;
+        end else begin
+          state_d = StAttnLastDiv;
+        end
+      end
+      StOfsRow: begin
+        if (arith_done) begin
+          state_d = StDone;
+        end
+      end
+      StAttnWin3: begin
+        if (arith_done) begin
+          state_d = StOutCol;
+        end
+      end
       StDone:  state_d = StIdle;
       StOutRow: begin
         if (arith_done) begin
@@ -299,7 +260,7 @@ module kb_cmd_decode
   end
 
   // every arithmetic step launches once
-  assign arith_step  = !(state_q inside {StIdle, StCheck, StPick, StFit, StDone});
+  assign arith_step  = !(state_q inside {StIdle, StCheck, StPick, StFit, StAttnFit, StDone});
   assign arith_start = arith_step && !started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,9 +391,48 @@ module kb_cmd_decode
         arith_a = OperandW'(layer_q.tile_h);
         arith_b = FactorW'(layer_q.ofs_row_stride);
       end
+      StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3: begin
+        if (layer_q.level_live[arith_level]) begin
+          arith_a = OperandW'(layer_q.levels[arith_level].window_h[HalfWidthW-1:1])
+              + OperandW'(layer_q.levels[arith_level].window_h[0]);
+        end
+        arith_b = FactorW'(layer_q.levels[arith_level].half_width);
+      end
+      StAttnPoints: begin
+        arith_a = OperandW'(layer_q.tile_w);
+        arith_b = FactorW'(layer_q.level_points);
+      end
+      StAttnLastDiv: begin
+        arith_divide = 1'b1;
+        arith_a = OperandW'(layer_q.out_w);
+        arith_b = FactorW'(layer_q.tile_w);
+      end
+      StAttnLastPoints: begin
+        arith_a = OperandW'(layer_q.tile_last_w);
+        arith_b = FactorW'(layer_q.level_points);
+      end
+      StAttnRow: begin
+        arith_a = OperandW'(layer_q.out_w);
+        arith_b = FactorW'(layer_q.level_points);
+      end
+      StAttnWin0, StAttnWin1, StAttnWin2, StAttnWin3: begin
+        arith_a = OperandW'(layer_q.levels[arith_level].window_y);
+        arith_b = FactorW'(layer_q.levels[arith_level].line_row_stride);
+      end
       default: ;
     endcase
   end
+
+  always_comb begin
+    unique case (state_q)
+      StAttnArea1, StAttnWin1: arith_level = AttnLevelW'(1);
+      StAttnArea2, StAttnWin2: arith_level = AttnLevelW'(2);
+      StAttnArea3, StAttnWin3: arith_level = AttnLevelW'(3);
+      default:                 arith_level = '0;
+    endcase
+  end
+
+  assign attn_product = arith_product[OperandW-1:0];
 
   kb_cmd_arith #(
       .OperandW(OperandW),
@@ -531,17 +531,12 @@ module kb_cmd_decode
       layer_q.ofs_row_stride <= desc.ofs_row_stride;
       layer_q.ofs_wgt_base <= kb_desc_addr(desc.ofs_wgt_base_lo, desc.ofs_wgt_base_hi.hi);
       layer_q.ofs_par_base <= kb_desc_addr(desc.ofs_par_base_lo, desc.ofs_par_base_hi.hi);
-      layer_q.attn <= 1'b0;
-      layer_q.levels_last <= '0;
-      layer_q.points_last <= '0;
-      layer_q.level_points <= '0;
-      layer_q.head_groups_last <= '0;
-      layer_q.queries <= '0;
-      layer_q.ref_word <= '0;
-      layer_q.rec_tile_step <= '0;
-      layer_q.level_live <= '0;
-      layer_q.levels <= '0;
-      layer_q.level_window_base <= '0;
+      layer_q.attn <= is_attn;
+      layer_q.levels_last <= AttnLevelW'(attn_levels - 1'b1);
+      layer_q.points_last <= AttnPointW'(attn_points - 1'b1);
+      layer_q.level_points <= 5'(attn_levels) * 5'(attn_points);
+      layer_q.head_groups_last <= 2'(attn_head_groups - 1'b1);
+      layer_q.level_live <= level_live;
       // offset records are the output tensor of an out_offsets convolution
       if (desc.ctrl.out_offsets) begin
         layer_q.out_base <= kb_desc_addr(desc.ofs_base_lo, desc.ofs_base_hi.hi);
@@ -558,10 +553,17 @@ module kb_cmd_decode
   // first failing rule, then the tile fit
   always_ff @(posedge clk_i) begin
     unique case (state_q)
-      StPick:  layer_q.error <= rule_code(rules_q);
+      StPick:  layer_q.error <= kb_rule_code(rules_q);
       StFit: begin
         if (plane_q > (2 * SpanW)'(plane_max)) begin
           layer_q.error <= ErrTileFit;
+        end
+      end
+      StAttnFit: begin
+        if (area_sum_q > AreaW'(AttnAreaMax)) begin
+          layer_q.error <= ErrAttnWindowFit;
+        end else if (record_words_q > RecordWordsW'(AttnHalfWords)) begin
+          layer_q.error <= ErrAttnRecords;
         end
       end
       default: ;
@@ -625,8 +627,59 @@ module kb_cmd_decode
         end
         StOfsCol:        layer_q.ofs_col_step <= arith_product;
         StOfsRow:        layer_q.ofs_row_step <= arith_product;
+        StAttnPoints: begin
+          layer_q.ref_word      <= OfsHalfAddrW'((attn_product + 1'b1) >> 1);
+          layer_q.rec_tile_step <= RecStepW'(attn_product << PointBytesShift);
+        end
+        StAttnLastDiv: begin
+          layer_q.tile_last_w <= (arith_remainder == '0) ? layer_q.tile_w : 8'(arith_remainder);
+        end
+        StAttnLastPoints: begin
+          layer_q.ref_word_last <= OfsHalfAddrW'((attn_product + 1'b1) >> 1);
+          layer_q.rec_last_step <= RecStepW'(attn_product << PointBytesShift);
+        end
+        StAttnRow:       layer_q.rec_row_step <= RecRowStepW'(arith_product << PointBytesShift);
         default:         ;
       endcase
+    end
+  end
+
+  // Levels are taken from the table in the check step. Each window's scratchpad base is the
+  // area of the windows before it, and its memory address gains the origin row's offset.
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCheck) begin
+      layer_q.levels <= level_decoded;
+      for (int l = 0; l < AttnLevels; l++) begin
+        layer_q.level_window_base[l] <= {level_window_line[l], LineShift'(0)};
+      end
+    end else if (arith_done) begin
+      unique case (state_q)
+        StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3: begin
+          layer_q.levels[arith_level].spad_base <= ActAddrW'(area_sum_q);
+        end
+        StAttnWin0, StAttnWin1, StAttnWin2, StAttnWin3: begin
+          layer_q.level_window_base[arith_level] <= layer_q.level_window_base[arith_level]
+              + (arith_product << LineShift);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // window area so far, and the words of a tile's records and reference points
+  always_ff @(posedge clk_i) begin
+    if (state_q == StPick) begin
+      area_sum_q <= '0;
+    end else if (arith_done && (state_q inside {StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3}))
+    begin
+      area_sum_q <= area_sum_q + AreaW'(arith_product);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arith_done && (state_q == StAttnPoints)) begin
+      record_words_q <= RecordWordsW'((attn_product + 1'b1) >> 1)
+          + ((RecordWordsW'(layer_q.tile_w) + RecordWordsW'(3)) >> 2);
     end
   end
 

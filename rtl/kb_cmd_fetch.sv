@@ -1,41 +1,50 @@
 module kb_cmd_fetch
   import kb_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        cmd_all_clear_i,
-    input  kb_host_cfg_t                host_cmd_cfg_i,
-    input  logic                        host_cmd_ring_reset_i,
-    input  logic                        sched_fetch_run_i,
-    input  logic         [RingIdxW-1:0] sched_fetch_head_i,
-    output logic                        cmd_dma_desc_valid_o,
-    output logic         [AxiAddrW-1:0] cmd_dma_desc_addr_o,
-    input  logic                        cmd_dma_desc_ready_i,
-    input  logic                        dma_cmd_desc_valid_i,
-    input  logic         [AxiDataW-1:0] dma_cmd_desc_data_i,
-    input  logic                        dma_cmd_desc_last_i,
-    output logic                        fetch_decode_valid_o,
-    output kb_desc_t                    fetch_decode_desc_o,
-    input  logic                        decode_fetch_ready_i,
-    output logic                        fetch_busy_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           cmd_all_clear_i,
+    input  kb_host_cfg_t                   host_cmd_cfg_i,
+    input  logic                           host_cmd_ring_reset_i,
+    input  logic                           sched_fetch_run_i,
+    input  logic            [RingIdxW-1:0] sched_fetch_head_i,
+    output logic                           cmd_dma_desc_valid_o,
+    output logic            [AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    input  logic                           cmd_dma_desc_ready_i,
+    input  logic                           dma_cmd_desc_valid_i,
+    input  logic            [AxiDataW-1:0] dma_cmd_desc_data_i,
+    input  logic                           dma_cmd_desc_last_i,
+    output logic                           fetch_decode_valid_o,
+    output kb_desc_t                       fetch_decode_desc_o,
+    output kb_level_table_t                fetch_decode_levels_o,
+    input  logic                           decode_fetch_ready_i,
+    output logic                           fetch_busy_o
 );
 
   localparam int unsigned BeatW = $clog2(DescBeats);
   localparam int unsigned BaseW = AxiAddrW - 7;
+  localparam int unsigned OpcodeW = 4;
+  localparam int unsigned InBaseBeat = 2;
 
-  logic [ RingIdxW-1:0]               index_q;
-  logic [ RingIdxW-1:0]               index_mask;
-  logic                               request_q;
-  logic [ AxiAddrW-1:0]               address_q;
-  logic                               pending_q;
-  logic [    BeatW-1:0]               beat_q;
-  logic [DescBeats-1:0][AxiDataW-1:0] desc_q;
-  logic                               desc_valid_q;
-  logic                               start;
-  logic                               accepted;
-  logic                               beat;
-  logic                               desc_done;
-  logic                               desc_taken;
+  logic [       RingIdxW-1:0]               index_q;
+  logic [       RingIdxW-1:0]               index_mask;
+  logic                                     request_q;
+  logic [       AxiAddrW-1:0]               address_q;
+  logic                                     pending_q;
+  logic [          BeatW-1:0]               beat_q;
+  logic [      DescBeats-1:0][AxiDataW-1:0] desc_q;
+  logic [LevelTableBeats-1:0][AxiDataW-1:0] table_q;
+  logic                                     table_phase_q;
+  logic                                     desc_valid_q;
+  logic                                     attn;
+  logic [          BaseW-1:0]               table_base;
+  logic                                     table_start;
+  logic                                     read_done;
+  logic                                     start;
+  logic                                     accepted;
+  logic                                     beat;
+  logic                                     desc_done;
+  logic                                     desc_taken;
 
   assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_cfg_i.ring_size_log2) - 1'b1;
 
@@ -44,8 +53,15 @@ module kb_cmd_fetch
       && host_cmd_cfg_i.enable && (index_q != host_cmd_cfg_i.ring_tail);
   assign accepted = request_q && cmd_dma_desc_ready_i;
   assign beat = dma_cmd_desc_valid_i && pending_q;
-  assign desc_done = beat && dma_cmd_desc_last_i;
+  assign read_done = beat && dma_cmd_desc_last_i;
   assign desc_taken = desc_valid_q && decode_fetch_ready_i;
+
+  // An attention descriptor's level table is a second read, aligned down to 128 bytes so that
+  // it never crosses 4 KiB. A misaligned base is refused by the decoder.
+  assign attn = (desc_q[0][OpcodeW-1:0] == OpcodeW'(OpAttn));
+  assign table_base = desc_q[InBaseBeat][AxiAddrW-1:7];
+  assign table_start = read_done && !table_phase_q && attn;
+  assign desc_done = read_done && !table_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -64,6 +80,20 @@ module kb_cmd_fetch
       address_q <= '0;
     end else if (start) begin
       address_q <= {BaseW'(host_cmd_cfg_i.ring_base + BaseW'(index_q)), 7'b0};
+    end else if (table_start) begin
+      address_q <= {table_base, 7'b0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_phase_q <= 1'b0;
+    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+      table_phase_q <= 1'b0;
+    end else if (table_start) begin
+      table_phase_q <= 1'b1;
+    end else if (desc_done) begin
+      table_phase_q <= 1'b0;
     end
   end
 
@@ -72,7 +102,7 @@ module kb_cmd_fetch
       request_q <= 1'b0;
     end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
       request_q <= 1'b0;
-    end else if (start) begin
+    end else if (start || table_start) begin
       request_q <= 1'b1;
     end else if (accepted) begin
       request_q <= 1'b0;
@@ -90,18 +120,24 @@ module kb_cmd_fetch
     end else begin
       if (accepted) begin
         pending_q <= 1'b1;
-      end else if (desc_done) begin
+      end else if (read_done) begin
         pending_q <= 1'b0;
       end
       if (beat) begin
-        beat_q <= desc_done ? '0 : beat_q + 1'b1;
+        beat_q <= read_done ? '0 : beat_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat) begin
+    if (beat && !table_phase_q) begin
       desc_q[beat_q] <= dma_cmd_desc_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat && table_phase_q) begin
+      table_q[beat_q] <= dma_cmd_desc_data_i;
     end
   end
 
@@ -117,10 +153,11 @@ module kb_cmd_fetch
     end
   end
 
-  assign cmd_dma_desc_valid_o = request_q;
-  assign cmd_dma_desc_addr_o  = address_q;
-  assign fetch_decode_valid_o = desc_valid_q;
-  assign fetch_decode_desc_o  = kb_desc_t'(desc_q);
-  assign fetch_busy_o         = request_q || pending_q;
+  assign cmd_dma_desc_valid_o  = request_q;
+  assign cmd_dma_desc_addr_o   = address_q;
+  assign fetch_decode_valid_o  = desc_valid_q;
+  assign fetch_decode_desc_o   = kb_desc_t'(desc_q);
+  assign fetch_decode_levels_o = kb_level_table_t'(table_q);
+  assign fetch_busy_o          = request_q || pending_q;
 
 endmodule

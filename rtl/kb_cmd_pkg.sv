@@ -9,8 +9,8 @@ package kb_cmd_pkg;
   localparam int unsigned ChunkGroupW = 7;
   localparam int unsigned OgW = 8;
   localparam int unsigned DescSlots = 8;
-  localparam int unsigned QueryW = 2 * DimW;
   localparam int unsigned RecStepW = 16;
+  localparam int unsigned RecRowStepW = 20;
 
   // scoreboard token states
   typedef enum logic [1:0] {
@@ -114,13 +114,77 @@ package kb_cmd_pkg;
     logic [AttnPointW-1:0]               points_last;
     logic [4:0]                          level_points;
     logic [1:0]                          head_groups_last;
-    logic [QueryW-1:0]                   queries;
     logic [OfsHalfAddrW-1:0]             ref_word;
     logic [RecStepW-1:0]                 rec_tile_step;
+    logic [7:0]                          tile_last_w;
+    logic [OfsHalfAddrW-1:0]             ref_word_last;
+    logic [RecStepW-1:0]                 rec_last_step;
+    logic [RecRowStepW-1:0]              rec_row_step;
     logic [AttnLevels-1:0]               level_live;
     kb_level_t [AttnLevels-1:0]          levels;
     logic [AttnLevels-1:0][AxiAddrW-1:0] level_window_base;
   } kb_layer_t;
+
+  // descriptor validity rules, in the order they are reported
+  localparam int unsigned RuleCount = 21;
+
+  typedef enum logic [4:0] {
+    RuleOpcode,
+    RuleReserved,
+    RuleAttnField,
+    RuleAttnShape,
+    RuleKernel,
+    RuleStride,
+    RuleDilation,
+    RuleSize,
+    RuleAttnChannels,
+    RuleChannels,
+    RuleWeightWidth,
+    RuleOffsetGroups,
+    RuleTileShape,
+    RulePool,
+    RuleClip,
+    RuleOutputMode,
+    RuleAlign,
+    RuleDeformLayout,
+    RuleDeformPad,
+    RuleAttnLayout,
+    RuleAttnWindow
+  } kb_rule_e;
+
+  // the first failing rule gives the code
+  function automatic kb_err_e kb_rule_code(input logic [RuleCount-1:0] failed);
+    kb_err_e code;
+    code = ErrNone;
+    for (int r = RuleCount - 1; r >= 0; r--) begin
+      if (failed[r]) begin
+        unique case (kb_rule_e'(r))
+          RuleOpcode:       code = ErrOpcode;
+          RuleReserved:     code = ErrReserved;
+          RuleAttnField:    code = ErrAttnField;
+          RuleAttnShape:    code = ErrAttnShape;
+          RuleKernel:       code = ErrKernel;
+          RuleStride:       code = ErrStride;
+          RuleDilation:     code = ErrDilation;
+          RuleSize:         code = ErrSize;
+          RuleAttnChannels: code = ErrAttnChannels;
+          RuleChannels:     code = ErrChannels;
+          RuleWeightWidth:  code = ErrWeightWidth;
+          RuleOffsetGroups: code = ErrOffsetGroups;
+          RuleTileShape:    code = ErrTileShape;
+          RulePool:         code = ErrPool;
+          RuleClip:         code = ErrClip;
+          RuleOutputMode:   code = ErrOutputMode;
+          RuleAlign:        code = ErrAlign;
+          RuleDeformLayout: code = ErrDeformLayout;
+          RuleDeformPad:    code = ErrDeformPad;
+          RuleAttnLayout:   code = ErrAttnLayout;
+          default:          code = ErrAttnWindow;
+        endcase
+      end
+    end
+    return code;
+  endfunction
 
   // pair chunks hold at most this many blocks of each group
   localparam int unsigned PairChunkBlocksMax = ChunkBlocksMax / 2;

@@ -33,39 +33,42 @@ module kb_cmd_proc
     output logic                             cmd_all_clear_o
 );
 
-  logic                            clear;
+  logic                              clear;
 
   // fetch to decode to walker
-  logic                            fetch_decode_valid;
-  kb_desc_t                        fetch_decode_desc;
-  logic                            decode_fetch_ready;
-  logic                            fetch_busy;
-  logic                            decode_walk_valid;
-  kb_layer_t                       decode_walk_layer;
-  logic                            walk_decode_ready;
+  logic                              fetch_decode_valid;
+  kb_desc_t                          fetch_decode_desc;
+  logic                              decode_fetch_ready;
+  logic                              fetch_busy;
+  logic                              decode_walk_valid;
+  kb_layer_t                         decode_walk_layer;
+  logic                              walk_decode_ready;
+
+  // level table of an attention descriptor
+  kb_level_table_t                   fetch_decode_levels;
 
   // walker to scheduler
-  logic                            walk_sched_start;
-  logic                            walk_sched_irq_en;
-  logic                            walk_sched_error;
-  kb_err_e                         walk_sched_error_code;
-  logic          [LoadClasses-1:0] walk_sched_load_valid;
-  kb_load_t                        walk_sched_load;
-  logic          [LoadClasses-1:0] sched_walk_load_ready;
-  logic                            walk_sched_compute_valid;
-  kb_compute_t                     walk_sched_compute;
-  logic                            sched_walk_compute_ready;
-  logic                            walk_sched_post_valid;
-  kb_post_t                        walk_sched_post;
-  logic                            sched_walk_post_ready;
-  logic                            walk_sched_store_valid;
-  kb_cmd_store_t                   walk_sched_store;
-  logic                            sched_walk_store_ready;
-  logic                            sched_walk_run;
-  logic                            sched_walk_idle;
-  logic                            sched_walk_room;
-  logic                            walk_busy;
-  logic          [   RingIdxW-1:0] sched_fetch_head;
+  logic                              walk_sched_start;
+  logic                              walk_sched_irq_en;
+  logic                              walk_sched_error;
+  kb_err_e                           walk_sched_error_code;
+  logic            [LoadClasses-1:0] walk_sched_load_valid;
+  kb_load_t                          walk_sched_load;
+  logic            [LoadClasses-1:0] sched_walk_load_ready;
+  logic                              walk_sched_compute_valid;
+  kb_compute_t                       walk_sched_compute;
+  logic                              sched_walk_compute_ready;
+  logic                              walk_sched_post_valid;
+  kb_post_t                          walk_sched_post;
+  logic                              sched_walk_post_ready;
+  logic                              walk_sched_store_valid;
+  kb_cmd_store_t                     walk_sched_store;
+  logic                              sched_walk_store_ready;
+  logic                              sched_walk_run;
+  logic                              sched_walk_idle;
+  logic                              sched_walk_room;
+  logic                              walk_busy;
+  logic            [   RingIdxW-1:0] sched_fetch_head;
 
   assign cmd_all_clear_o = clear;
 
@@ -85,6 +88,7 @@ module kb_cmd_proc
       .dma_cmd_desc_last_i  (dma_cmd_desc_last_i),
       .fetch_decode_valid_o (fetch_decode_valid),
       .fetch_decode_desc_o  (fetch_decode_desc),
+      .fetch_decode_levels_o(fetch_decode_levels),
       .decode_fetch_ready_i (decode_fetch_ready),
       .fetch_busy_o         (fetch_busy)
   );
@@ -96,6 +100,7 @@ module kb_cmd_proc
       .host_cmd_ring_reset_i(host_cmd_pulse_i.ring_reset),
       .fetch_decode_valid_i (fetch_decode_valid),
       .fetch_decode_desc_i  (fetch_decode_desc),
+      .fetch_decode_levels_i(fetch_decode_levels),
       .decode_fetch_ready_o (decode_fetch_ready),
       .decode_walk_valid_o  (decode_walk_valid),
       .decode_walk_layer_o  (decode_walk_layer),
