@@ -1,6 +1,7 @@
 -f rtl/kb_lib_sim.f
 rtl/chk/kb_host_if_chk.sv
 rtl/chk/kb_cmd_fetch_chk.sv
+rtl/chk/kb_cmd_decode_chk.sv
 rtl/chk/kb_cmd_walker_chk.sv
 rtl/chk/kb_cmd_sched_chk.sv
 rtl/chk/kb_cmd_proc_chk.sv
@@ -22,6 +23,7 @@ rtl/chk/kb_dma_walk_chk.sv
 rtl/chk/kb_host_if_bind.sv
 rtl/chk/kb_cmd_proc_bind.sv
 rtl/chk/kb_cmd_fetch_bind.sv
+rtl/chk/kb_cmd_decode_bind.sv
 rtl/chk/kb_cmd_walker_bind.sv
 rtl/chk/kb_cmd_sched_bind.sv
 rtl/chk/kb_agen_bind.sv

@@ -8,5 +8,7 @@ bind kb_cmd_fetch kb_cmd_fetch_chk u_kb_cmd_fetch_chk (
     .request_q           (request_q),
     .desc_valid_q        (desc_valid_q),
     .beat_q              (beat_q),
-    .cmd_dma_desc_addr_o (cmd_dma_desc_addr_o)
+    .cmd_dma_desc_addr_o (cmd_dma_desc_addr_o),
+    .table_phase_q       (table_phase_q),
+    .fetch_decode_desc_o (fetch_decode_desc_o)
 );

@@ -3,16 +3,18 @@ module kb_cmd_fetch_chk
 (
     // a checker reads only some fields of its wide ports
     // verilator lint_off UNUSEDSIGNAL
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                cmd_all_clear_i,
-    input logic                dma_cmd_desc_valid_i,
-    input logic                dma_cmd_desc_last_i,
-    input logic                pending_q,
-    input logic                request_q,
-    input logic                desc_valid_q,
-    input logic [         2:0] beat_q,
-    input logic [AxiAddrW-1:0] cmd_dma_desc_addr_o
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    cmd_all_clear_i,
+    input logic                    dma_cmd_desc_valid_i,
+    input logic                    dma_cmd_desc_last_i,
+    input logic                    pending_q,
+    input logic                    request_q,
+    input logic                    desc_valid_q,
+    input logic     [         2:0] beat_q,
+    input logic     [AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    input logic                    table_phase_q,
+    input kb_desc_t                fetch_decode_desc_o
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -36,5 +38,21 @@ module kb_cmd_fetch_chk
 
   a_address_aligned :
   assert property (request_q |-> cmd_dma_desc_addr_o[6:0] == '0);
+
+  // the level table follows its attention descriptor, from its base aligned down to 128 bytes
+  a_table_only_attn :
+  assert property (table_phase_q |-> fetch_decode_desc_o.ctrl.opcode == OpAttn);
+
+  a_table_address :
+  assert property (request_q && table_phase_q |-> cmd_dma_desc_addr_o == {
+    fetch_decode_desc_o.in_base_hi.hi, fetch_decode_desc_o.in_base_lo[31:7], 7'b0
+  });
+
+  a_attn_with_table :
+  assert property ($rose(
+      desc_valid_q
+  ) && (fetch_decode_desc_o.ctrl.opcode == OpAttn) |-> $past(
+      table_phase_q
+  ));
 
 endmodule

@@ -47,7 +47,7 @@ module kb_cmd_proc_chk
     a_load_class :
     assert property (cmd_dma_load_valid_o[k] |-> (cmd_dma_load_o[k].map.dst
         == ((k == LoadAct) ? DstAct : (k == LoadWgt) ? DstWgt : DstPar))
-        || ((k == LoadPof) && (cmd_dma_load_o[k].map.dst == DstOfs)));
+        || ((k == LoadPof) && (cmd_dma_load_o[k].map.dst inside {DstOfs, DstRec})));
   end
 
   a_store_held :

@@ -1,0 +1,7 @@
+bind kb_cmd_decode kb_cmd_decode_chk u_kb_cmd_decode_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .decode_walk_valid_o(decode_walk_valid_o),
+    .decode_walk_layer_o(decode_walk_layer_o),
+    .walk_decode_ready_i(walk_decode_ready_i)
+);

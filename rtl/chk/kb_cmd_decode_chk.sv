@@ -1,0 +1,116 @@
+module kb_cmd_decode_chk
+  import kb_pkg::*;
+  import kb_cmd_pkg::*;
+(
+    // a checker reads only some fields of its wide ports
+    // verilator lint_off UNUSEDSIGNAL
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      decode_walk_valid_o,
+    input kb_layer_t decode_walk_layer_o,
+    input logic      walk_decode_ready_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int unsigned AreaMax = 1024;
+  localparam int unsigned HalfWords = 256;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilator lint_off UNUSEDSIGNAL
+  kb_layer_t layer;
+  logic      attn_valid;
+  int        area_before    [AttnLevels];
+  int        area_total;
+  int        record_words;
+  logic      bases_match;
+  logic      windows_inside;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign layer = decode_walk_layer_o;
+  assign attn_valid = decode_walk_valid_o && layer.attn && (layer.error == ErrNone);
+
+  // reference figures of an accepted attention layer, from its decoded fields
+  always_comb begin
+    area_total = 0;
+    bases_match = 1'b1;
+    windows_inside = 1'b1;
+    for (int l = 0; l < AttnLevels; l++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      kb_level_t level;
+      // verilator lint_on UNUSEDSIGNAL
+      logic [AxiAddrW-1:0] window_base;
+      level = layer.levels[l];
+      window_base = '0;
+      area_before[l] = area_total;
+      if (layer.level_live[l]) begin
+        area_total += ((int'(level.window_h) + 1) / 2) * int'(level.half_width);
+        window_base = AxiAddrW'({
+          level.line_base + LineAddrW'(level.window_x)
+            + LineAddrW'(level.window_y) * LineAddrW'(level.line_row_stride),
+          4'b0
+        });
+        bases_match &= (layer.level_window_base[l] == window_base)
+            && (int'(level.spad_base) == area_before[l]);
+        windows_inside &= (int'(level.window_x) + int'(level.window_w) <= int'(level.width))
+            && (int'(level.window_y) + int'(level.window_h) <= int'(level.height))
+            && (level.window_w != '0) && (level.window_h != '0)
+            && (int'(level.half_width) == (int'(level.window_w) + 1) / 2);
+      end
+    end
+  end
+
+  assign record_words = (int'(layer.tile_w) * int'(layer.level_points) + 1) / 2
+      + (int'(layer.tile_w) + 3) / 4;
+
+  // an offered layer stays, unchanged, until the walker takes it
+  a_layer_held :
+  assert property (decode_walk_valid_o && !walk_decode_ready_i |=> decode_walk_valid_o && $stable(
+      decode_walk_layer_o
+  ));
+
+  // rules of other modes never name an attention layer
+  a_attn_codes :
+  assert property (decode_walk_valid_o && layer.attn |-> !(layer.error inside {ErrKernel, ErrStride,
+      ErrDilation, ErrChannels, ErrWeightWidth, ErrOffsetGroups, ErrPool, ErrOutputMode,
+      ErrDeformLayout, ErrDeformPad, ErrTileFit}));
+
+  a_attn_codes_only :
+  assert property (decode_walk_valid_o && !layer.attn |-> !(layer.error inside {ErrAttnField,
+      ErrAttnShape, ErrAttnChannels, ErrAttnLayout, ErrAttnWindow, ErrAttnWindowFit,
+      ErrAttnRecords}));
+
+  // an accepted attention layer is one the block can run
+  a_attn_shape :
+  assert property (attn_valid |-> (int'(layer.level_points)
+      == (int'(layer.levels_last) + 1) * (int'(layer.points_last) + 1))
+      && (layer.tile_h == 8'd1) && (layer.tile_w != '0) && (layer.tile_w <= 8'(TilePixels)));
+
+  a_attn_windows :
+  assert property (attn_valid |-> windows_inside && (area_total <= AreaMax));
+
+  a_attn_bases :
+  assert property (attn_valid |-> bases_match);
+
+  a_attn_records :
+  assert property (attn_valid |-> (record_words <= HalfWords)
+      && (int'(layer.ref_word) == (int'(layer.tile_w) * int'(layer.level_points) + 1) / 2)
+      && (int'(layer.rec_tile_step) == 8 * int'(layer.tile_w) * int'(layer.level_points)));
+
+  a_attn_last_tile :
+  assert property (attn_valid |-> (layer.tile_last_w != '0) && (layer.tile_last_w <= layer.tile_w)
+      && ((int'(layer.out_w) - int'(layer.tile_last_w)) % int'(layer.tile_w) == 0)
+      && (int'(layer.ref_word_last) == (int'(layer.tile_last_w) * int'(layer.level_points) + 1) / 2)
+      && (int'(layer.rec_last_step) == 8 * int'(layer.tile_last_w) * int'(layer.level_points))
+      && (int'(layer.rec_row_step) == 8 * int'(layer.out_w) * int'(layer.level_points)));
+
+  c_attn_accepted :
+  cover property (attn_valid && walk_decode_ready_i);
+
+  c_attn_refused :
+  cover property (decode_walk_valid_o && layer.attn && (layer.error != ErrNone));
+
+endmodule
