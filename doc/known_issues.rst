@@ -11,7 +11,7 @@ No test of ``make test`` and no check of ``make formal`` is known to fail, and `
 Features not yet built
 ----------------------
 
-Every feature of the requirements is built and runs at the top level, except attention sampling (opcode 4), which the interface specification defines and the block refuses with ``ErrOpcode`` until its units are built.
+Every feature of the requirements is built and runs at the top level, except attention sampling (opcode 4). Its descriptors and level tables are fetched and checked, but the walker and the sampler units do not yet run the mode, so software must not ring a valid attention descriptor.
 
 Targets not yet met or measured
 -------------------------------
