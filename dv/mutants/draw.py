@@ -325,6 +325,17 @@ def classify_file(path):
             yield number, line, kind, faults
 
 
+def changed_lines(path, revision):
+    """Line numbers of path that were added or changed since revision."""
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", path],
+                            capture_output=True, text=True, check=True)
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def random_source(label, directory):
     path = os.path.join(directory, hashlib.sha256(label.encode()).hexdigest()[:16])
     with open(path, "wb") as handle:
@@ -361,6 +372,8 @@ def main():
     parser.add_argument("--sources", default="rtl/kb_{unit}*.sv",
                         help="file pattern of a unit's RTL, {unit} is replaced")
     parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only lines added or changed since this revision")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, append nothing")
     args = parser.parse_args()
 
@@ -388,7 +401,10 @@ def main():
 
             pools = {"control": [], "data": []}
             for path in files:
+                fresh = changed_lines(path, args.since) if args.since else None
                 for number, text, kind, faults in classify_file(path):
+                    if fresh is not None and number not in fresh:
+                        continue
                     if (path, number) not in taken:
                         pools[kind].append((path, number, text, faults))
 
