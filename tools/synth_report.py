@@ -8,6 +8,9 @@ from collections import defaultdict
 
 WORST_ENDPOINTS = 20
 
+# the progress note that gatesyn prints while a long command runs can land inside a section
+PROGRESS_NOTE = re.compile(r"^Note: \[BASE-010\] ")
+
 
 def section(log, name):
     match = re.search(r"KB-REPORT-BEGIN %s\n(.*?)KB-REPORT-END %s" % (name, name), log, re.S)
@@ -17,7 +20,8 @@ def section(log, name):
 
 
 def parse_cell_usage(text):
-    """Own cells (count and area by cell type) and submodule counts of each module."""
+    """Own cells (count and area by cell type), submodule counts and own register area of
+    each module."""
     modules = {}
     for block in re.split(r"^=== ", text, flags=re.M)[1:]:
         name, _, body = block.partition(" ===")
@@ -25,8 +29,13 @@ def parse_cell_usage(text):
             continue
         cells = {}
         submodules = {}
+        sequential = None
         in_submodules = False
         for line in body.splitlines():
+            registers = re.search(r"used for sequential elements: ([\d.]+)", line)
+            if registers:
+                sequential = float(registers.group(1))
+                continue
             fields = line.split()
             if len(fields) >= 3 and fields[1] == "-" and fields[2] == "submodules":
                 in_submodules = True
@@ -38,7 +47,9 @@ def parse_cell_usage(text):
                 if fields[2] != "cells":
                     cells[fields[2]] = (int(fields[0]), float(fields[1]))
                 in_submodules = False
-        modules[name] = (cells, submodules)
+        if sequential is None:
+            sys.exit("synth_report: the cell usage of %s gives no register area" % name)
+        modules[name] = (cells, submodules, sequential)
     if not modules:
         sys.exit("synth_report: no modules in the cell usage report")
     return modules
@@ -52,7 +63,7 @@ def totals(modules, name, cache):
     """Standard-cell area, macro area, standard-cell count and macro count below a module."""
     if name in cache:
         return cache[name]
-    cells, submodules = modules[name]
+    cells, submodules, _ = modules[name]
     standard = sum(area for cell, (_, area) in cells.items() if not is_macro(cell))
     macro = sum(area for cell, (_, area) in cells.items() if is_macro(cell))
     standard_count = sum(count for cell, (count, _) in cells.items() if not is_macro(cell))
@@ -66,6 +77,15 @@ def totals(modules, name, cache):
         standard_count += instances * child_totals[2]
         macro_count += instances * child_totals[3]
     cache[name] = (standard, macro, standard_count, macro_count)
+    return cache[name]
+
+
+def clocked(modules, name, cache):
+    """True where a module or one below it holds registers or macros, which have endpoints."""
+    if name not in cache:
+        cells, submodules, sequential = modules[name]
+        cache[name] = (sequential > 0 or any(is_macro(cell) for cell in cells)
+                       or any(clocked(modules, child, cache) for child in submodules))
     return cache[name]
 
 
@@ -103,27 +123,38 @@ def cell_count(log):
     return int(note.group(1))
 
 
-def endpoints(text, instance=None):
-    """(instance, slack, endpoint, startpoint) of each endpoint line, the instance taken
-    from the section header or else from the endpoint's first path component."""
-    found = []
+def unit_endpoints(text):
+    """The endpoints under each instance header, as (instance, slack, endpoint, startpoint).
+    An instance of logic alone has no endpoint, and its header is followed by the line that
+    no path was found."""
+    sections = {}
+    instance = None
     for line in text.splitlines():
-        header = re.match(r"^== (\S+)", line)
+        if not line.strip() or PROGRESS_NOTE.match(line):
+            continue
+        header = re.match(r"^== (\S+)$", line)
         if header:
             instance = header.group(1)
+            if instance in sections:
+                sys.exit("synth_report: instance %s is reported twice" % instance)
+            sections[instance] = []
             continue
-        path = re.match(r"^Endpoint (\S+), slack (\S+), from (\S+)", line)
-        if path:
-            unit = instance if instance else path.group(1).split("/")[0]
-            found.append((unit, float(path.group(2)), path.group(1), path.group(3)))
-    return found
+        if instance is None:
+            sys.exit("synth_report: endpoint line before any instance: %s" % line)
+        if line.strip() == "no path is found":
+            continue
+        path = re.match(r"^Endpoint (\S+), slack (-?[\d.]+(?:e[+-]?\d+)?), from (\S+)$", line)
+        if not path:
+            sys.exit("synth_report: unparsed line in the endpoints by unit: %s" % line)
+        sections[instance].append((instance, float(path.group(2)), path.group(1), path.group(3)))
+    return sections
 
 
 def worst_endpoints(text, count):
     """Every line of the section must be an endpoint line, and there must be count of them."""
     rows = []
     for line in text.splitlines():
-        if not line.strip():
+        if not line.strip() or PROGRESS_NOTE.match(line):
             continue
         path = re.match(r"^Endpoint (\S+), slack (-?[\d.]+(?:e[+-]?\d+)?), from (\S+)$", line)
         if not path:
@@ -168,9 +199,10 @@ def main():
         sys.exit("synth_report: %s has no cell usage" % args.top)
 
     cache = {}
-    own_cells, _ = modules[args.top]
+    own_cells, _, _ = modules[args.top]
     rows = []
-    for instance, module in top_instances(args.netlist, args.top, modules):
+    instances = top_instances(args.netlist, args.top, modules)
+    for instance, module in instances:
         standard, macro, _, _ = totals(modules, module, cache)
         rows.append((instance, re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", module), standard, macro))
     grouped = defaultdict(lambda: [0.0, 0.0])
@@ -200,10 +232,22 @@ def main():
     if abs(worst[0][0] - float(slack.group(1))) > 0.01:
         sys.exit("synth_report: the worst endpoint (%.4f ps) is not the worst slack (%s ps)"
                  % (worst[0][0], slack.group(1)))
-    # a top without instances, such as a leaf unit laid out alone, has an empty section
-    unit_rows = endpoints(section(log, "unit-paths"))
-    if rows and not unit_rows:
-        sys.exit("synth_report: no endpoints by unit in the log")
+    # A top without instances, such as a leaf unit laid out alone, has an empty section. Every
+    # instance needs its header, and one with registers or macros needs endpoints.
+    sections = unit_endpoints(section(log, "unit-paths"))
+    clocked_cache = {}
+    unit_rows = []
+    for instance, module in sorted(set(instances)):
+        if instance not in sections:
+            sys.exit("synth_report: no endpoints by unit for %s in the log" % instance)
+        if clocked(modules, module, clocked_cache) and not sections[instance]:
+            sys.exit("synth_report: %s holds registers or macros but has no endpoints in the log"
+                     % instance)
+        unit_rows.extend(sections[instance])
+    extra = set(sections) - {name for name, _ in instances}
+    if extra:
+        sys.exit("synth_report: endpoints by unit for %s, which is no instance of %s"
+                 % (", ".join(sorted(extra)), args.top))
     summary = unit_summary(unit_rows)
     with open(args.timing, "w") as report:
         report.write("worst_setup_slack_ps %s\n" % slack.group(1))
