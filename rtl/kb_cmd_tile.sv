@@ -37,6 +37,32 @@ module kb_cmd_tile
 
   typedef logic signed [CoordW-1:0] coord_t;
 
+  typedef enum logic {
+    StepAdd,
+    StepSubtract
+  } step_op_e;
+
+  // Every 40-bit address step is split at bit LowW: the low half and its carry or borrow are
+  // registered in one state, and the high half takes them in a later one.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [LowW:0] step_low(input logic [AxiAddrW-1:0] value,
+                                             input logic [AxiAddrW-1:0] step, input step_op_e op);
+    if (op == StepSubtract) begin
+      return {1'b0, value[LowW-1:0]} - {1'b0, step[LowW-1:0]};
+    end
+    return {1'b0, value[LowW-1:0]} + {1'b0, step[LowW-1:0]};
+  endfunction
+
+  function automatic logic [HighW-1:0] step_high(input logic [AxiAddrW-1:0] value,
+                                                 input logic [AxiAddrW-1:0] step, input logic carry,
+                                                 input step_op_e op);
+    if (op == StepSubtract) begin
+      return value[AxiAddrW-1:LowW] - step[AxiAddrW-1:LowW] - HighW'(carry);
+    end
+    return value[AxiAddrW-1:LowW] + step[AxiAddrW-1:LowW] + HighW'(carry);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   logic   [    DimW-1:0] ox0_q;
   logic   [    DimW-1:0] oy0_q;
   logic   [         7:0] tile_w_q;
@@ -90,9 +116,8 @@ module kb_cmd_tile
 
   // Tile origin, kept as running sums so no stride is multiplied per tile. The padding
   // distances count down, so a new row reloads them from the layer instead of negating them.
-  // Every 40-bit step is split at bit LowW: the low half and its carry are registered on the
-  // step to the next tile, and the high half in the size state. The sums are first read in
-  // the reach state.
+  // The low halves step with the walker's next tile and the high halves in the size state,
+  // and the sums are first read in the reach state.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       ox0_q      <= '0;
@@ -108,8 +133,9 @@ module kb_cmd_tile
     end else if (next_i && !last_x_q) begin
       ox0_q <= ox0_q + DimW'(layer_i.tile_w);
       origin_x_q <= origin_x_q + (coord_t'(layer_i.tile_w) <<< (layer_i.stride_w == 2'd2));
-      {col_pad_borrow_q, col_pad_q[LowW-1:0]} <= {1'b0, col_pad_q[LowW-1:0]}
-          - {1'b0, layer_i.tile_col_step[LowW-1:0]};
+      {col_pad_borrow_q, col_pad_q[LowW-1:0]} <= step_low(
+          col_pad_q, layer_i.tile_col_step, StepSubtract
+      );
       col_step_q <= 1'b1;
       row_step_q <= 1'b0;
     end else if (next_i) begin
@@ -118,24 +144,26 @@ module kb_cmd_tile
       origin_x_q <= -coord_t'(layer_i.pad_left);
       origin_y_q <= origin_y_q + (coord_t'(layer_i.tile_h) <<< (layer_i.stride_h == 2'd2));
       col_pad_q <= layer_i.pad_col_offset;
-      {row_pad_borrow_q, row_pad_q[LowW-1:0]} <= {1'b0, row_pad_q[LowW-1:0]}
-          - {1'b0, layer_i.tile_row_step[LowW-1:0]};
-      {out_row_carry_q, out_row_q[LowW-1:0]} <= {1'b0, out_row_q[LowW-1:0]}
-          + {1'b0, layer_i.out_row_step[LowW-1:0]};
-      {ofs_row_carry_q, ofs_row_q[LowW-1:0]} <= {1'b0, ofs_row_q[LowW-1:0]}
-          + {1'b0, layer_i.ofs_row_step[LowW-1:0]};
+      {row_pad_borrow_q, row_pad_q[LowW-1:0]} <= step_low(
+          row_pad_q, layer_i.tile_row_step, StepSubtract
+      );
+      {out_row_carry_q, out_row_q[LowW-1:0]} <= step_low(out_row_q, layer_i.out_row_step, StepAdd);
+      {ofs_row_carry_q, ofs_row_q[LowW-1:0]} <= step_low(ofs_row_q, layer_i.ofs_row_step, StepAdd);
       col_step_q <= 1'b0;
       row_step_q <= 1'b1;
     end else if (size_i && col_step_q) begin
-      col_pad_q[AxiAddrW-1:LowW] <= col_pad_q[AxiAddrW-1:LowW]
-          - layer_i.tile_col_step[AxiAddrW-1:LowW] - HighW'(col_pad_borrow_q);
+      col_pad_q[AxiAddrW-1:LowW] <=
+          step_high(col_pad_q, layer_i.tile_col_step, col_pad_borrow_q, StepSubtract);
     end else if (size_i && row_step_q) begin
-      row_pad_q[AxiAddrW-1:LowW] <= row_pad_q[AxiAddrW-1:LowW]
-          - layer_i.tile_row_step[AxiAddrW-1:LowW] - HighW'(row_pad_borrow_q);
-      out_row_q[AxiAddrW-1:LowW] <= out_row_q[AxiAddrW-1:LowW]
-          + layer_i.out_row_step[AxiAddrW-1:LowW] + HighW'(out_row_carry_q);
-      ofs_row_q[AxiAddrW-1:LowW] <= ofs_row_q[AxiAddrW-1:LowW]
-          + layer_i.ofs_row_step[AxiAddrW-1:LowW] + HighW'(ofs_row_carry_q);
+      row_pad_q[AxiAddrW-1:LowW] <= step_high(
+          row_pad_q, layer_i.tile_row_step, row_pad_borrow_q, StepSubtract
+      );
+      out_row_q[AxiAddrW-1:LowW] <= step_high(
+          out_row_q, layer_i.out_row_step, out_row_carry_q, StepAdd
+      );
+      ofs_row_q[AxiAddrW-1:LowW] <= step_high(
+          ofs_row_q, layer_i.ofs_row_step, ofs_row_carry_q, StepAdd
+      );
     end
   end
 
@@ -178,7 +206,7 @@ module kb_cmd_tile
     end
   end
 
-  // Tile base addresses, one half-width addition per cycle with every operand from a flop.
+  // Tile base addresses, one half-width step per cycle with every operand from a flop.
   // The output bases step along the row and restart from the row's base on its first tile,
   // once the row's own step is complete. The input base subtracts the row and then the
   // column padding distance, each taken as zero where the window corner lies outside the
@@ -187,15 +215,19 @@ module kb_cmd_tile
   // unit state, which repeats the same sum, and the base is first read by the unit's loads.
   always_ff @(posedge clk_i) begin
     if (next_i && !last_x_q) begin
-      {out_base_carry_q, out_base_q[LowW-1:0]} <= {1'b0, out_base_q[LowW-1:0]}
-          + {1'b0, layer_i.out_col_step[LowW-1:0]};
-      {ofs_base_carry_q, ofs_base_q[LowW-1:0]} <= {1'b0, ofs_base_q[LowW-1:0]}
-          + {1'b0, layer_i.ofs_col_step[LowW-1:0]};
+      {out_base_carry_q, out_base_q[LowW-1:0]} <= step_low(
+          out_base_q, layer_i.out_col_step, StepAdd
+      );
+      {ofs_base_carry_q, ofs_base_q[LowW-1:0]} <= step_low(
+          ofs_base_q, layer_i.ofs_col_step, StepAdd
+      );
     end else if (size_i && col_step_q) begin
-      out_base_q[AxiAddrW-1:LowW] <= out_base_q[AxiAddrW-1:LowW]
-          + layer_i.out_col_step[AxiAddrW-1:LowW] + HighW'(out_base_carry_q);
-      ofs_base_q[AxiAddrW-1:LowW] <= ofs_base_q[AxiAddrW-1:LowW]
-          + layer_i.ofs_col_step[AxiAddrW-1:LowW] + HighW'(ofs_base_carry_q);
+      out_base_q[AxiAddrW-1:LowW] <= step_high(
+          out_base_q, layer_i.out_col_step, out_base_carry_q, StepAdd
+      );
+      ofs_base_q[AxiAddrW-1:LowW] <= step_high(
+          ofs_base_q, layer_i.ofs_col_step, ofs_base_carry_q, StepAdd
+      );
     end else if (reach_i && (ox0_q == '0)) begin
       out_base_q <= out_row_q;
       ofs_base_q <= ofs_row_q;
@@ -211,21 +243,18 @@ module kb_cmd_tile
 
   always_ff @(posedge clk_i) begin
     if (window_i) begin
-      {in_row_borrow_q, in_row_q[LowW-1:0]} <= {1'b0, layer_i.in_base[LowW-1:0]}
-          - {1'b0, row_term_q[LowW-1:0]};
+      {in_row_borrow_q, in_row_q[LowW-1:0]} <= step_low(layer_i.in_base, row_term_q, StepSubtract);
     end else if (base_i) begin
-      in_row_q[AxiAddrW-1:LowW] <= layer_i.in_base[AxiAddrW-1:LowW]
-          - row_term_q[AxiAddrW-1:LowW] - HighW'(in_row_borrow_q);
+      in_row_q[AxiAddrW-1:LowW] <=
+          step_high(layer_i.in_base, row_term_q, in_row_borrow_q, StepSubtract);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (base_i) begin
-      {in_base_borrow_q, in_base_q[LowW-1:0]} <= {1'b0, in_row_q[LowW-1:0]}
-          - {1'b0, col_term_q[LowW-1:0]};
+      {in_base_borrow_q, in_base_q[LowW-1:0]} <= step_low(in_row_q, col_term_q, StepSubtract);
     end else if (unit_i) begin
-      in_base_q[AxiAddrW-1:LowW] <= in_row_q[AxiAddrW-1:LowW]
-          - col_term_q[AxiAddrW-1:LowW] - HighW'(in_base_borrow_q);
+      in_base_q[AxiAddrW-1:LowW] <= step_high(in_row_q, col_term_q, in_base_borrow_q, StepSubtract);
     end
   end
 
