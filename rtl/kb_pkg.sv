@@ -428,6 +428,8 @@ package kb_pkg;
     logic [1:0] og_index;
     logic       o_first;
     logic       o_last;
+    // a single-group POST of the accumulator's and parameters' upper 16 channels
+    logic       group_high;
   } kb_post_t;
 
   // compute pipeline tags

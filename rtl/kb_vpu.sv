@@ -333,7 +333,7 @@ module kb_vpu
   assign vpu_acc_rd_pixel_o = pixel_d0;
 
   always_comb begin
-    meta_d0.group = group_q[0];
+    meta_d0.group = group_q[0] ^ post_q.group_high;
     meta_d0.p_buffer = post_q.p_buffer ^ second_buffer;
     meta_d0.p_release = buffer_release;
     meta_d0.window_first = !window_x_q && !window_y_q;

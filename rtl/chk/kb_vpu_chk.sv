@@ -113,6 +113,12 @@ module kb_vpu_chk
       && cmd_vpu_post_i.tile_h != '0 && int'(cmd_vpu_post_i.tile_w) * int'(cmd_vpu_post_i.tile_h)
       <= TilePixels && (cmd_vpu_post_i.groups == 2'd1 || cmd_vpu_post_i.groups == 2'd2));
 
+  // only a POST of one group, outside offset mode, takes the upper channels alone
+  a_group_high_single :
+  assert property (cmd_vpu_post_valid_i && cmd_vpu_post_i.group_high
+      |-> (cmd_vpu_post_i.groups == 2'd1) && !cmd_vpu_post_i.offsets_mode
+      && !cmd_vpu_post_i.c_both);
+
   // Offset mode packs records pixel by pixel. Two or four offset groups need both C buffers
   // in one POST, because a record split between POSTs elsewhere than at byte 20 of record 2
   // would cut a 4-byte strobe lane, and the second POST of four groups starts at group 2.
