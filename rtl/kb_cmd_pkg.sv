@@ -133,6 +133,14 @@ package kb_cmd_pkg;
     logic buffer;
   } kb_expect_t;
 
+  // Load with its writer roles, kept by the scheduler. A first writer needs its buffer FREE,
+  // a later one finds it FILLING, and only the last writer's completion makes it READY.
+  typedef struct packed {
+    kb_load_t load;
+    logic     first;
+    logic     last;
+  } kb_cmd_load_t;
+
   // store with the end-of-descriptor mark kept by the scheduler
   typedef struct packed {
     kb_store_t store;

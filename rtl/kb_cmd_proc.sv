@@ -51,6 +51,8 @@ module kb_cmd_proc
   kb_err_e                         walk_sched_error_code;
   logic          [LoadClasses-1:0] walk_sched_load_valid;
   kb_load_t                        walk_sched_load;
+  logic                            walk_sched_load_first;
+  logic                            walk_sched_load_last;
   logic          [LoadClasses-1:0] sched_walk_load_ready;
   logic                            walk_sched_compute_valid;
   kb_compute_t                     walk_sched_compute;
@@ -64,6 +66,7 @@ module kb_cmd_proc
   logic                            sched_walk_run;
   logic                            sched_walk_idle;
   logic                            sched_walk_room;
+  logic                            sched_walk_o_post_queued;
   logic                            walk_busy;
   logic          [   RingIdxW-1:0] sched_fetch_head;
 
@@ -113,12 +116,15 @@ module kb_cmd_proc
       .sched_walk_run_i          (sched_walk_run),
       .sched_walk_idle_i         (sched_walk_idle),
       .sched_walk_room_i         (sched_walk_room),
+      .sched_walk_o_post_queued_i(sched_walk_o_post_queued),
       .walk_sched_start_o        (walk_sched_start),
       .walk_sched_irq_en_o       (walk_sched_irq_en),
       .walk_sched_error_o        (walk_sched_error),
       .walk_sched_error_code_o   (walk_sched_error_code),
       .walk_sched_load_valid_o   (walk_sched_load_valid),
       .walk_sched_load_o         (walk_sched_load),
+      .walk_sched_load_first_o   (walk_sched_load_first),
+      .walk_sched_load_last_o    (walk_sched_load_last),
       .sched_walk_load_ready_i   (sched_walk_load_ready),
       .walk_sched_compute_valid_o(walk_sched_compute_valid),
       .walk_sched_compute_o      (walk_sched_compute),
@@ -144,6 +150,8 @@ module kb_cmd_proc
       .walk_sched_error_code_i   (walk_sched_error_code),
       .walk_sched_load_valid_i   (walk_sched_load_valid),
       .walk_sched_load_i         (walk_sched_load),
+      .walk_sched_load_first_i   (walk_sched_load_first),
+      .walk_sched_load_last_i    (walk_sched_load_last),
       .sched_walk_load_ready_o   (sched_walk_load_ready),
       .walk_sched_compute_valid_i(walk_sched_compute_valid),
       .walk_sched_compute_i      (walk_sched_compute),
@@ -157,6 +165,7 @@ module kb_cmd_proc
       .sched_walk_run_o          (sched_walk_run),
       .sched_walk_idle_o         (sched_walk_idle),
       .sched_walk_room_o         (sched_walk_room),
+      .sched_walk_o_post_queued_o(sched_walk_o_post_queued),
       .walk_busy_i               (walk_busy),
       .sched_fetch_head_o        (sched_fetch_head),
       .fetch_busy_i              (fetch_busy),

@@ -13,6 +13,8 @@ module kb_cmd_sched
     input  kb_err_e                          walk_sched_error_code_i,
     input  logic           [LoadClasses-1:0] walk_sched_load_valid_i,
     input  kb_load_t                         walk_sched_load_i,
+    input  logic                             walk_sched_load_first_i,
+    input  logic                             walk_sched_load_last_i,
     output logic           [LoadClasses-1:0] sched_walk_load_ready_o,
     input  logic                             walk_sched_compute_valid_i,
     input  kb_compute_t                      walk_sched_compute_i,
@@ -26,6 +28,7 @@ module kb_cmd_sched
     output logic                             sched_walk_run_o,
     output logic                             sched_walk_idle_o,
     output logic                             sched_walk_room_o,
+    output logic                             sched_walk_o_post_queued_o,
     input  logic                             walk_busy_i,
     output logic           [   RingIdxW-1:0] sched_fetch_head_o,
     input  logic                             fetch_busy_i,
@@ -74,8 +77,11 @@ module kb_cmd_sched
 
   typedef kb_buf_state_e [1:0] buf_pair_t;
 
+  // ofs names both offset halves (a deformable tile), rec one half (an attention tile)
   typedef struct packed {
     logic ofs;
+    logic rec;
+    logic last;
     logic buffer;
   } load_expect_t;
 
@@ -94,8 +100,9 @@ module kb_cmd_sched
   kb_err_e                                            error_seen_code;
 
   // queue outputs
+  kb_cmd_load_t                                       load_in;
   logic          [ LoadClasses-1:0]                   load_head_valid;
-  kb_load_t      [ LoadClasses-1:0]                   load_head;
+  kb_cmd_load_t  [ LoadClasses-1:0]                   load_head;
   logic          [ LoadClasses-1:0]                   load_fire;
   logic          [ LoadClasses-1:0]                   load_held_q;
   logic                                               compute_head_valid;
@@ -124,9 +131,19 @@ module kb_cmd_sched
   buf_pair_t                                          w_state_d;
   buf_pair_t                                          p_state_d;
   buf_pair_t                                          c_state_d;
-  kb_buf_state_e                                      o_state_q;
-  kb_buf_state_e                                      o_state_d;
+  buf_pair_t                                          o_state_q;
+  buf_pair_t                                          o_state_d;
   logic                                               load_ofs;
+  logic                                               load_rec;
+  logic                                               load_o_any;
+  logic                                               compute_attn;
+  logic                                               compute_level;
+  logic                                               compute_a_ok;
+  logic                                               compute_w_ok;
+  logic                                               compute_o_ok;
+  logic                                               o_post_in;
+  logic                                               o_post_out;
+  logic          [ QueueCountW-1:0]                   o_post_count_q;
   logic                                               compute_c_ok;
   logic                                               post_c_ok;
   logic                                               post_p_ok;
@@ -169,7 +186,7 @@ module kb_cmd_sched
   logic                                               o_ready_expect_data;
   logic                                               o_free_expect_ready;
   logic                                               o_free_expect_valid;
-  logic                                               o_free_expect_data;
+  kb_expect_t                                         o_free_expect;
   logic                                               store_expect_ready;
   logic                                               store_expect_valid;
   logic                                               store_expect_last;
@@ -202,13 +219,19 @@ module kb_cmd_sched
   logic          [    RingIdxW-1:0]                   index_mask;
   logic                                               done_event_q;
 
-  assign stop  = (ctl_q != CtlRun);
+  assign stop = (ctl_q != CtlRun);
   assign clear = (ctl_q == CtlClear);
 
   // instruction queues, one per engine and load class
+  assign load_in = '{
+          load: walk_sched_load_i,
+          first: walk_sched_load_first_i,
+          last: walk_sched_load_last_i
+      };
+
   for (genvar k = 0; k < LoadClasses; k++) begin : g_load_queue
     kb_fifo #(
-        .T    (kb_load_t),
+        .T    (kb_cmd_load_t),
         .Depth(QueueDepth)
     ) u_queue (
         .clk_i      (clk_i),
@@ -216,7 +239,7 @@ module kb_cmd_sched
         .clr_i      (clear),
         .in_valid_i (walk_sched_load_valid_i[k]),
         .in_ready_o (sched_walk_load_ready_o[k]),
-        .in_data_i  (walk_sched_load_i),
+        .in_data_i  (load_in),
         .out_valid_o(load_head_valid[k]),
         .out_ready_i(load_fire[k]),
         .out_data_o (load_head[k]),
@@ -273,16 +296,30 @@ module kb_cmd_sched
   );
 
   // dispatch rules: a first writer needs FREE, a later writer FILLING, a reader READY
-  assign load_ofs = (load_head[LoadPof].map.dst == DstOfs);
+  assign load_ofs   = (load_head[LoadPof].load.map.dst == DstOfs);
+  assign load_rec   = (load_head[LoadPof].load.map.dst == DstRec);
+  assign load_o_any = load_ofs || load_rec;
+
+  function automatic logic writer_ok(input kb_buf_state_e state, input logic first);
+    return state == (first ? BufFree : BufFilling);
+  endfunction
 
   always_comb begin
     for (int k = 0; k < LoadClasses; k++) begin
       unique case (kb_load_class_e'(k))
-        LoadAct: load_ok[k] = (a_state_q[load_head[k].map.buffer] == BufFree);
-        LoadWgt: load_ok[k] = (w_state_q[load_head[k].map.buffer] == BufFree);
+        LoadAct:
+        load_ok[k] = writer_ok(a_state_q[load_head[k].load.map.buffer], load_head[k].first);
+        LoadWgt:
+        load_ok[k] = writer_ok(w_state_q[load_head[k].load.map.buffer], load_head[k].first);
         default: begin
-          load_ok[k] = load_ofs ? (o_state_q == BufFree)
-              : (p_state_q[load_head[k].map.buffer] == BufFree);
+          if (load_ofs) begin
+            load_ok[k] = writer_ok(o_state_q[0], load_head[k].first) &&
+                writer_ok(o_state_q[1], load_head[k].first);
+          end else if (load_rec) begin
+            load_ok[k] = writer_ok(o_state_q[load_head[k].load.map.buffer], load_head[k].first);
+          end else begin
+            load_ok[k] = writer_ok(p_state_q[load_head[k].load.map.buffer], load_head[k].first);
+          end
         end
       endcase
       load_ok[k] = load_ok[k] && load_expect_ready[k];
@@ -300,12 +337,28 @@ module kb_cmd_sched
     end
   end
 
-  assign compute_ok = (a_state_q[compute_head.a_buffer] == BufReady)
-      && (w_state_q[compute_head.w_buffer] == BufReady) && compute_c_ok
-      && (!compute_head.deform_phase || (o_state_q == BufReady))
-      && w_expect_ready && (a_expect_ready || !compute_head.a_last)
+  // An attention COMPUTE reads one offset half and no weight bank, and with every window
+  // empty no activation buffer. A level entry only carries the level table, so it takes no
+  // token and expects no event.
+  assign compute_attn  = (compute_head.op == OpAttn);
+  assign compute_level = compute_head.level_entry;
+  assign compute_a_ok  = compute_head.a_unused || (a_state_q[compute_head.a_buffer] == BufReady);
+  assign compute_w_ok  = compute_attn || (w_state_q[compute_head.w_buffer] == BufReady);
+
+  always_comb begin
+    if (compute_head.deform_phase) begin
+      compute_o_ok = (o_state_q == {BufReady, BufReady});
+    end else if (compute_attn) begin
+      compute_o_ok = (o_state_q[compute_head.o_half] == BufReady);
+    end else begin
+      compute_o_ok = 1'b1;
+    end
+  end
+
+  assign compute_ok = compute_level || (compute_a_ok && compute_w_ok && compute_c_ok
+      && compute_o_ok && (w_expect_ready || compute_attn) && (a_expect_ready || !compute_head.a_last)
       && (c_ready_expect_ready || !compute_head.c_last)
-      && (o_free_expect_ready || !compute_head.o_last);
+      && (o_free_expect_ready || !compute_head.o_last));
 
   // an offset-mode POST of a deformable tile writes O, and c_both reads both C and both P
   assign post_c_ok = post_head.c_both ? (c_state_q == {BufReady, BufReady})
@@ -316,10 +369,32 @@ module kb_cmd_sched
 
   // An offset load and a first offset-mode POST never wait at their heads together, because
   // an instruction between them waits through the C or P buffers for the older one. The POST
-  // yields to the load all the same, so that O has one first writer by construction.
-  assign post_o_ok = !post_o_write || ((o_state_q == (post_head.o_first ? BufFree : BufFilling))
-      && (o_ready_expect_ready || !post_head.o_last)
-      && !(post_head.o_first && load_head_valid[LoadPof] && load_ofs));
+  // yields to the load all the same, so that O has one first writer by construction. It also
+  // yields to a record load, which the walker issues only while no first offset-mode POST is
+  // queued, so that load is always the older of the two.
+  assign post_o_ok = !post_o_write || (writer_ok(
+      o_state_q[0], post_head.o_first
+  ) && writer_ok(
+      o_state_q[1], post_head.o_first
+  ) && (o_ready_expect_ready || !post_head.o_last) &&
+      !(post_head.o_first && load_head_valid[LoadPof] && load_o_any));
+
+  // first offset-mode POSTs waiting in the POST queue
+  assign o_post_in = walk_sched_post_valid_i && sched_walk_post_ready_o && walk_sched_post_i.o_first
+      && walk_sched_post_i.offsets_mode && !walk_sched_post_i.offsets_store;
+  assign o_post_out = post_fire && post_o_write && post_head.o_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      o_post_count_q <= '0;
+    end else if (clear) begin
+      o_post_count_q <= '0;
+    end else if (o_post_in != o_post_out) begin
+      o_post_count_q <= o_post_in ? o_post_count_q + 1'b1 : o_post_count_q - 1'b1;
+    end
+  end
+
+  assign sched_walk_o_post_queued_o = (o_post_count_q != '0);
 
   assign post_ok = post_c_ok && post_p_ok && post_o_ok && c_free_expect_ready && p_expect_ready;
 
@@ -331,7 +406,9 @@ module kb_cmd_sched
   assign cmd_vpu_post_valid_o = post_head_valid && post_ok && (!stop || post_held_q);
   assign cmd_dma_store_valid_o = store_head_valid && store_ok && (!stop || store_held_q);
 
-  assign cmd_dma_load_o = load_head;
+  for (genvar k = 0; k < LoadClasses; k++) begin : g_load_out
+    assign cmd_dma_load_o[k] = load_head[k].load;
+  end
   assign cmd_seq_compute_o = compute_head;
   assign cmd_vpu_post_o = post_head;
   assign cmd_dma_store_o = store_head.store;
@@ -373,7 +450,9 @@ module kb_cmd_sched
 
   for (genvar k = 0; k < LoadClasses; k++) begin : g_load_expect
     assign load_expect_in[k].ofs = (k == LoadPof) && load_ofs;
-    assign load_expect_in[k].buffer = load_head[k].map.buffer;
+    assign load_expect_in[k].rec = (k == LoadPof) && load_rec;
+    assign load_expect_in[k].last = load_head[k].last;
+    assign load_expect_in[k].buffer = load_head[k].load.map.buffer;
 
     kb_fifo #(
         .T    (load_expect_t),
@@ -399,7 +478,7 @@ module kb_cmd_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clear),
-      .in_valid_i (compute_fire && compute_head.a_last),
+      .in_valid_i (compute_fire && !compute_level && compute_head.a_last),
       .in_ready_o (a_expect_ready),
       .in_data_i  (compute_head.a_buffer),
       .out_valid_o(a_expect_valid),
@@ -415,7 +494,7 @@ module kb_cmd_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clear),
-      .in_valid_i (compute_fire),
+      .in_valid_i (compute_fire && !compute_level && !compute_attn),
       .in_ready_o (w_expect_ready),
       .in_data_i  (compute_head.w_buffer),
       .out_valid_o(w_expect_valid),
@@ -432,7 +511,7 @@ module kb_cmd_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clear),
-      .in_valid_i (compute_fire && compute_head.c_last),
+      .in_valid_i (compute_fire && !compute_level && compute_head.c_last),
       .in_ready_o (c_ready_expect_ready),
       .in_data_i  ({compute_head.pair, compute_head.c_buffer}),
       .out_valid_o(c_ready_expect_valid),
@@ -511,7 +590,8 @@ module kb_cmd_sched
     end
   end
 
-  // O is made READY by the POST that writes its last records, and freed by the last read
+  // O is made READY by the POST that writes its last records, and freed by the last read. A
+  // deformable tile holds both halves and frees them with one event.
   kb_fifo #(
       .T    (logic),
       .Depth(ExpectDepth)
@@ -529,18 +609,18 @@ module kb_cmd_sched
   );
 
   kb_fifo #(
-      .T    (logic),
+      .T    (kb_expect_t),
       .Depth(ExpectDepth)
   ) u_o_free_expect (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clear),
-      .in_valid_i (compute_fire && compute_head.o_last),
+      .in_valid_i (compute_fire && !compute_level && compute_head.o_last),
       .in_ready_o (o_free_expect_ready),
-      .in_data_i  (1'b1),
+      .in_data_i  ({!compute_attn, compute_head.o_half}),
       .out_valid_o(o_free_expect_valid),
       .out_ready_i(o_free_event),
-      .out_data_o (o_free_expect_data),
+      .out_data_o (o_free_expect),
       .count_o    (o_free_expect_count)
   );
 
@@ -568,15 +648,17 @@ module kb_cmd_sched
     c_state_d = c_state_q;
     o_state_d = o_state_q;
 
-    if (load_event[LoadAct] && load_expect_valid[LoadAct]) begin
+    if (load_event[LoadAct] && load_expect_valid[LoadAct] && load_expect[LoadAct].last) begin
       a_state_d[load_expect[LoadAct].buffer] = BufReady;
     end
-    if (load_event[LoadWgt] && load_expect_valid[LoadWgt]) begin
+    if (load_event[LoadWgt] && load_expect_valid[LoadWgt] && load_expect[LoadWgt].last) begin
       w_state_d[load_expect[LoadWgt].buffer] = BufReady;
     end
-    if (load_event[LoadPof] && load_expect_valid[LoadPof]) begin
+    if (load_event[LoadPof] && load_expect_valid[LoadPof] && load_expect[LoadPof].last) begin
       if (load_expect[LoadPof].ofs) begin
-        o_state_d = BufReady;
+        o_state_d = {BufReady, BufReady};
+      end else if (load_expect[LoadPof].rec) begin
+        o_state_d[load_expect[LoadPof].buffer] = BufReady;
       end else begin
         p_state_d[load_expect[LoadPof].buffer] = BufReady;
       end
@@ -598,25 +680,35 @@ module kb_cmd_sched
       p_state_d[p_expect.both?unit_cmd_events_i.p_free_buffer : p_expect.buffer] = BufFree;
     end
     if (o_ready_event && o_ready_expect_valid) begin
-      o_state_d = BufReady;
+      o_state_d = {BufReady, BufReady};
     end
     if (o_free_event && o_free_expect_valid) begin
-      o_state_d = BufFree;
+      if (o_free_expect.both) begin
+        o_state_d = {BufFree, BufFree};
+      end else begin
+        o_state_d[o_free_expect.buffer] = BufFree;
+      end
     end
 
-    if (load_fire[LoadAct]) begin
-      a_state_d[load_head[LoadAct].map.buffer] = BufFilling;
+    if (load_fire[LoadAct] && load_head[LoadAct].first) begin
+      a_state_d[load_head[LoadAct].load.map.buffer] = BufFilling;
     end
-    if (load_fire[LoadWgt]) begin
-      w_state_d[load_head[LoadWgt].map.buffer] = BufFilling;
+    if (load_fire[LoadWgt] && load_head[LoadWgt].first) begin
+      w_state_d[load_head[LoadWgt].load.map.buffer] = BufFilling;
     end
-    if (load_fire[LoadPof] && load_ofs) begin
-      o_state_d = BufFilling;
-    end else if (load_fire[LoadPof]) begin
-      p_state_d[load_head[LoadPof].map.buffer] = BufFilling;
+    if (load_fire[LoadPof] && load_head[LoadPof].first) begin
+      if (load_ofs) begin
+        o_state_d = {BufFilling, BufFilling};
+      end else if (load_rec) begin
+        o_state_d[load_head[LoadPof].load.map.buffer] = BufFilling;
+      end else begin
+        p_state_d[load_head[LoadPof].load.map.buffer] = BufFilling;
+      end
     end
-    if (compute_fire) begin
-      w_state_d[compute_head.w_buffer] = BufReleasing;
+    if (compute_fire && !compute_level) begin
+      if (!compute_attn) begin
+        w_state_d[compute_head.w_buffer] = BufReleasing;
+      end
       if (compute_head.a_last) begin
         a_state_d[compute_head.a_buffer] = BufReleasing;
       end
@@ -625,8 +717,10 @@ module kb_cmd_sched
       end else if (compute_head.c_first) begin
         c_state_d[compute_head.c_buffer] = BufFilling;
       end
-      if (compute_head.o_last) begin
-        o_state_d = BufReleasing;
+      if (compute_head.o_last && compute_attn) begin
+        o_state_d[compute_head.o_half] = BufReleasing;
+      end else if (compute_head.o_last) begin
+        o_state_d = {BufReleasing, BufReleasing};
       end
     end
     if (post_fire) begin
@@ -637,7 +731,7 @@ module kb_cmd_sched
         p_state_d = {BufReleasing, BufReleasing};
       end
       if (post_o_write && post_head.o_first) begin
-        o_state_d = BufFilling;
+        o_state_d = {BufFilling, BufFilling};
       end
     end
   end
@@ -648,13 +742,13 @@ module kb_cmd_sched
       w_state_q <= {BufFree, BufFree};
       p_state_q <= {BufFree, BufFree};
       c_state_q <= {BufFree, BufFree};
-      o_state_q <= BufFree;
+      o_state_q <= {BufFree, BufFree};
     end else if (clear) begin
       a_state_q <= {BufFree, BufFree};
       w_state_q <= {BufFree, BufFree};
       p_state_q <= {BufFree, BufFree};
       c_state_q <= {BufFree, BufFree};
-      o_state_q <= BufFree;
+      o_state_q <= {BufFree, BufFree};
     end else begin
       a_state_q <= a_state_d;
       w_state_q <= w_state_d;
@@ -813,7 +907,7 @@ module kb_cmd_sched
     o_ready_expect_count,
     o_free_expect_count,
     o_ready_expect_data,
-    o_free_expect_data,
+    unit_cmd_events_i.o_free_half,
     store_expect_count,
     unit_cmd_events_i.a_free_buffer,
     unit_cmd_events_i.w_free_buffer,

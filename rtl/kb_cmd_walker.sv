@@ -12,12 +12,15 @@ module kb_cmd_walker
     input  logic                            sched_walk_run_i,
     input  logic                            sched_walk_idle_i,
     input  logic                            sched_walk_room_i,
+    input  logic                            sched_walk_o_post_queued_i,
     output logic                            walk_sched_start_o,
     output logic                            walk_sched_irq_en_o,
     output logic                            walk_sched_error_o,
     output kb_err_e                         walk_sched_error_code_o,
     output logic          [LoadClasses-1:0] walk_sched_load_valid_o,
     output kb_load_t                        walk_sched_load_o,
+    output logic                            walk_sched_load_first_o,
+    output logic                            walk_sched_load_last_o,
     input  logic          [LoadClasses-1:0] sched_walk_load_ready_i,
     output logic                            walk_sched_compute_valid_o,
     output kb_compute_t                     walk_sched_compute_o,
@@ -44,7 +47,7 @@ module kb_cmd_walker
   localparam int unsigned LowW = AxiAddrW / 2;
   localparam int unsigned HighW = AxiAddrW - LowW;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     WIdle,
     WTileSize,
     WTileReach,
@@ -60,7 +63,8 @@ module kb_cmd_walker
     WCompute,
     WPost,
     WStore,
-    WNextTile
+    WNextTile,
+    WAttn
   } state_e;
 
   typedef logic signed [CoordW-1:0] coord_t;
@@ -175,17 +179,49 @@ module kb_cmd_walker
   logic                             post_taken;
   logic                             store_taken;
 
+  // attention sampling, walked by its own loop
+  logic                             attn_start;
+  logic                             attn_busy;
+  logic                             attn_a_toggle;
+  logic                             attn_p_toggle;
+  logic                             attn_c_toggle;
+  logic                             attn_tile_start;
+  logic           [   AxiAddrW-1:0] attn_tile_out_base;
+  logic                             attn_tile_size;
+  logic                             attn_tile_reach;
+  logic                             attn_tile_next;
+  logic           [LoadClasses-1:0] attn_load_valid;
+  kb_load_t                         attn_load;
+  logic                             attn_load_first;
+  logic                             attn_load_last;
+  logic                             attn_compute_valid;
+  kb_compute_t                      attn_compute;
+  logic                             attn_post_valid;
+  kb_post_t                         attn_post;
+  logic                             attn_store_valid;
+  kb_cmd_store_t                    attn_store;
+  kb_layer_t                        tile_start_layer;
+
+  // An attention layer restarts the tiles of every channel group at the group's output base.
+  always_comb begin
+    tile_start_layer = decode_walk_layer_i;
+    if (attn_tile_start) begin
+      tile_start_layer = layer_q;
+      tile_start_layer.out_base = attn_tile_out_base;
+    end
+  end
+
   kb_cmd_tile u_tile (
       .clk_i        (clk_i),
-      .start_i      (start),
-      .start_layer_i(decode_walk_layer_i),
+      .start_i      (start || attn_tile_start),
+      .start_layer_i(tile_start_layer),
       .layer_i      (layer_q),
-      .size_i       (state_q == WTileSize),
-      .reach_i      (state_q == WTileReach),
+      .size_i       ((state_q == WTileSize) || attn_tile_size),
+      .reach_i      ((state_q == WTileReach) || attn_tile_reach),
       .window_i     (state_q == WTileWindow),
       .base_i       (state_q == WTileBase),
       .unit_i       (state_q == WUnit),
-      .next_i       (state_q == WNextTile),
+      .next_i       ((state_q == WNextTile) || attn_tile_next),
       .tile_w_o     (tile_w),
       .tile_h_o     (tile_h),
       .last_x_o     (tile_last_x),
@@ -284,6 +320,48 @@ module kb_cmd_walker
       && host_cmd_enable_i && (decode_walk_layer_i.error == ErrNone) && sched_walk_room_i
       && (sched_walk_idle_i || !decode_walk_layer_i.fence);
 
+  assign attn_start = start && decode_walk_layer_i.attn;
+
+  kb_cmd_attn u_attn (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cmd_all_clear_i           (cmd_all_clear_i),
+      .walk_attn_start_i         (attn_start),
+      .walk_attn_start_layer_i   (decode_walk_layer_i),
+      .walk_attn_layer_i         (layer_q),
+      .walk_attn_a_next_i        (a_next_q),
+      .walk_attn_p_next_i        (p_next_q),
+      .walk_attn_c_next_i        (c_next_q),
+      .attn_walk_a_toggle_o      (attn_a_toggle),
+      .attn_walk_p_toggle_o      (attn_p_toggle),
+      .attn_walk_c_toggle_o      (attn_c_toggle),
+      .attn_tile_start_o         (attn_tile_start),
+      .attn_tile_out_base_o      (attn_tile_out_base),
+      .attn_tile_size_o          (attn_tile_size),
+      .attn_tile_reach_o         (attn_tile_reach),
+      .attn_tile_next_o          (attn_tile_next),
+      .tile_attn_w_i             (tile_w),
+      .tile_attn_last_x_i        (tile_last_x),
+      .tile_attn_last_y_i        (tile_last_y),
+      .tile_attn_out_base_i      (tile_out_base),
+      .sched_attn_o_post_queued_i(sched_walk_o_post_queued_i),
+      .attn_sched_load_valid_o   (attn_load_valid),
+      .attn_sched_load_o         (attn_load),
+      .attn_sched_load_first_o   (attn_load_first),
+      .attn_sched_load_last_o    (attn_load_last),
+      .sched_attn_load_ready_i   (sched_walk_load_ready_i),
+      .attn_sched_compute_valid_o(attn_compute_valid),
+      .attn_sched_compute_o      (attn_compute),
+      .sched_attn_compute_ready_i(sched_walk_compute_ready_i),
+      .attn_sched_post_valid_o   (attn_post_valid),
+      .attn_sched_post_o         (attn_post),
+      .sched_attn_post_ready_i   (sched_walk_post_ready_i),
+      .attn_sched_store_valid_o  (attn_store_valid),
+      .attn_sched_store_o        (attn_store),
+      .sched_attn_store_ready_i  (sched_walk_store_ready_i),
+      .attn_walk_busy_o          (attn_busy)
+  );
+
   assign walk_decode_ready_o = start;
   assign walk_sched_start_o = start;
   assign walk_sched_irq_en_o = decode_walk_layer_i.irq_en;
@@ -312,8 +390,15 @@ module kb_cmd_walker
         WIdle: begin
           if (report) begin
             error_q <= 1'b1;
+          end else if (attn_start) begin
+            state_q <= WAttn;
           end else if (start) begin
             state_q <= WTileSize;
+          end
+        end
+        WAttn: begin
+          if (!attn_busy) begin
+            state_q <= WIdle;
           end
         end
         WTileSize:   state_q <= WTileReach;
@@ -366,7 +451,11 @@ module kb_cmd_walker
             state_q <= !unit_done ? WPost : (unit_final ? WNextTile : WUnit);
           end
         end
-        default:     state_q <= (tile_last_x && tile_last_y) ? WIdle : WTileSize;
+        WNextTile:   state_q <= (tile_last_x && tile_last_y) ? WIdle : WTileSize;
+        // unreachable, every state above is listed
+        // verilator coverage_off
+        default:     state_q <= WIdle;
+        // verilator coverage_on
       endcase
     end
   end
@@ -573,17 +662,20 @@ module kb_cmd_walker
         a_cur_q  <= a_next_q;
         a_next_q <= !a_next_q;
       end
+      if (attn_a_toggle) begin
+        a_next_q <= !a_next_q;
+      end
       if (wgt_taken) begin
         w_cur_q  <= w_next_q;
         w_next_q <= !w_next_q;
       end
-      if (par_taken) begin
+      if (par_taken || attn_p_toggle) begin
         p_next_q <= !p_next_q;
       end
       if (par_taken && !par_sub_q) begin
         p_first_q <= p_next_q;
       end
-      if (unit_done && !unit_two) begin
+      if ((unit_done && !unit_two) || attn_c_toggle) begin
         c_next_q <= !c_next_q;
       end
     end
@@ -688,9 +780,18 @@ module kb_cmd_walker
           walk_sched_load_o.map.word_base = 11'(wgt_addr_q[DwBlockShift]);
         end
       end
+      WAttn: begin
+        walk_sched_load_valid_o = attn_load_valid;
+        walk_sched_load_o       = attn_load;
+      end
       default: ;
     endcase
   end
+
+  // Writer roles, which only the attention loop's window and record loads split over several
+  // loads of one buffer.
+  assign walk_sched_load_first_o = (state_q != WAttn) || attn_load_first;
+  assign walk_sched_load_last_o  = (state_q != WAttn) || attn_load_last;
 
   // compute instruction
   always_comb begin
@@ -740,6 +841,10 @@ module kb_cmd_walker
       walk_sched_compute_o.window_h          = HalfWidthW'(rows);
       walk_sched_compute_o.window_w          = HalfWidthW'(cols);
     end
+    if (state_q == WAttn) begin
+      walk_sched_compute_valid_o = attn_compute_valid;
+      walk_sched_compute_o       = attn_compute;
+    end
   end
 
   // post-processing of one output-channel group, or of two in offset mode
@@ -765,6 +870,10 @@ module kb_cmd_walker
     walk_sched_post_o.offset_groups_log2 = layer_q.groups_log2;
     walk_sched_post_o.o_first = phase_ofs_q && (og_q == '0);
     walk_sched_post_o.o_last = phase_ofs_q && unit_final;
+    if (state_q == WAttn) begin
+      walk_sched_post_valid_o = attn_post_valid;
+      walk_sched_post_o       = attn_post;
+    end
   end
 
   // store of the post-processor's stream
@@ -802,6 +911,10 @@ module kb_cmd_walker
       walk_sched_store_o.store.box.stride1   = layer_q.out_row_stride;
       walk_sched_store_o.store.box.count2    = 16'(og_groups);
       walk_sched_store_o.store.box.stride2   = layer_q.out_group_stride;
+    end
+    if (state_q == WAttn) begin
+      walk_sched_store_valid_o = attn_store_valid;
+      walk_sched_store_o       = attn_store;
     end
   end
 

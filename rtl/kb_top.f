@@ -9,6 +9,7 @@ rtl/kb_cmd_arith.sv
 rtl/kb_cmd_fetch.sv
 rtl/kb_cmd_decode.sv
 rtl/kb_cmd_tile.sv
+rtl/kb_cmd_attn.sv
 rtl/kb_cmd_walker.sv
 rtl/kb_cmd_sched.sv
 rtl/kb_cmd_proc.sv

@@ -47,7 +47,7 @@ module kb_cmd_proc_chk
     a_load_class :
     assert property (cmd_dma_load_valid_o[k] |-> (cmd_dma_load_o[k].map.dst
         == ((k == LoadAct) ? DstAct : (k == LoadWgt) ? DstWgt : DstPar))
-        || ((k == LoadPof) && (cmd_dma_load_o[k].map.dst == DstOfs)));
+        || ((k == LoadPof) && (cmd_dma_load_o[k].map.dst inside {DstOfs, DstRec})));
   end
 
   a_store_held :
@@ -78,13 +78,14 @@ module kb_cmd_proc_chk
   a_no_new_fetch_in_abort :
   assert property (cmd_all_abort_o && !$past(cmd_dma_desc_valid_o) |-> !cmd_dma_desc_valid_o);
 
-  // instruction fields within their ranges
+  // instruction fields within their ranges, a level entry carrying only its level
   a_compute_blocks :
-  assert property (cmd_seq_compute_valid_o
+  assert property (cmd_seq_compute_valid_o && !cmd_seq_compute_o.level_entry
       |-> cmd_seq_compute_o.blocks inside {[1 : ChunkBlocksMax]});
 
   a_compute_tile :
-  assert property (cmd_seq_compute_valid_o |-> cmd_seq_compute_o.tile_w != '0
+  assert property (cmd_seq_compute_valid_o && !cmd_seq_compute_o.level_entry
+      |-> cmd_seq_compute_o.tile_w != '0
       && cmd_seq_compute_o.tile_h != '0
       && (cmd_seq_compute_o.tile_w * cmd_seq_compute_o.tile_h) <= 16'(TilePixels));
 

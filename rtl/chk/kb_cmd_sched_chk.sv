@@ -12,10 +12,11 @@ module kb_cmd_sched_chk
     input kb_buf_state_e [              1:0] w_state_q,
     input kb_buf_state_e [              1:0] p_state_q,
     input kb_buf_state_e [              1:0] c_state_q,
-    input kb_buf_state_e                     o_state_q,
+    input kb_buf_state_e [              1:0] o_state_q,
     input logic          [  LoadClasses-1:0] load_fire,
-    input kb_load_t      [  LoadClasses-1:0] load_head,
+    input kb_cmd_load_t  [  LoadClasses-1:0] load_head,
     input logic                              load_ofs,
+    input logic                              load_rec,
     input logic                              compute_fire,
     input kb_compute_t                       compute_head,
     input logic                              post_fire,
@@ -23,7 +24,7 @@ module kb_cmd_sched_chk
     input logic                              post_o_write,
     input kb_events_t                        unit_cmd_events_i,
     input logic          [  LoadClasses-1:0] load_expect_valid,
-    input logic          [2*LoadClasses-1:0] load_expect,
+    input logic          [4*LoadClasses-1:0] load_expect,
     input logic                              a_expect_valid,
     input logic                              a_expect_buffer,
     input logic                              w_expect_valid,
@@ -36,6 +37,7 @@ module kb_cmd_sched_chk
     input kb_expect_t                        p_expect,
     input logic                              o_ready_expect_valid,
     input logic                              o_free_expect_valid,
+    input kb_expect_t                        o_free_expect,
     input logic                              store_expect_valid,
     input logic                              walk_sched_start_i,
     input logic                              sched_walk_room_o,
@@ -52,17 +54,34 @@ module kb_cmd_sched_chk
 
   default disable iff (!rst_ni);
 
-  // load completions of this cycle, by class, ofs flag and buffer
+  // load completions of this cycle, by class, roles, offset kind and buffer
   logic [LoadClasses-1:0] load_done;
   logic                   done_ofs;
+  logic                   done_rec;
+  logic [LoadClasses-1:0] done_last;
   logic [LoadClasses-1:0] done_buffer;
 
   for (genvar k = 0; k < LoadClasses; k++) begin : g_done
     assign load_done[k]   = unit_cmd_events_i.load_done[k] && load_expect_valid[k] && !stop;
-    assign done_buffer[k] = load_expect[2*k];
+    assign done_buffer[k] = load_expect[4*k];
+    assign done_last[k]   = load_expect[4*k+1];
   end
 
-  assign done_ofs = load_expect[2*LoadPof+1];
+  assign done_rec = load_expect[4*LoadPof+2];
+  assign done_ofs = load_expect[4*LoadPof+3];
+
+  // instruction kinds
+  logic compute_attn;
+  logic compute_level;
+  logic compute_deform_read;
+  logic load_first_pof;
+  logic load_last_pof;
+
+  assign compute_attn = (compute_head.op == OpAttn);
+  assign compute_level = compute_head.level_entry;
+  assign compute_deform_read = compute_head.deform_phase && !compute_level;
+  assign load_first_pof = load_head[LoadPof].first;
+  assign load_last_pof = load_head[LoadPof].last;
 
   // tokens only move one step around FREE, FILLING, READY, RELEASING
   for (genvar b = 0; b < 2; b++) begin : g_buffer
@@ -109,7 +128,7 @@ module kb_cmd_sched_chk
     ) != BufReady) && !$past(
         clear
     ) |-> $past(
-        load_done[LoadAct] && (done_buffer[LoadAct] == b)
+        load_done[LoadAct] && done_last[LoadAct] && (done_buffer[LoadAct] == b)
     ));
 
     a_w_ready_by_load :
@@ -118,7 +137,7 @@ module kb_cmd_sched_chk
     ) != BufReady) && !$past(
         clear
     ) |-> $past(
-        load_done[LoadWgt] && (done_buffer[LoadWgt] == b)
+        load_done[LoadWgt] && done_last[LoadWgt] && (done_buffer[LoadWgt] == b)
     ));
 
     a_p_ready_by_load :
@@ -127,93 +146,181 @@ module kb_cmd_sched_chk
     ) != BufReady) && !$past(
         clear
     ) |-> $past(
-        load_done[LoadPof] && !done_ofs && (done_buffer[LoadPof] == b)
+        load_done[LoadPof] && done_last[LoadPof] && !done_ofs && !done_rec
+        && (done_buffer[LoadPof] == b)
     ));
 
     c_a_released :
     cover property (a_state_q[b] == BufReleasing ##1 a_state_q[b] == BufFree);
   end
 
-  a_o_step :
-  assert property (!clear && (o_state_q != $past(
-      o_state_q
-  )) && !$past(
-      clear
-  ) |-> o_state_q == kb_buf_state_e'($past(
-      o_state_q
-  ) + 1'b1));
+  // Each offset half follows its roles. A deformable tile's load or first offset-mode POST fills
+  // both halves and an attention tile's record load one. The last writer's completion, or the
+  // last offset-mode POST's o_ready, makes a half READY, the last reading COMPUTE releases it
+  // and the address generator's last offset read frees it.
+  for (genvar b = 0; b < 2; b++) begin : g_half
+    logic fill;
+    logic fill_done;
+    logic release_read;
+    logic free;
+    logic open_q;
+    logic complete_q;
 
-  // O follows its roles: a load or the first offset-mode POST fills it, the load's completion
-  // or the last offset-mode POST's o_ready makes it READY, the last reading COMPUTE releases it
-  // and agen's last offset read frees it
-  a_o_filling_by_writer :
-  assert property (!clear && (o_state_q == BufFilling) && ($past(
-      o_state_q
-  ) == BufFree) && !$past(
-      clear
-  ) |-> $past(
-      (load_fire[LoadPof] && load_ofs) || (post_fire && post_o_write && post_head.o_first)
-  ));
+    assign fill = (load_fire[LoadPof] && load_first_pof && (load_ofs
+        || (load_rec && (load_head[LoadPof].load.map.buffer == b))))
+        || (post_fire && post_o_write && post_head.o_first);
+    assign fill_done = (load_done[LoadPof] && done_last[LoadPof] && (done_ofs
+        || (done_rec && (done_buffer[LoadPof] == b))))
+        || (unit_cmd_events_i.o_ready && o_ready_expect_valid && !stop);
+    assign release_read = compute_fire && !compute_level && compute_head.o_last
+        && (compute_head.deform_phase || (compute_attn && (compute_head.o_half == b)));
+    assign free = unit_cmd_events_i.o_free && o_free_expect_valid && !stop
+        && (o_free_expect.both || (o_free_expect.buffer == b));
 
-  a_o_ready_by_writer :
-  assert property (!clear && (o_state_q == BufReady) && ($past(
-      o_state_q
-  ) == BufFilling) && !$past(
-      clear
-  ) |-> $past(
-      (load_done[LoadPof] && done_ofs)
-      || (unit_cmd_events_i.o_ready && o_ready_expect_valid && !stop)
-  ));
+    a_o_step :
+    assert property (!clear && (o_state_q[b] != $past(
+        o_state_q[b]
+    )) && !$past(
+        clear
+    ) |-> o_state_q[b] == kb_buf_state_e'($past(
+        o_state_q[b]
+    ) + 1'b1));
 
-  a_o_released_by_last_reader :
-  assert property (!clear && (o_state_q == BufReleasing) && ($past(
-      o_state_q
-  ) == BufReady) && !$past(
-      clear
-  ) |-> $past(
-      compute_fire && compute_head.o_last
-  ));
+    a_o_filling_by_writer :
+    assert property (!clear && (o_state_q[b] == BufFilling) && ($past(
+        o_state_q[b]
+    ) == BufFree) && !$past(
+        clear
+    ) |-> $past(
+        fill
+    ));
 
-  a_o_freed_by_last_read :
-  assert property (!clear && (o_state_q == BufFree) && ($past(
-      o_state_q
-  ) == BufReleasing) && !$past(
-      clear
-  ) |-> $past(
-      unit_cmd_events_i.o_free && o_free_expect_valid
-  ));
+    a_o_ready_by_writer :
+    assert property (!clear && (o_state_q[b] == BufReady) && ($past(
+        o_state_q[b]
+    ) == BufFilling) && !$past(
+        clear
+    ) |-> $past(
+        fill_done
+    ));
+
+    a_o_released_by_last_reader :
+    assert property (!clear && (o_state_q[b] == BufReleasing) && ($past(
+        o_state_q[b]
+    ) == BufReady) && !$past(
+        clear
+    ) |-> $past(
+        release_read
+    ));
+
+    a_o_freed_by_last_read :
+    assert property (!clear && (o_state_q[b] == BufFree) && ($past(
+        o_state_q[b]
+    ) == BufReleasing) && !$past(
+        clear
+    ) |-> $past(
+        free
+    ));
+
+    // Every fill of a half is freed exactly once, and no COMPUTE reads a half before its last
+    // write has completed. A fill opens at its first writer's dispatch.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q     <= 1'b0;
+        complete_q <= 1'b0;
+      end else if (clear) begin
+        open_q     <= 1'b0;
+        complete_q <= 1'b0;
+      end else begin
+        if (fill) begin
+          open_q     <= 1'b1;
+          complete_q <= 1'b0;
+        end else if (free) begin
+          open_q     <= 1'b0;
+          complete_q <= 1'b0;
+        end
+        if (fill_done) begin
+          complete_q <= 1'b1;
+        end
+      end
+    end
+
+    a_o_fill_once :
+    assert property (fill |-> !open_q);
+
+    a_o_free_once :
+    assert property (free |-> open_q && complete_q);
+
+    a_o_read_complete :
+    assert property (compute_fire && !compute_level
+        && (compute_head.deform_phase || (compute_attn && (compute_head.o_half == b)))
+        |-> open_q && complete_q);
+
+    c_o_half_cycle :
+    cover property (free && !o_free_expect.both);
+  end
 
   // dispatch only in the right token state
   a_act_load_free :
-  assert property (load_fire[LoadAct] |-> a_state_q[load_head[LoadAct].map.buffer] == BufFree);
+  assert property (load_fire[LoadAct] && load_head[LoadAct].first
+      |-> a_state_q[load_head[LoadAct].load.map.buffer] == BufFree);
+
+  a_act_load_later :
+  assert property (load_fire[LoadAct] && !load_head[LoadAct].first
+      |-> a_state_q[load_head[LoadAct].load.map.buffer] == BufFilling);
 
   a_wgt_load_free :
-  assert property (load_fire[LoadWgt] |-> w_state_q[load_head[LoadWgt].map.buffer] == BufFree);
+  assert property (load_fire[LoadWgt] |-> load_head[LoadWgt].first && load_head[LoadWgt].last
+      && (w_state_q[load_head[LoadWgt].load.map.buffer] == BufFree));
 
   a_par_load_free :
-  assert property (load_fire[LoadPof] && !load_ofs
-      |-> p_state_q[load_head[LoadPof].map.buffer] == BufFree);
+  assert property (load_fire[LoadPof] && !load_ofs && !load_rec
+      |-> load_first_pof && load_last_pof
+      && (p_state_q[load_head[LoadPof].load.map.buffer] == BufFree));
 
   a_ofs_load_free :
-  assert property (load_fire[LoadPof] && load_ofs |-> o_state_q == BufFree);
+  assert property (load_fire[LoadPof] && load_ofs
+      |-> load_first_pof && load_last_pof && (o_state_q == {BufFree, BufFree}));
+
+  a_rec_load_first :
+  assert property (load_fire[LoadPof] && load_rec && load_first_pof
+      |-> o_state_q[load_head[LoadPof].load.map.buffer] == BufFree);
+
+  a_rec_load_later :
+  assert property (load_fire[LoadPof] && load_rec && !load_first_pof
+      |-> o_state_q[load_head[LoadPof].load.map.buffer] == BufFilling);
 
   // no COMPUTE or POST is dispatched before what it reads is complete
   a_compute_reads_ready :
-  assert property (compute_fire |-> a_state_q[compute_head.a_buffer] == BufReady
-      && w_state_q[compute_head.w_buffer] == BufReady);
+  assert property (compute_fire && !compute_level
+      |-> (compute_head.a_unused || (a_state_q[compute_head.a_buffer] == BufReady))
+      && (compute_attn || (w_state_q[compute_head.w_buffer] == BufReady)));
 
   a_deform_reads_offsets_ready :
-  assert property (compute_fire && compute_head.deform_phase |-> o_state_q == BufReady);
+  assert property (compute_fire && compute_deform_read |-> o_state_q == {BufReady, BufReady});
+
+  a_attn_reads_half_ready :
+  assert property (compute_fire && compute_attn && !compute_level
+      |-> o_state_q[compute_head.o_half] == BufReady);
 
   a_o_last_reader_deform :
-  assert property (compute_fire && compute_head.o_last |-> compute_head.deform_phase);
+  assert property (compute_fire && !compute_level && compute_head.o_last
+      |-> compute_head.deform_phase || compute_attn);
+
+  a_a_unused_not_last :
+  assert property (compute_fire && compute_head.a_unused |-> !compute_head.a_last);
+
+  // a level entry takes no token and is no instruction of any buffer
+  a_level_entry_roles :
+  assert property (compute_fire && compute_level |-> compute_attn && !compute_head.a_last
+      && !compute_head.c_first && !compute_head.c_last && !compute_head.o_last);
 
   a_compute_first_writer :
-  assert property (compute_fire && compute_head.c_first && !compute_head.pair
+  assert property (compute_fire && !compute_level && compute_head.c_first && !compute_head.pair
       |-> c_state_q[compute_head.c_buffer] == BufFree);
 
   a_compute_later_writer :
-  assert property (compute_fire && !compute_head.c_first && !compute_head.pair
+  assert property (compute_fire && !compute_level && !compute_head.c_first && !compute_head.pair
       |-> c_state_q[compute_head.c_buffer] == BufFilling);
 
   a_pair_first_writer :
@@ -236,10 +343,12 @@ module kb_cmd_sched_chk
   assert property (post_fire && post_head.c_both |-> post_head.offsets_mode);
 
   a_post_o_first_writer :
-  assert property (post_fire && post_o_write && post_head.o_first |-> o_state_q == BufFree);
+  assert property (post_fire && post_o_write && post_head.o_first
+      |-> o_state_q == {BufFree, BufFree});
 
   a_post_o_later_writer :
-  assert property (post_fire && post_o_write && !post_head.o_first |-> o_state_q == BufFilling);
+  assert property (post_fire && post_o_write && !post_head.o_first
+      |-> o_state_q == {BufFilling, BufFilling});
 
   // events arrive in dispatch order and name the expected buffer
   for (genvar k = 0; k < LoadClasses; k++) begin : g_load_event
@@ -271,7 +380,8 @@ module kb_cmd_sched_chk
   assert property (unit_cmd_events_i.o_ready && !stop |-> o_ready_expect_valid);
 
   a_o_free_expected :
-  assert property (unit_cmd_events_i.o_free && !stop |-> o_free_expect_valid);
+  assert property (unit_cmd_events_i.o_free && !stop |-> o_free_expect_valid
+      && (o_free_expect.both || (unit_cmd_events_i.o_free_half == o_free_expect.buffer)));
 
   a_store_done_expected :
   assert property (unit_cmd_events_i.store_done && !stop |-> store_expect_valid);
@@ -314,11 +424,14 @@ module kb_cmd_sched_chk
   cover property (post_fire && post_head.c_both);
 
   c_o_released :
-  cover property (o_state_q == BufReleasing ##1 o_state_q == BufFree);
+  cover property (o_state_q == {BufReleasing, BufReleasing} ##1 o_state_q == {BufFree, BufFree});
+
+  c_o_halves_apart :
+  cover property (o_state_q[0] == BufReady && o_state_q[1] == BufFilling);
 
   // the offset buffer takes one first writer at a time
   a_one_o_first_writer :
-  assert property (!(load_fire[LoadPof] && load_ofs && post_fire && post_o_write));
+  assert property (!(load_fire[LoadPof] && (load_ofs || load_rec) && post_fire && post_o_write));
 
   // free and ready events other than those of A and C above
   a_w_free_releasing :
@@ -337,10 +450,11 @@ module kb_cmd_sched_chk
 
   a_o_free_releasing :
   assert property (unit_cmd_events_i.o_free && o_free_expect_valid && !stop
-                   |-> o_state_q == BufReleasing);
+                   |-> o_free_expect.both ? (o_state_q == {BufReleasing, BufReleasing})
+                   : (o_state_q[o_free_expect.buffer] == BufReleasing));
 
   a_o_ready_filling :
   assert property (unit_cmd_events_i.o_ready && o_ready_expect_valid && !stop
-                   |-> o_state_q == BufFilling);
+                   |-> o_state_q == {BufFilling, BufFilling});
 
 endmodule

@@ -12,7 +12,12 @@ module kb_cmd_walker_chk
     input logic                            sched_walk_idle_i,
     input logic                            walk_sched_start_o,
     input logic                            walk_sched_error_o,
+    input logic                            sched_walk_o_post_queued_i,
     input logic          [LoadClasses-1:0] walk_sched_load_valid_o,
+    input kb_load_t                        walk_sched_load_o,
+    input logic                            walk_sched_load_first_o,
+    input logic                            walk_sched_load_last_o,
+    input logic                            sched_walk_compute_ready_i,
     input logic                            walk_sched_compute_valid_o,
     input kb_compute_t                     walk_sched_compute_o,
     input logic                            walk_sched_post_valid_o,
@@ -88,6 +93,65 @@ module kb_cmd_walker_chk
       |-> (walk_sched_store_o.store.box.group_dim == 2'd0)
       && (walk_sched_store_o.store.box.stride0 == 32'd16)
       && (walk_sched_store_o.store.box.count3 == 16'd1));
+
+  // Attention sampling: the layer's level entries, in level order, ahead of its first tile.
+  logic [AttnLevelW:0] levels_sent_q;
+  logic                tile_compute;
+
+  assign tile_compute = walk_sched_compute_valid_o && !walk_sched_compute_o.level_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      levels_sent_q <= '0;
+    end else if (walk_sched_start_o) begin
+      levels_sent_q <= '0;
+    end else if (walk_sched_compute_valid_o && sched_walk_compute_ready_i
+                 && walk_sched_compute_o.level_entry) begin
+      levels_sent_q <= levels_sent_q + 1'b1;
+    end
+  end
+
+  a_level_entry_order :
+  assert property (walk_sched_compute_valid_o && walk_sched_compute_o.level_entry
+      |-> layer_q.attn && (levels_sent_q == {1'b0, walk_sched_compute_o.level})
+      && (walk_sched_compute_o.level <= layer_q.levels_last));
+
+  a_attn_tile_after_levels :
+  assert property (tile_compute && layer_q.attn
+      |-> levels_sent_q == {1'b0, layer_q.levels_last} + 1'b1);
+
+  a_attn_tile_roles :
+  assert property (tile_compute && layer_q.attn |-> (walk_sched_compute_o.op == OpAttn)
+      && walk_sched_compute_o.c_first && walk_sched_compute_o.c_last && walk_sched_compute_o.o_last
+      && !walk_sched_compute_o.deform_phase && (walk_sched_compute_o.tile_h == 8'd1)
+      && (walk_sched_compute_o.tile_w <= layer_q.tile_w));
+
+  a_attn_op_only_in_attn :
+  assert property (walk_sched_compute_valid_o && (walk_sched_compute_o.op == OpAttn)
+      |-> layer_q.attn);
+
+  // only window sets and record runs split a buffer's fill over several loads
+  a_split_fill :
+  assert property ((|walk_sched_load_valid_o) && !(walk_sched_load_first_o
+      && walk_sched_load_last_o) |-> layer_q.attn
+      && (walk_sched_load_o.map.dst inside {DstAct, DstRec}));
+
+  // a record run waits for every queued first offset-mode POST, which is older
+  a_rec_after_offset_posts :
+  assert property (walk_sched_load_valid_o[LoadPof] && (walk_sched_load_o.map.dst == DstRec)
+      && walk_sched_load_first_o |-> !sched_walk_o_post_queued_i);
+
+  a_attn_post_one_group :
+  assert property (walk_sched_post_valid_o && layer_q.attn
+      |-> (walk_sched_post_o.groups == 2'd1) && !walk_sched_post_o.offsets_mode
+      && (walk_sched_post_o.tile_h == 8'd1));
+
+  c_attn_window_set :
+  cover property (walk_sched_load_valid_o[LoadAct] && !walk_sched_load_first_o
+      && walk_sched_load_last_o);
+
+  c_attn_no_window :
+  cover property (tile_compute && walk_sched_compute_o.a_unused);
 
   c_fence_wait :
   cover property (decode_walk_layer_i.fence && !sched_walk_idle_i && sched_walk_run_i);
