@@ -58,9 +58,15 @@ The walker in the command processor splits a layer into output tiles of at most 
 
 Every instruction is self-contained, so no engine reads the descriptor. LOADs go to three in-order queues by destination (activations, weights, parameters and offsets), which keeps a load that waits for its buffer from blocking a load of another class. COMPUTE, POST and STORE have one in-order queue each.
 
-The buffers A0, A1 (activation), W0, W1 (weights), P0, P1 (parameters), C0, C1 (accumulator) and O (offsets) each carry a token that is FREE, FILLING or READY. Each instruction names the role it plays for every buffer it touches: first writer, writer, last writer, reader or last reader. A queue head is dispatched only when its buffers allow it. A first writer needs FREE and sets FILLING, a later writer needs FILLING, and a reader needs READY. The last writer's completion sets READY and the last reader's completion sets FREE.
+The buffers A0, A1 (activation), W0, W1 (weights), P0, P1 (parameters), C0, C1 (accumulator) and O0, O1 (the two halves of the offset buffer) each carry a token that is FREE, FILLING or READY. Each instruction names the role it plays for every buffer it touches: first writer, writer, last writer, reader or last reader. A queue head is dispatched only when its buffers allow it. A first writer needs FREE and sets FILLING, a later writer needs FILLING, and a reader needs READY. The last writer's completion sets READY and the last reader's completion sets FREE.
 
 Completion is reported by the unit that touches the buffer last, as a pulse in instruction order. A LOAD completes when its last data has been written on chip, not when its last request was issued. A COMPUTE frees its A buffer when its last step has read the scratchpad, its W buffer when the feeder has read its last weight row, and sets its C buffer READY when its last step has been written to the accumulator. A POST frees its C and P buffers after its last reads.
+
+A LOAD carries two role bits, first writer and last writer. Most LOADs are both. The window set of an attention channel group is one LOAD per level with a window, all into one activation buffer, and an attention tile's records and reference points are two LOADs into one offset half. Only the last writer's completion makes such a buffer READY, and the completions of the earlier writers change no token. The scheduler keeps the roles beside the LOAD in its queue, so the DMA never sees them.
+
+A deformable tile takes O0 and O1 together: its offset LOAD or first offset-mode POST needs both FREE, its COMPUTEs need both READY, and its last offset read frees both with one event. An attention tile takes the half named by the COMPUTE's ``o_half``, and the halves alternate by tile across layers. An attention COMPUTE names no weight bank, and one whose layer has only empty windows names no activation buffer (``a_unused``). A level entry in the COMPUTE queue takes no token and expects no event.
+
+A record LOAD and a first offset-mode POST can both wait for a half, from different queues. To keep them in program order, the walker holds a record LOAD while a first offset-mode POST waits in the POST queue, which is then always the older one, and such a POST yields to a record or offset LOAD at the head of its queue, which is then always the older one.
 
 Compute pipeline
 ----------------
