@@ -180,7 +180,7 @@ Loops and instructions
 
 The walker runs channel groups outer and query tiles inner. For channel group g it emits a LOAD of every used level's window, group g only, into the next activation buffer. The windows are packed one after another: level l starts at the scratchpad word base_l, the sum of ceil(height / 2) x ceil(width / 2) of the levels before it, and uses the bank mapping with its own half width ceil(width / 2), window-relative coordinates and group 0. The DMA adds the LOAD's word base to the mapped word address. A level with an empty window gets no LOAD, and a group whose windows are all empty names no activation buffer (``a_unused``).
 
-For each tile of ``tile_w`` queries the walker emits a LOAD of the tile's records, one run of ``tile_w`` x L x P x 8 bytes of the head of group g packed from word 0 of the tile's half of the offset buffer, and a LOAD of its reference points, one run of ``tile_w`` x 4 bytes packed from word ceil(``tile_w`` x L x P / 2) (``ref_word``). Both go to the destination ``DstRec``, which names the half in the map's buffer bit. Then follow the parameter LOAD when the group's output-channel group changes, the COMPUTE, the POST and the STORE of ``tile_w`` queries x 16 channels. The COMPUTE is the first and last writer of its accumulator buffer, the last reader of the tile's half, and the last reader of the activation buffer on the group's last tile. The records of a head are read once for each of its D / 16 channel groups.
+For each tile of ``tile_w`` queries the walker emits a LOAD of the tile's records, one run of ``tile_w`` x L x P x 8 bytes of the head of group g packed from word 0 of the tile's half of the offset buffer, and a LOAD of its reference points, one run of ``tile_w`` x 4 bytes packed from word ceil(``tile_w`` x L x P / 2) (``ref_word``). Both go to the destination ``DstRec``, which names the half in the map's buffer bit. Then follow the LOAD of the parameters of the group's 32-channel output group, which every tile repeats because every POST frees its parameter buffer, the COMPUTE, the POST and the STORE of ``tile_w`` queries x 16 channels. The COMPUTE is the first and last writer of its accumulator buffer, the last reader of the tile's half, and the last reader of the activation buffer on the group's last tile. The records of a head are read once for each of its D / 16 channel groups.
 
 Offset-buffer halves
 ~~~~~~~~~~~~~~~~~~~~
@@ -208,7 +208,7 @@ Reducer and accumulator
 
 The interpolator scales the corner weights by a as it scales them by a mask, and adds the 16 channel sums of each point, unrounded (25 bits signed), into a reducer. The point tagged ``point_last`` adds the rounding constant, shifts, clamps and sends the reduced sample. The other points leave the interpolator as bubbles, so the pop-to-array latency and the weight feeder are unchanged. The feeder gives the array a unit diagonal block without reading the weight scratchpad.
 
-Each query and channel group makes one step of the array, a first write of its accumulator pixel without a read. With two or more points per query these steps are at least two cycles apart, and they take the low-bit bank map, so the accumulator hazard rule never holds them. The POST drains the 16 channels of the group as a depthwise POST does.
+Each query and channel group makes one step of the array, a first write of its accumulator pixel without a read. With two or more points per query these steps are at least two cycles apart, and they take the low-bit bank map, so the accumulator hazard rule never holds them. The POST drains the 16 channels of the group as a depthwise POST does. An odd group sits in the upper 16 accumulator channels, and its POST sets ``group_high`` to read them with the upper half of the parameter buffer.
 
 Activation scratchpad mapping
 -----------------------------
