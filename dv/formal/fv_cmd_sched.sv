@@ -12,6 +12,8 @@ module fv_cmd_sched
     input kb_err_e                         walk_sched_error_code_i,
     input logic          [LoadClasses-1:0] walk_sched_load_valid_i,
     input kb_load_t                        walk_sched_load_i,
+    input logic                            walk_sched_load_first_i,
+    input logic                            walk_sched_load_last_i,
     input logic                            walk_sched_compute_valid_i,
     input kb_compute_t                     walk_sched_compute_i,
     input logic                            walk_sched_post_valid_i,
@@ -38,6 +40,8 @@ module fv_cmd_sched
     logic held;
   } token_t;
 
+  localparam token_t TokenWriting = '{writing: 1'b1, filled: 1'b0, held: 1'b0};
+
   kb_cmd_status_t                   cmd_host_status;
   logic           [LoadClasses-1:0] sched_walk_load_ready;
   logic                             sched_walk_compute_ready;
@@ -46,6 +50,7 @@ module fv_cmd_sched
   logic                             sched_walk_run;
   logic                             sched_walk_idle;
   logic                             sched_walk_room;
+  logic                             sched_walk_o_post_queued;
   logic           [   RingIdxW-1:0] sched_fetch_head;
   logic           [LoadClasses-1:0] cmd_dma_load_valid;
   kb_load_t       [LoadClasses-1:0] cmd_dma_load;
@@ -63,14 +68,16 @@ module fv_cmd_sched
   token_t         [            1:0] w_q;
   token_t         [            1:0] p_q;
   token_t         [            1:0] c_q;
-  token_t                           o_q;
+  token_t         [            1:0] o_q;
   token_t         [            1:0] a_d;
   token_t         [            1:0] w_d;
   token_t         [            1:0] p_d;
   token_t         [            1:0] c_d;
-  token_t                           o_d;
+  token_t         [            1:0] o_d;
   logic           [            1:0] c_open_q;
   logic                             o_open_q;
+  logic           [            1:0] a_chain_q;
+  logic           [            1:0] r_chain_q;
   logic           [            1:0] compute_writes;
   logic                             c_free_half_q;
   logic                             c_free_first_q;
@@ -84,6 +91,14 @@ module fv_cmd_sched
   kb_compute_t                      compute;
   kb_post_t                         post;
   logic                             load_ofs;
+  logic                             load_rec;
+  logic           [LoadClasses-1:0] load_first;
+  logic           [LoadClasses-1:0] load_last;
+  logic                             compute_attn;
+  logic                             compute_level;
+  logic                             compute_a;
+  logic                             compute_w;
+  logic           [            1:0] compute_o;
   logic                             post_o_write;
   logic                             o_writers_race;
   logic                             c_free_target;
@@ -101,6 +116,8 @@ module fv_cmd_sched
       .walk_sched_error_code_i   (walk_sched_error_code_i),
       .walk_sched_load_valid_i   (walk_sched_load_valid_i),
       .walk_sched_load_i         (walk_sched_load_i),
+      .walk_sched_load_first_i   (walk_sched_load_first_i),
+      .walk_sched_load_last_i    (walk_sched_load_last_i),
       .sched_walk_load_ready_o   (sched_walk_load_ready),
       .walk_sched_compute_valid_i(walk_sched_compute_valid_i),
       .walk_sched_compute_i      (walk_sched_compute_i),
@@ -114,6 +131,7 @@ module fv_cmd_sched
       .sched_walk_run_o          (sched_walk_run),
       .sched_walk_idle_o         (sched_walk_idle),
       .sched_walk_room_o         (sched_walk_room),
+      .sched_walk_o_post_queued_o(sched_walk_o_post_queued),
       .walk_busy_i               (walk_busy_i),
       .sched_fetch_head_o        (sched_fetch_head),
       .fetch_busy_i              (fetch_busy_i),
@@ -146,8 +164,23 @@ module fv_cmd_sched
   assign compute = cmd_seq_compute;
   assign post = cmd_vpu_post;
   assign load_ofs = (load[LoadPof].map.dst == DstOfs);
+  assign load_rec = (load[LoadPof].map.dst == DstRec);
   assign post_o_write = post.offsets_mode && !post.offsets_store;
-  assign o_writers_race = load_fire[LoadPof] && load_ofs && post_fire && post_o_write;
+  assign o_writers_race = load_fire[LoadPof] && (load_ofs || load_rec) && post_fire && post_o_write;
+
+  for (genvar k = 0; k < LoadClasses; k++) begin : g_roles
+    assign load_first[k] = u_dut.load_head[k].first;
+    assign load_last[k]  = u_dut.load_head[k].last;
+  end
+
+  // what a COMPUTE reads: a level entry nothing, an attention tile one offset half and no
+  // weight bank, a deformable tile both halves
+  assign compute_attn = (compute.op == OpAttn);
+  assign compute_level = compute.level_entry;
+  assign compute_a = !compute_level && !compute.a_unused;
+  assign compute_w = !compute_level && !compute_attn;
+  assign compute_o = compute_level ? 2'b00 : compute.deform_phase ? 2'b11
+      : compute_attn ? (2'b01 << compute.o_half) : 2'b00;
   assign c_free_target = u_dut.c_free_expect.both ? unit_cmd_events_i.c_free_buffer
       : u_dut.c_free_expect.buffer;
   assign p_free_target = u_dut.p_expect.both ? unit_cmd_events_i.p_free_buffer
@@ -158,13 +191,23 @@ module fv_cmd_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c_open_q <= '0;
-      o_open_q <= 1'b0;
+      c_open_q  <= '0;
+      o_open_q  <= 1'b0;
+      a_chain_q <= '0;
+      r_chain_q <= '0;
     end else if (cmd_all_clear) begin
-      c_open_q <= '0;
-      o_open_q <= 1'b0;
+      c_open_q  <= '0;
+      o_open_q  <= 1'b0;
+      a_chain_q <= '0;
+      r_chain_q <= '0;
     end else begin
-      if (compute_fire) begin
+      if (load_fire[LoadAct]) begin
+        a_chain_q[load[LoadAct].map.buffer] <= !load_last[LoadAct];
+      end
+      if (load_fire[LoadPof] && load_rec) begin
+        r_chain_q[load[LoadPof].map.buffer] <= !load_last[LoadPof];
+      end
+      if (compute_fire && !compute_level) begin
         c_open_q <= compute.c_last ? (c_open_q & ~compute_writes) : (c_open_q | compute_writes);
       end
       if (post_fire && post_o_write) begin
@@ -180,16 +223,28 @@ module fv_cmd_sched
 
   // Engines report only work they were given, in program order, and the two halves of
   // a POST over both buffers free different buffers. After a clear, engines hold nothing.
-  // The program marks the last offset reader only in the deformable phase, and starts every
+  // The program marks the last offset reader only in the deformable phase or an attention
+  // tile, never lets a tile without windows release an activation buffer, and starts every
   // chain of writers of a buffer with a first writer after the last writer of the one before.
-  // Both are stated on issue, which the queues keep in program order.
+  // Only window sets and record runs have more than one writer. These are stated on issue,
+  // which the queues keep in program order.
   always_comb begin
     assume (rst_ni == !init_q);
     if (!init_q) begin
-      assume (!compute_fire || (compute.c_first ? ((c_open_q & compute_writes) == '0)
-          : ((c_open_q & compute_writes) == compute_writes)));
+      assume (!(compute_fire && !compute_level) || (compute.c_first
+          ? ((c_open_q & compute_writes) == '0) : ((c_open_q & compute_writes) == compute_writes)));
       assume (!(post_fire && post_o_write) || (post.o_first ? !o_open_q : o_open_q));
-      assume (!compute_fire || !compute.o_last || compute.deform_phase);
+      assume (!(compute_fire && !compute_level) || !compute.o_last || compute.deform_phase
+          || compute_attn);
+      assume (!(compute_fire && !compute_level) || !compute.a_unused || !compute.a_last);
+      assume (!(compute_fire && compute_level) || (compute_attn && !compute.c_first
+          && !compute.c_last && !compute.a_last && !compute.o_last));
+      assume (!load_fire[LoadAct] || (load_first[LoadAct]
+          ? !a_chain_q[load[LoadAct].map.buffer] : a_chain_q[load[LoadAct].map.buffer]));
+      assume (!load_fire[LoadWgt] || (load_first[LoadWgt] && load_last[LoadWgt]));
+      assume (!(load_fire[LoadPof] && !load_rec) || (load_first[LoadPof] && load_last[LoadPof]));
+      assume (!(load_fire[LoadPof] && load_rec) || (load_first[LoadPof]
+          ? !r_chain_q[load[LoadPof].map.buffer] : r_chain_q[load[LoadPof].map.buffer]));
       for (int k = 0; k < LoadClasses; k++) begin
         assume (!unit_cmd_events_i.load_done[k] || u_dut.load_expect_valid[k]);
       end
@@ -217,17 +272,22 @@ module fv_cmd_sched
     c_d = c_q;
     o_d = o_q;
 
-    // completions
-    if (unit_cmd_events_i.load_done[LoadAct]) begin
+    // completions, of which only a last writer's ends the fill
+    if (unit_cmd_events_i.load_done[LoadAct] && u_dut.load_expect[LoadAct].last) begin
       a_d[u_dut.load_expect[LoadAct].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
     end
-    if (unit_cmd_events_i.load_done[LoadWgt]) begin
+    if (unit_cmd_events_i.load_done[LoadWgt] && u_dut.load_expect[LoadWgt].last) begin
       w_d[u_dut.load_expect[LoadWgt].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
     end
-    if (unit_cmd_events_i.load_done[LoadPof] && u_dut.load_expect[LoadPof].ofs) begin
-      o_d = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
-    end else if (unit_cmd_events_i.load_done[LoadPof]) begin
-      p_d[u_dut.load_expect[LoadPof].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    if (unit_cmd_events_i.load_done[LoadPof] && u_dut.load_expect[LoadPof].last) begin
+      if (u_dut.load_expect[LoadPof].ofs) begin
+        o_d[0] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+        o_d[1] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      end else if (u_dut.load_expect[LoadPof].rec) begin
+        o_d[u_dut.load_expect[LoadPof].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      end else begin
+        p_d[u_dut.load_expect[LoadPof].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      end
     end
     if (unit_cmd_events_i.a_free) begin
       a_d[u_dut.a_expect_buffer] = '0;
@@ -245,10 +305,13 @@ module fv_cmd_sched
       p_d[p_free_target] = '0;
     end
     if (unit_cmd_events_i.o_ready) begin
-      o_d = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      o_d[0] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      o_d[1] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
     end
-    if (unit_cmd_events_i.o_free) begin
+    if (unit_cmd_events_i.o_free && u_dut.o_free_expect.both) begin
       o_d = '0;
+    end else if (unit_cmd_events_i.o_free) begin
+      o_d[u_dut.o_free_expect.buffer] = '0;
     end
 
     // dispatches
@@ -259,21 +322,30 @@ module fv_cmd_sched
       w_d[load[LoadWgt].map.buffer].writing = 1'b1;
     end
     if (load_fire[LoadPof] && load_ofs) begin
-      o_d.writing = 1'b1;
+      o_d[0].writing = 1'b1;
+      o_d[1].writing = 1'b1;
+    end else if (load_fire[LoadPof] && load_rec) begin
+      o_d[load[LoadPof].map.buffer].writing = 1'b1;
     end else if (load_fire[LoadPof]) begin
       p_d[load[LoadPof].map.buffer].writing = 1'b1;
     end
-    if (compute_fire) begin
-      a_d[compute.a_buffer].held = 1'b1;
-      w_d[compute.w_buffer].held = 1'b1;
+    if (compute_fire && !compute_level) begin
+      if (compute_a) begin
+        a_d[compute.a_buffer].held = 1'b1;
+      end
+      if (compute_w) begin
+        w_d[compute.w_buffer].held = 1'b1;
+      end
       if (compute.pair) begin
         c_d[0].writing = 1'b1;
         c_d[1].writing = 1'b1;
       end else begin
         c_d[compute.c_buffer].writing = 1'b1;
       end
-      if (compute.deform_phase) begin
-        o_d.held = 1'b1;
+      for (int b = 0; b < 2; b++) begin
+        if (compute_o[b]) begin
+          o_d[b].held = 1'b1;
+        end
       end
     end
     if (post_fire) begin
@@ -286,7 +358,8 @@ module fv_cmd_sched
         p_d[1].held = 1'b1;
       end
       if (post_o_write) begin
-        o_d.writing = 1'b1;
+        o_d[0].writing = 1'b1;
+        o_d[1].writing = 1'b1;
       end
     end
   end
@@ -332,9 +405,15 @@ module fv_cmd_sched
 
       // a buffer is read only after the load or the writer that fills it has completed
       a_compute_reads_filled :
-      assert (!compute_fire || (a_q[compute.a_buffer].filled && !a_q[compute.a_buffer].writing
-          && w_q[compute.w_buffer].filled && !w_q[compute.w_buffer].writing
-          && (!compute.deform_phase || (o_q.filled && !o_q.writing))));
+      assert (!compute_fire || ((!compute_a || (a_q[compute.a_buffer].filled
+          && !a_q[compute.a_buffer].writing)) && (!compute_w || (w_q[compute.w_buffer].filled
+          && !w_q[compute.w_buffer].writing))));
+
+      // an offset half is read only after the last write of its fill has completed
+      a_compute_reads_half_0 :
+      assert (!(compute_fire && compute_o[0]) || (o_q[0].filled && !o_q[0].writing));
+      a_compute_reads_half_1 :
+      assert (!(compute_fire && compute_o[1]) || (o_q[1].filled && !o_q[1].writing));
       a_post_reads_filled :
       assert (!post_fire || (c_q[post.c_buffer].filled && !c_q[post.c_buffer].writing
           && p_q[post.p_buffer].filled && !p_q[post.p_buffer].writing && (!post.c_both
@@ -342,28 +421,49 @@ module fv_cmd_sched
           && p_q[0].filled && p_q[1].filled && !p_q[0].writing && !p_q[1].writing))));
 
       // a first writer finds the buffer empty and held by no reader
-      a_load_a_free : assert (!load_fire[LoadAct] || (a_q[load[LoadAct].map.buffer] == '0));
+      a_load_a_free :
+      assert (!(load_fire[LoadAct] && load_first[LoadAct])
+          || (a_q[load[LoadAct].map.buffer] == '0));
+      a_load_a_later :
+      assert (!(load_fire[LoadAct] && !load_first[LoadAct]) || (a_q[load[LoadAct].map.buffer] == TokenWriting));
       a_load_w_free : assert (!load_fire[LoadWgt] || (w_q[load[LoadWgt].map.buffer] == '0));
       a_load_p_free :
-      assert (!load_fire[LoadPof] || (load_ofs ? (o_q == '0) : (p_q[load[LoadPof].map.buffer] == '0)));
+      assert (!(load_fire[LoadPof] && !load_rec) || (load_ofs ? (o_q == '0)
+          : (p_q[load[LoadPof].map.buffer] == '0)));
+
+      // a half's fill starts only once its last fill was freed, and its later writers find
+      // it being written and not yet read
+      a_load_half_free :
+      assert (!(load_fire[LoadPof] && load_rec && load_first[LoadPof])
+          || (o_q[load[LoadPof].map.buffer] == '0));
+      a_load_half_later :
+      assert (!(load_fire[LoadPof] && load_rec && !load_first[LoadPof])
+          || (o_q[load[LoadPof].map.buffer] == TokenWriting));
       a_compute_c_free :
       assert (!(compute_fire && compute.c_first) || (compute.pair ? (c_q == '0)
           : (c_q[compute.c_buffer] == '0)));
       a_compute_c_unread :
-      assert (!compute_fire || (compute.pair ? (!c_q[0].held && !c_q[1].held && !c_q[0].filled
+      assert (!(compute_fire && !compute_level) || (compute.pair ? (!c_q[0].held && !c_q[1].held
+          && !c_q[0].filled
           && !c_q[1].filled) : (!c_q[compute.c_buffer].held && !c_q[compute.c_buffer].filled)));
       a_post_o_free :
-      assert (!(post_fire && post_o_write) || (!o_q.held && !o_q.filled
-          && (!post.o_first || (o_q == '0))));
+      assert (!(post_fire && post_o_write) || (!o_q[0].held && !o_q[0].filled && !o_q[1].held
+          && !o_q[1].filled && (!post.o_first || (o_q == '0))));
 
       // every token is freed once, by the reader that holds it
       a_free_a_held : assert (!unit_cmd_events_i.a_free || a_q[u_dut.a_expect_buffer].held);
       a_free_w_held : assert (!unit_cmd_events_i.w_free || w_q[u_dut.w_expect_buffer].held);
       a_free_c_held : assert (!unit_cmd_events_i.c_free || c_q[c_free_target].held);
       a_free_p_held : assert (!unit_cmd_events_i.p_free || p_q[p_free_target].held);
-      a_free_o_held : assert (!unit_cmd_events_i.o_free || o_q.held);
+      // every fill of a half is freed once, by the reader that holds it
+      a_free_half_0 :
+      assert (!(unit_cmd_events_i.o_free && (u_dut.o_free_expect.both
+          || !u_dut.o_free_expect.buffer)) || (o_q[0].held && o_q[0].filled && !o_q[0].writing));
+      a_free_half_1 :
+      assert (!(unit_cmd_events_i.o_free && (u_dut.o_free_expect.both
+          || u_dut.o_free_expect.buffer)) || (o_q[1].held && o_q[1].filled && !o_q[1].writing));
       a_ready_c_writing : assert (!unit_cmd_events_i.c_ready || c_q[u_dut.c_ready_buffer].writing);
-      a_ready_o_writing : assert (!unit_cmd_events_i.o_ready || o_q.writing);
+      a_ready_o_writing : assert (!unit_cmd_events_i.o_ready || (o_q[0].writing && o_q[1].writing));
     end
   end
 
@@ -386,21 +486,26 @@ module fv_cmd_sched
     aux_wrong_w = 1'b0;
     aux_wrong_p = 1'b0;
     for (int b = 0; b < 2; b++) begin
-      int nla, nlw, nlp, nfa, nfw;
+      int nla, nla_last, nlw, nlp, nfa, nfw;
       nla = 0;
+      nla_last = 0;
       nlw = 0;
       nlp = 0;
       nfa = 0;
       nfw = 0;
       for (int i = 0; i < 2; i++) begin
         if (i < int'(u_dut.load_expect_count[LoadAct])
-            && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
+            && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])) begin
           nla++;
+          if (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+            nla_last++;
+        end
         if (i < int'(u_dut.load_expect_count[LoadWgt])
             && (u_dut.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
           nlw++;
         if (i < int'(u_dut.load_expect_count[LoadPof])
             && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
+            && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
             && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
           nlp++;
         if (i < int'(u_dut.a_expect_count)
@@ -410,8 +515,18 @@ module fv_cmd_sched
             && (u_dut.u_w_expect.g_flops.mem_q[u_dut.u_w_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
           nfw++;
       end
+      // A window set is one chain of writers: it stays FILLING while the chain is open or
+      // its last writer is outstanding, and nothing of the buffer follows that last writer.
       if (!tok_ok(u_dut.a_state_q[b], a_q[b])) aux_wrong_a = 1'b1;
-      if (nla != int'(u_dut.a_state_q[b] == BufFilling)) aux_wrong_a = 1'b1;
+      if (u_dut.a_state_q[b] == BufFilling) begin
+        if ((nla_last + int'(a_chain_q[b])) != 1) aux_wrong_a = 1'b1;
+      end else if ((nla != 0) || a_chain_q[b]) begin
+        aux_wrong_a = 1'b1;
+      end
+      if ((u_dut.load_expect_count[LoadAct] == 2'd2)
+          && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]) && u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].last
+          && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]))
+        aux_wrong_a = 1'b1;
       if (nfa != int'(u_dut.a_state_q[b] == BufReleasing)) aux_wrong_a = 1'b1;
       if (!tok_ok(u_dut.w_state_q[b], w_q[b])) aux_wrong_w = 1'b1;
       if ((u_dut.w_state_q[b] == BufReady) && w_q[b].held) aux_wrong_w = 1'b1;
@@ -420,6 +535,20 @@ module fv_cmd_sched
       if (!tok_ok(u_dut.p_state_q[b], p_q[b])) aux_wrong_p = 1'b1;
       if ((u_dut.p_state_q[b] == BufReady) && p_q[b].held) aux_wrong_p = 1'b1;
       if (nlp != int'(u_dut.p_state_q[b] == BufFilling)) aux_wrong_p = 1'b1;
+    end
+    // weight, parameter and deformable offset loads are single writers
+    for (int i = 0; i < 2; i++) begin
+      if ((i < int'(u_dut.load_expect_count[LoadWgt]))
+          && !u_dut.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+        aux_wrong_w = 1'b1;
+      if ((i < int'(u_dut.load_expect_count[LoadPof]))
+          && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+          && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+        aux_wrong_p = 1'b1;
+      if ((i < int'(u_dut.load_expect_count[LoadPof]))
+          && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+          && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
+        aux_wrong_p = 1'b1;
     end
   end
 
@@ -436,7 +565,6 @@ module fv_cmd_sched
   logic aux_wrong_pf;
 
   always_comb begin
-    int nlo;
     aux_wrong_c  = 1'b0;
     aux_wrong_o  = 1'b0;
     aux_wrong_pf = 1'b0;
@@ -504,31 +632,64 @@ module fv_cmd_sched
     if (u_dut.p_free_half_q && !(u_dut.p_expect_valid && u_dut.p_expect.both)) aux_wrong_pf = 1'b1;
     if (u_dut.c_ready_half_q && !(u_dut.c_ready_expect_valid && u_dut.c_ready_expect.both))
       aux_wrong_c = 1'b1;
-    nlo = 0;
-    for (int i = 0; i < 2; i++) begin
-      if (i < int'(u_dut.load_expect_count[LoadPof])
-          && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
-        nlo++;
+    // Each offset half has one source of its READY while FILLING: an open record chain, an
+    // outstanding last writer, an open chain of offset-mode POSTs or its o_ready.
+    for (int b = 0; b < 2; b++) begin
+      int nlo, nlo_last, nlo_ofs, cov_o;
+      nlo = 0;
+      nlo_last = 0;
+      nlo_ofs = 0;
+      cov_o = 0;
+      for (int i = 0; i < 2; i++) begin
+        if ((i < int'(u_dut.load_expect_count[LoadPof]))
+            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
+            || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])))) begin
+          nlo++;
+          if (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+            nlo_last++;
+          if (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
+            nlo_ofs++;
+        end
+        if ((i < int'(u_dut.o_free_expect_count))
+            && (u_dut.u_o_free_expect.g_flops.mem_q[u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].both
+            || (u_dut.u_o_free_expect.g_flops.mem_q[u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].buffer
+            == b[0])))
+          cov_o++;
+      end
+      if ((u_dut.load_expect_count[LoadPof] == 2'd2) && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].last
+          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
+          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0])))
+          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
+          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0]))))
+        aux_wrong_o = 1'b1;
+      // a fill by offset-mode POSTs or by a deformable load has no other writer in flight
+      if ((o_open_q || (u_dut.o_ready_expect_count != 0)) && (nlo != 0)) aux_wrong_o = 1'b1;
+      if ((nlo_ofs != 0) && ((nlo != 1) || r_chain_q[b])) aux_wrong_o = 1'b1;
+      case (u_dut.o_state_q[b])
+        BufFree:
+        if (!((o_q[b] == '0) && (nlo == 0) && !o_open_q && !r_chain_q[b]
+            && (u_dut.o_ready_expect_count == 0) && (cov_o == 0)))
+          aux_wrong_o = 1'b1;
+        BufFilling:
+        if (!(o_q[b].writing && !o_q[b].filled && !o_q[b].held && (cov_o == 0)
+            && (nlo_last + int'(o_open_q) + int'(r_chain_q[b])
+            + int'(u_dut.o_ready_expect_count) == 1)))
+          aux_wrong_o = 1'b1;
+        BufReady:
+        if (!(!o_q[b].writing && o_q[b].filled && (nlo == 0) && !o_open_q && !r_chain_q[b]
+            && (u_dut.o_ready_expect_count == 0) && (cov_o == 0)))
+          aux_wrong_o = 1'b1;
+        default:
+        if (!(o_q[b].held && o_q[b].filled && !o_q[b].writing && (nlo == 0) && !o_open_q
+            && !r_chain_q[b] && (u_dut.o_ready_expect_count == 0) && (cov_o == 1)))
+          aux_wrong_o = 1'b1;
+      endcase
     end
-    case (u_dut.o_state_q)
-      BufFree:
-      if (!((o_q == '0) && (nlo == 0) && !o_open_q && (u_dut.o_ready_expect_count == 0)
-          && (u_dut.o_free_expect_count == 0)))
-        aux_wrong_o = 1'b1;
-      BufFilling:
-      if (!(o_q.writing && !o_q.filled && !o_q.held
-          && (nlo + int'(o_open_q) + int'(u_dut.o_ready_expect_count) == 1)
-          && (u_dut.o_free_expect_count == 0)))
-        aux_wrong_o = 1'b1;
-      BufReady:
-      if (!(!o_q.writing && o_q.filled && (nlo == 0) && !o_open_q
-          && (u_dut.o_ready_expect_count == 0) && (u_dut.o_free_expect_count == 0)))
-        aux_wrong_o = 1'b1;
-      default:
-      if (!(o_q.held && o_q.filled && !o_q.writing && (nlo == 0) && !o_open_q
-          && (u_dut.o_ready_expect_count == 0) && (u_dut.o_free_expect_count == 1)))
-        aux_wrong_o = 1'b1;
-    endcase
+    // the POSTs' chain and o_ready fill both halves together
+    if ((o_open_q || (u_dut.o_ready_expect_count != 0))
+        && (u_dut.o_state_q != {BufFilling, BufFilling}))
+      aux_wrong_o = 1'b1;
   end
 
   always_ff @(posedge clk_i) begin
