@@ -58,9 +58,15 @@ The walker in the command processor splits a layer into output tiles of at most 
 
 Every instruction is self-contained, so no engine reads the descriptor. LOADs go to three in-order queues by destination (activations, weights, parameters and offsets), which keeps a load that waits for its buffer from blocking a load of another class. COMPUTE, POST and STORE have one in-order queue each.
 
-The buffers A0, A1 (activation), W0, W1 (weights), P0, P1 (parameters), C0, C1 (accumulator) and O (offsets) each carry a token that is FREE, FILLING or READY. Each instruction names the role it plays for every buffer it touches: first writer, writer, last writer, reader or last reader. A queue head is dispatched only when its buffers allow it. A first writer needs FREE and sets FILLING, a later writer needs FILLING, and a reader needs READY. The last writer's completion sets READY and the last reader's completion sets FREE.
+The buffers A0, A1 (activation), W0, W1 (weights), P0, P1 (parameters), C0, C1 (accumulator) and O0, O1 (the two halves of the offset buffer) each carry a token that is FREE, FILLING or READY. Each instruction names the role it plays for every buffer it touches: first writer, writer, last writer, reader or last reader. A queue head is dispatched only when its buffers allow it. A first writer needs FREE and sets FILLING, a later writer needs FILLING, and a reader needs READY. The last writer's completion sets READY and the last reader's completion sets FREE.
 
 Completion is reported by the unit that touches the buffer last, as a pulse in instruction order. A LOAD completes when its last data has been written on chip, not when its last request was issued. A COMPUTE frees its A buffer when its last step has read the scratchpad, its W buffer when the feeder has read its last weight row, and sets its C buffer READY when its last step has been written to the accumulator. A POST frees its C and P buffers after its last reads.
+
+A LOAD carries two role bits, first writer and last writer. Most LOADs are both. The window set of an attention channel group is one LOAD per level with a window, all into one activation buffer, and an attention tile's records and reference points are two LOADs into one offset half. Only the last writer's completion makes such a buffer READY, and the completions of the earlier writers change no token. The scheduler keeps the roles beside the LOAD in its queue, so the DMA never sees them.
+
+A deformable tile takes O0 and O1 together: its offset LOAD or first offset-mode POST needs both FREE, its COMPUTEs need both READY, and its last offset read frees both with one event. An attention tile takes the half named by the COMPUTE's ``o_half``, and the halves alternate by tile across layers. An attention COMPUTE names no weight bank, and one whose layer has only empty windows names no activation buffer (``a_unused``). A level entry in the COMPUTE queue takes no token and expects no event.
+
+A record LOAD and a first offset-mode POST can both wait for a half, from different queues. To keep them in program order, the walker holds a record LOAD while a first offset-mode POST waits in the POST queue, which is then always the older one, and such a POST yields to a record or offset LOAD at the head of its queue, which is then always the older one.
 
 Compute pipeline
 ----------------
@@ -174,7 +180,7 @@ Loops and instructions
 
 The walker runs channel groups outer and query tiles inner. For channel group g it emits a LOAD of every used level's window, group g only, into the next activation buffer. The windows are packed one after another: level l starts at the scratchpad word base_l, the sum of ceil(height / 2) x ceil(width / 2) of the levels before it, and uses the bank mapping with its own half width ceil(width / 2), window-relative coordinates and group 0. The DMA adds the LOAD's word base to the mapped word address. A level with an empty window gets no LOAD, and a group whose windows are all empty names no activation buffer (``a_unused``).
 
-For each tile of ``tile_w`` queries the walker emits a LOAD of the tile's records, one run of ``tile_w`` x L x P x 8 bytes of the head of group g packed from word 0 of the tile's half of the offset buffer, and a LOAD of its reference points, one run of ``tile_w`` x 4 bytes packed from word ceil(``tile_w`` x L x P / 2) (``ref_word``). Both go to the destination ``DstRec``, which names the half in the map's buffer bit. Then follow the parameter LOAD when the group's output-channel group changes, the COMPUTE, the POST and the STORE of ``tile_w`` queries x 16 channels. The COMPUTE is the first and last writer of its accumulator buffer, the last reader of the tile's half, and the last reader of the activation buffer on the group's last tile. The records of a head are read once for each of its D / 16 channel groups.
+For each tile of ``tile_w`` queries the walker emits a LOAD of the tile's records, one run of ``tile_w`` x L x P x 8 bytes of the head of group g packed from word 0 of the tile's half of the offset buffer, and a LOAD of its reference points, one run of ``tile_w`` x 4 bytes packed from word ceil(``tile_w`` x L x P / 2) (``ref_word``). Both go to the destination ``DstRec``, which names the half in the map's buffer bit. Then follow the LOAD of the parameters of the group's 32-channel output group, which every tile repeats because every POST frees its parameter buffer, the COMPUTE, the POST and the STORE of ``tile_w`` queries x 16 channels. The COMPUTE is the first and last writer of its accumulator buffer, the last reader of the tile's half, and the last reader of the activation buffer on the group's last tile. The records of a head are read once for each of its D / 16 channel groups.
 
 Offset-buffer halves
 ~~~~~~~~~~~~~~~~~~~~
@@ -202,7 +208,7 @@ Reducer and accumulator
 
 The interpolator scales the corner weights by a as it scales them by a mask, and adds the 16 channel sums of each point, unrounded (25 bits signed), into a reducer. The point tagged ``point_last`` adds the rounding constant, shifts, clamps and sends the reduced sample. The other points leave the interpolator as bubbles, so the pop-to-array latency and the weight feeder are unchanged. The feeder gives the array a unit diagonal block without reading the weight scratchpad.
 
-Each query and channel group makes one step of the array, a first write of its accumulator pixel without a read. With two or more points per query these steps are at least two cycles apart, and they take the low-bit bank map, so the accumulator hazard rule never holds them. The POST drains the 16 channels of the group as a depthwise POST does.
+Each query and channel group makes one step of the array, a first write of its accumulator pixel without a read. With two or more points per query these steps are at least two cycles apart, and they take the low-bit bank map, so the accumulator hazard rule never holds them. The POST drains the 16 channels of the group as a depthwise POST does. An odd group sits in the upper 16 accumulator channels, and its POST sets ``group_high`` to read them with the upper half of the parameter buffer.
 
 Activation scratchpad mapping
 -----------------------------
