@@ -478,6 +478,8 @@ package kb_pkg;
     logic [AttnPointW-1:0]      point;
     logic                       o_half;
     logic [ActAddrW-1:0]        spad_base;
+    // point index in the tile's records, two points to a word
+    logic [OfsHalfAddrW:0]      record;
     logic signed [AttnPosW-1:0] base_y;
     logic signed [AttnPosW-1:0] base_x;
   } kb_attn_step_t;
