@@ -13,7 +13,14 @@ module kb_tile_seq
     output logic                           seq_agen_step_valid_o,
     output kb_step_t                       seq_agen_step_o,
     output kb_deform_step_t                seq_agen_deform_o,
+    output kb_attn_step_t                  seq_agen_attn_o,
     input  logic                           seq_agen_step_ready_i,
+    output logic                           seq_agen_ref_req_valid_o,
+    output kb_ref_request_t                seq_agen_ref_req_o,
+    input  logic                           seq_agen_ref_req_ready_i,
+    input  logic                           agen_seq_ref_valid_i,
+    input  kb_ref_point_t                  agen_seq_ref_i,
+    output logic                           agen_seq_ref_ready_o,
     output logic                           seq_wspad_rd_valid_o,
     output logic                           seq_wspad_rd_buffer_o,
     output logic            [WgtAddrW-1:0] seq_wspad_rd_addr_o,
@@ -28,30 +35,94 @@ module kb_tile_seq
     output logic                           seq_cmd_w_free_buffer_o
 );
 
-  logic walk_cmd_ready;
-  logic feed_cmd_ready;
-  logic compute_accept;
-  logic compute_depthwise;
-  logic compute_pair;
+  logic                  walk_cmd_ready;
+  logic                  walk_busy;
+  logic                  walk_valid;
+  logic                  walk_step_valid;
+  kb_step_t              walk_step;
+  kb_deform_step_t       walk_deform;
+  logic                  attn_cmd_ready;
+  logic                  attn_busy;
+  logic                  attn_valid;
+  logic                  attn_step_valid;
+  kb_step_t              attn_step;
+  kb_deform_step_t       attn_deform;
+  kb_attn_step_t         attn_point;
+  logic                  feed_cmd_ready;
+  logic                  feed_valid;
+  logic                  compute_attn;
+  logic                  compute_unit;
+  logic                  compute_depthwise;
+  logic                  compute_pair;
+  logic                  compute_group_odd;
+  logic            [5:0] compute_blocks;
 
-  // The walker and the feeder take each compute in the same cycle.
-  assign cmd_seq_compute_ready_o = walk_cmd_ready && feed_cmd_ready;
-  assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o;
+  // Attention computes and level entries go to their own walk, the others to the loop walk.
+  // Steps of the two never interleave, so a compute waits while the other walk holds steps.
+  assign compute_attn = (cmd_seq_compute_i.op == OpAttn);
+  assign compute_unit = compute_attn && !cmd_seq_compute_i.level_entry;
+
+  always_comb begin
+    if (cmd_seq_compute_i.level_entry) begin
+      cmd_seq_compute_ready_o = attn_cmd_ready;
+    end else if (compute_attn) begin
+      cmd_seq_compute_ready_o = attn_cmd_ready && feed_cmd_ready && !walk_busy;
+    end else begin
+      cmd_seq_compute_ready_o = walk_cmd_ready && feed_cmd_ready && !attn_busy;
+    end
+  end
+
+  assign walk_valid = cmd_seq_compute_valid_i && !compute_attn && cmd_seq_compute_ready_o;
+  assign attn_valid = cmd_seq_compute_valid_i && compute_attn && cmd_seq_compute_ready_o;
+  assign feed_valid = cmd_seq_compute_valid_i && !cmd_seq_compute_i.level_entry
+      && cmd_seq_compute_ready_o;
+
   assign compute_depthwise = (cmd_seq_compute_i.op == OpDwConv);
   assign compute_pair = (cmd_seq_compute_i.op == OpDeform) && cmd_seq_compute_i.deform_phase
       && cmd_seq_compute_i.pair;
+  assign compute_group_odd = compute_unit ? cmd_seq_compute_i.first_group[0]
+      : cmd_seq_compute_i.group_odd;
+  assign compute_blocks = compute_unit ? 6'd1 : cmd_seq_compute_i.blocks;
+
+  // one walk holds steps at a time
+  assign seq_agen_step_valid_o = walk_step_valid || attn_step_valid;
+  assign seq_agen_step_o = attn_busy ? attn_step : walk_step;
+  assign seq_agen_deform_o = attn_busy ? attn_deform : walk_deform;
+  assign seq_agen_attn_o = attn_busy ? attn_point : '0;
 
   kb_tile_seq_walk u_walk (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .cmd_all_clear_i      (cmd_all_clear_i),
-      .cmd_walk_valid_i     (compute_accept),
+      .cmd_walk_valid_i     (walk_valid),
       .cmd_walk_i           (cmd_seq_compute_i),
       .walk_cmd_ready_o     (walk_cmd_ready),
-      .seq_agen_step_valid_o(seq_agen_step_valid_o),
-      .seq_agen_step_o      (seq_agen_step_o),
-      .seq_agen_deform_o    (seq_agen_deform_o),
+      .walk_busy_o          (walk_busy),
+      .seq_agen_step_valid_o(walk_step_valid),
+      .seq_agen_step_o      (walk_step),
+      .seq_agen_deform_o    (walk_deform),
       .seq_agen_step_ready_i(seq_agen_step_ready_i)
+  );
+
+  kb_tile_seq_attn u_attn (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .cmd_all_clear_i         (cmd_all_clear_i),
+      .cmd_attn_valid_i        (attn_valid),
+      .cmd_attn_i              (cmd_seq_compute_i),
+      .attn_cmd_ready_o        (attn_cmd_ready),
+      .attn_busy_o             (attn_busy),
+      .seq_agen_ref_req_valid_o(seq_agen_ref_req_valid_o),
+      .seq_agen_ref_req_o      (seq_agen_ref_req_o),
+      .seq_agen_ref_req_ready_i(seq_agen_ref_req_ready_i),
+      .agen_seq_ref_valid_i    (agen_seq_ref_valid_i),
+      .agen_seq_ref_i          (agen_seq_ref_i),
+      .agen_seq_ref_ready_o    (agen_seq_ref_ready_o),
+      .attn_step_valid_o       (attn_step_valid),
+      .attn_step_o             (attn_step),
+      .attn_deform_o           (attn_deform),
+      .attn_point_o            (attn_point),
+      .attn_step_ready_i       (seq_agen_step_ready_i)
   );
 
   kb_tile_seq_feed #(
@@ -60,11 +131,12 @@ module kb_tile_seq
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .cmd_all_clear_i        (cmd_all_clear_i),
-      .cmd_feed_valid_i       (compute_accept),
+      .cmd_feed_valid_i       (feed_valid),
       .cmd_feed_w_buffer_i    (cmd_seq_compute_i.w_buffer),
-      .cmd_feed_blocks_i      (cmd_seq_compute_i.blocks),
+      .cmd_feed_blocks_i      (compute_blocks),
       .cmd_feed_depthwise_i   (compute_depthwise),
-      .cmd_feed_group_odd_i   (cmd_seq_compute_i.group_odd),
+      .cmd_feed_unit_i        (compute_unit),
+      .cmd_feed_group_odd_i   (compute_group_odd),
       .cmd_feed_pair_i        (compute_pair),
       .cmd_feed_kernel_h_i    (cmd_seq_compute_i.kernel_h),
       .cmd_feed_kernel_w_i    (cmd_seq_compute_i.kernel_w),

@@ -10,6 +10,7 @@ module kb_tile_seq_feed
     input  logic                cmd_feed_w_buffer_i,
     input  logic [         5:0] cmd_feed_blocks_i,
     input  logic                cmd_feed_depthwise_i,
+    input  logic                cmd_feed_unit_i,
     input  logic                cmd_feed_group_odd_i,
     input  logic                cmd_feed_pair_i,
     input  logic [         2:0] cmd_feed_kernel_h_i,
@@ -51,6 +52,7 @@ module kb_tile_seq_feed
     logic               w_buffer;
     logic [BlocksW-1:0] blocks;
     logic               depthwise;
+    logic               unit;
     logic               group_odd;
     logic               pair;
     logic [TapW-1:0]    last_tap;
@@ -58,7 +60,8 @@ module kb_tile_seq_feed
 
   typedef struct packed {
     logic [RowW-1:0] row;
-    logic            depthwise;
+    logic            diagonal;
+    logic            unit;
     logic            upper;
     logic            half;
   } feed_write_t;
@@ -98,6 +101,7 @@ module kb_tile_seq_feed
   assign queue_in.w_buffer  = cmd_feed_w_buffer_i;
   assign queue_in.blocks    = cmd_feed_blocks_i;
   assign queue_in.depthwise = cmd_feed_depthwise_i;
+  assign queue_in.unit      = cmd_feed_unit_i;
   assign queue_in.group_odd = cmd_feed_group_odd_i;
   assign queue_in.pair      = cmd_feed_pair_i;
   assign queue_in.last_tap  = TapW'(cmd_feed_kernel_h_i * cmd_feed_kernel_w_i) - 1'b1;
@@ -219,14 +223,16 @@ module kb_tile_seq_feed
     end
   end
 
-  assign seq_wspad_rd_valid_o = rd_issue;
+  // unit blocks are formed here and read nothing
+  assign seq_wspad_rd_valid_o = rd_issue && !queue_head.unit;
   assign seq_wspad_rd_buffer_o = queue_head.w_buffer;
   assign seq_wspad_rd_addr_o   = queue_head.depthwise ?
       WgtAddrW'(dw_unit[BlocksW-1:1]) : {rd_block_addr, rd_row_q};
 
   // shadow writes, straight from the bank output
   assign wr_d.row = rd_row_q;
-  assign wr_d.depthwise = queue_head.depthwise;
+  assign wr_d.diagonal = queue_head.depthwise || queue_head.unit;
+  assign wr_d.unit = queue_head.unit;
   assign wr_d.upper = dw_unit[0];
   assign wr_d.half = queue_head.group_odd ^ dw_second_q;
 
@@ -249,8 +255,15 @@ module kb_tile_seq_feed
   end
 
   // diagonal row: weight of channel r in column r of its accumulator half, zeros elsewhere
-  assign wr_vector = wr_q.upper ? wspad_seq_rd_data_i[WgtWordW-1:HalfW] :
-      wspad_seq_rd_data_i[HalfW-1:0];
+  always_comb begin
+    if (wr_q.unit) begin
+      wr_vector = {ChanPerGroup{ByteW'(1)}};
+    end else if (wr_q.upper) begin
+      wr_vector = wspad_seq_rd_data_i[WgtWordW-1:HalfW];
+    end else begin
+      wr_vector = wspad_seq_rd_data_i[HalfW-1:0];
+    end
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < ArrayCols; c++) begin
@@ -264,16 +277,16 @@ module kb_tile_seq_feed
 
   assign seq_mac_shadow_we_o   = wr_valid_q;
   assign seq_mac_shadow_row_o  = wr_q.row;
-  assign seq_mac_shadow_data_o = wr_q.depthwise ? wr_diagonal : wspad_seq_rd_data_i;
+  assign seq_mac_shadow_data_o = wr_q.diagonal ? wr_diagonal : wspad_seq_rd_data_i;
 
-  // W buffer release after its last read
+  // W buffer release after its last read, none for a unit block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= 1'b0;
     end else if (cmd_all_clear_i) begin
       free_q <= 1'b0;
     end else begin
-      free_q <= queue_pop;
+      free_q <= queue_pop && !queue_head.unit;
     end
   end
 

@@ -8,6 +8,7 @@ module kb_tile_seq_walk
     input  logic            cmd_walk_valid_i,
     input  kb_compute_t     cmd_walk_i,
     output logic            walk_cmd_ready_o,
+    output logic            walk_busy_o,
     output logic            seq_agen_step_valid_o,
     output kb_step_t        seq_agen_step_o,
     output kb_deform_step_t seq_agen_deform_o,
@@ -144,6 +145,7 @@ module kb_tile_seq_walk
 
   // next compute
   assign walk_cmd_ready_o = !next_valid_q;
+  assign walk_busy_o = next_valid_q || walk_valid_q;
   assign next_accept = cmd_walk_valid_i && !next_valid_q;
 
   always_comb begin
@@ -378,6 +380,8 @@ module kb_tile_seq_walk
     seq_agen_step_o.tag.replay = walk_q.replay;
     seq_agen_step_o.tag.replay_write = pair_live;
     seq_agen_step_o.tag.acc_map_low = walk_cmd_q.int4_deform;
+    seq_agen_step_o.tag.attn = 1'b0;
+    seq_agen_step_o.tag.point_last = 1'b0;
     seq_agen_step_o.pos_y = walk_q.pos_y;
     seq_agen_step_o.pos_x = walk_q.pos_x;
     seq_agen_step_o.group = step_group;
@@ -407,10 +411,20 @@ module kb_tile_seq_walk
     seq_agen_deform_o.in_group_stride = walk_cmd_q.line_group_stride;
   end
 
-  // the feeder takes the weight fields
+  // the feeder takes the weight fields, and attention computes go elsewhere
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{cmd_walk_i.w_buffer, cmd_walk_i.group_odd};
+  assign unused_inputs = ^{
+    cmd_walk_i.w_buffer,
+    cmd_walk_i.group_odd,
+    cmd_walk_i.level_entry,
+    cmd_walk_i.level,
+    cmd_walk_i.levels_last,
+    cmd_walk_i.points_last,
+    cmd_walk_i.o_half,
+    cmd_walk_i.a_unused,
+    cmd_walk_i.ref_word
+  };
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -53,6 +53,13 @@ module tb_kb_tile_seq;
   kb_step_t step;
   kb_deform_step_t step_deform;
   logic step_ready;
+  kb_attn_step_t step_attn;
+  logic ref_req_valid;
+  kb_ref_request_t ref_req;
+  logic ref_req_ready;
+  logic ref_valid;
+  kb_ref_point_t ref_point;
+  logic ref_ready;
   logic rd_valid;
   logic rd_buffer;
   logic [WgtAddrW-1:0] rd_addr;
@@ -111,7 +118,14 @@ module tb_kb_tile_seq;
       .seq_agen_step_valid_o  (step_valid),
       .seq_agen_step_o        (step),
       .seq_agen_deform_o      (step_deform),
+      .seq_agen_attn_o        (step_attn),
       .seq_agen_step_ready_i  (step_ready),
+      .seq_agen_ref_req_valid_o(ref_req_valid),
+      .seq_agen_ref_req_o      (ref_req),
+      .seq_agen_ref_req_ready_i(ref_req_ready),
+      .agen_seq_ref_valid_i    (ref_valid),
+      .agen_seq_ref_i          (ref_point),
+      .agen_seq_ref_ready_o    (ref_ready),
       .seq_wspad_rd_valid_o   (rd_valid),
       .seq_wspad_rd_buffer_o  (rd_buffer),
       .seq_wspad_rd_addr_o    (rd_addr),
@@ -537,6 +551,9 @@ module tb_kb_tile_seq;
     clear = 1'b0;
     cmd = '0;
     rd_data = '0;
+    ref_req_ready = 1'b1;
+    ref_valid = 1'b0;
+    ref_point = '0;
     accepted = 0;
     one_pixel_jobs = 0;
     odd_group_jobs = 0;
