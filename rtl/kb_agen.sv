@@ -8,7 +8,14 @@ module kb_agen
     input  logic            seq_agen_step_valid_i,
     input  kb_step_t        seq_agen_step_i,
     input  kb_deform_step_t seq_agen_deform_i,
+    input  kb_attn_step_t   seq_agen_attn_i,
     output logic            seq_agen_step_ready_o,
+    input  logic            seq_agen_ref_req_valid_i,
+    input  kb_ref_request_t seq_agen_ref_req_i,
+    output logic            seq_agen_ref_req_ready_o,
+    output logic            agen_seq_ref_valid_o,
+    output kb_ref_point_t   agen_seq_ref_o,
+    input  logic            agen_seq_ref_ready_i,
     output logic            agen_gather_sample_valid_o,
     output kb_sample_t      agen_gather_sample_o,
     output kb_gather_line_t agen_gather_line_o,
@@ -17,7 +24,8 @@ module kb_agen
     input  kb_dma_wr_t      dma_spad_wr_i,
     input  logic            vpu_agen_ofs_wr_valid_i,
     input  kb_ofs_wr_t      vpu_agen_ofs_wr_i,
-    output logic            agen_cmd_o_free_o
+    output logic            agen_cmd_o_free_o,
+    output logic            agen_cmd_o_free_half_o
 );
 
   typedef struct packed {
@@ -164,7 +172,14 @@ module kb_agen
       .seq_agen_step_valid_i     (deform_valid),
       .seq_agen_step_i           (seq_agen_step_i),
       .seq_agen_deform_i         (seq_agen_deform_i),
+      .seq_agen_attn_i           (seq_agen_attn_i),
       .seq_agen_step_ready_o     (deform_ready),
+      .seq_agen_ref_req_valid_i  (seq_agen_ref_req_valid_i),
+      .seq_agen_ref_req_i        (seq_agen_ref_req_i),
+      .seq_agen_ref_req_ready_o  (seq_agen_ref_req_ready_o),
+      .agen_seq_ref_valid_o      (agen_seq_ref_valid_o),
+      .agen_seq_ref_o            (agen_seq_ref_o),
+      .agen_seq_ref_ready_i      (agen_seq_ref_ready_i),
       .agen_gather_sample_valid_o(deform_sample_valid),
       .agen_gather_sample_o      (deform_sample),
       .agen_gather_line_o        (deform_line),
@@ -174,6 +189,7 @@ module kb_agen
       .vpu_agen_ofs_wr_valid_i   (vpu_agen_ofs_wr_valid_i),
       .vpu_agen_ofs_wr_i         (vpu_agen_ofs_wr_i),
       .agen_cmd_o_free_o         (agen_cmd_o_free_o),
+      .agen_cmd_o_free_half_o    (agen_cmd_o_free_half_o),
       .deform_busy_o             (deform_busy)
   );
 

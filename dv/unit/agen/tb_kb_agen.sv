@@ -28,6 +28,14 @@ module tb_kb_agen;
   logic                  vpu_valid;
   kb_ofs_wr_t            vpu_write;
   logic                  o_free;
+  logic                  o_free_half;
+  kb_attn_step_t         attn;
+  logic                  ref_req_valid;
+  kb_ref_request_t       ref_req;
+  logic                  ref_req_ready;
+  logic                  ref_valid;
+  kb_ref_point_t         ref_point;
+  logic                  ref_ready;
 
   logic            [7:0] record_byte   [Records] [RecordBytes];
   expect_t               expected      [      $];
@@ -51,7 +59,14 @@ module tb_kb_agen;
       .seq_agen_step_valid_i     (step_valid),
       .seq_agen_step_i           (step),
       .seq_agen_deform_i         (deform),
+      .seq_agen_attn_i           (attn),
       .seq_agen_step_ready_o     (step_ready),
+      .seq_agen_ref_req_valid_i  (ref_req_valid),
+      .seq_agen_ref_req_i        (ref_req),
+      .seq_agen_ref_req_ready_o  (ref_req_ready),
+      .agen_seq_ref_valid_o      (ref_valid),
+      .agen_seq_ref_o            (ref_point),
+      .agen_seq_ref_ready_i      (ref_ready),
       .agen_gather_sample_valid_o(out_valid),
       .agen_gather_sample_o      (out_sample),
       .agen_gather_line_o        (out_line),
@@ -60,7 +75,8 @@ module tb_kb_agen;
       .dma_spad_wr_i             (dma_write),
       .vpu_agen_ofs_wr_valid_i   (vpu_valid),
       .vpu_agen_ofs_wr_i         (vpu_write),
-      .agen_cmd_o_free_o         (o_free)
+      .agen_cmd_o_free_o         (o_free),
+      .agen_cmd_o_free_half_o    (o_free_half)
   );
 
   initial begin
@@ -497,6 +513,10 @@ module tb_kb_agen;
     step_valid = 1'b0;
     step = '0;
     deform = '0;
+    attn = '0;
+    ref_req_valid = 1'b0;
+    ref_req = '0;
+    ref_ready = 1'b0;
     dma_valid = 1'b0;
     dma_write = '0;
     vpu_valid = 1'b0;

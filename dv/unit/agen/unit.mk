@@ -1,4 +1,5 @@
-AGEN_TB_SOURCES := rtl/kb_pkg.sv rtl/kb_gather_pkg.sv rtl/kb_agen_deform.sv rtl/kb_agen.sv \
+AGEN_TB_SOURCES := rtl/kb_pkg.sv rtl/kb_gather_pkg.sv rtl/kb_agen_ref.sv rtl/kb_agen_deform.sv \
+  rtl/kb_agen.sv \
   rtl/chk/kb_agen_deform_chk.sv rtl/chk/kb_agen_deform_bind.sv \
   rtl/chk/kb_agen_chk.sv rtl/chk/kb_agen_bind.sv \
   dv/unit/agen/tb_kb_agen.sv
