@@ -24,7 +24,9 @@ rtl/kb_act_spad.sv
 rtl/kb_wgt_spad.sv
 rtl/kb_tile_seq_walk.sv
 rtl/kb_tile_seq_feed.sv
+rtl/kb_tile_seq_attn.sv
 rtl/kb_tile_seq.sv
+rtl/kb_agen_ref.sv
 rtl/kb_agen_deform.sv
 rtl/kb_agen.sv
 rtl/kb_acc_hazard.sv

@@ -107,10 +107,18 @@ module kb_top
   logic                                                           vpu_cmd_p_free_buffer;
   logic                                                           vpu_cmd_o_ready;
   logic                                                           agen_cmd_o_free;
+  logic                                                           agen_cmd_o_free_half;
   // offsets and performance events
   logic                                                           vpu_agen_ofs_wr_valid;
   kb_ofs_wr_t                                                     vpu_agen_ofs_wr;
   kb_gather_pkg::kb_deform_step_t                                 seq_agen_deform;
+  kb_attn_step_t                                                  seq_agen_attn;
+  logic                                                           seq_agen_ref_req_valid;
+  kb_ref_request_t                                                seq_agen_ref_req;
+  logic                                                           seq_agen_ref_req_ready;
+  logic                                                           agen_seq_ref_valid;
+  kb_ref_point_t                                                  agen_seq_ref;
+  logic                                                           agen_seq_ref_ready;
   kb_gather_pkg::kb_gather_line_t                                 agen_gather_line;
   kb_stall_t                                                      gather_host_stall;
   logic                           [            4:0]               dma_host_reads;
@@ -219,6 +227,7 @@ module kb_top
     unit_cmd_events.p_free_buffer  = vpu_cmd_p_free_buffer;
     unit_cmd_events.o_ready        = vpu_cmd_o_ready;
     unit_cmd_events.o_free         = agen_cmd_o_free;
+    unit_cmd_events.o_free_half    = agen_cmd_o_free_half;
     unit_cmd_events.store_done     = dma_cmd_store_done;
   end
 
@@ -351,28 +360,35 @@ module kb_top
   );
 
   kb_tile_seq u_tile_seq (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_n),
-      .cmd_all_clear_i        (cmd_all_clear),
-      .cmd_seq_compute_valid_i(cmd_seq_compute_valid),
-      .cmd_seq_compute_i      (cmd_seq_compute),
-      .cmd_seq_compute_ready_o(cmd_seq_compute_ready),
-      .seq_agen_step_valid_o  (seq_agen_step_valid),
-      .seq_agen_step_o        (seq_agen_step),
-      .seq_agen_deform_o      (seq_agen_deform),
-      .seq_agen_step_ready_i  (seq_agen_step_ready),
-      .seq_wspad_rd_valid_o   (seq_wspad_rd_valid),
-      .seq_wspad_rd_buffer_o  (seq_wspad_rd_buffer),
-      .seq_wspad_rd_addr_o    (seq_wspad_rd_addr),
-      .wspad_seq_rd_data_i    (wspad_seq_rd_data),
-      .seq_mac_shadow_we_o    (seq_mac_shadow_we),
-      .seq_mac_shadow_row_o   (seq_mac_shadow_row),
-      .seq_mac_shadow_data_o  (seq_mac_shadow_data),
-      .mac_seq_swap_i         (mac_seq_swap),
-      .seq_gather_wgt_ready_o (seq_gather_wgt_ready),
-      .gather_seq_pass_pop_i  (gather_seq_pass_pop),
-      .seq_cmd_w_free_o       (seq_cmd_w_free),
-      .seq_cmd_w_free_buffer_o(seq_cmd_w_free_buffer)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .cmd_all_clear_i         (cmd_all_clear),
+      .cmd_seq_compute_valid_i (cmd_seq_compute_valid),
+      .cmd_seq_compute_i       (cmd_seq_compute),
+      .cmd_seq_compute_ready_o (cmd_seq_compute_ready),
+      .seq_agen_step_valid_o   (seq_agen_step_valid),
+      .seq_agen_step_o         (seq_agen_step),
+      .seq_agen_deform_o       (seq_agen_deform),
+      .seq_agen_attn_o         (seq_agen_attn),
+      .seq_agen_step_ready_i   (seq_agen_step_ready),
+      .seq_agen_ref_req_valid_o(seq_agen_ref_req_valid),
+      .seq_agen_ref_req_o      (seq_agen_ref_req),
+      .seq_agen_ref_req_ready_i(seq_agen_ref_req_ready),
+      .agen_seq_ref_valid_i    (agen_seq_ref_valid),
+      .agen_seq_ref_i          (agen_seq_ref),
+      .agen_seq_ref_ready_o    (agen_seq_ref_ready),
+      .seq_wspad_rd_valid_o    (seq_wspad_rd_valid),
+      .seq_wspad_rd_buffer_o   (seq_wspad_rd_buffer),
+      .seq_wspad_rd_addr_o     (seq_wspad_rd_addr),
+      .wspad_seq_rd_data_i     (wspad_seq_rd_data),
+      .seq_mac_shadow_we_o     (seq_mac_shadow_we),
+      .seq_mac_shadow_row_o    (seq_mac_shadow_row),
+      .seq_mac_shadow_data_o   (seq_mac_shadow_data),
+      .mac_seq_swap_i          (mac_seq_swap),
+      .seq_gather_wgt_ready_o  (seq_gather_wgt_ready),
+      .gather_seq_pass_pop_i   (gather_seq_pass_pop),
+      .seq_cmd_w_free_o        (seq_cmd_w_free),
+      .seq_cmd_w_free_buffer_o (seq_cmd_w_free_buffer)
   );
 
   kb_agen u_agen (
@@ -382,7 +398,14 @@ module kb_top
       .seq_agen_step_valid_i     (seq_agen_step_valid),
       .seq_agen_step_i           (seq_agen_step),
       .seq_agen_deform_i         (seq_agen_deform),
+      .seq_agen_attn_i           (seq_agen_attn),
       .seq_agen_step_ready_o     (seq_agen_step_ready),
+      .seq_agen_ref_req_valid_i  (seq_agen_ref_req_valid),
+      .seq_agen_ref_req_i        (seq_agen_ref_req),
+      .seq_agen_ref_req_ready_o  (seq_agen_ref_req_ready),
+      .agen_seq_ref_valid_o      (agen_seq_ref_valid),
+      .agen_seq_ref_o            (agen_seq_ref),
+      .agen_seq_ref_ready_i      (agen_seq_ref_ready),
       .agen_gather_sample_valid_o(agen_gather_sample_valid),
       .agen_gather_sample_o      (agen_gather_sample),
       .agen_gather_line_o        (agen_gather_line),
@@ -391,7 +414,8 @@ module kb_top
       .dma_spad_wr_i             (dma_spad_wr),
       .vpu_agen_ofs_wr_valid_i   (vpu_agen_ofs_wr_valid),
       .vpu_agen_ofs_wr_i         (vpu_agen_ofs_wr),
-      .agen_cmd_o_free_o         (agen_cmd_o_free)
+      .agen_cmd_o_free_o         (agen_cmd_o_free),
+      .agen_cmd_o_free_half_o    (agen_cmd_o_free_half)
   );
 
   kb_gather u_gather (
