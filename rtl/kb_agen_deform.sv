@@ -33,8 +33,6 @@ module kb_agen_deform
   localparam int unsigned TapSlotW = 32;
   localparam int unsigned MaskByte = 4;
   localparam int unsigned FracPosW = AttnPosW + 1;
-  localparam int unsigned PointSlotW = 64;
-  localparam int unsigned WeightByte = 4;
   localparam int unsigned WindowW = CoordW + 1;
   localparam int unsigned Lanes = OfsWordW / 32;
   localparam int unsigned LaneW = OfsWordW / Lanes;
@@ -48,7 +46,7 @@ module kb_agen_deform
     logic                       plain;
     logic                       offsets_odd;
     logic                       mask_odd;
-    logic                       point_odd;
+    logic [1:0]                 offset_slot;
     logic signed [FracPosW-1:0] pos_y;
     logic signed [FracPosW-1:0] pos_x;
     logic [GroupW-1:0]          group;
@@ -200,6 +198,7 @@ module kb_agen_deform
 
   // Taps 0 to 3 read words 0 and 3, taps 4 to 7 words 1 and 2, tap 8 word 2. An attention
   // point reads its half's word with the even point of the pair and reuses it for the odd one.
+  // Its dy and dx sit where tap 0 or 2 has them and its weight where tap 0 or 8 has its mask.
   assign read_upper  = (seq_agen_step_i.tap >= TapW'(4));
   assign record_addr = seq_agen_attn_i.record[HalfAddrW:1];
 
@@ -302,19 +301,20 @@ module kb_agen_deform
       read_d1.plain = 1'b0;
       read_d1.offsets_odd = seq_agen_attn_i.o_half;
       read_d1.mask_odd = seq_agen_attn_i.o_half;
-      read_d1.point_odd = seq_agen_attn_i.record[0];
+      read_d1.offset_slot = {seq_agen_attn_i.record[0], 1'b0};
       read_d1.pos_y = FracPosW'(seq_agen_attn_i.base_y);
       read_d1.pos_x = FracPosW'(seq_agen_attn_i.base_x);
     end else begin
       read_d1.plain = !step_reads;
       read_d1.offsets_odd = read_upper && (seq_agen_step_i.tap != LastTap);
       read_d1.mask_odd = !read_upper;
-      read_d1.point_odd = 1'b0;
+      read_d1.offset_slot = seq_agen_step_i.tap[1:0];
       read_d1.pos_y = FracPosW'($signed({seq_agen_step_i.pos_y, {FracW{1'b0}}}));
       read_d1.pos_x = FracPosW'($signed({seq_agen_step_i.pos_x, {FracW{1'b0}}}));
     end
     read_d1.group = seq_agen_step_i.group;
-    read_d1.tap = seq_agen_step_i.tap;
+    read_d1.tap = seq_agen_step_i.tag.attn ? TapW'({seq_agen_attn_i.record[0], 3'b000})
+        : seq_agen_step_i.tap;
     read_d1.mask_en = seq_agen_step_i.mask_en;
     read_d1.window_y = seq_agen_step_i.window_y;
     read_d1.window_x = seq_agen_step_i.window_x;
@@ -376,12 +376,9 @@ module kb_agen_deform
     if (read_q1.plain) begin
       offset_y = '0;
       offset_x = '0;
-    end else if (read_q1.tag.attn) begin
-      offset_y = offsets_word[PointSlotW*read_q1.point_odd+:OffsetW];
-      offset_x = offsets_word[PointSlotW*read_q1.point_odd+OffsetW+:OffsetW];
     end else begin
-      offset_y = offsets_word[TapSlotW*read_q1.tap[1:0]+:OffsetW];
-      offset_x = offsets_word[TapSlotW*read_q1.tap[1:0]+OffsetW+:OffsetW];
+      offset_y = offsets_word[TapSlotW*read_q1.offset_slot+:OffsetW];
+      offset_x = offsets_word[TapSlotW*read_q1.offset_slot+OffsetW+:OffsetW];
     end
   end
 
@@ -395,13 +392,9 @@ module kb_agen_deform
     position_d2.frac_y = frac_pos_y[FracW-1:0];
     position_d2.frac_x = frac_pos_x[FracW-1:0];
     position_d2.mask = '0;
-    if (read_q1.tag.attn) begin
-      position_d2.mask = offsets_word[PointSlotW*read_q1.point_odd+MaskW*WeightByte+:MaskW];
-    end else begin
-      for (int t = 0; t <= int'(LastTap); t++) begin
-        if ((read_q1.tap == TapW'(t)) && !read_q1.plain) begin
-          position_d2.mask = mask_word[MaskW*(MaskByte+t)+:MaskW];
-        end
+    for (int t = 0; t <= int'(LastTap); t++) begin
+      if ((read_q1.tap == TapW'(t)) && !read_q1.plain) begin
+        position_d2.mask = mask_word[MaskW*(MaskByte+t)+:MaskW];
       end
     end
   end

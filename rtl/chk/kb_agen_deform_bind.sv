@@ -18,5 +18,17 @@ bind kb_agen_deform kb_agen_deform_chk u_kb_agen_deform_chk (
     .odd_write                 (odd_write),
     .ofs_write_addr            (ofs_write_addr),
     .agen_cmd_o_free_o         (agen_cmd_o_free_o),
-    .o_done_accept             (accept && seq_agen_deform_i.o_done)
+    .agen_cmd_o_free_half_o    (agen_cmd_o_free_half_o),
+    .o_done_accept             (accept && seq_agen_deform_i.o_done),
+    .record_write              (record_write),
+    .even_read                 (even_read),
+    .odd_read                  (odd_read),
+    .ref_even                  (ref_even),
+    .ref_odd                   (ref_odd),
+    .ref_grant                 (ref_grant),
+    .ref_request_fire          (seq_agen_ref_req_valid_i && seq_agen_ref_req_ready_o),
+    .ref_request_half          (seq_agen_ref_req_i.o_half),
+    .attn_step_valid           (seq_agen_step_valid_i && seq_agen_step_i.tag.attn),
+    .attn_window_h             (seq_agen_deform_i.window_h),
+    .attn_window_w             (seq_agen_deform_i.window_w)
 );

@@ -3,34 +3,68 @@ module kb_agen_deform_chk
   import kb_gather_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           cmd_all_clear_i,
-    input logic                           seq_agen_step_valid_i,
-    input logic                           seq_agen_step_ready_o,
-    input logic                           agen_gather_sample_valid_o,
-    input kb_sample_t                     agen_gather_sample_o,
-    input kb_gather_line_t                agen_gather_line_o,
-    input logic                           agen_gather_sample_ready_i,
-    input logic                           dma_spad_wr_valid_i,
-    input kb_dma_wr_t                     dma_spad_wr_i,
-    input logic                           vpu_agen_ofs_wr_valid_i,
-    input logic                           accept,
-    input logic                           read_fire,
-    input logic                           ofs_write,
-    input logic                           even_write,
-    input logic                           odd_write,
-    input logic            [OfsAddrW-1:0] ofs_write_addr,
-    input logic                           agen_cmd_o_free_o,
-    input logic                           o_done_accept
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             cmd_all_clear_i,
+    input logic                             seq_agen_step_valid_i,
+    input logic                             seq_agen_step_ready_o,
+    input logic                             agen_gather_sample_valid_o,
+    input kb_sample_t                       agen_gather_sample_o,
+    input kb_gather_line_t                  agen_gather_line_o,
+    input logic                             agen_gather_sample_ready_i,
+    input logic                             dma_spad_wr_valid_i,
+    input kb_dma_wr_t                       dma_spad_wr_i,
+    input logic                             vpu_agen_ofs_wr_valid_i,
+    input logic                             accept,
+    input logic                             read_fire,
+    input logic                             ofs_write,
+    input logic                             even_write,
+    input logic                             odd_write,
+    input logic            [  OfsAddrW-1:0] ofs_write_addr,
+    input logic                             agen_cmd_o_free_o,
+    input logic                             agen_cmd_o_free_half_o,
+    input logic                             o_done_accept,
+    input logic                             record_write,
+    input logic                             even_read,
+    input logic                             odd_read,
+    input logic                             ref_even,
+    input logic                             ref_odd,
+    input logic                             ref_grant,
+    input logic                             ref_request_fire,
+    input logic                             ref_request_half,
+    input logic                             attn_step_valid,
+    input logic            [HalfWidthW-1:0] attn_window_h,
+    input logic            [HalfWidthW-1:0] attn_window_w
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Corners = 4;
 
-  logic dma_write;
+  logic       dma_write;
+  logic       even_use;
+  logic       odd_use;
+  logic [1:0] half_busy_q;
 
   assign dma_write = dma_spad_wr_valid_i && (dma_spad_wr_i.dst == DstOfs);
+  assign even_use  = (read_fire && even_read) || (ref_even && ref_grant);
+  assign odd_use   = (read_fire && odd_read) || (ref_odd && ref_grant);
+
+  // An attention half is in use from its reference request to its release.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_busy_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      half_busy_q <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (ref_request_fire && (ref_request_half == 1'(h))) begin
+          half_busy_q[h] <= 1'b1;
+        end else if (agen_cmd_o_free_o && (agen_cmd_o_free_half_o == 1'(h))) begin
+          half_busy_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -41,15 +75,34 @@ module kb_agen_deform_chk
   a_one_writer :
   assert property (!(dma_write && vpu_agen_ofs_wr_valid_i));
 
-  a_read_or_write :
-  assert property (!(read_fire && ofs_write));
+  a_even_read_or_write :
+  assert property (!(even_use && even_write));
+
+  a_odd_read_or_write :
+  assert property (!(odd_use && odd_write));
+
+  a_one_reader :
+  assert property (!(read_fire && even_read && ref_even && ref_grant)
+                   && !(read_fire && odd_read && ref_odd && ref_grant));
 
   a_word_by_parity :
-  assert property (ofs_write |-> (even_write == !ofs_write_addr[0])
+  assert property (ofs_write && !record_write |-> (even_write == !ofs_write_addr[0])
                    && (odd_write == (ofs_write_addr[0] || (ofs_write_addr[1:0] == 2'd2))));
 
   a_mask_word_copied :
-  assert property (ofs_write && (ofs_write_addr[1:0] == 2'd2) |-> even_write && odd_write);
+  assert property (ofs_write && !record_write && (ofs_write_addr[1:0] == 2'd2)
+                   |-> even_write && odd_write);
+
+  // an attention half is one memory, and the DMA never writes a half in use
+  a_record_one_memory :
+  assert property (record_write
+                   |-> (even_write == !dma_spad_wr_i.bank[0]) && (odd_write == dma_spad_wr_i.bank[0]));
+
+  a_record_half_free :
+  assert property (record_write |-> !half_busy_q[dma_spad_wr_i.bank[0]]);
+
+  a_request_half_free :
+  assert property (ref_request_fire |-> !half_busy_q[ref_request_half]);
 
   // O release, one pulse after the last reader's last step
   a_o_free_after_last_step :
@@ -79,8 +132,14 @@ module kb_agen_deform_chk
                    |-> (agen_gather_sample_o.corner_valid & ~agen_gather_line_o.in_image) == '0);
 
   a_pad_without_corners :
-  assert property (agen_gather_sample_valid_o
+  assert property (agen_gather_sample_valid_o && !agen_gather_sample_o.tag.attn
                    |-> agen_gather_sample_o.pad == (agen_gather_sample_o.corner_valid == '0));
+
+  // every attention point is blended, scaled by its weight
+  a_attn_blended :
+  assert property (agen_gather_sample_valid_o && agen_gather_sample_o.tag.attn
+                   |-> !agen_gather_sample_o.pad && !agen_gather_sample_o.integer_pos
+                   && agen_gather_sample_o.mask_en);
 
   a_miss_reads_nothing :
   assert property (agen_gather_sample_valid_o && !agen_gather_sample_o.hit
@@ -120,6 +179,29 @@ module kb_agen_deform_chk
 
   assign live_sample = agen_gather_sample_valid_o && agen_gather_sample_ready_i
       && !agen_gather_sample_o.tag.replay;
+
+  logic live_attn;
+
+  assign live_attn = live_sample && agen_gather_sample_o.tag.attn;
+
+  c_attn_hit :
+  cover property (live_attn && agen_gather_sample_o.hit && (agen_gather_sample_o.corner_valid != '0));
+
+  c_attn_miss :
+  cover property (live_attn && !agen_gather_sample_o.hit);
+
+  c_attn_empty_window :
+  cover property (attn_step_valid && ((attn_window_h == '0) || (attn_window_w == '0)));
+
+  c_attn_integer_position :
+  cover property (live_attn && (agen_gather_line_o.in_image != '0)
+                  && (agen_gather_sample_o.frac_y == '0) && (agen_gather_sample_o.frac_x == '0));
+
+  c_attn_outside :
+  cover property (live_attn && (agen_gather_line_o.in_image == '0));
+
+  c_attn_write_other_half :
+  cover property (record_write && (even_use || odd_use));
 
   c_sample_window_hit :
   cover property (live_sample && agen_gather_sample_o.hit && !agen_gather_sample_o.pad);

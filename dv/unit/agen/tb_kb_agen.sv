@@ -38,6 +38,44 @@ module tb_kb_agen;
   logic                  ref_ready;
 
   logic            [7:0] record_byte   [Records] [RecordBytes];
+
+  // attention: the two halves of the offset buffer, reference points expected on the stream,
+  // record writes waiting for the port and requests waiting to be taken
+  typedef struct {
+    int width;
+    int height;
+    int window_x;
+    int window_y;
+    int window_w;
+    int window_h;
+    int spad_base;
+    logic [LineAddrW-1:0] line_base;
+    logic [StrideW-1:0] row_stride;
+    logic [StrideW-1:0] group_stride;
+  } level_t;
+
+  typedef struct {
+    int addr;
+    bit half;
+    logic [OfsWordW-1:0] data;
+  } rec_write_t;
+
+  logic [OfsWordW-1:0]   half_word     [2] [OfsWords/2];
+  kb_ref_point_t         ref_expected  [$];
+  rec_write_t            rec_writes    [$];
+  kb_ref_request_t       ref_requests  [$];
+  bit                    rec_writing;
+  int                    ref_percent;
+  int                    ref_taken;
+  int                    o_free_half_errors;
+  bit                    o_free_half_expected[$];
+  int                    attn_integers;
+  int                    attn_outside;
+  int                    attn_empty;
+  int                    attn_step_stalls;
+  int                    ref_gaps;
+  int                    ref_left_in_request[$];
+  longint                ref_last_take;
   expect_t               expected      [      $];
   longint                cycle;
   longint                last_progress;
@@ -241,6 +279,64 @@ module tb_kb_agen;
         end
       end
       out_ready <= ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // reference stream and record writes, driven on the falling edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      ref_ready = ($urandom_range(99) < ref_percent);
+      ref_req_valid = (ref_requests.size() != 0);
+      if (ref_requests.size() != 0) ref_req = ref_requests[0];
+      if (rec_writes.size() != 0 && ($urandom_range(2) != 0)) begin
+        rec_writing = 1'b1;
+        dma_valid = 1'b1;
+        dma_write = '0;
+        dma_write.dst = DstRec;
+        dma_write.bank = ActBankW'(rec_writes[0].half);
+        dma_write.addr = 11'(rec_writes[0].addr);
+        dma_write.data = {$urandom(), $urandom(), $urandom(), $urandom(), rec_writes[0].data};
+      end else if (rec_writing) begin
+        rec_writing = 1'b0;
+        dma_valid = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !clear) begin
+      if (rec_writing && dma_valid) begin
+        void'(rec_writes.pop_front());
+      end
+      if (ref_req_valid && ref_req_ready && ref_requests.size() != 0) begin
+        void'(ref_requests.pop_front());
+      end
+      if (step_valid && step.tag.attn && !step_ready) attn_step_stalls++;
+      // A reference point that follows another of its request a cycle later is on time.
+      if (ref_valid && ref_ready) begin
+        if (ref_left_in_request.size() != 0) begin
+          if (ref_left_in_request[0] < 0) begin
+            ref_left_in_request[0] = -ref_left_in_request[0];
+          end else if (cycle != ref_last_take + 1) begin
+            ref_gaps++;
+          end
+          ref_left_in_request[0]--;
+          if (ref_left_in_request[0] == 0) void'(ref_left_in_request.pop_front());
+        end
+        ref_last_take = cycle;
+        ref_taken++;
+        if (ref_expected.size() == 0) begin
+          fail("reference point without a request");
+        end else if (ref_point !== ref_expected[0]) begin
+          fail($sformatf("reference point %p, expected %p", ref_point, ref_expected[0]));
+          void'(ref_expected.pop_front());
+        end else begin
+          void'(ref_expected.pop_front());
+        end
+      end
+      if (o_free && o_free_half_expected.size() != 0) begin
+        if (o_free_half !== o_free_half_expected.pop_front()) o_free_half_errors++;
+      end
     end
   end
 
@@ -494,6 +590,302 @@ module tb_kb_agen;
     end
   endtask
 
+  // attention point, from the arithmetic of attention sampling: every point is blended with
+  // its weight, corners outside the level are zero and the window decides hit or miss
+  function automatic expect_t attn_reference(kb_step_t s, kb_deform_step_t d, kb_attn_step_t a,
+                                             int dy, int dx, int weight_a);
+    expect_t e;
+    int fine_y;
+    int fine_x;
+    int y0;
+    int x0;
+    int fy;
+    int fx;
+    int weight[4];
+    bit valid[4];
+    bit in_image[4];
+    bit hit;
+    fine_y = int'(a.base_y) + dy;
+    fine_x = int'(a.base_x) + dx;
+    y0 = floor64(fine_y);
+    x0 = floor64(fine_x);
+    fy = fine_y - 64 * y0;
+    fx = fine_x - 64 * x0;
+    weight[0] = (64 - fx) * (64 - fy);
+    weight[1] = fx * (64 - fy);
+    weight[2] = (64 - fx) * fy;
+    weight[3] = fx * fy;
+    hit = 1'b1;
+    e.sample = '0;
+    e.line = '0;
+    for (int c = 0; c < 4; c++) begin
+      int y = y0 + c / 2;
+      int x = x0 + c % 2;
+      int wy = y - int'(s.window_y);
+      int wx = x - int'(s.window_x);
+      in_image[c] = (y >= 0) && (y < int'(s.in_h)) && (x >= 0) && (x < int'(s.in_w));
+      valid[c] = in_image[c] && (weight[c] != 0);
+      if (valid[c] && !((wy >= 0) && (wy < int'(d.window_h)) && (wx >= 0)
+                        && (wx < int'(d.window_w)))) begin
+        hit = 1'b0;
+      end
+      e.sample.lane[c] = window_lane(wy, wx, 0, int'(s.half_width), 0);
+      e.sample.lane[c].addr = e.sample.lane[c].addr + ActAddrW'(a.spad_base);
+      e.sample.corner_valid[c] = valid[c];
+      e.line.in_image[c] = in_image[c];
+    end
+    for (int c = 0; c < 4; c++) begin
+      e.sample.lane[c].en = hit && valid[c];
+    end
+    e.sample.tag = s.tag;
+    e.sample.frac_y = FracW'(fy);
+    e.sample.frac_x = FracW'(fx);
+    e.sample.mask = 8'(weight_a);
+    e.sample.mask_en = 1'b1;
+    e.sample.hit = hit;
+    e.line.y0 = CoordW'(y0);
+    e.line.x0 = CoordW'(x0);
+    e.line.group = s.group;
+    e.line.in_base = d.in_base;
+    e.line.row_stride = d.in_row_stride;
+    e.line.group_stride = d.in_group_stride;
+    if (in_image[0] || in_image[1] || in_image[2] || in_image[3]) begin
+      if ((fx == 0) && (fy == 0)) attn_integers++;
+    end else begin
+      attn_outside++;
+    end
+    return e;
+  endfunction
+
+  function automatic level_t random_level(bit empty);
+    level_t v;
+    v.width = $urandom_range(60, 1);
+    v.height = $urandom_range(60, 1);
+    if (empty) begin
+      v.window_x = 0;
+      v.window_y = 0;
+      v.window_w = 0;
+      v.window_h = 0;
+    end else begin
+      v.window_x = $urandom_range(v.width - 1);
+      v.window_y = $urandom_range(v.height - 1);
+      v.window_w = $urandom_range(v.width - v.window_x, 1);
+      v.window_h = $urandom_range(v.height - v.window_y, 1);
+    end
+    v.spad_base = $urandom_range(700);
+    v.line_base = LineAddrW'({$urandom(), $urandom()});
+    v.row_stride = StrideW'($urandom());
+    v.group_stride = StrideW'($urandom());
+    return v;
+  endfunction
+
+  // One tile on one half: its records and reference points are written while the previous
+  // tile samples, then the tile's points are stepped query by query, level by level.
+  task automatic run_attention(string name, int tiles, int ready_p, int ref_p, int empty_p);
+    level_t levels[4];
+    int levels_n;
+    int points_n;
+    int queries;
+    int ref_word;
+    int refs[2][$];
+    int point_offset[$][3];
+    int tile_points[2][$][3];
+    int tile_queries[2];
+    int tile_levels[2];
+    int tile_ppl[2];
+    int tile_refword[2];
+    int total;
+    ready_percent = ready_p;
+    ref_percent = ref_p;
+    attn_integers = 0;
+    attn_outside = 0;
+    attn_empty = 0;
+    attn_step_stalls = 0;
+    ref_gaps = 0;
+    o_free_half_errors = 0;
+    total = 0;
+    for (int t = 0; t < tiles + 1; t++) begin
+      bit half;
+      half = t[0];
+      // the next tile's contents into the other half, once its previous reader is done
+      if (t < tiles) begin
+        levels_n = $urandom_range(4, 1);
+        points_n = $urandom_range(4, 1);
+        queries = $urandom_range(($urandom_range(3) == 0) ? 128 : 12, 1);
+        while ((queries * levels_n * points_n + 1) / 2 + (queries + 3) / 4 > OfsWords / 2) begin
+          queries = queries / 2;
+        end
+        ref_word = (queries * levels_n * points_n + 1) / 2;
+        tile_queries[half] = queries;
+        tile_levels[half] = levels_n;
+        tile_ppl[half] = points_n;
+        tile_refword[half] = ref_word;
+        tile_points[half].delete();
+        refs[half].delete();
+        for (int n = 0; n < queries * levels_n * points_n; n++) begin
+          int dy;
+          int dx;
+          case ($urandom_range(7))
+            0: begin
+              dy = 0;
+              dx = 0;
+            end
+            2: begin
+              dy = 64 * ($urandom_range(6) - 3);
+              dx = 64 * ($urandom_range(6) - 3);
+            end
+            1: begin
+              dy = ($urandom_range(1) == 1) ? 32767 : -32768;
+              dx = $urandom_range(65535) - 32768;
+            end
+            default: begin
+              dy = $urandom_range(512) - 256;
+              dx = $urandom_range(512) - 256;
+            end
+          endcase
+          tile_points[half].push_back('{dy, dx, $urandom_range(255)});
+        end
+        // Reference points of one half, at a pixel centre of every odd level size.
+        for (int q = 0; q < queries; q++) begin
+          refs[half].push_back(($urandom_range(3) == 0) ? 32'h8000_8000 : $urandom());
+        end
+        // words in the half: records from word 0, reference points from ref_word
+        for (int w = 0; w < ref_word; w++) begin
+          logic [OfsWordW-1:0] data;
+          data = {$urandom(), $urandom(), $urandom(), $urandom()};
+          for (int k = 0; k < 2; k++) begin
+            if (2 * w + k < queries * levels_n * points_n) begin
+              data[64*k+:16] = 16'(tile_points[half][2*w+k][0]);
+              data[64*k+16+:16] = 16'(tile_points[half][2*w+k][1]);
+              data[64*k+32+:8] = 8'(tile_points[half][2*w+k][2]);
+            end
+          end
+          half_word[half][w] = data;
+        end
+        for (int w = 0; w < (queries + 3) / 4; w++) begin
+          logic [OfsWordW-1:0] data;
+          data = {$urandom(), $urandom(), $urandom(), $urandom()};
+          for (int k = 0; k < 4 && 4 * w + k < queries; k++) begin
+            data[32*k+:32] = 32'(refs[half][4*w+k]);
+          end
+          half_word[half][ref_word+w] = data;
+        end
+        // The half's previous tile must have taken its reference points and freed it, and the
+        // tile sampled next must be complete in its own half.
+        while (ref_expected.size() > 0 || rec_writes.size() > 0) @(posedge clk);
+        repeat (2) @(posedge clk);
+        for (int w = 0; w < ref_word + (queries + 3) / 4; w++) begin
+          rec_writes.push_back('{addr: w, half: half, data: half_word[half][w]});
+        end
+        if (t == 0) begin
+          while (rec_writes.size() > 0) @(posedge clk);
+          continue;
+        end
+      end
+      // the tile before it samples now, from the other half
+      begin
+        bit h;
+        int n;
+        h = !half;
+        while (rec_writes.size() > 0 && t == tiles) @(posedge clk);
+        for (int l = 0; l < tile_levels[h]; l++) begin
+          levels[l] = random_level($urandom_range(99) < empty_p);
+          attn_empty += int'(levels[l].window_w == 0);
+        end
+        ref_requests.push_back('{o_half: h, word: OfsHalfAddrW'(tile_refword[h]),
+                                 queries: 8'(tile_queries[h])});
+        for (int q = 0; q < tile_queries[h]; q++) begin
+          ref_expected.push_back(kb_ref_point_t'(refs[h][q]));
+        end
+        ref_left_in_request.push_back(-tile_queries[h]);
+        n = 0;
+        for (int q = 0; q < tile_queries[h]; q++) begin
+          for (int l = 0; l < tile_levels[h]; l++) begin
+            int rx;
+            int ry;
+            rx = refs[h][q] & 'hffff;
+            ry = (refs[h][q] >> 16) & 'hffff;
+            for (int p = 0; p < tile_ppl[h]; p++) begin
+              kb_step_t s;
+              kb_deform_step_t d;
+              kb_attn_step_t a;
+              bit last;
+              last = (q == tile_queries[h] - 1) && (l == tile_levels[h] - 1)
+                  && (p == tile_ppl[h] - 1);
+              s = '0;
+              d = '0;
+              a = '0;
+              s.tag.pixel = PixelW'(q);
+              s.tag.attn = 1'b1;
+              s.tag.point_last = (l == tile_levels[h] - 1) && (p == tile_ppl[h] - 1);
+              s.tag.pass_start = s.tag.point_last && (q == 0);
+              s.tag.first_pass = s.tag.point_last;
+              s.tag.instr_last = last;
+              s.tag.a_buffer = 1'(t);
+              s.tag.acc_map_low = (tile_levels[h] * tile_ppl[h] > 1);
+              s.deform = 1'b1;
+              s.mask_en = 1'b1;
+              s.group = GroupW'($urandom_range(15));
+              s.window_y = PosW'(levels[l].window_y);
+              s.window_x = PosW'(levels[l].window_x);
+              s.in_h = DimW'(levels[l].height);
+              s.in_w = DimW'(levels[l].width);
+              s.half_width = HalfWidthW'((levels[l].window_w + 1) / 2);
+              s.plane = PlaneW'(levels[l].spad_base);
+              d.o_done = last;
+              d.window_h = HalfWidthW'(levels[l].window_h);
+              d.window_w = HalfWidthW'(levels[l].window_w);
+              d.in_base = levels[l].line_base;
+              d.in_row_stride = levels[l].row_stride;
+              d.in_group_stride = levels[l].group_stride;
+              a.level = AttnLevelW'(l);
+              a.point = AttnPointW'(p);
+              a.o_half = h;
+              a.spad_base = ActAddrW'(levels[l].spad_base);
+              a.record = (OfsHalfAddrW + 1)'(n);
+              a.base_y = AttnPosW'(((ry * levels[l].height) >> 10) - 32);
+              a.base_x = AttnPosW'(((rx * levels[l].width) >> 10) - 32);
+              expected.push_back(attn_reference(s, d, a, tile_points[h][n][0],
+                                                tile_points[h][n][1], tile_points[h][n][2]));
+              if (last) begin
+                o_done_steps++;
+                o_free_half_expected.push_back(h);
+              end
+              @(negedge clk);
+              step_valid = 1'b1;
+              step = s;
+              deform = d;
+              attn = a;
+              #0.1;
+              while (!step_ready) begin
+                @(negedge clk);
+                #0.1;
+              end
+              n++;
+              total++;
+            end
+          end
+        end
+        @(negedge clk);
+        step_valid = 1'b0;
+        attn = '0;
+      end
+    end
+    last_progress = cycle;
+    while (ref_expected.size() > 0 && cycle - last_progress < StallLimit) @(posedge clk);
+    if (ref_expected.size() > 0) fail($sformatf("%0d reference points missing", ref_expected.size()));
+    if (o_free_half_errors != 0) fail($sformatf("%0d O releases of the wrong half", o_free_half_errors));
+    if (ready_p == 100 && attn_step_stalls != 0) begin
+      fail($sformatf("%0d attention steps held at full rate", attn_step_stalls));
+    end
+    if (ref_p == 100 && ref_gaps != 0) begin
+      fail($sformatf("%0d gaps in the reference stream at full rate", ref_gaps));
+    end
+    $display("agen: %s: %0d points at integer positions, %0d outside, %0d empty windows", name,
+             attn_integers, attn_outside, attn_empty);
+    finish_steps(name, total);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -523,6 +915,9 @@ module tb_kb_agen;
     vpu_write = '0;
     out_ready = 1'b0;
     ready_percent = 100;
+    ref_percent = 100;
+    ref_taken = 0;
+    rec_writing = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -534,6 +929,9 @@ module tb_kb_agen;
     run_steps("agen.deform_port_writes", 2000, 60, 1'b1, 1'b0);
     run_steps("agen.mixed_paths", 4000, 70, 1'b1, 1'b1);
     run_edges();
+    run_attention("agen.attn_full_rate", 40, 100, 100, 10);
+    run_attention("agen.attn_stalls", 40, 50, 40, 10);
+    run_attention("agen.attn_empty_windows", 12, 80, 80, 60);
 
     $display("agen: %0d passed, %0d failed", passed, failed);
     $finish;
