@@ -22,5 +22,11 @@ bind kb_tile_seq kb_tile_seq_chk #(
     .seq_gather_wgt_ready_o (seq_gather_wgt_ready_o),
     .gather_seq_pass_pop_i  (gather_seq_pass_pop_i),
     .seq_cmd_w_free_o       (seq_cmd_w_free_o),
-    .seq_cmd_w_free_buffer_o(seq_cmd_w_free_buffer_o)
+    .seq_cmd_w_free_buffer_o(seq_cmd_w_free_buffer_o),
+    .seq_agen_attn_o        (seq_agen_attn_o),
+    .agen_seq_ref_valid_i   (agen_seq_ref_valid_i),
+    .agen_seq_ref_i         (agen_seq_ref_i),
+    .agen_seq_ref_ready_o   (agen_seq_ref_ready_o),
+    .feed_row_issue         (u_feed.rd_issue),
+    .feed_unit              (u_feed.queue_head.unit)
 );

@@ -26,7 +26,13 @@ module kb_tile_seq_chk
     input logic                           seq_gather_wgt_ready_o,
     input logic                           gather_seq_pass_pop_i,
     input logic                           seq_cmd_w_free_o,
-    input logic                           seq_cmd_w_free_buffer_o
+    input logic                           seq_cmd_w_free_buffer_o,
+    input kb_attn_step_t                  seq_agen_attn_o,
+    input logic                           agen_seq_ref_valid_i,
+    input kb_ref_point_t                  agen_seq_ref_i,
+    input logic                           agen_seq_ref_ready_o,
+    input logic                           feed_row_issue,
+    input logic                           feed_unit
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -53,6 +59,7 @@ module kb_tile_seq_chk
   typedef struct packed {
     logic       w_buffer;
     logic [5:0] blocks;
+    logic       unit;
     logic       depthwise;
     logic       group_odd;
     logic       pair;
@@ -80,10 +87,12 @@ module kb_tile_seq_chk
   typedef struct packed {
     logic [RowW-1:0] row;
     logic            depthwise;
+    logic            unit;
     logic            upper;
     logic            half;
   } write_ref_t;
 
+  logic                      loop_valid;
   logic                      compute_accept;
   logic                      compute_stall;
   logic                      step_stall;
@@ -150,7 +159,9 @@ module kb_tile_seq_chk
   logic       [ PopToCopy:0] pop_age_q;
   logic                      copy_now;
 
-  assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o;
+  assign loop_valid = cmd_seq_compute_valid_i && (cmd_seq_compute_i.op != OpAttn);
+  assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o
+      && !cmd_seq_compute_i.level_entry;
   assign step_fire = seq_agen_step_valid_o && seq_agen_step_ready_i;
   assign compute_stall = cmd_seq_compute_valid_i && !cmd_seq_compute_ready_o && !cmd_all_clear_i;
   assign step_stall = seq_agen_step_valid_o && !seq_agen_step_ready_i && !cmd_all_clear_i;
@@ -166,20 +177,21 @@ module kb_tile_seq_chk
   assign read_addr = read_cmd.depthwise ? WgtAddrW'(read_unit[5:1]) : {read_bank_block, read_row_q};
   assign read_last_row = (read_row_q == '1);
   assign read_last_block = (7'(read_block_q) + 1'b1 == read_passes);
-  assign read_final = seq_wspad_rd_valid_o && read_last_row && read_last_block;
-  assign load_start = seq_wspad_rd_valid_o && (read_row_q == '0);
+  assign read_final = feed_row_issue && read_last_row && read_last_block;
+  assign load_start = feed_row_issue && (read_row_q == '0);
 
   assign write_ref.row = read_row_q;
   assign write_ref.depthwise = read_cmd.depthwise;
+  assign write_ref.unit = read_cmd.unit;
   assign write_ref.upper = read_unit[0];
   assign write_ref.half = read_cmd.group_odd ^ read_second_q;
 
-  assign write_vector = write_q.upper ? wspad_seq_rd_data_i[WgtWordW-1:HalfW] :
-      wspad_seq_rd_data_i[HalfW-1:0];
+  assign write_vector = write_q.unit ? {ArrayRows{ByteW'(1)}}
+      : write_q.upper ? wspad_seq_rd_data_i[WgtWordW-1:HalfW] : wspad_seq_rd_data_i[HalfW-1:0];
 
   always_comb begin
     write_expect = wspad_seq_rd_data_i;
-    if (write_q.depthwise) begin
+    if (write_q.depthwise || write_q.unit) begin
       write_expect = '0;
       write_expect[ByteW*(16*int'(write_q.half)+int'(write_q.row))+:ByteW] =
           write_vector[ByteW*int'(write_q.row)+:ByteW];
@@ -199,16 +211,16 @@ module kb_tile_seq_chk
   assert property (compute_stall |=> cmd_seq_compute_valid_i && $stable(cmd_seq_compute_i));
 
   a_compute_blocks :
-  assert property (cmd_seq_compute_valid_i
+  assert property (loop_valid
                    |-> cmd_seq_compute_i.blocks != '0 && cmd_seq_compute_i.blocks <= 6'd32);
 
   a_compute_tile :
-  assert property (cmd_seq_compute_valid_i
+  assert property (loop_valid
                    |-> cmd_seq_compute_i.tile_w != '0 && cmd_seq_compute_i.tile_h != '0
                    && 16'(cmd_seq_compute_i.tile_w) * 16'(cmd_seq_compute_i.tile_h) <= 16'd128);
 
   a_compute_kernel :
-  assert property (cmd_seq_compute_valid_i
+  assert property (loop_valid
                    |-> cmd_seq_compute_i.kernel_h inside {[3'd1 : 3'd7]}
                    && cmd_seq_compute_i.kernel_w inside {[3'd1 : 3'd7]}
                    && cmd_seq_compute_i.stride_h inside {2'd1, 2'd2}
@@ -217,7 +229,7 @@ module kb_tile_seq_chk
                    && cmd_seq_compute_i.dil_w inside {[3'd1 : 3'd4]});
 
   a_compute_first_tap :
-  assert property (cmd_seq_compute_valid_i
+  assert property (loop_valid
                    |-> 8'(cmd_seq_compute_i.first_tap)
                    < 8'(cmd_seq_compute_i.kernel_h) * 8'(cmd_seq_compute_i.kernel_w));
 
@@ -241,7 +253,7 @@ module kb_tile_seq_chk
                    |-> !cmd_seq_compute_i.first_group[0]);
 
   a_compute_group_odd :
-  assert property (cmd_seq_compute_valid_i && (cmd_seq_compute_i.op != OpDwConv)
+  assert property (loop_valid && (cmd_seq_compute_i.op != OpDwConv)
                    |-> !cmd_seq_compute_i.group_odd);
 
   // step output handshake
@@ -253,15 +265,17 @@ module kb_tile_seq_chk
 
   a_step_pass_start_at_pixel_zero :
   assert property (seq_agen_step_valid_o && !seq_agen_step_o.tag.stage_low
+                   && !seq_agen_step_o.tag.attn
                    |-> seq_agen_step_o.tag.pass_start == (seq_agen_step_o.tag.pixel == '0));
 
   a_step_pixel_order :
-  assert property (step_fire && !step_first && !low_pending_q
+  assert property (step_fire && !step_first && !low_pending_q && !seq_agen_step_o.tag.attn
+                   && !last_attn_q
                    |-> seq_agen_step_o.tag.pixel == last_pixel_q + 1'b1);
 
   // deformable INT4: the even group's step, then the odd group's step of the same pixel
   a_acc_map_low :
-  assert property (seq_agen_step_valid_o
+  assert property (seq_agen_step_valid_o && !seq_agen_step_o.tag.attn
                    |-> seq_agen_step_o.tag.acc_map_low
                    == (seq_agen_step_o.int4 && seq_agen_step_o.deform));
 
@@ -290,6 +304,7 @@ module kb_tile_seq_chk
 
   a_stage_low_before_partner :
   assert property (step_fire && seq_agen_step_o.tag.acc_map_low && !seq_agen_step_o.tag.stage_low
+                   && !seq_agen_step_o.tag.attn
                    |-> low_pending_q);
 
   // pairs: every live pass is followed by its replay pass, which repeats it step by step
@@ -340,12 +355,20 @@ module kb_tile_seq_chk
 
   // weight reads in block and row order, depthwise blocks two to a word
   a_read_order :
-  assert property (seq_wspad_rd_valid_o
-                   |-> read_seq_q != accept_seq_q && seq_wspad_rd_addr_o == read_addr
+  assert property (feed_row_issue && !read_cmd.unit
+                   |-> read_seq_q != accept_seq_q && seq_wspad_rd_valid_o
+                   && seq_wspad_rd_addr_o == read_addr
                    && seq_wspad_rd_buffer_o == read_cmd.w_buffer);
 
+  a_unit_reads_nothing :
+  assert property (feed_row_issue && read_cmd.unit
+                   |-> read_seq_q != accept_seq_q && feed_unit && !seq_wspad_rd_valid_o);
+
+  a_read_is_row :
+  assert property (seq_wspad_rd_valid_o |-> feed_row_issue);
+
   a_read_rows_consecutive :
-  assert property (read_row_q != '0 && !cmd_all_clear_i |-> seq_wspad_rd_valid_o);
+  assert property (read_row_q != '0 && !cmd_all_clear_i |-> feed_row_issue);
 
   a_shadow_write_follows_read :
   assert property (seq_mac_shadow_we_o == prev_read_q);
@@ -388,12 +411,10 @@ module kb_tile_seq_chk
 
   // buffer release
   a_free_after_last_read :
-  assert property (seq_cmd_w_free_o == prev_final_q);
+  assert property (seq_cmd_w_free_o == (prev_final_q && !accept_q[free_seq_q].unit));
 
   a_free_buffer :
-  assert property (seq_cmd_w_free_o
-                   |-> seq_cmd_w_free_buffer_o == accept_q[free_seq_q].w_buffer
-                   && free_seq_q != accept_seq_q);
+  assert property (seq_cmd_w_free_o |-> seq_cmd_w_free_buffer_o == accept_q[free_seq_q].w_buffer);
 
   c_claim_before_last_write :
   cover property (gather_seq_pass_pop_i && seq_wspad_rd_valid_o);
@@ -490,9 +511,16 @@ module kb_tile_seq_chk
     if (compute_accept) begin
       accept_q[accept_seq_q] <= '{
           w_buffer: cmd_seq_compute_i.w_buffer,
-          blocks: cmd_seq_compute_i.blocks,
+          blocks: (cmd_seq_compute_i.op == OpAttn) ? 6'd1 : cmd_seq_compute_i.blocks,
+          unit: cmd_seq_compute_i.op == OpAttn,
           depthwise: cmd_seq_compute_i.op == OpDwConv,
-          group_odd: cmd_seq_compute_i.group_odd,
+          group_odd:
+          (
+          cmd_seq_compute_i.op == OpAttn
+          ) ?
+          cmd_seq_compute_i.first_group[0]
+          :
+          cmd_seq_compute_i.group_odd,
           pair: cmd_seq_compute_i.pair,
           taps: 7'(cmd_seq_compute_i.kernel_h) * 7'(cmd_seq_compute_i.kernel_w)
       };
@@ -560,9 +588,9 @@ module kb_tile_seq_chk
       prev_final_q <= 1'b0;
       free_seq_q <= '0;
     end else begin
-      prev_read_q  <= seq_wspad_rd_valid_o;
+      prev_read_q  <= feed_row_issue;
       prev_final_q <= read_final;
-      if (seq_wspad_rd_valid_o) begin
+      if (feed_row_issue) begin
         write_q <= write_ref;
         read_row_q <= read_row_q + 1'b1;
         if (read_last_row) begin
@@ -580,10 +608,8 @@ module kb_tile_seq_chk
         end
         if (read_final) begin
           read_seq_q <= read_seq_q + 1'b1;
+          free_seq_q <= read_seq_q;
         end
-      end
-      if (seq_cmd_w_free_o) begin
-        free_seq_q <= free_seq_q + 1'b1;
       end
     end
   end
@@ -612,6 +638,179 @@ module kb_tile_seq_chk
         loaded_pending_q <= 1'b1;
       end else if (gather_seq_pass_pop_i) begin
         loaded_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // attention: each compute keeps the level table of its layer, and each query the reference
+  // point taken for it before its first step
+  localparam int unsigned AttnSlots = 8;
+  localparam int unsigned AttnSlotW = $clog2(AttnSlots);
+  localparam int unsigned RefSlots = 512;
+  localparam int unsigned RefSlotW = $clog2(RefSlots);
+
+  typedef struct packed {
+    logic [AttnLevelW-1:0] levels_last;
+    logic [AttnPointW-1:0] points_last;
+    logic [7:0]            tile_w;
+  } attn_shape_t;
+
+  kb_level_t     [AttnLevels-1:0] table_q;
+  kb_level_t     [AttnLevels-1:0] compute_table_q     [AttnSlots];
+  attn_shape_t                    compute_shape_q     [AttnSlots];
+  logic          [ AttnSlotW-1:0] attn_accept_q;
+  logic          [ AttnSlotW-1:0] attn_step_q;
+  kb_ref_point_t                  ref_q               [ RefSlots];
+  logic          [    RefSlotW:0] ref_wr_q;
+  logic          [    RefSlotW:0] ref_rd_q;
+  logic          [AttnPointW-1:0] exp_point_q;
+  logic          [AttnLevelW-1:0] exp_level_q;
+  logic          [    PixelW-1:0] exp_query_q;
+  logic          [OfsHalfAddrW:0] exp_record_q;
+  logic                           last_attn_q;
+  logic                           attn_step;
+  logic                           attn_compute_accept;
+  logic                           level_accept;
+  kb_level_t                      step_level;
+  attn_shape_t                    step_shape;
+  kb_ref_point_t                  step_ref;
+  logic                           exp_point_last;
+  logic                           exp_step_last;
+  logic signed   [  AttnPosW-1:0] exp_base_y;
+  logic signed   [  AttnPosW-1:0] exp_base_x;
+
+  assign attn_step = seq_agen_step_valid_o && seq_agen_step_o.tag.attn;
+  assign level_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o
+      && cmd_seq_compute_i.level_entry;
+  assign attn_compute_accept = compute_accept && (cmd_seq_compute_i.op == OpAttn);
+  assign step_level = compute_table_q[attn_step_q][seq_agen_attn_o.level];
+  assign step_shape = compute_shape_q[attn_step_q];
+  assign step_ref = ref_q[ref_rd_q[RefSlotW-1:0]];
+  assign exp_point_last = (exp_point_q == step_shape.points_last)
+      && (exp_level_q == step_shape.levels_last);
+  assign exp_step_last = exp_point_last && (8'(exp_query_q) + 1'b1 == step_shape.tile_w);
+  assign exp_base_y = AttnPosW'(((32'(step_ref.ry) * 32'(step_level.height)) >> 10) - 32);
+  assign exp_base_x = AttnPosW'(((32'(step_ref.rx) * 32'(step_level.width)) >> 10) - 32);
+
+  a_attn_own_table :
+  assert property (attn_step
+                   |-> seq_agen_step_o.in_w == step_level.width
+                   && seq_agen_step_o.in_h == step_level.height
+                   && seq_agen_step_o.window_x == PosW'(step_level.window_x)
+                   && seq_agen_step_o.window_y == PosW'(step_level.window_y)
+                   && seq_agen_step_o.half_width == step_level.half_width
+                   && seq_agen_attn_o.spad_base == step_level.spad_base
+                   && seq_agen_deform_o.window_w == step_level.window_w
+                   && seq_agen_deform_o.window_h == step_level.window_h
+                   && seq_agen_deform_o.in_base == step_level.line_base
+                   && seq_agen_deform_o.in_row_stride == step_level.line_row_stride
+                   && seq_agen_deform_o.in_group_stride == step_level.line_group_stride);
+
+  a_attn_order :
+  assert property (attn_step
+                   |-> seq_agen_attn_o.point == exp_point_q && seq_agen_attn_o.level == exp_level_q
+                   && seq_agen_step_o.tag.pixel == exp_query_q
+                   && seq_agen_attn_o.record == exp_record_q
+                   && seq_agen_step_o.tag.point_last == exp_point_last
+                   && seq_agen_step_o.tag.instr_last == exp_step_last
+                   && seq_agen_step_o.tag.first_pass == exp_point_last
+                   && seq_agen_step_o.tag.pass_start == (exp_point_last && exp_query_q == '0));
+
+  a_attn_reference_first :
+  assert property (attn_step |-> ref_wr_q != ref_rd_q);
+
+  a_attn_base :
+  assert property (attn_step
+                   |-> seq_agen_attn_o.base_y == exp_base_y && seq_agen_attn_o.base_x == exp_base_x);
+
+  a_attn_step_shape :
+  assert property (attn_step
+                   |-> seq_agen_step_o.deform && seq_agen_step_o.mask_en && !seq_agen_step_o.int4
+                   && !seq_agen_step_o.tag.replay && !seq_agen_step_o.tag.replay_write
+                   && !seq_agen_step_o.tag.stage_low);
+
+  a_level_entry_idle :
+  assert property (level_accept |-> attn_accept_q == attn_step_q);
+
+  for (genvar k = 0; k < AttnLevels; k++) begin : g_attn_shape
+    c_attn_levels :
+    cover property (attn_compute_accept && cmd_seq_compute_i.levels_last == AttnLevelW'(k));
+
+    c_attn_points :
+    cover property (attn_compute_accept && cmd_seq_compute_i.points_last == AttnPointW'(k));
+  end
+
+  c_attn_table_wait :
+  cover property (cmd_seq_compute_valid_i && cmd_seq_compute_i.level_entry
+                  && !cmd_seq_compute_ready_o);
+
+  always_ff @(posedge clk_i) begin
+    if (level_accept) begin
+      table_q[cmd_seq_compute_i.level] <= kb_entry_level(cmd_seq_compute_i);
+    end
+    if (attn_compute_accept) begin
+      compute_table_q[attn_accept_q] <= table_q;
+      compute_shape_q[attn_accept_q] <= '{
+          levels_last: cmd_seq_compute_i.levels_last,
+          points_last: cmd_seq_compute_i.points_last,
+          tile_w: cmd_seq_compute_i.tile_w
+      };
+    end
+    if (agen_seq_ref_valid_i && agen_seq_ref_ready_o) begin
+      ref_q[ref_wr_q[RefSlotW-1:0]] <= agen_seq_ref_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attn_accept_q <= '0;
+      attn_step_q <= '0;
+      ref_wr_q <= '0;
+      ref_rd_q <= '0;
+      exp_point_q <= '0;
+      exp_level_q <= '0;
+      exp_query_q <= '0;
+      exp_record_q <= '0;
+      last_attn_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      attn_accept_q <= '0;
+      attn_step_q <= '0;
+      ref_wr_q <= '0;
+      ref_rd_q <= '0;
+      exp_point_q <= '0;
+      exp_level_q <= '0;
+      exp_query_q <= '0;
+      exp_record_q <= '0;
+      last_attn_q <= 1'b0;
+    end else begin
+      if (attn_compute_accept) begin
+        attn_accept_q <= attn_accept_q + 1'b1;
+      end
+      if (agen_seq_ref_valid_i && agen_seq_ref_ready_o) begin
+        ref_wr_q <= ref_wr_q + 1'b1;
+      end
+      if (step_fire) begin
+        last_attn_q <= seq_agen_step_o.tag.attn;
+      end
+      if (step_fire && seq_agen_step_o.tag.attn) begin
+        exp_record_q <= exp_step_last ? '0 : exp_record_q + 1'b1;
+        if (exp_point_q != step_shape.points_last) begin
+          exp_point_q <= exp_point_q + 1'b1;
+        end else begin
+          exp_point_q <= '0;
+          if (!exp_point_last) begin
+            exp_level_q <= exp_level_q + 1'b1;
+          end else begin
+            exp_level_q <= '0;
+            ref_rd_q <= ref_rd_q + 1'b1;
+            if (exp_step_last) begin
+              exp_query_q <= '0;
+              attn_step_q <= attn_step_q + 1'b1;
+            end else begin
+              exp_query_q <= exp_query_q + 1'b1;
+            end
+          end
+        end
       end
     end
   end

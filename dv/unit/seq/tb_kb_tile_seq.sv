@@ -18,6 +18,8 @@ module tb_kb_tile_seq;
     KindDeformInt8Pair,
     KindDeformInt4,
     KindDeformInt4Pair,
+    KindAttn,
+    KindLevel,
     Kinds
   } kind_e;
 
@@ -35,6 +37,9 @@ module tb_kb_tile_seq;
     bit              w_buffer;
     int              block;
     bit              weights_checked;
+    int              unit_half;
+    kb_attn_step_t   attn;
+    bit              attn_checked;
     string           group;
   } expect_t;
 
@@ -74,6 +79,13 @@ module tb_kb_tile_seq;
   logic w_free_buffer;
 
   job_t jobs_q[$];
+  kb_level_t tb_table[AttnLevels];
+  kb_ref_point_t ref_sets_q[$][$];
+  kb_ref_point_t ref_stream_q[$];
+  int ref_requests_seen;
+  int ref_request_errors;
+  int ref_percent;
+  int attn_layers;
   expect_t expect_q[$];
   expect_t queue_q[$];
   flight_t flight_q[$];
@@ -103,7 +115,9 @@ module tb_kb_tile_seq;
       "deform_int8",
       "deform_int8_pair",
       "deform_int4",
-      "deform_int4_pair"
+      "deform_int4_pair",
+      "attention",
+      "level_entry"
   };
 
   kb_tile_seq #(
@@ -266,6 +280,9 @@ module tb_kb_tile_seq;
             e.w_buffer = c.w_buffer;
             e.block = (rep == 1) ? int'(c.blocks) + b : b;
             e.weights_checked = !low;
+            e.unit_half = -1;
+            e.attn = '0;
+            e.attn_checked = 1'b0;
             e.group = {
               kind_names[job.kind],
               job.one_pixel ? ".one_pixel" : "",
@@ -297,7 +314,7 @@ module tb_kb_tile_seq;
     int start;
     int tile_w;
     c = '0;
-    kind = $urandom_range(Kinds - 1);
+    kind = $urandom_range(KindAttn - 1);
     c.op = OpConv;
     c.int4 = kind inside {KindConvInt4, KindDeformInt4, KindDeformInt4Pair};
     c.kernel_h = 3'($urandom_range(7, 1));
@@ -386,8 +403,181 @@ module tb_kb_tile_seq;
     return job;
   endfunction
 
+  // A level entry fills the table; an attention compute walks its queries, levels and points
+  // with that table and the reference points that the address generator will return for it.
+  function automatic void expand_attention(job_t job);
+    kb_compute_t c;
+    kb_ref_point_t refs[$];
+    int levels;
+    int points;
+    int record;
+    expect_t e;
+    c = job.cmd;
+    if (c.level_entry) begin
+      tb_table[c.level] = kb_entry_level(c);
+      return;
+    end
+    levels = int'(c.levels_last) + 1;
+    points = int'(c.points_last) + 1;
+    record = 0;
+    for (int q = 0; q < int'(c.tile_w); q++) begin
+      kb_ref_point_t r;
+      r.rx = RefW'($urandom());
+      r.ry = RefW'($urandom());
+      if ($urandom_range(3) == 0) r = '{ry: 16'hffff, rx: 16'h0000};
+      refs.push_back(r);
+      for (int l = 0; l < levels; l++) begin
+        for (int p = 0; p < points; p++) begin
+          bit point_last;
+          bit last;
+          kb_level_t v;
+          v = tb_table[l];
+          point_last = (l == levels - 1) && (p == points - 1);
+          last = point_last && (q == int'(c.tile_w) - 1);
+          e.step = '0;
+          e.deform = '0;
+          e.attn = '0;
+          e.step.tag.pixel = PixelW'(q);
+          e.step.tag.c_buffer = c.c_buffer;
+          e.step.tag.pass_start = point_last && (q == 0);
+          e.step.tag.first_pass = point_last;
+          e.step.tag.c_done = last && c.c_last;
+          e.step.tag.a_done = last && c.a_last && !c.a_unused;
+          e.step.tag.a_buffer = c.a_buffer;
+          e.step.tag.instr_last = last;
+          e.step.tag.acc_map_low = (levels * points > 1);
+          e.step.tag.attn = 1'b1;
+          e.step.tag.point_last = point_last;
+          e.step.group = c.first_group;
+          e.step.deform = 1'b1;
+          e.step.mask_en = 1'b1;
+          e.step.window_y = PosW'(v.window_y);
+          e.step.window_x = PosW'(v.window_x);
+          e.step.in_h = v.height;
+          e.step.in_w = v.width;
+          e.step.half_width = v.half_width;
+          e.step.plane = PlaneW'(v.spad_base);
+          e.deform.o_done = last && c.o_last;
+          e.deform.window_h = v.window_h;
+          e.deform.window_w = v.window_w;
+          e.deform.in_base = v.line_base;
+          e.deform.in_row_stride = v.line_row_stride;
+          e.deform.in_group_stride = v.line_group_stride;
+          e.attn.level = AttnLevelW'(l);
+          e.attn.point = AttnPointW'(p);
+          e.attn.o_half = c.o_half;
+          e.attn.spad_base = v.spad_base;
+          e.attn.record = (OfsHalfAddrW + 1)'(record);
+          e.attn.base_y = AttnPosW'(((int'(r.ry) * int'(v.height)) >> 10) - 32);
+          e.attn.base_x = AttnPosW'(((int'(r.rx) * int'(v.width)) >> 10) - 32);
+          e.attn_checked = 1'b1;
+          e.deform_checked = 1'b1;
+          e.w_buffer = c.w_buffer;
+          e.block = 0;
+          e.weights_checked = point_last;
+          e.unit_half = int'(c.first_group[0]);
+          e.group = $sformatf("attention.l%0d_p%0d", levels, points);
+          expect_q.push_back(e);
+          record++;
+        end
+      end
+    end
+    ref_sets_q.push_back(refs);
+  endfunction
+
+  function automatic kb_level_t random_level_entry();
+    kb_level_t v;
+    v.line_base = LineAddrW'({$urandom(), $urandom()});
+    v.line_row_stride = LineStrideW'($urandom());
+    v.line_group_stride = LineStrideW'($urandom());
+    v.width = DimW'($urandom_range(4095, 1));
+    v.height = DimW'($urandom_range(4095, 1));
+    v.window_x = DimW'($urandom());
+    v.window_y = DimW'($urandom());
+    v.window_w = HalfWidthW'($urandom());
+    v.window_h = HalfWidthW'($urandom());
+    v.half_width = HalfWidthW'($urandom());
+    v.spad_base = ActAddrW'($urandom());
+    return v;
+  endfunction
+
+  // one attention layer: its level entries, then tiles alternating between the halves
+  task automatic push_attention_layer();
+    job_t job;
+    int levels;
+    int points;
+    int tiles;
+    int group;
+    levels = $urandom_range(4, 1);
+    points = $urandom_range(4, 1);
+    tiles = $urandom_range(5, 1);
+    group = $urandom_range(31);
+    attn_layers++;
+    for (int l = 0; l < levels; l++) begin
+      job.cmd = kb_level_entry(random_level_entry(), AttnLevelW'(l));
+      job.kind = KindLevel;
+      job.one_pixel = 1'b0;
+      job.odd_groups = 1'b0;
+      jobs_q.push_back(job);
+    end
+    for (int t = 0; t < tiles; t++) begin
+      kb_compute_t c;
+      int queries;
+      c = '0;
+      c.op = OpAttn;
+      queries = $urandom_range(($urandom_range(3) == 0) ? 128 : 8, 1);
+      while ((queries * levels * points + 1) / 2 + (queries + 3) / 4 > OfsWords / 2) begin
+        queries = queries / 2;
+      end
+      c.tile_w = 8'(queries);
+      c.tile_h = 8'd1;
+      c.levels_last = AttnLevelW'(levels - 1);
+      c.points_last = AttnPointW'(points - 1);
+      c.o_half = 1'(t);
+      c.o_last = 1'b1;
+      c.ref_word = OfsHalfAddrW'((queries * levels * points + 1) / 2);
+      c.first_group = GroupW'(group);
+      c.a_buffer = 1'($urandom_range(1));
+      c.w_buffer = 1'($urandom_range(1));
+      c.c_buffer = 1'(t);
+      c.c_first = 1'b1;
+      c.c_last = 1'b1;
+      c.a_last = (t == tiles - 1);
+      c.a_unused = ($urandom_range(4) == 0);
+      c.blocks = 6'($urandom_range(3));
+      job.cmd = c;
+      job.kind = KindAttn;
+      job.one_pixel = (queries == 1);
+      job.odd_groups = 1'b0;
+      jobs_q.push_back(job);
+    end
+  endtask
+
+  // the address generator's side: requests, then reference points in request order
+  task automatic drive_references();
+    ref_req_ready = ($urandom_range(3) != 0);
+    ref_valid = (ref_stream_q.size() != 0) && (int'($urandom_range(99)) < ref_percent);
+    ref_point = (ref_stream_q.size() != 0) ? ref_stream_q[0] : kb_ref_point_t'($urandom());
+  endtask
+
+  task automatic commit_references();
+    if (ref_valid && ref_ready) begin
+      void'(ref_stream_q.pop_front());
+    end
+    if (ref_req_valid && ref_req_ready) begin
+      ref_requests_seen++;
+      if (ref_sets_q.size() == 0 || int'(ref_req.queries) != ref_sets_q[0].size()) begin
+        ref_request_errors++;
+      end else begin
+        foreach (ref_sets_q[0][k]) ref_stream_q.push_back(ref_sets_q[0][k]);
+        void'(ref_sets_q.pop_front());
+      end
+    end
+  endtask
+
   // inputs change on the falling edge
   task automatic drive();
+    drive_references();
     if (cmd_taken) begin
       cmd_valid = 1'b0;
       cmd_taken = 1'b0;
@@ -414,6 +604,9 @@ module tb_kb_tile_seq;
   task automatic check_step(expect_t e);
     bit ok;
     ok = (step === e.step) && (step_deform.o_done === e.deform.o_done);
+    if (e.attn_checked) begin
+      ok = ok && (step_attn === e.attn);
+    end
     if (e.deform_checked) begin
       ok = ok && (step_deform === e.deform);
     end
@@ -441,8 +634,15 @@ module tb_kb_tile_seq;
       if ((flight_q[i].age == PopToCopy - 1) && flight_q[i].entry.weights_checked) begin
         ok = 1'b1;
         for (int r = 0; r < BlockRows; r++) begin
-          ok = ok && (active[r] === weight_word(flight_q[i].entry.w_buffer,
-                                                flight_q[i].entry.block * BlockRows + r));
+          if (flight_q[i].entry.unit_half >= 0) begin
+            logic [WgtWordW-1:0] unit_row;
+            unit_row = '0;
+            unit_row[8*(16*flight_q[i].entry.unit_half+r)+:8] = 8'd1;
+            ok = ok && (active[r] === unit_row);
+          end else begin
+            ok = ok && (active[r] === weight_word(flight_q[i].entry.w_buffer,
+                                                  flight_q[i].entry.block * BlockRows + r));
+          end
         end
         count({"seq.weights.", flight_q[i].entry.group}, ok);
         if (!ok && (check_errors[{"seq.weights.", flight_q[i].entry.group}] <= 3)) begin
@@ -462,9 +662,14 @@ module tb_kb_tile_seq;
   task automatic edge_commit();
     expect_t e;
     bit      buffer;
+    commit_references();
     if (cmd_valid && cmd_ready) begin
-      expand(jobs_q[0]);
-      free_q.push_back(jobs_q[0].cmd.w_buffer);
+      if (jobs_q[0].cmd.op == OpAttn) begin
+        expand_attention(jobs_q[0]);
+      end else begin
+        expand(jobs_q[0]);
+        free_q.push_back(jobs_q[0].cmd.w_buffer);
+      end
       kind_jobs[jobs_q[0].kind]++;
       one_pixel_jobs += int'(jobs_q[0].one_pixel);
       odd_group_jobs += int'(jobs_q[0].odd_groups);
@@ -496,7 +701,11 @@ module tb_kb_tile_seq;
 
   task automatic run(int jobs);
     for (int j = 0; j < jobs; j++) begin
-      jobs_q.push_back(random_job());
+      if ($urandom_range(5) == 0) begin
+        push_attention_layer();
+      end else begin
+        jobs_q.push_back(random_job());
+      end
     end
     while ((jobs_q.size() != 0) || (expect_q.size() != 0) || (queue_q.size() != 0)
            || (flight_q.size() != 0) || (free_q.size() != 0)) begin
@@ -517,6 +726,8 @@ module tb_kb_tile_seq;
     queue_q.delete();
     flight_q.delete();
     free_q.delete();
+    ref_sets_q.delete();
+    ref_stream_q.delete();
     cmd_valid = 1'b0;
     cmd_taken = 1'b0;
     step_ready = 1'b0;
@@ -554,6 +765,10 @@ module tb_kb_tile_seq;
     ref_req_ready = 1'b1;
     ref_valid = 1'b0;
     ref_point = '0;
+    ref_percent = 80;
+    ref_requests_seen = 0;
+    ref_request_errors = 0;
+    attn_layers = 0;
     accepted = 0;
     one_pixel_jobs = 0;
     odd_group_jobs = 0;
@@ -595,6 +810,7 @@ module tb_kb_tile_seq;
       drain_cycles += int'(step_valid || rd_valid || w_free);
     end
     count("seq.idle_after_last_compute", drain_cycles == 0);
+    count("seq.attention.requests", (ref_request_errors == 0) && (ref_requests_seen != 0));
 
     passed = 0;
     failed = 0;
