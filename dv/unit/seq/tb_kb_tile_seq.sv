@@ -86,6 +86,10 @@ module tb_kb_tile_seq;
   int ref_request_errors;
   int ref_percent;
   int attn_layers;
+  bit full_rate;
+  bit attn_running;
+  int attn_bubbles;
+  int attn_full_steps;
   expect_t expect_q[$];
   expect_t queue_q[$];
   flight_t flight_q[$];
@@ -555,8 +559,9 @@ module tb_kb_tile_seq;
 
   // the address generator's side: requests, then reference points in request order
   task automatic drive_references();
-    ref_req_ready = ($urandom_range(3) != 0);
-    ref_valid = (ref_stream_q.size() != 0) && (int'($urandom_range(99)) < ref_percent);
+    ref_req_ready = full_rate || ($urandom_range(3) != 0);
+    ref_valid = (ref_stream_q.size() != 0)
+        && (full_rate || (int'($urandom_range(99)) < ref_percent));
     ref_point = (ref_stream_q.size() != 0) ? ref_stream_q[0] : kb_ref_point_t'($urandom());
   endtask
 
@@ -586,7 +591,7 @@ module tb_kb_tile_seq;
       cmd_valid = 1'b1;
       cmd = jobs_q[0].cmd;
     end
-    step_ready = (queue_q.size() < queue_limit) && ($urandom_range(7) != 0);
+    step_ready = (queue_q.size() < queue_limit) && (full_rate || ($urandom_range(7) != 0));
     pop_now = (queue_q.size() != 0) && (int'($urandom_range(99)) < pop_percent) &&
         (!queue_q[0].step.tag.pass_start || wgt_ready);
     if ((queue_q.size() != 0) && queue_q[0].step.tag.pass_start && !wgt_ready) begin
@@ -663,6 +668,14 @@ module tb_kb_tile_seq;
     expect_t e;
     bit      buffer;
     commit_references();
+    // with every port ready, an attention compute issues a point in every cycle
+    if (full_rate && attn_running && !step_valid) begin
+      attn_bubbles++;
+    end
+    if (step_valid && step_ready && step.tag.attn) begin
+      attn_running = !step.tag.instr_last;
+      attn_full_steps += int'(full_rate);
+    end
     if (cmd_valid && cmd_ready) begin
       if (jobs_q[0].cmd.op == OpAttn) begin
         expand_attention(jobs_q[0]);
@@ -769,6 +782,10 @@ module tb_kb_tile_seq;
     ref_requests_seen = 0;
     ref_request_errors = 0;
     attn_layers = 0;
+    full_rate = 1'b0;
+    attn_running = 1'b0;
+    attn_bubbles = 0;
+    attn_full_steps = 0;
     accepted = 0;
     one_pixel_jobs = 0;
     odd_group_jobs = 0;
@@ -810,6 +827,19 @@ module tb_kb_tile_seq;
       drain_cycles += int'(step_valid || rd_valid || w_free);
     end
     count("seq.idle_after_last_compute", drain_cycles == 0);
+
+    // attention layers alone, every port ready
+    full_rate = 1'b1;
+    queue_limit = 600;
+    pop_percent = 100;
+    for (int k = 0; k < 8; k++) begin
+      push_attention_layer();
+    end
+    run(0);
+    full_rate = 1'b0;
+    $display("seq: %0d attention steps at full rate, %0d bubbles inside computes", attn_full_steps,
+             attn_bubbles);
+    count("seq.attention.full_rate", (attn_bubbles == 0) && (attn_full_steps != 0));
     count("seq.attention.requests", (ref_request_errors == 0) && (ref_requests_seen != 0));
 
     passed = 0;
