@@ -63,6 +63,10 @@ Known weaknesses
      - A chain of six fenced 1 x 1 and matrix-multiply layers of 8 to 32 pixels reaches 25.1% utilization (``perf_head_chain`` in ``make test-top-long``). Decode takes 309 cycles for the first layer and is hidden behind the previous layer for the others, but each fence exposes the weight and input loads, about 1,500 cycles per layer.
    * - Matrix multiply of 128 x 512 x 128
      - 60.6% utilization (``perf_matmul``). The sample queue is empty in 10,602 of 27,042 cycles (``PERF_STALL_EMPTY``), in gaps of 540 to 1,044 cycles while input is loaded: the 512-column input is split into two slices and reloaded for each output-channel group, and a one-row matrix uses only half of the scratchpad banks. This is a limit of the slice scheme for long rows.
+   * - Short attention computes
+     - The feeder forms a unit block for every attention COMPUTE and, as for other passes, needs 16 cycles to load it, so a COMPUTE of fewer than 16 point steps (``tile_w`` x L x P) waits for its weights.
+   * - Attention layer boundaries
+     - The tile sequencer keeps one level table and takes a layer's level entries only after the last point of the previous attention layer has left it, and an attention COMPUTE waits until the loop walk is idle and the reverse. Each layer change therefore costs the sequencer a few cycles, which the sample queue does not hide at the start of a layer.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Depthwise weight chunks that start at an odd block
