@@ -93,6 +93,7 @@ module kb_tile_seq_chk
   } write_ref_t;
 
   logic                      loop_valid;
+  logic                      last_attn_q;
   logic                      compute_accept;
   logic                      compute_stall;
   logic                      step_stall;
@@ -667,7 +668,6 @@ module kb_tile_seq_chk
   logic          [AttnLevelW-1:0] exp_level_q;
   logic          [    PixelW-1:0] exp_query_q;
   logic          [OfsHalfAddrW:0] exp_record_q;
-  logic                           last_attn_q;
   logic                           attn_step;
   logic                           attn_compute_accept;
   logic                           level_accept;
