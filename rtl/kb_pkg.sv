@@ -432,10 +432,13 @@ package kb_pkg;
     logic [7:0]               pad_value;
   } kb_blend_in_t;
 
-  // fractions of the step at the pop, a cycle ahead of kb_blend_in_t
+  // weight fields of the step at the pop, a cycle ahead of kb_blend_in_t
   typedef struct packed {
+    logic [3:0]       corner_valid;
     logic [FracW-1:0] frac_y;
     logic [FracW-1:0] frac_x;
+    logic [7:0]       mask;
+    logic             mask_en;
   } kb_blend_frac_t;
 
   // interpolator to MAC array
