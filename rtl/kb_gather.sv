@@ -195,11 +195,14 @@ module kb_gather
     end
   end
 
-  // The fractions go to the interpolator at the pop, so it forms the corner products a
-  // cycle before the corner words arrive.
+  // The weight fields go to the interpolator at the pop, so it forms the scaled corner
+  // weights a cycle before the corner words arrive.
   assign gather_interp_frac_valid_o = pop;
+  assign gather_interp_frac_o.corner_valid = head.corner_valid;
   assign gather_interp_frac_o.frac_y = head.frac_y;
   assign gather_interp_frac_o.frac_x = head.frac_x;
+  assign gather_interp_frac_o.mask = head.mask;
+  assign gather_interp_frac_o.mask_en = head.mask_en;
 
   // The corner words go to the interpolator as the scratchpad or the line RAM returns them,
   // unregistered, so hits and misses reach it one cycle after the pop.
