@@ -57,9 +57,10 @@ module kb_interp
   logic         [    FactorW-1:0] far_y_d0;
   weights_t                       corner_weight_d0;
   weights_t                       corner_weight_q0;
+  logic         [      MaskW-1:0] mask_scale_d0;
+  logic         [      MaskW-1:0] mask_scale_q0;
 
   // stage 1 inputs
-  logic         [      MaskW-1:0] mask_scale;
   logic         [    ScaledW-1:0] corner_scaled_d1  [Corners];
   weights_t                       blend_weight_d1;
   logic         [    Corners-1:0] corner_keep;
@@ -103,32 +104,39 @@ module kb_interp
   logic         [   ActWordW-1:0] replay_wr_data_d3;
 
   // corner products, shared by all channels
-  // The fractions are known at the pop, a cycle before the corner words, so the products
-  // are formed then and only the mask scaling is left beside the corner register.
-  assign far_x_d0 = FactorW'(gather_interp_frac_i.frac_x);
-  assign far_y_d0 = FactorW'(gather_interp_frac_i.frac_y);
+  // The weight fields are known at the pop, a cycle before the corner words, so the products
+  // and the mask are registered then and the mask scaling starts from flops.
+  assign far_x_d0  = FactorW'(gather_interp_frac_i.frac_x);
+  assign far_y_d0  = FactorW'(gather_interp_frac_i.frac_y);
   assign near_x_d0 = FracOne - far_x_d0;
   assign near_y_d0 = FracOne - far_y_d0;
 
-  assign corner_weight_d0[0] = WeightW'(near_x_d0) * WeightW'(near_y_d0);
-  assign corner_weight_d0[1] = WeightW'(far_x_d0) * WeightW'(near_y_d0);
-  assign corner_weight_d0[2] = WeightW'(near_x_d0) * WeightW'(far_y_d0);
-  assign corner_weight_d0[3] = WeightW'(far_x_d0) * WeightW'(far_y_d0);
+  always_comb begin
+    corner_weight_d0[0] = WeightW'(near_x_d0) * WeightW'(near_y_d0);
+    corner_weight_d0[1] = WeightW'(far_x_d0) * WeightW'(near_y_d0);
+    corner_weight_d0[2] = WeightW'(near_x_d0) * WeightW'(far_y_d0);
+    corner_weight_d0[3] = WeightW'(far_x_d0) * WeightW'(far_y_d0);
+    for (int i = 0; i < Corners; i++) begin
+      if (!gather_interp_frac_i.corner_valid[i]) begin
+        corner_weight_d0[i] = '0;
+      end
+    end
+  end
+
+  assign mask_scale_d0 = gather_interp_frac_i.mask_en ? {1'b0, gather_interp_frac_i.mask} : MaskOne;
 
   always_ff @(posedge clk_i) begin
     if (gather_interp_frac_valid_i) begin
       corner_weight_q0 <= corner_weight_d0;
+      mask_scale_q0 <= mask_scale_d0;
     end
   end
 
   // mask scaling and rounding
-  assign mask_scale = gather_interp_i.mask_en ? {1'b0, gather_interp_i.mask} : MaskOne;
-
   for (genvar i = 0; i < Corners; i++) begin : g_weight
-    assign corner_scaled_d1[i] = ScaledW'(corner_weight_q0[i]) * ScaledW'(mask_scale) + MaskRound;
-
-    assign blend_weight_d1[i] =
-        gather_interp_i.corner_valid[i] ? corner_scaled_d1[i][MaskShift+:WeightW] : '0;
+    assign corner_scaled_d1[i] =
+        ScaledW'(corner_weight_q0[i]) * ScaledW'(mask_scale_q0) + MaskRound;
+    assign blend_weight_d1[i] = corner_scaled_d1[i][MaskShift+:WeightW];
   end
 
   // Out-of-image corners are zeroed as well as their weights, because the scratchpad
@@ -315,10 +323,10 @@ module kb_interp
   assign interp_mac_o.int4  = int4_q2;
   assign interp_mac_o.data  = {upper_q2, lower_q2};
 
-  // the fractions of stage 1 are taken a cycle earlier from the pop
+  // the weight fields of stage 1 are taken a cycle earlier from the pop
   // verilator lint_off UNUSEDSIGNAL
   logic unused_signals;
-  assign unused_signals = ^{gather_interp_i.frac_x, gather_interp_i.frac_y};
+  assign unused_signals = ^{gather_interp_i.frac_x, gather_interp_i.frac_y, gather_interp_i.mask};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

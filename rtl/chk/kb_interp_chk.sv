@@ -243,10 +243,13 @@ module kb_interp_chk
       && gather_interp_i.integer_pos
       |-> gather_interp_i.frac_x == '0 && gather_interp_i.frac_y == '0);
 
-  // The fractions of a step are taken at its pop, the cycle before its corner words.
+  // The weight fields of a step are taken at its pop, the cycle before its corner words.
   a_fractions_at_pop :
   assert property (gather_interp_valid_i && !gather_interp_i.tag.replay |-> frac_valid_q
-      && frac_q.frac_y == gather_interp_i.frac_y && frac_q.frac_x == gather_interp_i.frac_x);
+      && frac_q.frac_y == gather_interp_i.frac_y && frac_q.frac_x == gather_interp_i.frac_x
+      && frac_q.corner_valid == gather_interp_i.corner_valid
+      && frac_q.mask_en == gather_interp_i.mask_en
+      && (!frac_q.mask_en || frac_q.mask == gather_interp_i.mask));
 
   for (genvar i = 0; i < Corners; i++) begin : g_weight
     a_weight_value :

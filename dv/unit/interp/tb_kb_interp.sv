@@ -51,46 +51,55 @@ module tb_kb_interp;
     half_t                 high;
   } expect_t;
 
-  logic         clk;
-  logic         rst_n;
-  logic         clear;
-  logic         in_valid;
-  kb_blend_in_t in_sample;
-  logic         read_valid;
-  kb_blend_in_t read_sample;
-  logic         out_valid;
-  kb_act_vec_t  out_vec;
+  logic           clk;
+  logic           rst_n;
+  logic           clear;
+  logic           in_valid;
+  kb_blend_in_t   in_sample;
+  kb_blend_frac_t in_frac;
+  logic           read_valid;
+  kb_blend_in_t   read_sample;
+  logic           out_valid;
+  kb_act_vec_t    out_vec;
 
-  expect_t      expected       [          $];
-  longint       cycle;
-  string        group;
-  string        group_order    [          $];
-  int           group_samples  [string];
-  int           group_errors   [string];
-  int           compared;
-  longint       blend_channels;
-  longint       within_one;
-  longint       within_two;
-  longint       beyond_two;
-  real          worst_error;
+  expect_t        expected       [          $];
+  longint         cycle;
+  string          group;
+  string          group_order    [          $];
+  int             group_samples  [string];
+  int             group_errors   [string];
+  int             compared;
+  longint         blend_channels;
+  longint         within_one;
+  longint         within_two;
+  longint         beyond_two;
+  real            worst_error;
 
   // model state of the replay RAM and the staging register
-  word_t        replay_word    [ReplayWords];
-  bit           replay_known   [ReplayWords];
-  bit           low_pending;
-  half_t        low_half;
+  word_t          replay_word    [ReplayWords];
+  bit             replay_known   [ReplayWords];
+  bit             low_pending;
+  half_t          low_half;
 
   kb_interp u_dut (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
       .gather_interp_frac_valid_i(in_valid),
-      .gather_interp_frac_i      ('{frac_y: in_sample.frac_y, frac_x: in_sample.frac_x}),
+      .gather_interp_frac_i      (in_frac),
       .gather_interp_valid_i     (read_valid),
       .gather_interp_i           (read_sample),
       .interp_mac_valid_o        (out_valid),
       .interp_mac_o              (out_vec)
   );
+
+  assign in_frac = '{
+          corner_valid: in_sample.corner_valid,
+          frac_y: in_sample.frac_y,
+          frac_x: in_sample.frac_x,
+          mask: in_sample.mask,
+          mask_en: in_sample.mask_en
+      };
 
   // The inputs are driven as the gather buffer pops them. Its read stage, which a clear
   // empties, is modelled here.
