@@ -371,6 +371,9 @@ package kb_pkg;
     logic              replay;
     logic              replay_write;
     logic              acc_map_low;
+    // attention points, reduced per query and group
+    logic              attn;
+    logic              point_last;
   } kb_step_tag_t;
 
   // tile sequencer to address generator
