@@ -34,7 +34,9 @@ module kb_interp_mon
   // tag fields the monitor decodes, pixel in the low bits
   function automatic bit [31:0] tag_word(kb_step_tag_t tag);
     return {
-      14'd0,
+      12'd0,
+      tag.point_last,
+      tag.attn,
       tag.instr_last,
       tag.a_buffer,
       tag.a_done,
