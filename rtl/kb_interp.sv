@@ -21,10 +21,11 @@ module kb_interp
   localparam int unsigned ByteW = 8;
   localparam int unsigned BlendShift = 2 * FracW;
   localparam int unsigned BlendW = BlendShift + ByteW;
+  localparam int unsigned PointsMax = 16;
+  localparam int unsigned SumW = BlendW + $clog2(PointsMax);
   localparam logic [FactorW-1:0] FracOne = FactorW'(64);
   localparam logic [MaskW-1:0] MaskOne = 9'd256;
   localparam logic [ScaledW-1:0] MaskRound = ScaledW'(128);
-  localparam logic signed [BlendW-1:0] BlendRound = BlendW'(2048);
 
   // replay RAM, one pass of two 16-channel samples per pixel
   localparam int unsigned ReplayWords = 2 * TilePixels;
@@ -49,6 +50,7 @@ module kb_interp
 
   typedef logic [Corners-1:0][WeightW-1:0] weights_t;
   typedef logic [Corners-1:0][ActWordW-1:0] corners_t;
+  typedef logic [ChanPerGroup-1:0][SumW-1:0] sums_t;
 
   // stage 0, at the pop
   logic         [    FactorW-1:0] near_x_d0;
@@ -81,7 +83,13 @@ module kb_interp
   logic         [   ActWordW-1:0] replay_far_q1;
 
   // stage 2
+  sums_t                          blend_sum_d2;
+  sums_t                          blend_addend_d2;
   logic         [   ActWordW-1:0] blend_d2;
+  logic                           point_valid_d2;
+  logic                           bubble_d2;
+  logic                           partial_store_d2;
+  sums_t                          partial_q;
   logic         [   ActWordW-1:0] replay_word_d2;
   logic         [   ActWordW-1:0] sample_d2;
   logic         [   ActWordW-1:0] upper_d2;
@@ -153,7 +161,8 @@ module kb_interp
 
   // The odd-group step of a deformable INT4 pixel completes the vector that its
   // stage_low step began.
-  assign half_d1 = gather_interp_i.tag.acc_map_low && !gather_interp_i.tag.stage_low;
+  assign half_d1 = gather_interp_i.tag.acc_map_low && !gather_interp_i.tag.stage_low
+      && !gather_interp_i.tag.attn;
 
   // The RAM is written from the stage-2 registers, a cycle after the blend, to keep the
   // macro's setup off the blend path. A replay read that overtakes the write of its word
@@ -207,19 +216,51 @@ module kb_interp
   always_ff @(posedge clk_i) begin
     if (replay_rd_en_d1 && replay_far_d1) begin
       replay_far_q1 <= replay_wr_data_d3;
+    end else if (partial_store_d2) begin
+      for (int ch = 0; ch < ChanPerGroup; ch++) begin
+        replay_far_q1[ByteW*ch+:ByteW] <= blend_sum_d2[ch][2*ByteW+:ByteW];
+      end
     end
   end
 
-  // The corner weights sum to at most 4096, so the rounded blend lies in -128 to 127
-  // and the clamp of the arithmetic never acts. The sum fits BlendW bits.
+  // The fifth addend of the blend is the rounding constant, or the partial sum of an
+  // attention query, which already holds it.
   always_comb begin
-    logic signed [BlendW-1:0] product[Corners];
+    logic signed [SumW-1:0] product[Corners];
     for (int ch = 0; ch < ChanPerGroup; ch++) begin
       for (int i = 0; i < Corners; i++) begin
-        product[i] = BlendW'(signed'(corner_q1[i][ByteW*ch+:ByteW])) * BlendW'(blend_weight_q1[i]);
+        product[i] = SumW'(signed'(corner_q1[i][ByteW*ch+:ByteW])) * SumW'(blend_weight_q1[i]);
       end
-      blend_d2[ByteW*ch+:ByteW] = ByteW'(
-          (product[0] + product[1] + product[2] + product[3] + BlendRound) >>> BlendShift);
+      blend_sum_d2[ch] = product[0] + product[1] + product[2] + product[3] + blend_addend_d2[ch];
+    end
+  end
+
+  // attention points of a query summed before the one rounding
+  assign point_valid_d2 = valid_q1 && ctrl_q1.tag.attn;
+
+  kb_interp_reduce #(
+      .SumW(SumW)
+  ) u_reduce (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cmd_all_clear_i           (cmd_all_clear_i),
+      .blend_reduce_point_valid_i(point_valid_d2),
+      .blend_reduce_point_last_i (ctrl_q1.tag.point_last),
+      .blend_reduce_sum_i        (blend_sum_d2),
+      .blend_reduce_partial_i    (partial_q),
+      .reduce_blend_store_o      (partial_store_d2),
+      .reduce_blend_addend_o     (blend_addend_d2),
+      .reduce_blend_sample_o     (blend_d2)
+  );
+
+  // An open query keeps its partial sums in registers that attention layers leave idle, to
+  // save 384 flops: bits 7:0 of each channel in the low half of the stage-2 register, 15:8 in
+  // its high half and 23:16 in the far replay register. No output is valid meanwhile.
+  always_comb begin
+    for (int ch = 0; ch < ChanPerGroup; ch++) begin
+      partial_q[ch] = {
+        replay_far_q1[ByteW*ch+:ByteW], upper_q2[ByteW*ch+:ByteW], lower_q2[ByteW*ch+:ByteW]
+      };
     end
   end
 
@@ -261,9 +302,11 @@ module kb_interp
   assign replay_wr_addr_d2 = {ctrl_q1.tag.pixel, ctrl_q1.half};
 
   // A stage_low step fills only the low half and sends nothing, so the low half holds
-  // its sample until the partner step fills the high half.
-  assign lower_en_d2 = valid_q1 && !ctrl_q1.half;
-  assign upper_en_d2 = valid_q1 && !ctrl_q1.tag.stage_low;
+  // its sample until the partner step fills the high half. An attention point before the
+  // last of its query leaves as a bubble.
+  assign bubble_d2 = ctrl_q1.tag.attn && !ctrl_q1.tag.point_last;
+  assign lower_en_d2 = valid_q1 && !ctrl_q1.half && !bubble_d2;
+  assign upper_en_d2 = valid_q1 && !ctrl_q1.tag.stage_low && !bubble_d2;
 
   // stage 2 registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -282,6 +325,10 @@ module kb_interp
   always_ff @(posedge clk_i) begin
     if (lower_en_d2) begin
       lower_q2 <= sample_d2;
+    end else if (partial_store_d2) begin
+      for (int ch = 0; ch < ChanPerGroup; ch++) begin
+        lower_q2[ByteW*ch+:ByteW] <= blend_sum_d2[ch][0+:ByteW];
+      end
     end
   end
 
@@ -296,8 +343,17 @@ module kb_interp
 
   always_ff @(posedge clk_i) begin
     if (upper_en_d2) begin
-      int4_q2  <= ctrl_q1.int4 || ctrl_q1.half;
+      int4_q2 <= ctrl_q1.int4 || ctrl_q1.half;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (upper_en_d2) begin
       upper_q2 <= upper_d2;
+    end else if (partial_store_d2) begin
+      for (int ch = 0; ch < ChanPerGroup; ch++) begin
+        upper_q2[ByteW*ch+:ByteW] <= blend_sum_d2[ch][ByteW+:ByteW];
+      end
     end
   end
 

@@ -30,6 +30,7 @@ rtl/kb_agen.sv
 rtl/kb_acc_hazard.sv
 rtl/kb_gather_miss.sv
 rtl/kb_gather.sv
+rtl/kb_interp_reduce.sv
 rtl/kb_interp.sv
 rtl/kb_mac_column.sv
 rtl/kb_mac_array.sv

@@ -26,6 +26,8 @@ module kb_interp_chk
   localparam int unsigned Latency = 2;
   localparam int unsigned Corners = 4;
   localparam int unsigned ReplayWords = 2 * TilePixels;
+  localparam int unsigned PointsMax = 16;
+  localparam int unsigned PointCountW = $clog2(PointsMax);
 
   logic           [    Latency-1:0] clear_q;
   logic                             clear_recent;
@@ -42,6 +44,24 @@ module kb_interp_chk
   logic           [      2*FracW:0] weight_expected_q1[    Corners];
   logic                             frac_valid_q;
   kb_blend_frac_t                   frac_q;
+
+  // attention queries at the input and in stage 2
+  logic                             in_attn;
+  logic                             in_last;
+  logic                             in_open_q;
+  logic           [     PixelW-1:0] in_pixel_q;
+  logic                             in_c_buffer_q;
+  logic           [PointCountW-1:0] in_points_q;
+  logic                             attn_q1;
+  logic                             last_q1;
+  logic                             query_open_q;
+  longint                           query_sum_d       [ChanPerGroup];
+  longint                           query_sum_q       [ChanPerGroup];
+  logic           [   ActWordW-1:0] reduced_d;
+  logic           [   ActWordW-1:0] reduced_q;
+  logic                             clamped_d;
+  logic                             out_attn;
+  int unsigned                      reduced_balance_q;
 
   logic           [ReplayWords-1:0] written_q;
   logic           [ReplayWords-1:0] written_now;
@@ -78,7 +98,7 @@ module kb_interp_chk
 
   assign in_stage_low = gather_interp_valid_i && gather_interp_i.tag.stage_low;
   assign in_partner = gather_interp_valid_i && gather_interp_i.tag.acc_map_low
-      && !gather_interp_i.tag.stage_low;
+      && !gather_interp_i.tag.stage_low && !gather_interp_i.tag.attn;
 
   // stage_low step waiting for its partner
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,6 +161,87 @@ module kb_interp_chk
 
   always_ff @(posedge clk_i) begin
     frac_q <= gather_interp_frac_i;
+  end
+
+  // query open at the input, its pixel and its points so far
+  assign in_attn = gather_interp_valid_i && gather_interp_i.tag.attn;
+  assign in_last = in_attn && gather_interp_i.tag.point_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_open_q   <= 1'b0;
+      in_points_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      in_open_q   <= 1'b0;
+      in_points_q <= '0;
+    end else if (in_attn) begin
+      in_open_q   <= !gather_interp_i.tag.point_last;
+      in_points_q <= gather_interp_i.tag.point_last ? '0 : in_points_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_attn) begin
+      in_pixel_q    <= gather_interp_i.tag.pixel;
+      in_c_buffer_q <= gather_interp_i.tag.c_buffer;
+    end
+  end
+
+  // reference sum of the query in stage 2, from the operands of stage 1
+  always_ff @(posedge clk_i) begin
+    if (gather_interp_valid_i) begin
+      attn_q1 <= gather_interp_i.tag.attn;
+      last_q1 <= gather_interp_i.tag.point_last;
+    end
+  end
+
+  always_comb begin
+    longint sum;
+    longint rounded;
+    clamped_d = 1'b0;
+    for (int ch = 0; ch < ChanPerGroup; ch++) begin
+      sum = query_open_q ? query_sum_q[ch] : 0;
+      for (int i = 0; i < Corners; i++) begin
+        sum += longint'(signed'(corner_q1[i][8*ch+:8])) * longint'(blend_weight_q1[i]);
+      end
+      query_sum_d[ch] = sum;
+      rounded = (sum + 2048) >>> 12;
+      if (rounded > 127 || rounded < -128) begin
+        clamped_d = 1'b1;
+      end
+      rounded = (rounded > 127) ? 127 : (rounded < -128) ? -128 : rounded;
+      reduced_d[8*ch+:8] = 8'(rounded);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_open_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      query_open_q <= 1'b0;
+    end else if (in_valid_q1 && attn_q1) begin
+      query_open_q <= !last_q1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q1 && attn_q1) begin
+      query_sum_q <= query_sum_d;
+      reduced_q   <= reduced_d;
+    end
+  end
+
+  // last points in, less reduced samples out
+  assign out_attn = interp_mac_valid_o && interp_mac_o.tag.attn;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reduced_balance_q <= 0;
+    end else if (cmd_all_clear_i) begin
+      reduced_balance_q <= 0;
+    end else begin
+      reduced_balance_q <= reduced_balance_q + int'(in_last) - int'(out_attn);
+    end
   end
 
   // replay words written since the last replay read began a new pass pair
@@ -225,7 +326,9 @@ module kb_interp_chk
   // fixed latency, tag carried along, nothing out for a stage_low step
   a_latency :
   assert property (!clear_recent |-> interp_mac_valid_o == $past(
-      gather_interp_valid_i && !gather_interp_i.tag.stage_low, Latency
+      gather_interp_valid_i && !gather_interp_i.tag.stage_low
+      && !(gather_interp_i.tag.attn && !gather_interp_i.tag.point_last),
+      Latency
   ));
 
   a_tag_carried :
@@ -233,7 +336,8 @@ module kb_interp_chk
 
   a_int4_carried :
   assert property (interp_mac_valid_o |-> interp_mac_o.int4 == $past(
-      gather_interp_i.int4 || (gather_interp_i.tag.acc_map_low && !gather_interp_i.tag.stage_low),
+      gather_interp_i.int4 || (gather_interp_i.tag.acc_map_low && !gather_interp_i.tag.stage_low
+      && !gather_interp_i.tag.attn),
       Latency
   ));
 
@@ -276,6 +380,55 @@ module kb_interp_chk
   a_weight_sum :
   assert property (in_valid_q1 && blend_q1 |-> 32'(blend_weight_q1[0]) + 32'(blend_weight_q1[1])
       + 32'(blend_weight_q1[2]) + 32'(blend_weight_q1[3]) <= 32'd4096);
+
+  // An attention point is always blended and scaled by its weight in the mask field.
+  a_attn_blended :
+  assert property (in_attn |-> gather_interp_i.mask_en && !gather_interp_i.pad
+      && !gather_interp_i.int4 && !gather_interp_i.tag.stage_low && !gather_interp_i.tag.replay
+      && !gather_interp_i.tag.replay_write);
+
+  // the points of a query arrive together, on one pixel, at most sixteen of them
+  a_query_closed :
+  assert property (gather_interp_valid_i && in_open_q |-> gather_interp_i.tag.attn);
+
+  a_query_one_pixel :
+  assert property (in_attn && in_open_q |-> gather_interp_i.tag.pixel == in_pixel_q
+      && gather_interp_i.tag.c_buffer == in_c_buffer_q);
+
+  a_query_points_max :
+  assert property (in_attn && in_open_q |-> in_points_q != '0);
+
+  // exactly one reduced sample per query and channel group
+  a_reduced_one_per_query :
+  assert property (!clear_recent |-> out_attn == $past(in_last, Latency));
+
+  a_reduced_balance :
+  assert property (reduced_balance_q <= Latency && (!out_attn || reduced_balance_q != 0));
+
+  a_reduced_value :
+  assert property (out_attn |-> interp_mac_o.data == {{ActWordW{1'b0}}, reduced_q}
+      && !interp_mac_o.int4 && interp_mac_o.tag.point_last);
+
+  c_attn_integer :
+  cover property (in_attn && gather_interp_i.integer_pos);
+
+  c_attn_outside :
+  cover property (in_attn && gather_interp_i.corner_valid == '0);
+
+  c_attn_outside_last :
+  cover property (in_last && gather_interp_i.corner_valid == '0);
+
+  c_attn_one_point :
+  cover property (in_last && !in_open_q);
+
+  c_attn_points_max :
+  cover property (in_last && in_open_q && in_points_q == PointCountW'(PointsMax - 1));
+
+  c_attn_bubble_in_query :
+  cover property (!gather_interp_valid_i && in_open_q);
+
+  c_attn_clamped :
+  cover property (in_valid_q1 && attn_q1 && last_q1 && clamped_d);
 
   // INT4 staging: a stage_low step is followed by the odd step of the same pixel
   a_stage_partner :

@@ -72,3 +72,30 @@ extern "C" double kb_interp_model_real(int c00, int c01, int c10, int c11, int v
   }
   return std::fmin(127.0, std::fmax(-128.0, scale * sum));
 }
+
+// unrounded blend of one attention point, in units of 1/4096
+extern "C" int kb_interp_model_point(int c00, int c01, int c10, int c11, int valid, int fx, int fy,
+                                     int weight) {
+  const Corners corners = corner_weights(c00, c01, c10, c11, valid, fx, fy);
+  int64_t sum = 0;
+  for (int i = 0; i < 4; i++) {
+    const int64_t scaled = (corners.weight[i] * static_cast<int64_t>(weight) + 128) >> 8;
+    sum += corners.value[i] * scaled;
+  }
+  return static_cast<int>(sum);
+}
+
+extern "C" double kb_interp_model_point_real(int c00, int c01, int c10, int c11, int valid, int fx,
+                                             int fy, int weight) {
+  const double x = fx / 64.0;
+  const double y = fy / 64.0;
+  const double corner_weight[4] = {(1.0 - x) * (1.0 - y), x * (1.0 - y), (1.0 - x) * y, x * y};
+  const int value[4] = {c00, c01, c10, c11};
+  double sum = 0.0;
+  for (int i = 0; i < 4; i++) {
+    if ((valid >> i) & 1) {
+      sum += value[i] * corner_weight[i];
+    }
+  }
+  return weight / 256.0 * sum;
+}

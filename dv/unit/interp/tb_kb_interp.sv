@@ -13,6 +13,28 @@ module tb_kb_interp;
     int mask_en
   );
 
+  import "DPI-C" function int kb_interp_model_point(
+    int c00,
+    int c01,
+    int c10,
+    int c11,
+    int valid,
+    int fx,
+    int fy,
+    int weight
+  );
+
+  import "DPI-C" function real kb_interp_model_point_real(
+    int c00,
+    int c01,
+    int c10,
+    int c11,
+    int valid,
+    int fx,
+    int fy,
+    int weight
+  );
+
   import "DPI-C" function real kb_interp_model_real(
     int c00,
     int c01,
@@ -28,6 +50,8 @@ module tb_kb_interp;
   localparam int RandomSamples = 40000;
   localparam int DirectedRepeats = 64;
   localparam int PassPairs = 300;
+  localparam int Queries = 3000;
+  localparam int PointsMax = 16;
   // from the pop, one cycle of the gather read stage and the interpolator's two
   localparam int Latency = 3;
   localparam int ReplayWords = 2 * TilePixels;
@@ -62,12 +86,12 @@ module tb_kb_interp;
   logic           out_valid;
   kb_act_vec_t    out_vec;
 
-  expect_t        expected       [          $];
+  expect_t        expected        [           $];
   longint         cycle;
   string          group;
-  string          group_order    [          $];
-  int             group_samples  [string];
-  int             group_errors   [string];
+  string          group_order     [           $];
+  int             group_samples   [string];
+  int             group_errors    [string];
   int             compared;
   longint         blend_channels;
   longint         within_one;
@@ -76,10 +100,17 @@ module tb_kb_interp;
   real            worst_error;
 
   // model state of the replay RAM and the staging register
-  word_t          replay_word    [ReplayWords];
-  bit             replay_known   [ReplayWords];
+  word_t          replay_word     [ ReplayWords];
+  bit             replay_known    [ ReplayWords];
   bit             low_pending;
   half_t          low_half;
+
+  // model state of the point reducer
+  bit             query_open;
+  longint         query_sum       [ChanPerGroup];
+  real            query_ideal     [ChanPerGroup];
+  longint         queries_reduced;
+  logic           query_c_buffer;
 
   kb_interp u_dut (
       .clk_i                     (clk),
@@ -150,6 +181,7 @@ module tb_kb_interp;
     int extreme;
     sample = '0;
     sample.tag = kb_step_tag_t'($urandom);
+    sample.tag.attn = 1'b0;
     sample.tag.stage_low = 1'b0;
     sample.tag.replay = 1'b0;
     sample.tag.replay_write = 1'b0;
@@ -199,6 +231,38 @@ module tb_kb_interp;
     sample.tag.acc_map_low = int4_layer;
     sample.tag.replay = replay;
     sample.tag.replay_write = replay_write;
+    return sample;
+  endfunction
+
+  // An attention point: the weight a rides in the mask, and the reducer ignores the staging
+  // meaning of acc_map_low. Points outside the level and at integer positions are common.
+  function automatic kb_blend_in_t attention_point(int pixel, bit last);
+    kb_blend_in_t sample;
+    sample = random_sample();
+    sample.tag.pixel = PixelW'(pixel);
+    sample.tag.c_buffer = query_c_buffer;
+    sample.tag.first_pass = 1'b1;
+    sample.tag.attn = 1'b1;
+    sample.tag.point_last = last;
+    sample.tag.stage_low = 1'b0;
+    sample.tag.replay = 1'b0;
+    sample.tag.replay_write = 1'b0;
+    sample.tag.acc_map_low = 1'($urandom_range(1));
+    sample.int4 = 1'b0;
+    sample.pad = 1'b0;
+    sample.mask_en = 1'b1;
+    case ($urandom_range(
+        7
+    ))
+      0: sample.corner_valid = 4'h0;
+      1: sample.corner_valid = 4'($urandom);
+      default: sample.corner_valid = 4'hf;
+    endcase
+    if ($urandom_range(3) == 0) begin
+      sample.frac_x = '0;
+      sample.frac_y = '0;
+    end
+    sample.integer_pos = (sample.frac_x == '0) && (sample.frac_y == '0);
     return sample;
   endfunction
 
@@ -260,12 +324,76 @@ module tb_kb_interp;
     return 2 * int'(sample.tag.pixel) + int'(odd);
   endfunction
 
+  // An attention point adds to its query, and the last point gives the reduced sample.
+  function automatic void expect_point(kb_blend_in_t sample);
+    expect_t item;
+    logic [7:0] corner_byte[4];
+    longint rounded;
+    real ideal;
+    if (!query_open) begin
+      for (int ch = 0; ch < ChanPerGroup; ch++) begin
+        query_sum[ch]   = 0;
+        query_ideal[ch] = 0.0;
+      end
+    end
+    for (int ch = 0; ch < ChanPerGroup; ch++) begin
+      for (int i = 0; i < 4; i++) begin
+        corner_byte[i] = sample.corner[i][8*ch+:8];
+      end
+      query_sum[ch] += longint'(kb_interp_model_point(
+          int'(signed'(corner_byte[0])),
+          int'(signed'(corner_byte[1])),
+          int'(signed'(corner_byte[2])),
+          int'(signed'(corner_byte[3])),
+          int'(sample.corner_valid),
+          int'(sample.frac_x),
+          int'(sample.frac_y),
+          int'(sample.mask)
+      ));
+      query_ideal[ch] += kb_interp_model_point_real(
+          int'(signed'(corner_byte[0])),
+          int'(signed'(corner_byte[1])),
+          int'(signed'(corner_byte[2])),
+          int'(signed'(corner_byte[3])),
+          int'(sample.corner_valid),
+          int'(sample.frac_x),
+          int'(sample.frac_y),
+          int'(sample.mask)
+      );
+    end
+    query_open = !sample.tag.point_last;
+    if (query_open) begin
+      return;
+    end
+    item.group = group;
+    item.cycle = cycle;
+    item.tag = sample.tag;
+    item.int4 = 1'b0;
+    item.low.blend = 1'b1;
+    item.high.blend = 1'b0;
+    item.high.data = '0;
+    for (int ch = 0; ch < ChanPerGroup; ch++) begin
+      rounded = (query_sum[ch] + 2048) >>> 12;
+      rounded = (rounded > 127) ? 127 : (rounded < -128) ? -128 : rounded;
+      item.low.data[8*ch+:8] = 8'(rounded);
+      ideal = query_ideal[ch];
+      item.low.ideal[ch] = (ideal > 127.0) ? 127.0 : (ideal < -128.0) ? -128.0 : ideal;
+    end
+    item.data = {item.high.data, item.low.data};
+    expected.push_back(item);
+    queries_reduced++;
+  endfunction
+
   // expected output of a step, taken in input order
   function automatic void expect_step(kb_blend_in_t sample);
     expect_t item;
     half_t   half;
     bit      odd;
     int      address;
+    if (sample.tag.attn) begin
+      expect_point(sample);
+      return;
+    end
     odd = sample.tag.acc_map_low && !sample.tag.stage_low;
     address = replay_address(sample, odd);
     if (sample.tag.replay) begin
@@ -314,6 +442,7 @@ module tb_kb_interp;
       replay_known[i] = 1'b0;
     end
     low_pending = 1'b0;
+    query_open  = 1'b0;
   endfunction
 
   task automatic drive(kb_blend_in_t sample);
@@ -500,6 +629,51 @@ module tb_kb_interp;
     deform_pass(pixels, int4_layer, 1'b1, 1'b0, bubbles);
   endtask
 
+  // One query of the given number of points, with bubbles as in bubble_of. Every point of
+  // a query carries its pixel.
+  task automatic attention_query(int pixel, int points, int bubbles);
+    query_c_buffer = 1'($urandom_range(1));
+    for (int k = 0; k < points; k++) begin
+      drive_stream(attention_point(pixel, k == points - 1), bubble_of(bubbles));
+    end
+  endtask
+
+  // a tile of queries with L x P points each
+  task automatic attention_tile(int queries, int points, int bubbles);
+    for (int q = 0; q < queries; q++) begin
+      attention_query(q, points, bubbles);
+    end
+  endtask
+
+  function automatic int random_points();
+    case ($urandom_range(
+        4
+    ))
+      0: return 1;
+      1: return PointsMax;
+      default: return int'($urandom_range(PointsMax, 1));
+    endcase
+  endfunction
+
+  // sums at the edge of the clamp: every point of every query at one corner value
+  task automatic attention_extremes();
+    kb_blend_in_t sample;
+    logic [7:0] value;
+    for (int n = 0; n < DirectedRepeats; n++) begin
+      value = ($urandom_range(1) != 0) ? 8'h7f : 8'h80;
+      for (int k = 0; k < PointsMax; k++) begin
+        sample = attention_point(n % TilePixels, k == PointsMax - 1);
+        sample.corner_valid = 4'hf;
+        sample.mask = 8'd255;
+        for (int i = 0; i < 4; i++) begin
+          sample.corner[i] = {ChanPerGroup{value}};
+        end
+        drive_stream(sample, 1'b0);
+      end
+    end
+    idle(4);
+  endtask
+
   function automatic int random_pass_length();
     case ($urandom_range(
         5
@@ -567,6 +741,7 @@ module tb_kb_interp;
     end
     void'($urandom(seed));
     compared = 0;
+    queries_reduced = 0;
     blend_channels = 0;
     within_one = 0;
     within_two = 0;
@@ -654,6 +829,53 @@ module tb_kb_interp;
     end
     idle(4);
 
+    // attention queries of one to sixteen points, with bubbles inside and between them
+    start_group("interp.attention");
+    for (int n = 0; n < Queries; n++) begin
+      attention_query(n % TilePixels, random_points(), n % 3);
+    end
+    idle(4);
+
+    start_group("interp.attention_one_point");
+    attention_tile(TilePixels, 1, 0);
+    attention_tile(TilePixels, 1, 1);
+    idle(4);
+
+    start_group("interp.attention_sixteen_points");
+    attention_tile(TilePixels, PointsMax, 0);
+    idle(4);
+
+    start_group("interp.attention_extremes");
+    attention_extremes();
+
+    // a clear and a reset with a query open; the next query starts afresh
+    start_group("interp.attention_clear");
+    for (int n = 0; n < 20; n++) begin
+      for (int k = 0; k < int'($urandom_range(PointsMax - 1, 1)); k++) begin
+        drive_stream(attention_point(n, 1'b0), bubble_of(1));
+      end
+      if (n % 2 == 0) begin
+        idle(int'($urandom_range(3)));
+      end
+      pulse_clear();
+      attention_query(n, random_points(), 1);
+    end
+    drive_stream(attention_point(0, 1'b0), 1'b0);
+    pulse_reset();
+    attention_tile(8, random_points(), 1);
+    idle(4);
+
+    // attention tiles between deformable passes
+    start_group("interp.attention_mixed");
+    for (int n = 0; n < 20; n++) begin
+      attention_tile(int'($urandom_range(8, 1)), random_points(), 1);
+      pass_pair(random_pass_length(), 1'(n % 2), 1);
+      for (int s = 0; s < 8; s++) begin
+        drive_stream(random_sample(), bubble_of(1));
+      end
+    end
+    idle(4);
+
     // standard steps between deformable passes, and a clear inside a live pass
     start_group("interp.mixed_modes");
     for (int n = 0; n < 40; n++) begin
@@ -731,6 +953,7 @@ module tb_kb_interp;
       failed++;
     end
 
+    $display("interp: %0d attention queries reduced", queries_reduced);
     $display("interp: %0d passed, %0d failed", passed, failed);
     $finish;
   end
