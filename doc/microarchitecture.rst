@@ -146,11 +146,13 @@ Every step that leaves the sample queue is in the interpolator's output register
 
 A miss slot holds one flag per row pool, set at allocation when the row needs no line or its line is already complete, and set at the end of the cycle in which the beat that completes the line is written. The head's readiness is the flag pair of its slot, so a miss whose last beat is written in cycle t pops in t + 1 at the earliest and reads the line RAM in that cycle. A miss that shares a line in the cycle in which the line's last beat is written has its flag set at allocation, because the flag at allocation is the line's complete bit ORed with a match on that beat. When the head miss releases the last reference to a line in the cycle in which a miss in the allocation stage shares it, the share wins: the line's user count stays at one and the entry stays held. A share whose line was released in an earlier cycle is dropped, and the line is allocated again.
 
+The miss engine forms the two line addresses of a miss in two stages. In the first, x0, y0 times the row stride and the channel group times the group stride are reduced to carry-save form, and in the second they are added to the base, once for row y0 and once more with the row stride for row y0 + 1. A line table key is the address of the first pixel read (x0 + 1 when x0 lies left of the image) together with the in-image flags of pixels x0 and x0 + 1, so a line request is the key itself and needs no add. New lines wait in one request queue per row pool. The pick between the two queue heads registers the chosen entry, and the key of that entry is read into the request register in the next cycle.
+
 A replay step popped in cycle P reads the word of its live step from the replay RAM in P + 1. A live step popped in P - 2 writes its word in P + 1, and the far register captures that word for the replay step. A live step popped in P - 1 would still be in the output register, from which the word is then selected in P + 2. Because pass starts are at least 16 cycles apart, the far register can be reached in two cases only: the replay stage_low step of a one-pixel INT4 pass when it pops two cycles after its live stage_low step, and replay pixel 1 of a two-pixel INT8 pass when live pixel 1 left the queue 15 or more cycles after live pixel 0, for example behind a miss. No step reaches the output-register select at the top level. The select is kept and is exercised by the interpolator's unit testbench.
 
 A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. Steps of one buffer and pixel are at least 16 cycles apart in one-pixel passes and at least two cycles apart in two-pixel passes, so the rule's same-pixel check against the step one cycle earlier is never met at the top level, and the check against the step two cycles earlier only in an unpaired two-pixel pass whose pixel 1 left the queue 15 or more cycles after its pixel 0.
 
-The command processor's drain after an abort, an AXI error or an invalid descriptor (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for three consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and the line request register loads no new request. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage four cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
+The command processor's drain after an abort, an AXI error or an invalid descriptor (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for three consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and no line request is picked or loaded into the request register. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage four cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
 
 Offset buffer
 ~~~~~~~~~~~~~

@@ -30,6 +30,8 @@ module kb_gather_miss
 );
 
   localparam int unsigned ProductRows = 24;
+  localparam int unsigned ColumnRow = CoordW + GroupW;
+  localparam int unsigned FirstPixelRow = 2;
   localparam int unsigned Rows = 2;
   localparam logic [LinePixels-1:0] ExtentSecond = 2'b10;
   localparam logic [LinePixels-1:0] ExtentBoth = 2'b11;
@@ -184,20 +186,25 @@ module kb_gather_miss
   logic          [  LinePools-1:0][       EntryW:0]                 request_count;
   logic          [  LinePools-1:0]                                  request_space;
   logic                                                             request_load;
-  logic                                                             request_take;
   logic                                                             request_pick;
   logic                                                             request_any;
   logic                                                             request_rr_q;
   logic                                                             request_valid_q;
+  logic                                                             pick_valid_q;
+  logic          [   LineTagW-1:0]                                  pick_tag_q;
+  logic                                                             pick_load;
+  logic                                                             pick_move;
   logic          [   LineTagW-1:0]                                  request_tag_q;
   logic          [  LineAddrW-1:0]                                  request_addr_q;
   logic                                                             request_beats_q;
   kb_line_key_t                                                     request_key;
 
-  // product stage: y0 x row stride + group x group stride in carry-save form
+  // product stage: x0 + y0 x row stride + group x group stride in carry-save form
   // The multiplies end without a carry-propagate add, which the address stage does anyway.
   // The sign row of y0 adds the complement of its stride, and its +1 sits in bit 0 of
-  // row 1, which is free.
+  // row 1, which is free. A line whose pixel x0 lies left of the image is read from x0 + 1,
+  // and that +1 sits in bit 0 of row 2, so the key names the first pixel read and the line
+  // request needs no add.
   always_comb begin
     offset_row_d1 = '0;
     for (int i = 0; i < CoordW - 1; i++) begin
@@ -211,6 +218,11 @@ module kb_gather_miss
       offset_row_d1[CoordW+j] = agen_gather_line_i.group[j] ?
           LineAddrW'(agen_gather_line_i.group_stride) << j : '0;
     end
+    offset_row_d1[ColumnRow] = {
+      {(LineAddrW - CoordW) {agen_gather_line_i.x0[CoordW-1]}}, agen_gather_line_i.x0
+    };
+    offset_row_d1[FirstPixelRow][0] = (agen_gather_line_i.in_image[1:0] == ExtentSecond)
+        || (agen_gather_line_i.in_image[3:2] == ExtentSecond);
   end
 
   assign offset_d1 = reduce_rows(offset_row_d1);
@@ -224,9 +236,7 @@ module kb_gather_miss
     product_d1.need_row[1] = miss && (|agen_gather_sample_i.corner_valid[3:2]);
     product_d1.extent_row[0] = agen_gather_line_i.in_image[1:0];
     product_d1.extent_row[1] = agen_gather_line_i.in_image[3:2];
-    product_d1.base = agen_gather_line_i.in_base + {
-      {(LineAddrW - CoordW) {agen_gather_line_i.x0[CoordW-1]}}, agen_gather_line_i.x0
-    };
+    product_d1.base = agen_gather_line_i.in_base;
     product_d1.offset_sum = offset_d1.sum;
     product_d1.offset_carry = offset_d1.carry;
     product_d1.row_stride = LineAddrW'(agen_gather_line_i.row_stride);
@@ -589,34 +599,57 @@ module kb_gather_miss
     );
   end
 
-  // A drain raises no new request. One already offered stays until the DMA takes it.
+  // The pick registers the tag of a queue head, and the key is read in the next cycle, so
+  // the pick, the queue's read and the table's read never meet in one cycle. A drain moves
+  // nothing into the request register, and a request already offered stays until the DMA
+  // takes it.
   assign request_load = !request_valid_q || gather_dma_line_ready_i;
-  assign request_take = request_load && !cmd_all_abort_i;
+  assign pick_move = pick_valid_q && request_load && !cmd_all_abort_i;
+  assign pick_load = (!pick_valid_q || pick_move) && !cmd_all_abort_i;
   assign request_any = |request_valid;
   assign request_pick = (&request_valid) ? request_rr_q : request_valid[1];
-  assign request_pop[0] = request_take && request_valid[0] && !request_pick;
-  assign request_pop[1] = request_take && request_valid[1] && request_pick;
-  assign request_key = key_q[request_pick][request_entry[request_pick]];
+  assign request_pop[0] = pick_load && request_valid[0] && !request_pick;
+  assign request_pop[1] = pick_load && request_valid[1] && request_pick;
 
+  // pick between the pools
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      request_valid_q <= 1'b0;
+      pick_valid_q <= 1'b0;
       request_rr_q <= 1'b0;
     end else if (cmd_all_clear_i) begin
-      request_valid_q <= 1'b0;
+      pick_valid_q <= 1'b0;
       request_rr_q <= 1'b0;
-    end else if (request_load) begin
-      request_valid_q <= request_any && !cmd_all_abort_i;
-      if (request_take && request_any) begin
+    end else if (pick_load) begin
+      pick_valid_q <= request_any;
+      if (request_any) begin
         request_rr_q <= !request_pick;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (request_take && request_any) begin
-      request_tag_q   <= {request_pick, request_entry[request_pick]};
-      request_addr_q  <= request_key.addr + LineAddrW'(request_key.extent == ExtentSecond);
+    if (pick_load && request_any) begin
+      pick_tag_q <= {request_pick, request_entry[request_pick]};
+    end
+  end
+
+  // request register
+  assign request_key = key_q[pick_tag_q[EntryW]][pick_tag_q[EntryW-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      request_valid_q <= 1'b0;
+    end else if (request_load) begin
+      request_valid_q <= pick_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_move) begin
+      request_tag_q   <= pick_tag_q;
+      request_addr_q  <= request_key.addr;
       request_beats_q <= (request_key.extent == ExtentBoth);
     end
   end

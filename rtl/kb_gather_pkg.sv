@@ -44,7 +44,8 @@ package kb_gather_pkg;
     logic [StrideW-1:0]       group_stride;
   } kb_gather_line_t;
 
-  // line table key: address of pixel x0 and which of the two pixels are inside the image
+  // line table key: address of the first pixel read and which of pixels x0 and x0 + 1 are
+  // inside the image
   typedef struct packed {
     logic [LineAddrW-1:0]  addr;
     logic [LinePixels-1:0] extent;

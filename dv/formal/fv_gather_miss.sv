@@ -316,7 +316,8 @@ module fv_gather_miss
     end
   end
 
-  // every live line not yet requested waits once in its pool's request FIFO or the request register
+  // every live line not yet requested waits once in its pool's request FIFO, the pick register
+  // or the request register
   always_comb begin
     aux_request_wrong = 1'b0;
     for (int p = 0; p < LinePools; p++) begin
@@ -328,10 +329,16 @@ module fv_gather_miss
       end
       queued = int'(u_dut.request_count[p]);
       if (u_dut.request_valid_q && (u_dut.request_tag_q[EntryW] == p[0])) queued++;
+      if (u_dut.pick_valid_q && (u_dut.pick_tag_q[EntryW] == p[0])) queued++;
       if (waiting != queued) aux_request_wrong = 1'b1;
     end
     if (u_dut.request_valid_q && ((u_dut.users_q[u_dut.request_tag_q[EntryW]][u_dut.request_tag_q[EntryW-1:0]] == '0)
         || requested_q[u_dut.request_tag_q]))
+      aux_request_wrong = 1'b1;
+    if (u_dut.pick_valid_q && ((u_dut.users_q[u_dut.pick_tag_q[EntryW]][u_dut.pick_tag_q[EntryW-1:0]] == '0)
+        || requested_q[u_dut.pick_tag_q]))
+      aux_request_wrong = 1'b1;
+    if (u_dut.pick_valid_q && u_dut.request_valid_q && (u_dut.pick_tag_q == u_dut.request_tag_q))
       aux_request_wrong = 1'b1;
     if (u_dut.request_valid_q && (u_dut.request_beats_q
         != (u_dut.key_q[u_dut.request_tag_q[EntryW]][u_dut.request_tag_q[EntryW-1:0]].extent == 2'b11)))
@@ -350,6 +357,7 @@ module fv_gather_miss
         e = u_dut.g_request[0].u_request_fifo.g_flops.mem_q[EntryW'(u_dut.g_request[0].u_request_fifo.g_flops.rd_ptr_q + k)];
         if ((u_dut.users_q[0][e] == '0) || requested_q[e]) aux_request_wrong = 1'b1;
         if (u_dut.request_valid_q && (u_dut.request_tag_q == {1'b0, e})) aux_request_wrong = 1'b1;
+        if (u_dut.pick_valid_q && (u_dut.pick_tag_q == {1'b0, e})) aux_request_wrong = 1'b1;
       end
       if (k < int'(u_dut.request_count[1])) begin
         logic [EntryW-1:0] e;
@@ -357,6 +365,7 @@ module fv_gather_miss
         if ((u_dut.users_q[1][e] == '0) || requested_q[PoolEntries+int'(e)])
           aux_request_wrong = 1'b1;
         if (u_dut.request_valid_q && (u_dut.request_tag_q == {1'b1, e})) aux_request_wrong = 1'b1;
+        if (u_dut.pick_valid_q && (u_dut.pick_tag_q == {1'b1, e})) aux_request_wrong = 1'b1;
       end
     end
   end

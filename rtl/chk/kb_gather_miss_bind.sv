@@ -5,6 +5,7 @@ bind kb_gather_miss kb_gather_miss_chk u_kb_gather_miss_chk (
     .cmd_all_abort_i           (cmd_all_abort_i),
     .agen_gather_sample_valid_i(agen_gather_sample_valid_i),
     .agen_gather_sample_i      (agen_gather_sample_i),
+    .agen_gather_line_i        (agen_gather_line_i),
     .agen_gather_sample_ready_o(agen_gather_sample_ready_o),
     .miss_queue_sample_valid_o (miss_queue_sample_valid_o),
     .miss_queue_sample_o       (miss_queue_sample_o),

@@ -9,6 +9,7 @@ module kb_gather_miss_chk
     input logic cmd_all_abort_i,
     input logic agen_gather_sample_valid_i,
     input kb_sample_t agen_gather_sample_i,
+    input kb_gather_line_t agen_gather_line_i,
     input logic agen_gather_sample_ready_o,
     input logic miss_queue_sample_valid_o,
     input kb_sample_t miss_queue_sample_o,
@@ -261,6 +262,13 @@ module kb_gather_miss_chk
 
   a_slot_taken_free :
   assert property (alloc_fire && alloc_miss |-> !slot_valid_q[miss_queue_sample_o.slot]);
+
+  // Both rows of a line pair share the column flags, as the first-pixel step of the key is
+  // taken from either row.
+  a_rows_share_columns :
+  assert property (agen_gather_sample_valid_i && (|agen_gather_line_i.in_image[1:0])
+                   && (|agen_gather_line_i.in_image[3:2])
+                   |-> agen_gather_line_i.in_image[1:0] == agen_gather_line_i.in_image[3:2]);
 
   a_sample_held :
   assert property (agen_gather_sample_valid_i && !agen_gather_sample_ready_o && !cmd_all_clear_i
