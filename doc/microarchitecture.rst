@@ -148,6 +148,8 @@ A miss slot holds one flag per row pool, set at allocation when the row needs no
 
 The miss engine forms the two line addresses of a miss in two stages. In the first, x0, y0 times the row stride and the channel group times the group stride are reduced to carry-save form, and in the second they are added to the base, once for row y0 and once more with the row stride for row y0 + 1. A line table key is the address of the first pixel read (x0 + 1 when x0 lies left of the image) together with the in-image flags of pixels x0 and x0 + 1, so a line request is the key itself and needs no add. New lines wait in one request queue per row pool. The pick between the two queue heads registers the chosen entry, and the key of that entry is read into the request register in the next cycle.
 
+An attention point's lines are formed the same way from its level's memory base and strides, which the step carries. Because a key is a memory address, lines of two levels share an entry only when they name the same bytes, and a line is read once however many levels and points use it. The miss engine's checker asserts that point k of every query of a COMPUTE carries the base, strides and channel group that point k of the COMPUTE's first query carried.
+
 A replay step popped in cycle P reads the word of its live step from the replay RAM in P + 1. A live step popped in P - 2 writes its word in P + 1, and the far register captures that word for the replay step. A live step popped in P - 1 would still be in the output register, from which the word is then selected in P + 2. Because pass starts are at least 16 cycles apart, the far register can be reached in two cases only: the replay stage_low step of a one-pixel INT4 pass when it pops two cycles after its live stage_low step, and replay pixel 1 of a two-pixel INT8 pass when live pixel 1 left the queue 15 or more cycles after live pixel 0, for example behind a miss. No step reaches the output-register select at the top level. The select is kept and is exercised by the interpolator's unit testbench.
 
 A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. Steps of one buffer and pixel are at least 16 cycles apart in one-pixel passes and at least two cycles apart in two-pixel passes, so the rule's same-pixel check against the step one cycle earlier is never met at the top level, and the check against the step two cycles earlier only in an unpaired two-pixel pass whose pixel 1 left the queue 15 or more cycles after its pixel 0.

@@ -401,6 +401,133 @@ module kb_gather_miss_chk
                      |-> key_q[p][alloc_match[p]] == alloc_key[p]);
   end
 
+  // attention points: every query of a COMPUTE walks the same levels in the same order, so
+  // point k of every query carries the level fields that point k of the first query carried
+  typedef struct packed {
+    logic [LineAddrW-1:0] in_base;
+    logic [StrideW-1:0]   row_stride;
+    logic [StrideW-1:0]   group_stride;
+    logic [GroupW-1:0]    group;
+  } level_fields_t;
+
+  localparam int unsigned PointIndexW = $clog2(AttnPointsMax);
+
+  logic                              sample_fire;
+  logic                              attn_fire;
+  level_fields_t                     attn_fields;
+  logic                              attn_first_query_q;
+  logic          [  PointIndexW-1:0] attn_point_q;
+  logic          [    PointIndexW:0] attn_points_q;
+  level_fields_t [AttnPointsMax-1:0] attn_fields_q;
+  logic          [    MissSlots-1:0] slot_attn_q;
+  logic                              attn_alloc;
+  logic                              attn_miss_seen_q;
+  level_fields_t                     attn_miss_fields_q;
+
+  assign sample_fire = agen_gather_sample_valid_i && agen_gather_sample_ready_o && !cmd_all_clear_i;
+  assign attn_fire = sample_fire && agen_gather_sample_i.tag.attn;
+  assign attn_fields = '{
+          in_base: agen_gather_line_i.in_base,
+          row_stride: agen_gather_line_i.row_stride,
+          group_stride: agen_gather_line_i.group_stride,
+          group: agen_gather_line_i.group
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attn_first_query_q <= 1'b1;
+      attn_point_q <= '0;
+      attn_points_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      attn_first_query_q <= 1'b1;
+      attn_point_q <= '0;
+      attn_points_q <= '0;
+    end else if (attn_fire) begin
+      if (agen_gather_sample_i.tag.instr_last) begin
+        attn_first_query_q <= 1'b1;
+        attn_point_q <= '0;
+      end else if (agen_gather_sample_i.tag.point_last) begin
+        attn_first_query_q <= 1'b0;
+        attn_point_q <= '0;
+      end else begin
+        attn_point_q <= attn_point_q + 1'b1;
+      end
+      if (attn_first_query_q && agen_gather_sample_i.tag.point_last) begin
+        attn_points_q <= (PointIndexW + 1)'(attn_point_q) + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (attn_fire && attn_first_query_q) begin
+      attn_fields_q[attn_point_q] <= attn_fields;
+    end
+  end
+
+  a_attn_fields_of_compute :
+  assert property (attn_fire && !attn_first_query_q |-> attn_fields == attn_fields_q[attn_point_q]);
+
+  a_attn_points_of_compute :
+  assert property (attn_fire && !attn_first_query_q
+                   |-> ((PointIndexW + 1)'(attn_point_q) < attn_points_q)
+                   && (agen_gather_sample_i.tag.point_last
+                   == ((PointIndexW + 1)'(attn_point_q) + 1'b1 == attn_points_q)));
+
+  a_attn_compute_ends_query :
+  assert property (attn_fire && agen_gather_sample_i.tag.instr_last
+                   |-> agen_gather_sample_i.tag.point_last);
+
+  a_attn_points_in_range :
+  assert property (attn_fire && attn_first_query_q
+                   |-> agen_gather_sample_i.tag.point_last || (attn_point_q != '1));
+
+  // attention misses in the slots
+  assign attn_alloc = alloc_fire && alloc_miss && miss_queue_sample_o.tag.attn;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire && alloc_miss) begin
+      slot_attn_q[miss_queue_sample_o.slot[SlotW-1:0]] <= miss_queue_sample_o.tag.attn;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attn_miss_seen_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      attn_miss_seen_q <= 1'b0;
+    end else if (attn_fire && !agen_gather_sample_i.hit) begin
+      attn_miss_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (attn_fire && !agen_gather_sample_i.hit) begin
+      attn_miss_fields_q <= attn_fields;
+    end
+  end
+
+  c_attn_miss :
+  cover property (attn_alloc);
+
+  c_attn_miss_two_lines :
+  cover property (attn_alloc && (&alloc_need));
+
+  c_attn_miss_last_point :
+  cover property (attn_alloc && miss_queue_sample_o.tag.point_last);
+
+  c_attn_miss_merged :
+  cover property (attn_alloc && |(alloc_need & ~new_line));
+
+  c_attn_miss_level_change :
+  cover property (attn_fire && !agen_gather_sample_i.hit && attn_miss_seen_q
+                  && (attn_fields.group == attn_miss_fields_q.group)
+                  && (attn_fields.in_base != attn_miss_fields_q.in_base)
+                  && (attn_fields.row_stride != attn_miss_fields_q.row_stride)
+                  && (attn_fields.group_stride != attn_miss_fields_q.group_stride));
+
+  c_attn_slots_all_used :
+  cover property ((&slot_valid_q) && (&slot_attn_q));
+
   // a miss shares a line in the cycle in which the line's last beat is written
   logic [LinePools-1:0]             merge_on_beat;
   logic [LinePools-1:0]             merge_on_beat_q;

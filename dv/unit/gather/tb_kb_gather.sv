@@ -15,6 +15,9 @@ module tb_kb_gather;
     bit [3:0]           corner_valid;
     bit                 replay;
     bit                 pass_start;
+    bit                 attn;
+    bit                 point_last;
+    bit                 instr_last;
     kb_act_lane_t [3:0] lane;
     longint             base;
     longint             row;
@@ -261,6 +264,9 @@ module tb_kb_gather;
     s.hit = hit || (s.corner_valid == '0);
     s.replay = 1'b0;
     s.pass_start = ($urandom_range(99) < start_percent);
+    s.attn = 1'b0;
+    s.point_last = 1'b0;
+    s.instr_last = 1'b0;
     // a hit reads its corners from four different banks
     for (int c = 0; c < 4; c++) begin
       s.lane[c].bank = 2'(c + int'(s.id));
@@ -299,6 +305,9 @@ module tb_kb_gather;
     in_sample.tag.pixel <= PixelW'(s.id >> 1);
     in_sample.tag.pass_start <= s.pass_start;
     in_sample.tag.replay <= s.replay;
+    in_sample.tag.attn <= s.attn;
+    in_sample.tag.point_last <= s.point_last;
+    in_sample.tag.instr_last <= s.instr_last;
     in_line.y0 <= CoordW'(s.y0);
     in_line.x0 <= CoordW'(s.x0);
     in_line.group <= GroupW'(s.group);
@@ -891,6 +900,117 @@ module tb_kb_gather;
     finish_test("gather.reset_mid_traffic", "500 samples after the reset");
   endtask
 
+  // Attention points of one COMPUTE: queries of L x P points, level by level, each level a
+  // tensor of its own size at its own base and strides, all in one channel group.
+  function automatic void queue_attention(layer_t levels[$], int points, int queries, int group,
+                                          int hit_percent);
+    for (int q = 0; q < queries; q++) begin
+      for (int l = 0; l < levels.size(); l++) begin
+        for (int p = 0; p < points; p++) begin
+          sample_info_t s;
+          s = make_sample(
+              levels[l],
+              $urandom_range(
+                  levels[l].in_h, 0
+              ) - 1,
+              $urandom_range(
+                  levels[l].in_w, 0
+              ) - 1,
+              group,
+              $urandom_range(
+                  99
+              ) < hit_percent,
+              $urandom_range(
+                  3
+              ) == 0,
+              $urandom_range(
+                  3) == 0
+          );
+          s.attn = 1'b1;
+          s.point_last = (l == levels.size() - 1) && (p == points - 1);
+          s.instr_last = s.point_last && (q == queries - 1);
+          pending.push_back(s);
+        end
+      end
+    end
+  endfunction
+
+  // misses on two levels with different bases, strides and sizes, in COMPUTEs of several groups
+  task automatic test_attention_levels();
+    layer_t levels[$];
+    int start_reads;
+    set_traffic(100, 90, 80, 10, 120);
+    levels.push_back(make_layer(24, 12, 4, 64'h00_4000_0000));
+    levels.push_back(make_layer(9, 5, 4, 64'h00_4000_2000));
+    levels[1].row = 64'd37;
+    levels[1].grp = 64'd411;
+    start_reads   = requests;
+    for (int c = 0; c < 6; c++) begin
+      queue_attention(levels, 1 + c % 4, 40, c % 4, 30);
+    end
+    drain("attention_levels");
+    finish_test("gather.attention_levels", $sformatf(
+                "2 levels, 6 COMPUTEs of 40 queries, %0d line reads", requests - start_reads));
+  endtask
+
+  // A level whose memory is that of another level at a smaller size: lines of the two levels
+  // with one address and extent are one line and are read once.
+  task automatic test_attention_alias();
+    layer_t levels[$];
+    int start_reads;
+    set_traffic(100, 100, 90, 20, 80);
+    levels.push_back(make_layer(12, 8, 1, 64'h00_5000_0000));
+    levels.push_back(levels[0]);
+    levels[1].in_w = 7;
+    levels[1].in_h = 5;
+    start_reads = requests;
+    queue_attention(levels, 4, 60, 0, 0);
+    drain("attention_alias");
+    finish_test("gather.attention_alias", $sformatf(
+                "2 levels on one tensor, 60 queries, %0d line reads", requests - start_reads));
+  endtask
+
+  // Attention misses on distinct lines of two levels wait behind a head without weights, so
+  // every slot and line entry is taken by an attention miss.
+  task automatic test_attention_table_full();
+    layer_t levels[2];
+    sample_info_t s;
+    int start_reads;
+    bit all_slots;
+    set_traffic(100, 0, 100, 50, 150);
+    start_percent = 0;
+    levels[0] = make_layer(64, 64, 1, 64'h0_0900_0000);
+    levels[1] = make_layer(56, 30, 1, 64'h0_0980_0000);
+    start_reads = requests;
+    for (int k = 0; k < 42; k++) begin
+      int l = (k / 3) % 2;
+      int n = k / 6 * 3 + k % 3;
+      s = make_sample(levels[l], 2 * (n / 8), 4 + 6 * (n % 8), 0, k == 0, 1'b0, 1'b0);
+      s.pass_start = (k == 0);
+      s.attn = 1'b1;
+      s.point_last = (k % 6 == 5);
+      s.instr_last = (k == 41);
+      pending.push_back(s);
+    end
+    all_slots = 1'b0;
+    for (int t = 0; t < 400; t++) begin
+      @(posedge clk);
+      if (&u_dut.u_miss.slot_valid_q) all_slots = 1'b1;
+    end
+    if (!all_slots) fail("the slots were never all taken");
+    if (requests - start_reads != 64) begin
+      fail($sformatf("%0d line reads with the table full, 64 expected", requests - start_reads));
+    end
+    weight_percent = 100;
+    start_percent  = 12;
+    drain("attention_table_full");
+    if (requests - start_reads != 82) begin
+      fail($sformatf("%0d line reads, 82 expected", requests - start_reads));
+    end
+    finish_test("gather.attention_table_full",
+                "32 slots and 64 lines held by attention misses, 9 waiting");
+  endtask
+
   // every collision of the protocol models must have occurred in the run
   task automatic test_model_cases();
     string names[5];
@@ -958,6 +1078,9 @@ module tb_kb_gather;
     test_abort();
     test_clear_after_responses();
     test_reset();
+    test_attention_levels();
+    test_attention_alias();
+    test_attention_table_full();
 
     test_model_cases();
 
