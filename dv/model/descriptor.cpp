@@ -23,6 +23,18 @@ uint32_t pair(unsigned low, unsigned high) { return (low & 0xfff) | ((high & 0xf
 
 unsigned half_up(unsigned value) { return (value + 1) / 2; }
 
+// word 7 of an attention layer: levels, points, head size and heads
+constexpr uint32_t kAttentionShapeBits = 0x001f7f77;
+
+// level-table words that name no field: base high bits, the nibbles above each 12-bit size
+// and origin, and the last word
+constexpr uint32_t kLevelReserved[kLevelEntryWords] = {0,          0xffffff00, 0,          0,
+                                                       0xf000f000, 0xf000f000, 0xf000f000, 0xffffffff};
+
+ErrorCode validate_words(const DescriptorWords& words);
+ErrorCode validate_attention(const Descriptor& d, const DescriptorWords& words);
+ErrorCode validate_levels(const Descriptor& d, const LevelTableWords& table);
+
 }  // namespace
 
 DescriptorWords encode(const Descriptor& d) {
@@ -42,6 +54,8 @@ DescriptorWords encode(const Descriptor& d) {
              ((static_cast<uint32_t>(d.out_zero_point) & 0xff) << 16);
   words[6] = (static_cast<uint32_t>(d.clip_min) & 0xff) |
              ((static_cast<uint32_t>(d.clip_max) & 0xff) << 8);
+  words[7] = (d.levels & 7) | ((d.points & 7) << 4) | ((d.head_size & 0x7f) << 8) |
+             ((d.heads & 0x1f) << 16);
   put_address(words, 8, d.in_base);
   words[10] = d.in_pixel_stride;
   words[11] = d.in_row_stride;
@@ -97,6 +111,10 @@ Descriptor decode(const DescriptorWords& words) {
   d.out_zero_point = signed8(field(words[5], 16, 8));
   d.clip_min = signed8(field(words[6], 0, 8));
   d.clip_max = signed8(field(words[6], 8, 8));
+  d.levels = field(words[7], 0, 3);
+  d.points = field(words[7], 4, 3);
+  d.head_size = field(words[7], 8, 7);
+  d.heads = field(words[7], 16, 5);
 
   d.in_base = address(words, 8);
   d.in_pixel_stride = words[10];
@@ -122,7 +140,9 @@ void tile_window(const Descriptor& d, unsigned* width, unsigned* height) {
   *height = (d.tile_h - 1) * d.stride_h + (d.kernel_h - 1) * d.dil_h + 1 + extra;
 }
 
-ErrorCode validate(const DescriptorWords& words) {
+namespace {
+
+ErrorCode validate_words(const DescriptorWords& words) {
   const Descriptor d = decode(words);
   const Opcode mode = d.mode();
   const bool conv = mode == Opcode::kConv;
@@ -131,7 +151,7 @@ ErrorCode validate(const DescriptorWords& words) {
   const bool matmul = mode == Opcode::kMatmul;
   const unsigned groups = d.groups();
 
-  if (d.opcode > 3) return kErrOpcode;
+  if (d.opcode > 4) return kErrOpcode;
 
   // word 5 bits 31:24 and word 6 bits 31:16 name no field, so they count as reserved
   static const uint32_t kReserved[kDescriptorWords] = {
@@ -140,8 +160,11 @@ ErrorCode validate(const DescriptorWords& words) {
       0xffffff00, 0,          0,          0,          0,          0xffffff00, 0,
       0xffffff00, 0,          0xffffff00, 0,          0,          0,          0xffffff00,
       0,          0xffffff00, 0xffffffff, 0xffffffff};
-  for (unsigned index = 0; index < kDescriptorWords; ++index)
-    if (words[index] & kReserved[index]) return kErrReserved;
+  for (unsigned index = 0; index < kDescriptorWords; ++index) {
+    const uint32_t reserved = index == 7 && d.attention() ? ~kAttentionShapeBits : kReserved[index];
+    if (words[index] & reserved) return kErrReserved;
+  }
+  if (d.attention()) return validate_attention(d, words);
 
   if (d.kernel_h == 0 || d.kernel_w == 0) return kErrKernel;
   if (depthwise && !((d.kernel_h == 3 && d.kernel_w == 3) || (d.kernel_h == 5 && d.kernel_w == 5)))
@@ -201,6 +224,103 @@ ErrorCode validate(const DescriptorWords& words) {
   return kErrNone;
 }
 
+ErrorCode validate_attention(const Descriptor& d, const DescriptorWords& words) {
+  if (d.wgt_int4 || d.mask_en || d.offset_src_mem || d.offset_groups_log2 != 0 || d.pool != kPoolNone ||
+      d.out_offsets || d.pad_value != 0)
+    return kErrAttnField;
+  for (unsigned index : {1u, 2u, 10u, 11u, 12u, 18u, 19u, 25u, 28u, 29u})
+    if (words[index] != 0) return kErrAttnField;
+
+  const bool head_size_legal = d.head_size == 16 || d.head_size == 32 || d.head_size == 48 || d.head_size == 64;
+  if (d.levels < 1 || d.levels > kMaxLevels || d.points < 1 || d.points > kMaxPoints || !head_size_legal ||
+      d.heads < 1 || d.heads > kMaxHeads)
+    return kErrAttnShape;
+
+  if (d.in_c == 0 || d.out_c == 0 || d.out_w == 0 || d.out_h == 0) return kErrSize;
+  if (d.in_c != d.heads * d.head_size || d.out_c != d.heads * d.head_size) return kErrAttnChannels;
+  if (d.tile_w == 0 || d.tile_w > 128 || d.tile_h != 1) return kErrTileShape;
+  if (d.clip_min > d.clip_max) return kErrClip;
+  if (d.par_base % 16 || d.level_table_base() % 16 || d.record_base() % 8 || d.record_head_stride() % 8 ||
+      d.reference_base() % 4)
+    return kErrAlign;
+  return kErrNone;
+}
+
+ErrorCode validate_levels(const Descriptor& d, const LevelTableWords& table) {
+  const LevelTable levels = decode_levels(table);
+  for (unsigned l = 0; l < d.levels; ++l) {
+    const LevelEntry& level = levels[l];
+    bool reserved = false;
+    for (unsigned word = 0; word < kLevelEntryWords; ++word)
+      reserved |= (table[kLevelEntryWords * l + word] & kLevelReserved[word]) != 0;
+    if (reserved || level.base % 16 || level.row_stride % 16 || level.group_stride % 16 || level.width == 0 ||
+        level.height == 0)
+      return kErrAttnLayout;
+  }
+  for (unsigned l = 0; l < d.levels; ++l) {
+    const LevelEntry& level = levels[l];
+    if (level.window_empty()) {
+      if (level.window_x || level.window_y || level.window_w || level.window_h) return kErrAttnWindow;
+    } else if (level.window_x + level.window_w > level.width || level.window_y + level.window_h > level.height) {
+      return kErrAttnWindow;
+    }
+  }
+  unsigned words = 0;
+  for (unsigned l = 0; l < d.levels; ++l) words += levels[l].window_words();
+  if (words > 1024) return kErrAttnWindowFit;
+
+  if (half_up(d.tile_w * d.level_points()) + (d.tile_w + 3) / 4 > 256) return kErrAttnRecords;
+  return kErrNone;
+}
+
+}  // namespace
+
+ErrorCode validate(const DescriptorWords& words) { return validate_words(words); }
+
+bool fetches_level_table(const DescriptorWords& words) {
+  return decode(words).attention() && validate_words(words) == kErrNone;
+}
+
+ErrorCode validate(const DescriptorWords& words, const LevelTableWords& table) {
+  const ErrorCode code = validate_words(words);
+  if (code != kErrNone || !fetches_level_table(words)) return code;
+  return validate_levels(decode(words), table);
+}
+
+LevelTableWords encode_levels(const LevelTable& table) {
+  LevelTableWords words{};
+  for (unsigned l = 0; l < kMaxLevels; ++l) {
+    const LevelEntry& level = table[l];
+    uint32_t* entry = &words[kLevelEntryWords * l];
+    entry[0] = static_cast<uint32_t>(level.base);
+    entry[1] = static_cast<uint32_t>(level.base >> 32) & 0xff;
+    entry[2] = level.row_stride;
+    entry[3] = level.group_stride;
+    entry[4] = pair(level.width, level.height);
+    entry[5] = pair(level.window_x, level.window_y);
+    entry[6] = pair(level.window_w, level.window_h);
+  }
+  return words;
+}
+
+LevelTable decode_levels(const LevelTableWords& words) {
+  LevelTable table;
+  for (unsigned l = 0; l < kMaxLevels; ++l) {
+    const uint32_t* entry = &words[kLevelEntryWords * l];
+    LevelEntry& level = table[l];
+    level.base = uint64_t{entry[0]} | (uint64_t{entry[1] & 0xff} << 32);
+    level.row_stride = entry[2];
+    level.group_stride = entry[3];
+    level.width = field(entry[4], 0, 12);
+    level.height = field(entry[4], 16, 12);
+    level.window_x = field(entry[5], 0, 12);
+    level.window_y = field(entry[5], 16, 12);
+    level.window_w = field(entry[6], 0, 12);
+    level.window_h = field(entry[6], 16, 12);
+  }
+  return table;
+}
+
 const char* error_name(unsigned code) {
   switch (code) {
     case kErrNone: return "none";
@@ -221,6 +341,13 @@ const char* error_name(unsigned code) {
     case kErrClip: return "ErrClip";
     case kErrWeightWidth: return "ErrWeightWidth";
     case kErrOutputMode: return "ErrOutputMode";
+    case kErrAttnField: return "ErrAttnField";
+    case kErrAttnShape: return "ErrAttnShape";
+    case kErrAttnChannels: return "ErrAttnChannels";
+    case kErrAttnLayout: return "ErrAttnLayout";
+    case kErrAttnWindow: return "ErrAttnWindow";
+    case kErrAttnWindowFit: return "ErrAttnWindowFit";
+    case kErrAttnRecords: return "ErrAttnRecords";
     case kErrAxiRead: return "ErrAxiRead";
     case kErrAxiWrite: return "ErrAxiWrite";
     case kErrTailRange: return "ErrTailRange";

@@ -5,7 +5,7 @@
 
 namespace kb {
 
-enum class Opcode : uint8_t { kConv = 0, kDepthwise = 1, kDeformable = 2, kMatmul = 3 };
+enum class Opcode : uint8_t { kConv = 0, kDepthwise = 1, kDeformable = 2, kMatmul = 3, kAttention = 4 };
 
 enum Pool : uint8_t { kPoolNone = 0, kPool1x2 = 1, kPool2x1 = 2, kPool2x2 = 3 };
 
@@ -28,6 +28,13 @@ enum ErrorCode : uint8_t {
   kErrClip = 0x0f,
   kErrWeightWidth = 0x10,
   kErrOutputMode = 0x11,
+  kErrAttnField = 0x12,
+  kErrAttnShape = 0x13,
+  kErrAttnChannels = 0x14,
+  kErrAttnLayout = 0x15,
+  kErrAttnWindow = 0x16,
+  kErrAttnWindowFit = 0x17,
+  kErrAttnRecords = 0x18,
   kErrAxiRead = 0x20,
   kErrAxiWrite = 0x21,
   kErrTailRange = 0x30,
@@ -38,6 +45,16 @@ constexpr unsigned kDescriptorWords = 32;
 constexpr unsigned kWeightBlockBytes = 512;
 constexpr unsigned kParameterBytes = 8;
 constexpr unsigned kOffsetRecordBytes = 48;
+
+// attention sampling
+constexpr unsigned kMaxLevels = 4;
+constexpr unsigned kMaxPoints = 4;
+constexpr unsigned kMaxHeads = 16;
+constexpr unsigned kLevelTableBytes = 128;
+constexpr unsigned kLevelTableWords = 32;
+constexpr unsigned kLevelEntryWords = 8;
+constexpr unsigned kAttentionPointBytes = 8;
+constexpr unsigned kReferenceBytes = 4;
 
 // every field of one layer descriptor, decoded
 struct Descriptor {
@@ -91,20 +108,78 @@ struct Descriptor {
   uint64_t ofs_wgt_base = 0;
   uint64_t ofs_par_base = 0;
 
+  // word 7 of an attention layer
+  unsigned levels = 0;
+  unsigned points = 0;
+  unsigned head_size = 0;
+  unsigned heads = 0;
+
   Opcode mode() const { return static_cast<Opcode>(opcode); }
   unsigned groups() const { return 1u << offset_groups_log2; }
   unsigned taps() const { return kernel_h * kernel_w; }
   unsigned input_blocks() const { return wgt_int4 ? (in_c + 31) / 32 : (in_c + 15) / 16; }
   unsigned output_groups() const { return (out_c + 31) / 32; }
+
+  // attention layers read these words under other names
+  bool attention() const { return opcode == static_cast<unsigned>(Opcode::kAttention); }
+  uint64_t level_table_base() const { return in_base; }
+  uint64_t record_base() const { return ofs_base; }
+  uint32_t record_head_stride() const { return ofs_pixel_stride; }
+  uint64_t reference_base() const { return ofs_wgt_base; }
+  unsigned queries() const { return out_w * out_h; }
+  unsigned level_points() const { return levels * points; }
+  unsigned channel_groups() const { return (out_c + 15) / 16; }
+  unsigned head_of_group(unsigned group) const { return group / (head_size / 16); }
+  uint64_t record_address(unsigned query, unsigned head, unsigned point) const {
+    return record_base() + uint64_t{head} * record_head_stride() +
+           (uint64_t{query} * level_points() + point) * kAttentionPointBytes;
+  }
+  uint64_t reference_address(unsigned query) const {
+    return reference_base() + uint64_t{kReferenceBytes} * query;
+  }
+};
+
+// one level of an attention layer's level table
+struct LevelEntry {
+  uint64_t base = 0;
+  uint32_t row_stride = 0;
+  uint32_t group_stride = 0;
+  unsigned width = 0;
+  unsigned height = 0;
+  unsigned window_x = 0;
+  unsigned window_y = 0;
+  unsigned window_w = 0;
+  unsigned window_h = 0;
+
+  bool window_empty() const { return window_w == 0 || window_h == 0; }
+  // scratchpad words of one channel group's window
+  unsigned window_words() const { return (window_w + 1) / 2 * ((window_h + 1) / 2); }
+  uint64_t pixel_address(unsigned x, unsigned y, unsigned group) const {
+    return base + 16ull * x + uint64_t{y} * row_stride + uint64_t{group} * group_stride;
+  }
+  bool in_window(int x, int y) const {
+    return x >= static_cast<int>(window_x) && y >= static_cast<int>(window_y) &&
+           x < static_cast<int>(window_x + window_w) && y < static_cast<int>(window_y + window_h);
+  }
 };
 
 using DescriptorWords = std::array<uint32_t, kDescriptorWords>;
+using LevelTableWords = std::array<uint32_t, kLevelTableWords>;
+using LevelTable = std::array<LevelEntry, kMaxLevels>;
 
 DescriptorWords encode(const Descriptor& descriptor);
 Descriptor decode(const DescriptorWords& words);
 
-// first failing validity rule, in the order the rules are checked
+LevelTableWords encode_levels(const LevelTable& table);
+LevelTable decode_levels(const LevelTableWords& words);
+
+// first failing validity rule, in the order the rules are checked; an attention layer
+// is checked up to its level table, whose rules need the table itself
 ErrorCode validate(const DescriptorWords& words);
+// every rule, with the level table that an attention layer names
+ErrorCode validate(const DescriptorWords& words, const LevelTableWords& table);
+// whether a descriptor gets its level table fetched before it is checked in full
+bool fetches_level_table(const DescriptorWords& words);
 
 // columns and rows of one tile's input window, margins included
 void tile_window(const Descriptor& descriptor, unsigned* width, unsigned* height);
