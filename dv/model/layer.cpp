@@ -18,6 +18,10 @@ bool overlaps(uint64_t low, uint64_t high, uint64_t start, uint64_t length) {
 }  // namespace
 
 Layer::Layer(const Descriptor& descriptor, const Memory& memory) : d_(descriptor) {
+  if (d_.attention()) {
+    load_attention(memory);
+    return;
+  }
   load_input(memory);
   if (d_.mode() == Opcode::kDepthwise) {
     const unsigned taps = d_.taps();
@@ -278,6 +282,7 @@ std::vector<OffsetRecord> Layer::load_offsets(const Memory& memory) const {
 
 void Layer::execute(Memory& memory) {
   switch (d_.mode()) {
+    case Opcode::kAttention: data_.accumulators = sample_attention(memory); break;
     case Opcode::kDepthwise: data_.accumulators = convolve_depthwise(); break;
     case Opcode::kDeformable: data_.accumulators = convolve_deformable(); break;
     default:
@@ -346,8 +351,14 @@ uint64_t Layer::needed_macs() const {
       if (!d_.offset_src_mem) macs += pixels * 27 * d_.groups() * d_.in_c * 9;
       return macs;
     }
+    case Opcode::kAttention: return 0;
     default: return pixels * d_.out_c * d_.in_c * d_.taps();
   }
+}
+
+uint64_t Layer::point_samples() const {
+  if (!d_.attention()) return 0;
+  return uint64_t{d_.queries()} * d_.channel_groups() * d_.level_points();
 }
 
 std::vector<ByteRange> Layer::output_ranges() const {
@@ -414,6 +425,7 @@ void Layer::mark_input_reads(std::vector<uint8_t>& marks) const {
 }
 
 bool Layer::reads(uint64_t low, uint64_t high) const {
+  if (d_.attention()) return attention_reads(low, high);
   const unsigned taps = d_.taps();
   if (d_.mode() == Opcode::kDepthwise) {
     if (overlaps(low, high, d_.wgt_base, uint64_t{16} * ((d_.in_c + 15) / 16) * taps)) return true;
@@ -458,6 +470,7 @@ bool Layer::writes(uint64_t low, uint64_t high) const {
 }
 
 bool Layer::dump(const std::string& prefix) const {
+  if (d_.attention()) return dump_attention(prefix);
   const unsigned taps = d_.taps();
   bool good = true;
   good &= write_npy(prefix + "input.npy", data_.input, {d_.in_h, d_.in_w, d_.in_c});

@@ -27,6 +27,21 @@ struct SampleRecord {
   int8_t result;
 };
 
+// one point of an attention record: offsets in 1/64 pixel of its level and the weight a / 256
+struct AttentionPoint {
+  int16_t dy = 0;
+  int16_t dx = 0;
+  uint8_t weight = 0;
+};
+
+struct AttentionData {
+  LevelTable levels{};
+  std::vector<uint16_t> references;         // queries x (rx, ry)
+  std::vector<AttentionPoint> points;       // heads x queries x L x P
+  std::vector<std::vector<int8_t>> values;  // per used level H_l x W_l x C, read when the layer runs
+  std::vector<int8_t> reduced;              // queries x C, the sampled value before requantization
+};
+
 struct ByteRange {
   uint64_t low;
   uint64_t high;
@@ -40,7 +55,13 @@ struct LayerData {
   std::vector<int32_t> accumulators;   // out_h x out_w x out_c
   std::vector<int8_t> output;          // out_h x out_w x out_c, before pooling
   std::vector<OffsetRecord> offsets;   // out_h x out_w x groups, deformable layers
+  AttentionData attention;             // attention layers
 };
+
+// the 128 bytes of a level table as the block fetches them
+LevelTableWords read_level_table(const Memory& memory, uint64_t base);
+// every validity rule, an attention layer's level table read from memory
+ErrorCode validate(const DescriptorWords& words, const Memory& memory);
 
 class Layer {
  public:
@@ -49,8 +70,10 @@ class Layer {
   // computes the layer and writes its output bytes into memory
   void execute(Memory& memory);
 
-  // multiply-accumulates on real channels, as counted for utilization
+  // multiply-accumulates on real channels, as counted for utilization; none for attention
   uint64_t needed_macs() const;
+  // point samples of an attention layer, queries x H x D / 16 x L x P
+  uint64_t point_samples() const;
 
   // output bytes the layer writes, element by element
   std::vector<ByteRange> output_ranges() const;
@@ -86,6 +109,12 @@ class Layer {
                                            const std::vector<ChannelParameters>& parameters) const;
   std::vector<OffsetRecord> load_offsets(const Memory& memory) const;
   void mark_input_reads(std::vector<uint8_t>& marks) const;
+
+  void load_attention(const Memory& memory);
+  std::vector<int32_t> sample_attention(const Memory& memory);
+  bool attention_reads(uint64_t low, uint64_t high) const;
+  bool dump_attention(const std::string& prefix) const;
+  BilinearCorners attention_corners(unsigned query, unsigned head, unsigned level, unsigned point) const;
 
   uint64_t input_address(unsigned x, unsigned y, unsigned group) const;
   uint64_t output_address(unsigned x, unsigned y, unsigned group) const;

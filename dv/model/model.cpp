@@ -158,7 +158,7 @@ DescriptorWords Model::fetch(unsigned index) const {
 void Model::mark_pending_undefined(unsigned from) {
   for (unsigned index = from; index != tail_; index = (index + 1) % entries()) {
     const DescriptorWords words = fetch(index);
-    if (validate(words) != kErrNone) break;
+    if (validate(words, memory_) != kErrNone) break;
     const Descriptor descriptor = decode(words);
     if (index != from && descriptor.fence) break;
     const Layer layer(descriptor, memory_);
@@ -180,7 +180,17 @@ void Model::run(unsigned limit) {
       return;
     }
     const DescriptorWords words = fetch(head_);
-    const ErrorCode code = validate(words);
+
+    // the level table is read with its descriptor, and a failed read stops the ring there
+    if (fetches_level_table(words)) {
+      const uint64_t table = decode(words).level_table_base();
+      if (read_error(table, table + kLevelTableBytes)) {
+        record_error(kErrAxiRead, head_);
+        halted_ = true;
+        return;
+      }
+    }
+    const ErrorCode code = validate(words, memory_);
     if (code != kErrNone) {
       record_error(code, head_);
       halted_ = true;
@@ -202,6 +212,7 @@ void Model::run(unsigned limit) {
 
     layer.execute(memory_);
     needed_macs_ += layer.needed_macs();
+    point_samples_ += layer.point_samples();
     ++completed_;
     if (complete_hook_) complete_hook_(head_, descriptor);
     head_ = (head_ + 1) % entries();

@@ -77,6 +77,7 @@ class Model {
   void mark_undefined(const Descriptor& descriptor);
 
   uint64_t needed_macs() const { return needed_macs_; }
+  uint64_t point_samples() const { return point_samples_; }
   unsigned completed() const { return completed_; }
 
   // called with each layer before it runs, to attach hooks or dump vectors
@@ -124,6 +125,7 @@ class Model {
   std::vector<ErrorRange> error_ranges_;
   std::vector<ByteRange> undefined_;
   uint64_t needed_macs_ = 0;
+  uint64_t point_samples_ = 0;
   unsigned completed_ = 0;
   std::function<void(unsigned, const Descriptor&, Layer&)> layer_hook_;
   std::function<void(unsigned, const Descriptor&)> complete_hook_;
