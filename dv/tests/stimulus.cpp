@@ -287,3 +287,176 @@ Descriptor Stimulus::build(const LayerShape& shape) {
 }
 
 }  // namespace kb
+
+namespace kb {
+
+AttentionShape encoder_layer() {
+  AttentionShape shape;
+  shape.levels = 4;
+  shape.points = 4;
+  shape.head_size = 32;
+  shape.heads = 8;
+  shape.out_w = 32 * 32 + 16 * 16 + 8 * 8 + 4 * 4;
+  shape.out_h = 1;
+  shape.tile_w = 31;
+  shape.level[0] = {32, 32};
+  shape.level[1] = {16, 16};
+  shape.level[2] = {8, 8};
+  shape.level[3] = {4, 4};
+  shape.references = References::kPixelCentres;
+  shape.offset_pixels = 4.0;
+  shape.weights = AttentionWeights::kSoftmax;
+  return shape;
+}
+
+Descriptor Stimulus::build_attention(const AttentionShape& shape) {
+  Descriptor d;
+  d.opcode = static_cast<unsigned>(Opcode::kAttention);
+  d.irq_en = shape.irq_en;
+  d.fence = shape.fence;
+  d.relu = shape.relu;
+  d.levels = shape.levels;
+  d.points = shape.points;
+  d.head_size = shape.head_size;
+  d.heads = shape.heads;
+  d.in_c = shape.heads * shape.head_size;
+  d.out_c = d.in_c;
+  d.out_w = shape.out_w;
+  d.out_h = shape.out_h;
+  d.tile_w = shape.tile_w;
+  d.tile_h = 1;
+  d.out_zero_point = shape.zero_point;
+  d.clip_min = shape.clip_min;
+  d.clip_max = shape.clip_max;
+  d.kernel_h = d.kernel_w = 0;
+  d.stride_h = d.stride_w = 0;
+  d.dil_h = d.dil_w = 0;
+  d.in_w = d.in_h = 0;
+  const unsigned groups = d.channel_groups();
+  const unsigned queries = d.queries();
+  const unsigned level_points = d.level_points();
+
+  // value maps, channel-group planar
+  LevelTable table{};
+  for (unsigned l = 0; l < shape.levels; ++l) {
+    const LevelShape& level_shape = shape.level[l];
+    LevelEntry& level = table[l];
+    level.width = level_shape.width;
+    level.height = level_shape.height;
+    level.row_stride = 16 * level.width + (shape.unaligned ? 16 * random_.below(3) : 0);
+    level.group_stride = level.row_stride * level.height + (shape.unaligned ? 16 * random_.below(3) : 0);
+    const uint64_t bytes = 16ull * (level.width - 1) + uint64_t{level.row_stride} * (level.height - 1) +
+                           uint64_t{level.group_stride} * (groups - 1) + 16;
+    level.base = allocate(bytes, 16, 0, "level " + std::to_string(l));
+    const bool whole = level_shape.window_w == kWholeLevel || level_shape.window_h == kWholeLevel;
+    level.window_x = whole ? 0 : level_shape.window_x;
+    level.window_y = whole ? 0 : level_shape.window_y;
+    level.window_w = whole ? level.width : level_shape.window_w;
+    level.window_h = whole ? level.height : level_shape.window_h;
+
+    uint8_t element[16];
+    for (unsigned y = 0; y < level.height; ++y)
+      for (unsigned x = 0; x < level.width; ++x)
+        for (unsigned g = 0; g < groups; ++g) {
+          for (unsigned lane = 0; lane < 16; ++lane)
+            element[lane] = shape.values == AttentionValues::kExtremes ? (lane % 2 ? 0x80 : 0x7f) : random_.byte();
+          poke(level.pixel_address(x, y, g), element, 16);
+        }
+  }
+  LevelTableWords table_words = encode_levels(table);
+  if (shape.unused_entries_random)
+    for (unsigned word = kLevelEntryWords * shape.levels; word < kLevelTableWords; ++word)
+      table_words[word] = static_cast<uint32_t>(random_.next());
+  d.in_base = allocate(kLevelTableBytes, 16, 0, "level table");
+  write_level_table(d, table_words);
+
+  // reference points
+  d.ofs_wgt_base = allocate(uint64_t{kReferenceBytes} * queries, 16, shape.unaligned ? 4 * random_.below(4) : 0,
+                            "reference points");
+  unsigned pixel_level = 0;
+  unsigned pixel = 0;
+  for (unsigned q = 0; q < queries; ++q) {
+    uint16_t rx = static_cast<uint16_t>(random_.next());
+    uint16_t ry = static_cast<uint16_t>(random_.next());
+    if (shape.references == References::kPixelCentres) {
+      const LevelShape& level = shape.level[pixel_level];
+      const unsigned x = pixel % level.width;
+      const unsigned y = pixel / level.width;
+      rx = static_cast<uint16_t>(std::min(65535u, ((2 * x + 1) * 32768u + level.width / 2) / level.width));
+      ry = static_cast<uint16_t>(std::min(65535u, ((2 * y + 1) * 32768u + level.height / 2) / level.height));
+      if (++pixel == level.width * level.height) {
+        pixel = 0;
+        pixel_level = (pixel_level + 1) % shape.levels;
+      }
+    }
+    set_reference(d, q, rx, ry);
+  }
+
+  // records, head-major and contiguous over the queries of a head
+  const uint64_t head_bytes = uint64_t{kAttentionPointBytes} * queries * level_points;
+  d.ofs_pixel_stride = static_cast<uint32_t>(head_bytes + (shape.unaligned ? 8 * random_.below(4) : 0));
+  d.ofs_base = allocate(uint64_t{d.ofs_pixel_stride} * (shape.heads - 1) + head_bytes, 16,
+                        shape.unaligned ? 8 * random_.below(2) : 0, "attention records");
+  const int limit = static_cast<int>(64.0 * shape.offset_pixels);
+  std::vector<double> logits(level_points);
+  for (unsigned h = 0; h < shape.heads; ++h)
+    for (unsigned q = 0; q < queries; ++q) {
+      double total = 0;
+      for (double& logit : logits) {
+        logit = std::exp(3.0 * uniform(random_));
+        total += logit;
+      }
+      for (unsigned k = 0; k < level_points; ++k) {
+        const int dy = static_cast<int>(random_.range(-limit, limit));
+        const int dx = static_cast<int>(random_.range(-limit, limit));
+        uint8_t weight = 0;
+        switch (shape.weights) {
+          case AttentionWeights::kRandom: weight = random_.byte(); break;
+          case AttentionWeights::kSoftmax:
+            weight = static_cast<uint8_t>(std::min(255.0, std::floor(256.0 * logits[k] / total + 0.5)));
+            break;
+          case AttentionWeights::kZero: weight = 0; break;
+          case AttentionWeights::kFull: weight = 255; break;
+        }
+        set_attention_point(d, q, h, k / shape.points, k % shape.points, dy, dx, weight);
+      }
+    }
+
+  // parameters for reduced values of a few tens of LSB, and the output
+  d.par_base = allocate(uint64_t{kParameterBytes} * 32 * d.output_groups(), 16, 16 * random_.below(4), "parameters");
+  write_parameters(d.par_base, d.out_c, 30.0, shape.output_spread, false);
+  uint64_t bytes = 0;
+  strides(shape.out_layout, d.out_w, d.out_h, d.out_c, shape.unaligned, &d.out_pixel_stride, &d.out_row_stride,
+          &d.out_group_stride, &bytes);
+  d.out_base = allocate(bytes, 16, shape.unaligned ? 1 + random_.below(15) : 0, "output");
+  return d;
+}
+
+void Stimulus::set_attention_point(const Descriptor& d, unsigned query, unsigned head, unsigned level,
+                                   unsigned point, int dy, int dx, uint8_t weight) {
+  const uint8_t bytes[kAttentionPointBytes] = {static_cast<uint8_t>(dy), static_cast<uint8_t>(dy >> 8),
+                                               static_cast<uint8_t>(dx), static_cast<uint8_t>(dx >> 8),
+                                               weight, 0, 0, 0};
+  poke(d.record_address(query, head, level * d.points + point), bytes, kAttentionPointBytes);
+}
+
+void Stimulus::set_reference(const Descriptor& d, unsigned query, uint16_t rx, uint16_t ry) {
+  const uint8_t bytes[kReferenceBytes] = {static_cast<uint8_t>(rx), static_cast<uint8_t>(rx >> 8),
+                                          static_cast<uint8_t>(ry), static_cast<uint8_t>(ry >> 8)};
+  poke(d.reference_address(query), bytes, kReferenceBytes);
+}
+
+void Stimulus::write_level_table(const Descriptor& d, const LevelTableWords& table) {
+  uint8_t bytes[kLevelTableBytes];
+  for (unsigned word = 0; word < kLevelTableWords; ++word)
+    for (unsigned byte = 0; byte < 4; ++byte) bytes[4 * word + byte] = static_cast<uint8_t>(table[word] >> (8 * byte));
+  poke(d.level_table_base(), bytes, kLevelTableBytes);
+}
+
+void Stimulus::set_level_pixel(const Descriptor& d, const LevelEntry& level, unsigned x, unsigned y, int8_t value) {
+  uint8_t element[16];
+  std::fill(std::begin(element), std::end(element), static_cast<uint8_t>(value));
+  for (unsigned g = 0; g < d.channel_groups(); ++g) poke(level.pixel_address(x, y, g), element, 16);
+}
+
+}  // namespace kb

@@ -60,6 +60,56 @@ struct LayerShape {
   double output_spread = 40.0;
 };
 
+// attention sampling: reference points, attention weights and level values
+enum class References { kRandom, kPixelCentres };
+enum class AttentionWeights { kRandom, kSoftmax, kZero, kFull };
+enum class AttentionValues { kRandom, kExtremes };
+
+// a window size of kWholeLevel takes the whole level, and 0 by 0 at origin 0 is an empty window
+constexpr unsigned kWholeLevel = ~0u;
+
+struct LevelShape {
+  unsigned width = 8;
+  unsigned height = 8;
+  unsigned window_x = 0;
+  unsigned window_y = 0;
+  unsigned window_w = kWholeLevel;
+  unsigned window_h = kWholeLevel;
+};
+
+struct AttentionShape {
+  unsigned levels = 2;
+  unsigned points = 2;
+  unsigned head_size = 16;
+  unsigned heads = 2;
+  // queries q = oy x out_w + ox
+  unsigned out_w = 16;
+  unsigned out_h = 1;
+  unsigned tile_w = 8;
+  LevelShape level[kMaxLevels] = {{16, 12}, {8, 6}, {4, 3}, {2, 2}};
+  References references = References::kRandom;
+  // offsets drawn within this many pixels of their level each way; 0 gives zero offsets
+  double offset_pixels = 2.0;
+  AttentionWeights weights = AttentionWeights::kSoftmax;
+  AttentionValues values = AttentionValues::kRandom;
+  bool relu = false;
+  int zero_point = 0;
+  int clip_min = -128;
+  int clip_max = 127;
+  bool irq_en = true;
+  bool fence = false;
+  Layout out_layout = Layout::kPlanar;
+  // level strides with gaps, records and reference points off 16-byte alignment
+  bool unaligned = false;
+  // the table entries after the used ones hold random words, which the block must ignore
+  bool unused_entries_random = true;
+  double output_spread = 40.0;
+};
+
+// the encoder layer of the attention throughput target: levels of 32 x 32 down to 4 x 4, 8 heads
+// of 32 channels, 4 points a level, a query at the centre of every pixel of every level
+AttentionShape encoder_layer();
+
 // random tensors, weights and parameters for a layer, written into every image
 class Stimulus {
  public:
@@ -77,6 +127,18 @@ class Stimulus {
 
   // unit multiplier and shift with the given bias for every channel of a group
   void uniform_parameters(uint64_t base, unsigned out_c, int32_t bias, uint16_t multiplier, uint8_t shift);
+
+  // an attention layer: level table, value maps, reference points, records, parameters and the
+  // output region
+  Descriptor build_attention(const AttentionShape& shape);
+  // rewrites one point of the record of (query, head), or one reference point
+  void set_attention_point(const Descriptor& d, unsigned query, unsigned head, unsigned level, unsigned point,
+                           int dy, int dx, uint8_t weight);
+  void set_reference(const Descriptor& d, unsigned query, uint16_t rx, uint16_t ry);
+  // rewrites the level table, for example one entry or a reserved bit
+  void write_level_table(const Descriptor& d, const LevelTableWords& table);
+  // every channel group of one level pixel
+  void set_level_pixel(const Descriptor& d, const LevelEntry& level, unsigned x, unsigned y, int8_t value);
 
  private:
   void fill_tensor(uint64_t base, unsigned width, unsigned height, unsigned channels,
