@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the onnxruntime and sampler checks on one folder of model vectors."""
+"""Runs the onnxruntime, sampler and attention checks on one folder of model vectors."""
 
 import argparse
 import os
@@ -9,6 +9,7 @@ import sys
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import check_attention  # noqa: E402
 import check_sampler  # noqa: E402
 
 
@@ -32,6 +33,9 @@ def main():
         passed += 1
     else:
         failed += 1
+    attention_passed, attention_failed = check_attention.check_folder(arguments.folder)
+    passed += attention_passed
+    failed += attention_failed
     print("refmodel: %d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 

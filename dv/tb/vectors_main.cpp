@@ -180,7 +180,51 @@ int main(int argc, char** argv) {
   edge_samples(random, samples, &count);
   good &= write_npy(folder + "/samples.npy", samples, {count, 12});
 
-  std::printf("vectors written to %s: %zu convolutions, %zu matrix multiplies, %u samples\n",
-              folder.c_str(), layers.size(), sizeof(shapes) / sizeof(shapes[0]), count);
+  // attention layers for the double-precision model: the encoder layer, one with misses and
+  // values at the extremes, and small layers of every level and point count
+  std::vector<std::pair<std::string, AttentionShape>> attention_layers = {{"target_encoder", encoder_layer()}};
+  AttentionShape misses = encoder_layer();
+  misses.out_w = 200;
+  misses.offset_pixels = 12.0;
+  misses.level[0].window_w = misses.level[0].window_h = 12;
+  misses.level[1].window_w = misses.level[1].window_h = 0;
+  attention_layers.push_back({"target_misses", misses});
+  AttentionShape extremes;
+  extremes.levels = 4;
+  extremes.points = 4;
+  extremes.head_size = 64;
+  extremes.heads = 1;
+  extremes.values = AttentionValues::kExtremes;
+  extremes.weights = AttentionWeights::kRandom;
+  attention_layers.push_back({"extremes", extremes});
+  for (unsigned levels = 1; levels <= kMaxLevels; ++levels)
+    for (unsigned points = 1; points <= kMaxPoints; ++points) {
+      AttentionShape shape;
+      shape.levels = levels;
+      shape.points = points;
+      shape.head_size = 16 * (1 + random.below(4));
+      shape.heads = 1 + random.below(4);
+      shape.out_w = 1 + random.below(12);
+      shape.out_h = 1 + random.below(3);
+      shape.offset_pixels = 1.0 + random.below(6);
+      shape.weights = random.chance(50) ? AttentionWeights::kSoftmax : AttentionWeights::kRandom;
+      for (unsigned l = 0; l < levels; ++l) shape.level[l] = {1 + random.below(20), 1 + random.below(14)};
+      attention_layers.push_back({"l" + std::to_string(levels) + "p" + std::to_string(points), shape});
+    }
+  for (const auto& [name, shape] : attention_layers) {
+    const Descriptor attention = stimulus.build_attention(shape);
+    const ErrorCode code = validate(encode(attention), memory);
+    if (code != kErrNone) {
+      std::printf("FAIL attention layer %s: invalid descriptor (%s)\n", name.c_str(), error_name(code));
+      good = false;
+      continue;
+    }
+    Layer layer(attention, memory);
+    layer.execute(memory);
+    good &= layer.dump(folder + "/attention_" + name + "_");
+  }
+
+  std::printf("vectors written to %s: %zu convolutions, %zu matrix multiplies, %u samples, %zu attention layers\n",
+              folder.c_str(), layers.size(), sizeof(shapes) / sizeof(shapes[0]), count, attention_layers.size());
   return good ? 0 : 1;
 }
