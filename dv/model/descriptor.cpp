@@ -240,7 +240,7 @@ ErrorCode validate_attention(const Descriptor& d, const DescriptorWords& words) 
   if (d.in_c != d.heads * d.head_size || d.out_c != d.heads * d.head_size) return kErrAttnChannels;
   if (d.tile_w == 0 || d.tile_w > 128 || d.tile_h != 1) return kErrTileShape;
   if (d.clip_min > d.clip_max) return kErrClip;
-  if (d.par_base % 16 || d.level_table_base() % 16 || d.record_base() % 8 || d.record_head_stride() % 8 ||
+  if (d.par_base % 16 || d.level_table_base() % kLevelTableBytes || d.record_base() % 8 || d.record_head_stride() % 8 ||
       d.reference_base() % 4)
     return kErrAlign;
   return kErrNone;
@@ -261,7 +261,8 @@ ErrorCode validate_levels(const Descriptor& d, const LevelTableWords& table) {
     const LevelEntry& level = levels[l];
     if (level.window_empty()) {
       if (level.window_x || level.window_y || level.window_w || level.window_h) return kErrAttnWindow;
-    } else if (level.window_x + level.window_w > level.width || level.window_y + level.window_h > level.height) {
+    } else if (level.window_x + level.window_w > level.width || level.window_y + level.window_h > level.height ||
+               level.window_w > kMaxWindow || level.window_h > kMaxWindow) {
       return kErrAttnWindow;
     }
   }
@@ -277,13 +278,11 @@ ErrorCode validate_levels(const Descriptor& d, const LevelTableWords& table) {
 
 ErrorCode validate(const DescriptorWords& words) { return validate_words(words); }
 
-bool fetches_level_table(const DescriptorWords& words) {
-  return decode(words).attention() && validate_words(words) == kErrNone;
-}
+bool fetches_level_table(const DescriptorWords& words) { return decode(words).attention(); }
 
 ErrorCode validate(const DescriptorWords& words, const LevelTableWords& table) {
   const ErrorCode code = validate_words(words);
-  if (code != kErrNone || !fetches_level_table(words)) return code;
+  if (code != kErrNone || !decode(words).attention()) return code;
   return validate_levels(decode(words), table);
 }
 

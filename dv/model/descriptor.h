@@ -55,6 +55,7 @@ constexpr unsigned kLevelTableWords = 32;
 constexpr unsigned kLevelEntryWords = 8;
 constexpr unsigned kAttentionPointBytes = 8;
 constexpr unsigned kReferenceBytes = 4;
+constexpr unsigned kMaxWindow = 256;
 
 // every field of one layer descriptor, decoded
 struct Descriptor {
@@ -178,7 +179,7 @@ LevelTable decode_levels(const LevelTableWords& words);
 ErrorCode validate(const DescriptorWords& words);
 // every rule, with the level table that an attention layer names
 ErrorCode validate(const DescriptorWords& words, const LevelTableWords& table);
-// whether a descriptor gets its level table fetched before it is checked in full
+// whether the block reads a level table with the descriptor, which it does before any check
 bool fetches_level_table(const DescriptorWords& words);
 
 // columns and rows of one tile's input window, margins included
