@@ -351,8 +351,8 @@ Descriptor Stimulus::build_attention(const AttentionShape& shape) {
     const bool whole = level_shape.window_w == kWholeLevel || level_shape.window_h == kWholeLevel;
     level.window_x = whole ? 0 : level_shape.window_x;
     level.window_y = whole ? 0 : level_shape.window_y;
-    level.window_w = whole ? level.width : level_shape.window_w;
-    level.window_h = whole ? level.height : level_shape.window_h;
+    level.window_w = whole ? std::min(level.width, kMaxWindow) : level_shape.window_w;
+    level.window_h = whole ? std::min(level.height, kMaxWindow) : level_shape.window_h;
 
     uint8_t element[16];
     for (unsigned y = 0; y < level.height; ++y)
@@ -367,7 +367,7 @@ Descriptor Stimulus::build_attention(const AttentionShape& shape) {
   if (shape.unused_entries_random)
     for (unsigned word = kLevelEntryWords * shape.levels; word < kLevelTableWords; ++word)
       table_words[word] = static_cast<uint32_t>(random_.next());
-  d.in_base = allocate(kLevelTableBytes, 16, 0, "level table");
+  d.in_base = allocate(kLevelTableBytes, kLevelTableBytes, 0, "level table");
   write_level_table(d, table_words);
 
   // reference points
@@ -434,9 +434,10 @@ Descriptor Stimulus::build_attention(const AttentionShape& shape) {
 
 void Stimulus::set_attention_point(const Descriptor& d, unsigned query, unsigned head, unsigned level,
                                    unsigned point, int dy, int dx, uint8_t weight) {
+  // the last three bytes are ignored by the block, so they hold random values
   const uint8_t bytes[kAttentionPointBytes] = {static_cast<uint8_t>(dy), static_cast<uint8_t>(dy >> 8),
                                                static_cast<uint8_t>(dx), static_cast<uint8_t>(dx >> 8),
-                                               weight, 0, 0, 0};
+                                               weight, random_.byte(), random_.byte(), random_.byte()};
   poke(d.record_address(query, head, level * d.points + point), bytes, kAttentionPointBytes);
 }
 
