@@ -8,11 +8,18 @@ import sys
 
 import numpy as np
 
+# the attention check is imported from beside this file, and no bytecode is left in the source tree
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import check_attention  # noqa: E402
+
 # at least this share within one LSB of the rounded ideal value, and none beyond two
 SHARE_WITHIN_ONE = 0.99
 LARGEST = 2
 
 CLOSING = re.compile(r"^(?:[\w.-]+: )?(\d+) passed, (\d+) failed")
+ATTENTION_TEST = re.compile(r"^test attn_")
 
 
 def ideal(samples):
@@ -52,14 +59,40 @@ def check_table(path):
 
 
 def test_counts(path):
-    """Passed and failed counts of the last closing line of a test log."""
+    """Passed and failed counts of the last closing line of a test log, and whether an attention
+    test ran."""
     counts = (0, 1)
+    attention = False
     with open(path, errors="replace") as log:
         for line in log:
+            attention |= bool(ATTENTION_TEST.match(line))
             match = CLOSING.match(line)
             if match:
                 counts = (int(match.group(1)), int(match.group(2)))
-    return counts
+    return counts, attention
+
+
+def attention_path(path):
+    """The monitor writes the reduced attention values beside each table."""
+    folder, name = os.path.split(path)
+    return os.path.join(folder, "attention_" + name)
+
+
+def check_attention_table(path, required):
+    """The reduced values beside a table, which must hold some when an attention test ran; None
+    when no attention test ran and none was kept."""
+    companion = attention_path(path)
+    try:
+        rows = np.load(companion)
+    except (OSError, ValueError) as error:
+        print("FAIL attention %s: %s" % (os.path.basename(companion), error))
+        return False
+    if len(rows) == 0:
+        if not required:
+            return None
+        print("FAIL attention %s: attention tests ran and no reduced value was kept" % os.path.basename(companion))
+        return False
+    return check_attention.check_table(companion)
 
 
 def main():
@@ -68,7 +101,7 @@ def main():
     parser.add_argument("--tests", help="log of the run that wrote the table, whose counts are added")
     parser.add_argument("--status", type=int, default=0, help="exit status of that run")
     arguments = parser.parse_args()
-    passed, failed = test_counts(arguments.tests) if arguments.tests else (0, 0)
+    (passed, failed), attention = test_counts(arguments.tests) if arguments.tests else ((0, 0), False)
     if arguments.status != 0 and failed == 0:
         print("FAIL sampler run: exit status %d" % arguments.status)
         failed += 1
@@ -80,6 +113,10 @@ def main():
             good = False
         passed += int(good)
         failed += int(not good)
+        good = check_attention_table(path, attention)
+        if good is not None:
+            passed += int(good)
+            failed += int(not good)
     print("sampler: %d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 

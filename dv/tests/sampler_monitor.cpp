@@ -17,6 +17,8 @@ constexpr uint32_t kTagStageLow = 1u << 10;
 constexpr uint32_t kTagReplay = 1u << 11;
 constexpr uint32_t kTagReplayWrite = 1u << 12;
 constexpr uint32_t kTagAccMapLow = 1u << 13;
+constexpr uint32_t kTagAttention = 1u << 18;
+constexpr uint32_t kTagPointLast = 1u << 19;
 
 unsigned pixel_of(uint32_t tag) { return tag & kTagPixel; }
 
@@ -52,6 +54,7 @@ void SamplerMonitor::end() {
 
 void SamplerMonitor::drop() {
   pending_.clear();
+  points_.clear();
   staged_valid_ = false;
   std::fill(std::begin(replay_valid_), std::end(replay_valid_), false);
 }
@@ -160,6 +163,78 @@ void SamplerMonitor::complete(const Input& input, const Output& output) {
   }
 }
 
+// An attention point is blended with its weight a in place of the mask and leaves no output,
+// except the last point of a query and channel group, which carries the rounded sum of them all.
+void SamplerMonitor::reduce(const Input& input, bool out_valid, const Output& output) {
+  const unsigned pixel = pixel_of(input.tag);
+  points_.push_back(input);
+  if (points_.size() > kMaxPoints) {
+    error("attention query %u has more than %u points before one tagged last", pixel, kMaxPoints);
+    points_.clear();
+    return;
+  }
+  const bool last = (input.tag & kTagPointLast) != 0;
+  if (!last) {
+    if (out_valid) error("output for attention point %zu of query %u, which is not its last", points_.size() - 1, pixel);
+    return;
+  }
+  if (!out_valid) {
+    error("last attention point of query %u did not leave %u cycles after it entered", pixel, kLatency);
+    points_.clear();
+    return;
+  }
+  if (output.tag != input.tag) {
+    error("output tag 0x%05x differs from the last point's tag 0x%05x", output.tag, input.tag);
+    points_.clear();
+    return;
+  }
+  ++paired_;
+  ++checked_;
+  ++reduced_;
+
+  int64_t sums[kChannels] = {};
+  for (const Input& point : points_) {
+    const unsigned fy = point.frac_y;
+    const unsigned fx = point.frac_x;
+    const unsigned raw[4] = {(64 - fx) * (64 - fy), fx * (64 - fy), (64 - fx) * fy, fx * fy};
+    for (unsigned corner = 0; corner < 4; ++corner) {
+      const unsigned weight = (((point.corner_valid >> corner) & 1 ? raw[corner] : 0) * point.mask + 128) >> 8;
+      for (unsigned channel = 0; channel < kChannels; ++channel)
+        sums[channel] += int64_t{static_cast<int8_t>(point.corner[corner][channel])} * weight;
+    }
+  }
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
+    const int8_t expected = static_cast<int8_t>(std::clamp<int64_t>((sums[channel] + 2048) >> 12, -128, 127));
+    const int8_t got = static_cast<int8_t>(output.data[channel]);
+    if (got == expected) continue;
+    error("attention query %u channel %u gave %d, expected %d (%zu points, sum %lld)", pixel, channel, got, expected,
+          points_.size(), static_cast<long long>(sums[channel]));
+    points_.clear();
+    return;
+  }
+
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
+    attention_table_.push_back(static_cast<int32_t>(points_.size()));
+    for (unsigned index = 0; index < kMaxPoints; ++index) {
+      if (index >= points_.size()) {
+        attention_table_.insert(attention_table_.end(), kPointColumns, 0);
+        continue;
+      }
+      const Input& point = points_[index];
+      attention_table_.push_back(static_cast<int32_t>(point.frac_y));
+      attention_table_.push_back(static_cast<int32_t>(point.frac_x));
+      attention_table_.push_back(static_cast<int32_t>(point.mask));
+      for (unsigned corner = 0; corner < 4; ++corner) {
+        const bool inside = (point.corner_valid >> corner) & 1;
+        attention_table_.push_back(inside ? static_cast<int8_t>(point.corner[corner][channel]) : 0);
+      }
+      for (unsigned corner = 0; corner < 4; ++corner) attention_table_.push_back((point.corner_valid >> corner) & 1);
+    }
+    attention_table_.push_back(static_cast<int8_t>(output.data[channel]));
+  }
+  points_.clear();
+}
+
 void SamplerMonitor::edge(bool reset, bool clear, bool in_valid, const Input& input, bool out_valid,
                           const Output& output) {
   const uint64_t now = ++cycle_;
@@ -190,6 +265,14 @@ void SamplerMonitor::edge(bool reset, bool clear, bool in_valid, const Input& in
       error("output for pixel %u with no input %u cycles earlier", pixel_of(output.tag), kLatency);
     return;
   }
+  if (!points_.empty() && !(entered.tag & kTagAttention)) {
+    error("attention query %u ended without a point tagged last", pixel_of(points_.back().tag));
+    points_.clear();
+  }
+  if (entered.tag & kTagAttention) {
+    reduce(entered, out_valid, output);
+    return;
+  }
   if (entered.tag & kTagStageLow) {
     // the first half of an INT4 pair waits in the staging register and need not leave
     staged_ = blend(entered);
@@ -211,10 +294,25 @@ void SamplerMonitor::edge(bool reset, bool clear, bool in_valid, const Input& in
   complete(entered, output);
 }
 
-bool SamplerMonitor::write_table(const std::string& path, uint64_t first_row) const {
+bool SamplerMonitor::write_table(const std::string& path, uint64_t first_row, uint64_t first_attention_row) const {
   const uint64_t first = std::min<uint64_t>(first_row, recorded());
   const std::vector<int32_t> rows(table_.begin() + static_cast<std::ptrdiff_t>(first * kColumns), table_.end());
-  return write_npy(path, rows, {static_cast<unsigned>(recorded() - first), kColumns});
+  bool good = write_npy(path, rows, {static_cast<unsigned>(recorded() - first), kColumns});
+  good &= write_attention_table(attention_path(path), first_attention_row);
+  return good;
+}
+
+bool SamplerMonitor::write_attention_table(const std::string& path, uint64_t first_row) const {
+  const uint64_t first = std::min<uint64_t>(first_row, attention_recorded());
+  const std::vector<int32_t> rows(attention_table_.begin() + static_cast<std::ptrdiff_t>(first * kAttentionColumns),
+                                  attention_table_.end());
+  return write_npy(path, rows, {static_cast<unsigned>(attention_recorded() - first), kAttentionColumns});
+}
+
+std::string SamplerMonitor::attention_path(const std::string& path) {
+  const size_t slash = path.find_last_of('/');
+  const size_t name = slash == std::string::npos ? 0 : slash + 1;
+  return path.substr(0, name) + "attention_" + path.substr(name);
 }
 
 }  // namespace kb

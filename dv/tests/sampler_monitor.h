@@ -9,7 +9,8 @@
 namespace kb {
 
 // checks every sample that leaves the interpolator against the integer arithmetic of the
-// specification and keeps the blended ones for the double-precision check
+// specification and keeps the blended ones for the double-precision check; the points of an
+// attention query are summed and checked once, as the reduced value of their last point
 class SamplerMonitor {
  public:
   static SamplerMonitor& instance();
@@ -21,10 +22,20 @@ class SamplerMonitor {
   uint64_t checked() const { return checked_; }
   unsigned errors() const { return errors_; }
   uint64_t recorded() const { return table_.size() / kColumns; }
-  // rows of py, px, scale, four corner values, four inside flags and the result, one a channel
-  bool write_table(const std::string& path, uint64_t first_row = 0) const;
+  uint64_t reduced() const { return reduced_; }
+  uint64_t attention_recorded() const { return attention_table_.size() / kAttentionColumns; }
+  // rows of py, px, scale, four corner values, four inside flags and the result, one a channel;
+  // the reduced attention values go beside it, to attention_NAME in the same folder
+  bool write_table(const std::string& path, uint64_t first_row = 0, uint64_t first_attention_row = 0) const;
+  // rows of the point count, then fy, fx, a, four corner values and four inside flags of each
+  // of up to 16 points, then the reduced value, one a channel
+  bool write_attention_table(const std::string& path, uint64_t first_row = 0) const;
+  static std::string attention_path(const std::string& path);
 
   static constexpr unsigned kColumns = 12;
+  static constexpr unsigned kMaxPoints = 16;
+  static constexpr unsigned kPointColumns = 11;
+  static constexpr unsigned kAttentionColumns = 2 + kMaxPoints * kPointColumns;
   static constexpr unsigned kLatency = 2;
   static constexpr unsigned kChannels = 16;
 
@@ -61,6 +72,7 @@ class SamplerMonitor {
   Sample blend(const Input& input) const;
   void record(const Sample& sample, const uint8_t* result);
   void complete(const Input& input, const Output& output);
+  void reduce(const Input& input, bool out_valid, const Output& output);
   void drop();
 
   Log* log_ = nullptr;
@@ -76,6 +88,10 @@ class SamplerMonitor {
   bool replay_valid_[128] = {};
   Sample replay_[128][2];
   std::vector<int32_t> table_;
+  // points of the attention query and channel group in progress
+  std::vector<Input> points_;
+  uint64_t reduced_ = 0;
+  std::vector<int32_t> attention_table_;
 };
 
 }  // namespace kb
