@@ -455,3 +455,129 @@ KB_TEST(attn_monitor_self, "ci attention") {
     context.log.error("monitor: %llu reduced channels kept, expected %u",
                       static_cast<unsigned long long>(monitor.attention_recorded()), 3 * SamplerMonitor::kChannels);
 }
+
+namespace {
+
+struct RuleCase {
+  const char* name;
+  ErrorCode code;
+  void (*descriptor)(Descriptor&);
+  void (*words)(DescriptorWords&);
+  void (*table)(LevelTable&, LevelTableWords&);
+};
+
+void no_descriptor(Descriptor&) {}
+void no_words(DescriptorWords&) {}
+void no_table(LevelTable&, LevelTableWords&) {}
+
+// a legal layer of two levels, then one broken field per case
+const RuleCase kRuleCases[] = {
+    {"opcode 5", kErrOpcode, [](Descriptor& d) { d.opcode = 5; }, no_words, no_table},
+    {"word 7 bit 3", kErrReserved, no_descriptor, [](DescriptorWords& w) { w[7] |= 1u << 3; }, no_table},
+    {"word 7 bit 21", kErrReserved, no_descriptor, [](DescriptorWords& w) { w[7] |= 1u << 21; }, no_table},
+    {"word 29 bit 8", kErrReserved, no_descriptor, [](DescriptorWords& w) { w[29] |= 1u << 8; }, no_table},
+    {"reserved before field", kErrReserved, [](Descriptor& d) { d.mask_en = true; },
+     [](DescriptorWords& w) { w[31] = 1; }, no_table},
+    {"mask", kErrAttnField, [](Descriptor& d) { d.mask_en = true; }, no_words, no_table},
+    {"pool", kErrAttnField, [](Descriptor& d) { d.pool = kPool2x2; }, no_words, no_table},
+    {"pad value", kErrAttnField, [](Descriptor& d) { d.pad_value = -1; }, no_words, no_table},
+    {"geom", kErrAttnField, [](Descriptor& d) { d.kernel_h = 3; }, no_words, no_table},
+    {"in_size", kErrAttnField, [](Descriptor& d) { d.in_w = 1; }, no_words, no_table},
+    {"in_row_stride", kErrAttnField, [](Descriptor& d) { d.in_row_stride = 16; }, no_words, no_table},
+    {"wgt_base", kErrAttnField, [](Descriptor& d) { d.wgt_base = 1ull << 32; }, no_words, no_table},
+    {"ofs_row_stride", kErrAttnField, [](Descriptor& d) { d.ofs_row_stride = 8; }, no_words, no_table},
+    {"ofs_par_base", kErrAttnField, [](Descriptor& d) { d.ofs_par_base = 16; }, no_words, no_table},
+    {"field before shape", kErrAttnField, [](Descriptor& d) { d.relu = true; d.out_offsets = true; d.levels = 0; },
+     no_words, no_table},
+    {"levels 0", kErrAttnShape, [](Descriptor& d) { d.levels = 0; }, no_words, no_table},
+    {"levels 5", kErrAttnShape, [](Descriptor& d) { d.levels = 5; }, no_words, no_table},
+    {"points 0", kErrAttnShape, [](Descriptor& d) { d.points = 0; }, no_words, no_table},
+    {"head size 24", kErrAttnShape, [](Descriptor& d) { d.head_size = 24; }, no_words, no_table},
+    {"heads 17", kErrAttnShape, [](Descriptor& d) { d.heads = 17; }, no_words, no_table},
+    {"shape before size", kErrAttnShape, [](Descriptor& d) { d.heads = 0; d.out_w = 0; }, no_words, no_table},
+    {"out_w 0", kErrSize, [](Descriptor& d) { d.out_w = 0; }, no_words, no_table},
+    {"in_c 0", kErrSize, [](Descriptor& d) { d.in_c = 0; }, no_words, no_table},
+    {"in_c", kErrAttnChannels, [](Descriptor& d) { d.in_c = 48; }, no_words, no_table},
+    {"out_c", kErrAttnChannels, [](Descriptor& d) { d.out_c = 16; }, no_words, no_table},
+    {"tile_h 2", kErrTileShape, [](Descriptor& d) { d.tile_h = 2; }, no_words, no_table},
+    {"tile_w 129", kErrTileShape, [](Descriptor& d) { d.tile_w = 129; }, no_words, no_table},
+    {"clip", kErrClip, [](Descriptor& d) { d.clip_min = 5; d.clip_max = 4; }, no_words, no_table},
+    {"level table base", kErrAlign, [](Descriptor& d) { d.in_base += 64; }, no_words, no_table},
+    {"record base", kErrAlign, [](Descriptor& d) { d.ofs_base += 4; }, no_words, no_table},
+    {"record head stride", kErrAlign, [](Descriptor& d) { d.ofs_pixel_stride += 4; }, no_words, no_table},
+    {"reference base", kErrAlign, [](Descriptor& d) { d.ofs_wgt_base += 2; }, no_words, no_table},
+    {"par_base", kErrAlign, [](Descriptor& d) { d.par_base += 8; }, no_words, no_table},
+    {"level base", kErrAttnLayout, no_descriptor, no_words, [](LevelTable& t, LevelTableWords&) { t[1].base += 8; }},
+    {"level row stride", kErrAttnLayout, no_descriptor, no_words,
+     [](LevelTable& t, LevelTableWords&) { t[0].row_stride += 4; }},
+    {"level width 0", kErrAttnLayout, no_descriptor, no_words,
+     [](LevelTable& t, LevelTableWords&) { t[1].width = 0; t[1].window_w = 0; }},
+    {"level word 7", kErrAttnLayout, no_descriptor, no_words,
+     [](LevelTable&, LevelTableWords& w) { w[kLevelEntryWords + 7] = 1; }},
+    {"level base bit 40", kErrAttnLayout, no_descriptor, no_words,
+     [](LevelTable&, LevelTableWords& w) { w[1] |= 1u << 8; }},
+    {"level width bit 12", kErrAttnLayout, no_descriptor, no_words,
+     [](LevelTable&, LevelTableWords& w) { w[4] |= 1u << 12; }},
+    {"layout before window", kErrAttnLayout, no_descriptor, no_words,
+     [](LevelTable& t, LevelTableWords&) { t[1].group_stride += 1; t[0].window_w = 99; }},
+    {"window past width", kErrAttnWindow, no_descriptor, no_words,
+     [](LevelTable& t, LevelTableWords&) { t[0].window_x = 1; }},
+    {"empty window with origin", kErrAttnWindow, no_descriptor, no_words,
+     [](LevelTable& t, LevelTableWords&) { t[1].window_w = 0; t[1].window_y = 0; t[1].window_x = 1; }},
+    {"empty window with height", kErrAttnWindow, no_descriptor, no_words,
+     [](LevelTable& t, LevelTableWords&) { t[1].window_w = 0; }},
+    {"window wider than 256", kErrAttnWindow, no_descriptor, no_words,
+     [](LevelTable& t, LevelTableWords&) { t[0].width = 300; t[0].window_w = 257; t[0].window_h = 1; }},
+    {"windows too large", kErrAttnWindowFit, no_descriptor, no_words,
+     [](LevelTable& t, LevelTableWords&) {
+       t[0].width = t[0].window_w = 64;
+       t[0].height = t[0].window_h = 63;
+       t[1].width = t[1].window_w = 3;
+       t[1].height = t[1].window_h = 3;
+     }},
+    {"records", kErrAttnRecords, [](Descriptor& d) { d.tile_w = 128; d.points = 2; }, no_words, no_table},
+};
+
+}  // namespace
+
+// the model's validity rules for attention layers, one broken field at a time, in the order of
+// the specification; no RTL
+KB_TEST(attn_model_rules, "ci attention") {
+  Memory memory;
+  Random random(context.options.seed);
+  Stimulus stimulus(random, {&memory});
+  AttentionShape shape = small_attention(2, 2);
+  shape.head_size = 32;
+  shape.level[0] = {64, 62};
+  shape.level[1] = {5, 4};
+  const Descriptor legal = stimulus.build_attention(shape);
+  const LevelTableWords legal_table = read_level_table(memory, legal.level_table_base());
+  if (validate(encode(legal), legal_table) != kErrNone) context.log.error("rules: the legal layer is refused");
+
+  Descriptor fit = legal;
+  fit.tile_w = 128;
+  fit.points = 1;
+  if (validate(encode(fit), legal_table) != kErrNone) context.log.error("rules: 128 queries of 2 points are refused");
+  LevelTable unused = decode_levels(legal_table);
+  unused[2].width = 0;
+  unused[3].base = 1;
+  LevelTableWords unused_words = encode_levels(unused);
+  unused_words[3 * kLevelEntryWords + 7] = ~0u;
+  if (validate(encode(legal), unused_words) != kErrNone) context.log.error("rules: an unused level entry is checked");
+
+  for (const RuleCase& rule : kRuleCases) {
+    Descriptor d = legal;
+    rule.descriptor(d);
+    DescriptorWords words = encode(d);
+    rule.words(words);
+    LevelTable table = decode_levels(legal_table);
+    LevelTableWords table_words = encode_levels(table);
+    rule.table(table, table_words);
+    LevelTableWords edited = encode_levels(table);
+    for (unsigned word = 0; word < kLevelTableWords; ++word)
+      if (table_words[word] != encode_levels(decode_levels(legal_table))[word]) edited[word] = table_words[word];
+    const ErrorCode code = validate(words, edited);
+    if (code != rule.code)
+      context.log.error("rules: %s gave %s, expected %s", rule.name, error_name(code), error_name(rule.code));
+  }
+}
