@@ -6,7 +6,16 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No test of ``make test`` and no check of ``make formal`` is known to fail, and ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
+No check of ``make formal`` is known to fail. The tests below fail in ``make test`` and are listed in ``dv/known_failures.txt``, which excuses a listed failure in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``attn_levels_points``, ``attn_head_sizes``, ``attn_reference_points``, ``attn_integer_positions``, ``attn_edge_points``, ``attn_weights``, ``attn_window_misses``, ``attn_gather_slots_full``, ``attn_back_to_back``, ``attn_mixed_ring``
+     - The RTL refuses opcode 4 with ``ErrOpcode``, because attention sampling is not yet built in the command processor, sequencer and sampler.
 
 Features not yet built
 ----------------------
