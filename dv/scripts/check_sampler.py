@@ -19,7 +19,8 @@ SHARE_WITHIN_ONE = 0.99
 LARGEST = 2
 
 CLOSING = re.compile(r"^(?:[\w.-]+: )?(\d+) passed, (\d+) failed")
-ATTENTION_TEST = re.compile(r"^test attn_")
+# an attention test that passed on the RTL must have left reduced values with the monitor
+ATTENTION_PASS = re.compile(r"^PASS attn_(?!monitor_self|model_rules)")
 
 
 def ideal(samples):
@@ -60,12 +61,12 @@ def check_table(path):
 
 def test_counts(path):
     """Passed and failed counts of the last closing line of a test log, and whether an attention
-    test ran."""
+    test passed on the RTL."""
     counts = (0, 1)
     attention = False
     with open(path, errors="replace") as log:
         for line in log:
-            attention |= bool(ATTENTION_TEST.match(line))
+            attention |= bool(ATTENTION_PASS.match(line))
             match = CLOSING.match(line)
             if match:
                 counts = (int(match.group(1)), int(match.group(2)))
@@ -79,8 +80,8 @@ def attention_path(path):
 
 
 def check_attention_table(path, required):
-    """The reduced values beside a table, which must hold some when an attention test ran; None
-    when no attention test ran and none was kept."""
+    """The reduced values beside a table, which must hold some when an attention test passed; None
+    when none is required and none was kept."""
     companion = attention_path(path)
     try:
         rows = np.load(companion)
@@ -90,7 +91,7 @@ def check_attention_table(path, required):
     if len(rows) == 0:
         if not required:
             return None
-        print("FAIL attention %s: attention tests ran and no reduced value was kept" % os.path.basename(companion))
+        print("FAIL attention %s: attention tests passed and no reduced value was kept" % os.path.basename(companion))
         return False
     return check_attention.check_table(companion)
 
