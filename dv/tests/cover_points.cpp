@@ -16,11 +16,33 @@ const uint16_t kStallRegisters[] = {reg::kPerfStallEmpty, reg::kPerfStallMiss, r
                                     reg::kPerfStallHazard};
 const char* const kStallNames[] = {"empty", "miss", "weight", "hazard"};
 
+const char* const kPointKinds[] = {"hit", "miss", "integer_position", "outside"};
+
 bool overlaps(const ByteRange& range, uint64_t low, uint64_t high) { return range.low < high && low < range.high; }
 
 uint64_t ceil_div(uint64_t value, uint64_t divisor) { return (value + divisor - 1) / divisor; }
 
 std::string groups_name(unsigned groups) { return std::to_string(groups); }
+
+ByteRange level_range(const Descriptor& d, const LevelEntry& level) {
+  return {level.base, level.pixel_address(level.width - 1, level.height - 1, d.channel_groups() - 1) + 16};
+}
+
+ByteRange record_range(const Descriptor& d) {
+  return {d.record_base(), d.record_address(d.queries(), d.heads - 1, 0)};
+}
+
+ByteRange reference_range(const Descriptor& d) { return {d.reference_base(), d.reference_address(d.queries())}; }
+
+// the level table, records, reference points and value maps of an attention layer, in that order
+ReadRegions attention_regions(const Descriptor& d, const LevelTable& table) {
+  ReadRegions regions;
+  regions.parameters = {d.par_base, d.par_base + uint64_t{kParameterBytes} * d.out_c};
+  regions.attention = {{d.level_table_base(), d.level_table_base() + kLevelTableBytes}, record_range(d),
+                       reference_range(d)};
+  for (unsigned level = 0; level < d.levels; ++level) regions.attention.push_back(level_range(d, table[level]));
+  return regions;
+}
 
 ReadRegions read_regions(const Descriptor& d) {
   ReadRegions regions;
@@ -47,6 +69,8 @@ ReadRegions read_regions(const Descriptor& d) {
 }
 
 bool reads_region(const ReadRegions& regions, uint64_t low, uint64_t high) {
+  for (const ByteRange& range : regions.attention)
+    if (overlaps(range, low, high)) return true;
   return overlaps(regions.input, low, high) || overlaps(regions.weights, low, high) ||
          overlaps(regions.parameters, low, high) || (regions.memory_offsets && overlaps(regions.records, low, high)) ||
          (regions.fused &&
@@ -67,7 +91,7 @@ void CoverPoints::define(const std::string& bin) {
 
 CoverPoints::CoverPoints() {
   // layer modes and their parameters
-  for (const char* mode : {"convolution", "depthwise", "deformable", "matmul"})
+  for (const char* mode : {"convolution", "depthwise", "deformable", "matmul", "attention"})
     define(std::string("layer.mode.") + mode);
   for (const char* field : {"kernel_h", "kernel_w"})
     for (unsigned value = 1; value <= 7; ++value) define(std::string("layer.") + field + "." + std::to_string(value));
@@ -93,13 +117,19 @@ CoverPoints::CoverPoints() {
   for (unsigned groups : {1u, 2u, 4u}) define("layer.offset_output.groups." + groups_name(groups));
   define("layer.offset_output.int8");
   define("layer.offset_output.int4");
+  for (unsigned levels = 1; levels <= 4; ++levels) define("layer.attention.levels." + std::to_string(levels));
+  for (unsigned points = 1; points <= 4; ++points) define("layer.attention.points." + std::to_string(points));
+  for (unsigned size = 16; size <= 64; size += 16) define("layer.attention.head_size." + std::to_string(size));
+  for (const char* kind : kPointKinds) define(std::string("layer.attention.point.") + kind);
+  define("layer.attention.window.empty");
 
   // validity rules, the refused tail and AXI errors by request class
-  for (unsigned code = kErrOpcode; code <= kErrOutputMode; ++code)
+  for (unsigned code = kErrOpcode; code <= kErrAttnRecords; ++code)
     define(std::string("error.code.") + error_name(code));
+
   define("error.tail_range");
   for (const char* request : {"descriptor_fetch", "activation_load", "weight_load", "parameter_load", "offset_load",
-                              "gather_line"})
+                              "gather_line", "level_table", "attention_window", "attention_record", "attention_line"})
     define(std::string("axi_read_error.") + request);
   define("axi_write_error.store");
 
@@ -189,11 +219,38 @@ void CoverTracker::count_layer(const Descriptor& d) {
       points.hit("layer.mode.matmul");
       points.hit(std::string("layer.weights.matmul.") + width);
       break;
+    default:
+      return;
   }
   if (!d.out_offsets) {
     static const char* const kPools[] = {"none", "1x2", "2x1", "2x2"};
     points.hit(std::string("layer.pool.") + kPools[d.pool & 3]);
   }
+}
+
+DescriptorWords ring_entry(const Memory& memory, uint64_t address) {
+  DescriptorWords words;
+  for (unsigned word = 0; word < kDescriptorWords; ++word) words[word] = memory.read32(address + 4 * word);
+  return words;
+}
+
+// an attention layer is classified while its inputs are as the model read them
+void CoverTracker::layer_completed(const Descriptor& descriptor) {
+  completed_.push_back(descriptor);
+  if (descriptor.attention()) completed_attention_.push_back({descriptor, census(session_.expected, descriptor)});
+}
+
+void CoverTracker::count_attention(const Descriptor& d, const PointCensus& points) {
+  CoverPoints& cover = CoverPoints::instance();
+  cover.hit("layer.mode.attention");
+  cover.hit("layer.attention.levels." + std::to_string(d.levels));
+  cover.hit("layer.attention.points." + std::to_string(d.points));
+  cover.hit("layer.attention.head_size." + std::to_string(d.head_size));
+  if (points.hits) cover.hit("layer.attention.point.hit");
+  if (points.misses) cover.hit("layer.attention.point.miss");
+  if (points.integer) cover.hit("layer.attention.point.integer_position");
+  if (points.outside) cover.hit("layer.attention.point.outside");
+  if (points.empty_window) cover.hit("layer.attention.window.empty");
 }
 
 bool CoverTracker::ring_address(uint64_t address) const {
@@ -209,12 +266,12 @@ void CoverTracker::read_issued(uint64_t address, unsigned length, unsigned id) {
     const uint64_t base = session_.model.ring_base();
     const uint64_t end = base + uint64_t{kDescriptorBytes} * session_.model.entries() - 1;
     const uint64_t entry = (std::min(last, end) - base) / kDescriptorBytes * kDescriptorBytes + base;
-    DescriptorWords words;
-    for (unsigned word = 0; word < kDescriptorWords; ++word) words[word] = session_.tb.memory.read32(entry + 4 * word);
+    const DescriptorWords words = ring_entry(session_.tb.memory, entry);
     const Descriptor d = decode(words);
     fetched_ = true;
     newest_fenced_ = d.fence && validate(words) == kErrNone;
-    if (newest_fenced_) newest_regions_ = read_regions(d);
+    if (newest_fenced_)
+      newest_regions_ = d.attention() ? attention_regions(d, level_table(session_.tb.memory, d)) : read_regions(d);
     newest_started_ = false;
     tensor_read_since_fetch_ = false;
     return;
@@ -355,6 +412,30 @@ std::string CoverTracker::classify_read_error(const Descriptor& d, unsigned inde
   return "";
 }
 
+// a value-map byte inside its level's window comes with the window load, any other only as a line
+std::string CoverTracker::classify_attention_error(const Descriptor& d, unsigned index) const {
+  const uint64_t entry = session_.model.ring_base() + uint64_t{kDescriptorBytes} * index;
+  const LevelTable table = level_table(session_.expected, d);
+  const ReadRegions regions = attention_regions(d, table);
+  for (const ByteRange& range : session_.model.error_ranges(false)) {
+    if (range.low < entry + kDescriptorBytes && entry < range.high) return "descriptor_fetch";
+    if (overlaps(regions.attention[0], range.low, range.high)) return "level_table";
+    if (overlaps(regions.attention[1], range.low, range.high) || overlaps(regions.attention[2], range.low, range.high))
+      return "attention_record";
+    if (overlaps(regions.parameters, range.low, range.high)) return "parameter_load";
+    for (unsigned level = 0; level < d.levels; ++level) {
+      const LevelEntry& entry_level = table[level];
+      if (!overlaps(level_range(d, entry_level), range.low, range.high)) continue;
+      const uint64_t within_group = (range.low - entry_level.base) % entry_level.group_stride;
+      const int x = static_cast<int>(within_group % entry_level.row_stride / 16);
+      const int y = static_cast<int>(within_group / entry_level.row_stride);
+      const bool in_window = !entry_level.window_empty() && entry_level.in_window(x, y);
+      return in_window ? "attention_window" : "attention_line";
+    }
+  }
+  return "";
+}
+
 // the recorded error, once registers and memory agree with the model
 void CoverTracker::record_error() {
   const Model& model = session_.model;
@@ -372,11 +453,10 @@ void CoverTracker::record_error() {
   } else if (code == kErrAxiWrite) {
     bin = "axi_write_error.store";
   } else if (code == kErrAxiRead) {
-    DescriptorWords words;
     const uint64_t address = model.ring_base() + uint64_t{kDescriptorBytes} * index;
-    for (unsigned word = 0; word < kDescriptorWords; ++word)
-      words[word] = session_.expected.read32(address + 4 * word);
-    const std::string request = classify_read_error(decode(words), index);
+    const DescriptorWords words = ring_entry(session_.expected, address);
+    const Descriptor d = decode(words);
+    const std::string request = d.attention() ? classify_attention_error(d, index) : classify_read_error(d, index);
     if (!request.empty()) bin = "axi_read_error." + request;
   } else {
     bin = std::string("error.code.") + error_name(code);
@@ -390,9 +470,12 @@ void CoverTracker::record_error() {
 
 void CoverTracker::checked(bool passed) {
   const std::vector<Descriptor> completed = std::move(completed_);
+  const std::vector<std::pair<Descriptor, PointCensus>> attention = std::move(completed_attention_);
   completed_.clear();
+  completed_attention_.clear();
   if (!passed || session_.log.failed()) return;
   for (const Descriptor& d : completed) count_layer(d);
+  for (const auto& [d, points] : attention) count_attention(d, points);
   record_error();
 
   // an event counts once a layer after it has completed and matched, with the block not halted

@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "apb_driver.h"
+#include "attention_layers.h"
 #include "descriptor.h"
 #include "layer.h"
 
@@ -50,6 +51,8 @@ struct ReadRegions {
   ByteRange records{};
   ByteRange offset_weights{};
   ByteRange offset_parameters{};
+  // the level table, value maps, records and reference points of an attention layer
+  std::vector<ByteRange> attention;
   bool memory_offsets = false;
   bool fused = false;
 };
@@ -59,7 +62,7 @@ class CoverTracker {
  public:
   explicit CoverTracker(Session& session) : session_(session) {}
 
-  void layer_completed(const Descriptor& descriptor) { completed_.push_back(descriptor); }
+  void layer_completed(const Descriptor& descriptor);
   void read_issued(uint64_t address, unsigned length, unsigned id);
   void apb_done(const ApbTransfer& transfer);
   void reset_asserted();
@@ -74,14 +77,17 @@ class CoverTracker {
   };
 
   void count_layer(const Descriptor& d);
+  void count_attention(const Descriptor& d, const PointCensus& points);
   void record_error();
   std::string classify_read_error(const Descriptor& d, unsigned index) const;
+  std::string classify_attention_error(const Descriptor& d, unsigned index) const;
   std::string classify_abort() const;
   bool ring_address(uint64_t address) const;
   void add_pending(const std::string& bin, bool baseline_now);
 
   Session& session_;
   std::vector<Descriptor> completed_;
+  std::vector<std::pair<Descriptor, PointCensus>> completed_attention_;
   std::vector<Pending> pending_;
 
   // port history for the abort states

@@ -1,6 +1,7 @@
 #include <cinttypes>
 #include <functional>
 
+#include "attention_layers.h"
 #include "common.h"
 
 using namespace kb;
@@ -313,4 +314,111 @@ KB_TEST(abort_error_drain, "ci") {
   session.write(reg::kIntStatus, reg::kIntError | reg::kIntAborted);
   session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
   run_layers(session, {small_layer(6, 5)}, "layer after the drain");
+}
+
+namespace {
+
+AttentionShape small_attention(unsigned levels, unsigned points, unsigned head_size, unsigned heads) {
+  AttentionShape shape;
+  shape.levels = levels;
+  shape.points = points;
+  shape.head_size = head_size;
+  shape.heads = heads;
+  shape.level[0] = {9, 7};
+  shape.level[1] = {5, 4};
+  shape.level[2] = {3, 2};
+  shape.level[3] = {1, 1};
+  shape.out_w = 7;
+  shape.out_h = 2;
+  shape.tile_w = 5;
+  shape.offset_pixels = 3.0;
+  shape.weights = AttentionWeights::kRandom;
+  shape.irq_en = false;
+  return shape;
+}
+
+}  // namespace
+
+// every level count, point count and head size, with zero offsets on every level, a point
+// exactly on a pixel, a last point wholly outside its level, windows smaller than their levels
+// and an empty window
+KB_TEST(attention_shapes, "ci attention") {
+  Session session(context);
+  session.start(3);
+  AttentionShape one = small_attention(1, 4, 16, 1);
+  AttentionShape two = small_attention(2, 3, 32, 2);
+  two.level[0].window_x = 2;
+  two.level[0].window_y = 1;
+  two.level[0].window_w = 5;
+  two.level[0].window_h = 4;
+  two.level[1].window_w = two.level[1].window_h = 0;
+  AttentionShape three = small_attention(3, 2, 48, 1);
+  three.unaligned = true;
+  three.out_layout = Layout::kInterleaved;
+  three.relu = true;
+  three.zero_point = 5;
+  AttentionShape four = small_attention(4, 1, 64, 2);
+  four.tile_w = 3;
+  four.irq_en = true;
+
+  std::vector<DescriptorWords> ring;
+  for (const AttentionShape& shape : {one, two, three, four}) {
+    const Descriptor d = session.stimulus.build_attention(shape);
+    const LevelTable table = level_table(session.expected, d);
+    const unsigned last = d.level_points() - 1;
+    for (unsigned head = 0; head < d.heads; ++head) {
+      for (unsigned point = 0; point <= last; ++point) {
+        const AttentionPoint value = read_point(session.expected, d, 0, head, point);
+        session.stimulus.set_attention_point(d, 0, head, point / d.points, point % d.points, 0, 0, value.weight);
+      }
+      const AttentionPoint exact = aim_point(session.expected, d, table, 1, 0, 2, 1, 0, 160);
+      session.stimulus.set_attention_point(d, 1, head, 0, 0, exact.dy, exact.dx, exact.weight);
+      const AttentionPoint outside = read_point(session.expected, d, 2, head, last);
+      session.stimulus.set_attention_point(d, 2, head, last / d.points, last % d.points, outside.dy, 64 * 40, 255);
+    }
+    const PointCensus points = census(session.expected, d);
+    context.log.note("%s: %" PRIu64 " points, %" PRIu64 " hit, %" PRIu64 " miss, %" PRIu64 " outside, %" PRIu64
+                     " at integer positions",
+                     describe_attention(session.expected, d).c_str(), points.points, points.hits, points.misses,
+                     points.outside, points.integer);
+    if (points.integer == 0 || points.outside == 0) context.log.error("the test placed its points wrong");
+    ring.push_back(encode(d));
+  }
+  session.submit(ring);
+  if (session.wait_idle()) session.check("attention shapes");
+}
+
+// one layer split into two descriptors by bands of rows, each with its own window and no fence,
+// so the second level table is fetched while the first band still samples
+KB_TEST(attention_bands_no_fence, "ci attention") {
+  Session session(context);
+  session.start(3);
+  AttentionShape band = small_attention(2, 4, 32, 1);
+  band.level[0] = {16, 12, 0, 0, 16, 6};
+  band.level[1] = {8, 6, 0, 0, 8, 3};
+  band.out_w = 16;
+  band.out_h = 6;
+  band.tile_w = 16;
+  band.offset_pixels = 2.0;
+  band.irq_en = false;
+  const Descriptor top = session.stimulus.build_attention(band);
+  band.irq_en = true;
+  Descriptor bottom = session.stimulus.build_attention(band);
+
+  // the bottom band reads the top band's value maps through a table of its own
+  LevelTable table = level_table(session.expected, top);
+  for (unsigned level = 0; level < 2; ++level) table[level].window_y = table[level].height / 2;
+  session.stimulus.write_level_table(bottom, encode_levels(table));
+  for (unsigned query = 0; query < bottom.queries(); ++query) {
+    const unsigned x = query % 16;
+    const unsigned y = query / 16;
+    session.stimulus.set_reference(top, query, static_cast<uint16_t>((2 * x + 1) << 11),
+                                   static_cast<uint16_t>(((2 * y + 1) << 15) / 12));
+    session.stimulus.set_reference(bottom, query, static_cast<uint16_t>((2 * x + 1) << 11),
+                                   static_cast<uint16_t>(((2 * (y + 6) + 1) << 15) / 12));
+  }
+  const PointCensus points = census(session.expected, top);
+  context.log.note("top band: %" PRIu64 " points, %" PRIu64 " miss", points.points, points.misses);
+  session.submit({encode(top), encode(bottom)});
+  if (session.wait_idle()) session.check("two bands");
 }
