@@ -10,19 +10,29 @@ TOP_SHARDS ?= 4
 $(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
 $(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
 
-# the long set, with the blended samples of the whole run and of each perf seed checked on their own
+# $(call kb_check_accuracy,DIR,STATUS): the blended samples and the attention layers that a run
+# wrote, against double precision. A failed attention check turns the run's status into a failure.
+define kb_check_accuracy
+astatus=0; python3 dv/scripts/check_attention.py $(1)/attention > $(1)/attention.log 2>&1 || astatus=$$?; \
+  cat $(1)/attention.log; python3 dv/scripts/check_sampler.py --tests $(1)/tests.log \
+  --status $$(( $(2) != 0 || astatus != 0 ))
+endef
+
+# the long set, with the blended samples of the whole run and of each perf seed checked on their
+# own, and the attention layers of the perf tests with the block's reduced values
 LONG_DIR := $(BUILD)/test-top-long
 .PHONY: test-top-long
 test-top-long:
 	@mkdir -p $(BUILD)/logs $(LONG_DIR)
-	@rm -f $(BUILD)/logs/test-top-long.log $(LONG_DIR)/samples*.npy
+	@rm -rf $(BUILD)/logs/test-top-long.log $(LONG_DIR)/samples*.npy $(LONG_DIR)/attention
 	@echo "verilator test-top-long"
 	@$(call kb_verilate,test-top-long,kb_top,--cc --exe $(VERILATOR_SIM_FLAGS) --top-module kb_top \
 	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_TB_OPTIONS))
 	@status=0; $(LONG_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) +test=@long +sampler_out=$(LONG_DIR)/samples.npy \
-	  $(call TOP_TB_ARGUMENTS,test-top-long) > $(LONG_DIR)/tests.log 2>&1 || status=$$?; \
-	  { cat $(LONG_DIR)/tests.log; python3 dv/scripts/check_sampler.py --tests $(LONG_DIR)/tests.log \
-	  --status $$status $(LONG_DIR)/samples*.npy; } 2>&1 | tee $(BUILD)/logs/test-top-long.log
+	  +attention_out=$(LONG_DIR)/attention $(call TOP_TB_ARGUMENTS,test-top-long) > $(LONG_DIR)/tests.log 2>&1 \
+	  || status=$$?; \
+	  { cat $(LONG_DIR)/tests.log; $(call kb_check_accuracy,$(LONG_DIR),$$status) $(LONG_DIR)/samples*.npy; } 2>&1 \
+	  | tee $(BUILD)/logs/test-top-long.log
 	@python3 mk/summary.py --check $(BUILD)/logs/test-top-long.log
 
 # reference model against onnxruntime and double-precision sampling
@@ -47,7 +57,7 @@ COVERAGE_TESTS += test-sampler
 .PHONY: test-sampler
 test-sampler:
 	@mkdir -p $(BUILD)/logs $(SAMPLER_DIR)
-	@rm -f $(BUILD)/logs/test-sampler.log $(SAMPLER_DIR)/samples.npy
+	@rm -rf $(BUILD)/logs/test-sampler.log $(SAMPLER_DIR)/samples.npy $(SAMPLER_DIR)/attention
 	@echo "verilator test-sampler"
 	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	  --top-module kb_top \
@@ -57,8 +67,8 @@ test-sampler:
 	@# the accuracy is reported also when a test fails, and the check counts the failure
 	@status=0; $(SAMPLER_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,test-sampler) \
 	  +test=@sampler \
-	  +sampler_out=$(SAMPLER_DIR)/samples.npy $(call TOP_TB_ARGUMENTS,test-sampler) \
-	  > $(SAMPLER_DIR)/tests.log 2>&1 || status=$$?; \
-	  { cat $(SAMPLER_DIR)/tests.log; python3 dv/scripts/check_sampler.py --tests $(SAMPLER_DIR)/tests.log \
-	  --status $$status $(SAMPLER_DIR)/samples.npy; } 2>&1 | tee $(BUILD)/logs/test-sampler.log
+	  +sampler_out=$(SAMPLER_DIR)/samples.npy +attention_out=$(SAMPLER_DIR)/attention \
+	  $(call TOP_TB_ARGUMENTS,test-sampler) > $(SAMPLER_DIR)/tests.log 2>&1 || status=$$?; \
+	  { cat $(SAMPLER_DIR)/tests.log; $(call kb_check_accuracy,$(SAMPLER_DIR),$$status) \
+	  $(SAMPLER_DIR)/samples.npy; } 2>&1 | tee $(BUILD)/logs/test-sampler.log
 	@python3 mk/summary.py --check $(BUILD)/logs/test-sampler.log

@@ -2,8 +2,10 @@
 #include <cinttypes>
 #include <cmath>
 #include <cstdlib>
+#include <filesystem>
 #include <numeric>
 
+#include "attention_layers.h"
 #include "common.h"
 #include "sampler_monitor.h"
 
@@ -727,3 +729,189 @@ void over_seeds(TestContext& context, SeedBody body, double target) {
 KB_TEST(perf_deformable, "perf long") { over_seeds(context, deformable_fused, 0.75); }
 
 KB_TEST(perf_deformable_misses, "perf long") { over_seeds(context, deformable_misses, 0.65); }
+
+namespace {
+
+// the encoder layer of the throughput target, with unit parameters so that its output is the
+// reduced value of each query and channel
+AttentionShape encoder_shape() {
+  AttentionShape shape = encoder_layer();
+  shape.tile_w = largest_tile(shape.levels * shape.points);
+  return shape;
+}
+
+// the same layer on bands of rows: each of levels 0 to 2 holds its middle half of the rows in its
+// window, level 3 has no window, and the queries are the pixels of the bands, so points near a
+// band's edge and every point on level 3 miss
+AttentionShape encoder_band_shape() {
+  AttentionShape shape = encoder_shape();
+  shape.references = References::kRandom;
+  shape.out_w = 0;
+  for (unsigned level = 0; level < 3; ++level) {
+    LevelShape& entry = shape.level[level];
+    entry.window_x = 0;
+    entry.window_w = entry.width;
+    entry.window_y = entry.height / 4;
+    entry.window_h = entry.height / 2;
+    shape.out_w += entry.width * entry.window_h;
+  }
+  shape.level[3].window_w = shape.level[3].window_h = 0;
+  return shape;
+}
+
+// queries at the pixel centres of the windows, level by level, as many as the layer has
+void window_references(Session& session, const Descriptor& d) {
+  const LevelTable table = level_table(session.expected, d);
+  unsigned query = 0;
+  for (unsigned level = 0; level < d.levels; ++level) {
+    const LevelEntry& entry = table[level];
+    if (entry.window_empty()) continue;
+    for (unsigned y = entry.window_y; y < entry.window_y + entry.window_h; ++y)
+      for (unsigned x = entry.window_x; x < entry.window_x + entry.window_w && query < d.queries(); ++x, ++query)
+        session.stimulus.set_reference(d, query, static_cast<uint16_t>(((2ull * x + 1) << 15) / entry.width),
+                                       static_cast<uint16_t>(((2ull * y + 1) << 15) / entry.height));
+  }
+}
+
+struct AttentionResult {
+  uint64_t seed = 0;
+  bool valid = false;
+  bool passed = false;
+  double rate = 0;
+  PointCensus points;
+  Counters counters;
+  double mean_reads = 0;
+  unsigned peak_reads = 0;
+};
+
+// the layer's inputs and the block's output for the double-precision check; the check holds the
+// layers named attention_target_ to the accuracy target
+void dump_for_accuracy(TestContext& context, Session& session, const Descriptor& d, const char* tag) {
+  const std::string directory = context.plusarg("attention_out");
+  if (directory.empty()) return;
+  std::error_code ignored;
+  std::filesystem::create_directories(directory, ignored);
+  const std::string prefix = directory + "/attention_target_" + tag + "_" + std::to_string(context.options.seed) + "_";
+  if (!dump_block_attention(prefix, session, d))
+    context.log.error("%s: cannot write the layer under %s", tag, prefix.c_str());
+}
+
+AttentionResult attention_seed(TestContext& context, const AxiMemoryConfig& config, bool band, bool hold_target) {
+  AttentionResult result;
+  Session session(context, &config);
+  session.start();
+  const Descriptor d = session.stimulus.build_attention(band ? encoder_band_shape() : encoder_shape());
+  session.stimulus.uniform_parameters(d.par_base, d.out_c, 0, 1, 0);
+  if (band) window_references(session, d);
+  result.points = census(session.expected, d);
+  const char* label = band ? "attention encoder bands" : "attention encoder";
+  context.log.note("%s: %s", label, describe_attention(session.expected, d).c_str());
+  context.log.note("%s: %" PRIu64 " points, %" PRIu64 " hit, %" PRIu64 " miss, %" PRIu64 " wholly outside, %" PRIu64
+                   " at integer positions",
+                   label, result.points.points, result.points.hits, result.points.misses, result.points.outside,
+                   result.points.integer);
+  if (!band && result.points.misses != 0)
+    context.log.error("%s: %" PRIu64 " points miss, expected none with every level resident", label,
+                      result.points.misses);
+  if (band && result.points.misses == 0) context.log.error("%s: no point misses", label);
+
+  const uint64_t samples_before = session.model.point_samples();
+  const Profile profile = run_profiled(session, {encode(d)}, label);
+  if (!profile.valid) return result;
+  report(context, session, profile, label);
+  report_gaps(context, session, profile, label);
+  const uint64_t samples = session.model.point_samples() - samples_before;
+  const uint64_t wanted = uint64_t{d.queries()} * d.channel_groups() * d.level_points();
+  if (samples != wanted)
+    context.log.error("%s: the model counts %" PRIu64 " point samples, the layer has %" PRIu64, label, samples, wanted);
+  result.valid = true;
+  result.counters = profile.counters;
+  result.mean_reads = profile.mean_reads;
+  result.peak_reads = profile.peak_reads;
+  result.rate = profile.window() ? double(wanted) / double(profile.window()) : 0.0;
+  context.log.note("%s: %.1f%% of one point sample per cycle (%" PRIu64 " samples in %" PRIu64
+                   " cycles from the first fetch to irq_o)%s",
+                   label, 100.0 * result.rate, wanted, profile.window(), hold_target ? ", target 80%" : "");
+  if (hold_target && result.rate < 0.80)
+    context.log.error("%s: %.1f%% of one point sample per cycle, below 80%%", label, 100.0 * result.rate);
+  if (config.fixed) dump_for_accuracy(context, session, d, band ? "bands" : "encoder");
+  return result;
+}
+
+// the body on +seeds seeds (five unless given) from the test's own seed on, each in a context of
+// its own; +perf_memory=random runs them on random memories, with the rate reported only
+void attention_over_seeds(TestContext& context, bool band) {
+  const uint64_t count = context.plusarg_number("seeds", 5);
+  const bool random_memory = context.plusarg("perf_memory") == "random";
+  std::vector<AttentionResult> results;
+  for (uint64_t index = 0; index < count; ++index) {
+    TestContext one;
+    one.options = context.options;
+    one.options.seed = context.options.seed + index;
+    const AxiMemoryConfig memory = random_memory ? seed_memory(one.options.seed) : fixed_latency();
+    SamplerMonitor::instance().begin(&one.log);
+    AttentionResult result = attention_seed(one, memory, band, !band && !random_memory);
+    SamplerMonitor::instance().begin(&context.log);
+    result.seed = one.options.seed;
+    result.passed = result.valid && !one.log.failed();
+    if (!result.passed)
+      context.log.error("%s seed %" PRIu64 ": %s", context.options.name.c_str(), result.seed,
+                        one.log.failed() ? one.log.first_error().c_str() : "no result");
+    results.push_back(result);
+  }
+
+  const AttentionResult* lowest = nullptr;
+  for (const AttentionResult& result : results) {
+    context.log.note("%s seed %" PRIu64 ", %s: %.1f%% of one point sample per cycle, %" PRIu64 " of %" PRIu64
+                     " points miss, reads in flight %.2f mean, %u peak%s",
+                     context.options.name.c_str(), result.seed, random_memory ? "random memory" : "latency 200",
+                     100.0 * result.rate, result.points.misses, result.points.points, result.mean_reads,
+                     result.peak_reads, result.passed ? "" : ", failed");
+    if (result.valid && (lowest == nullptr || result.rate < lowest->rate)) lowest = &result;
+  }
+  if (lowest == nullptr) return;
+  const Counters& counters = lowest->counters;
+  context.log.note("%s, lowest seed %" PRIu64 ": %.1f%%, PERF_CYCLES %u, PERF_MAC %u, PERF_STALL_EMPTY %u, "
+                   "PERF_STALL_MISS %u, PERF_STALL_WEIGHT %u, PERF_STALL_HAZARD %u, PERF_READS_PEAK %u, "
+                   "PERF_READS_SUM %u (%.2f reads in flight on average)",
+                   context.options.name.c_str(), lowest->seed, 100.0 * lowest->rate, counters.cycles, counters.mac,
+                   counters.stall_empty, counters.stall_miss, counters.stall_weight, counters.stall_hazard,
+                   counters.reads_peak, counters.reads_sum,
+                   counters.cycles ? double(counters.reads_sum) / counters.cycles : 0.0);
+}
+
+}  // namespace
+
+KB_TEST(perf_attention, "perf long") { attention_over_seeds(context, false); }
+
+// a small layer with misses whose reduced values are checked in double precision: levels of
+// 16 x 16 down to 2 x 2, windows of the middle rows and none on level 3, queries at the pixel
+// centres of level 0's window
+KB_TEST(attention_accuracy, "ci attention sampler") {
+  Session session(context);
+  session.start();
+  AttentionShape shape = encoder_layer();
+  shape.heads = 2;
+  for (unsigned level = 0; level < 4; ++level) {
+    const unsigned size = 16u >> level;
+    shape.level[level] = {size, size, 0, size / 4, size, size / 2};
+  }
+  shape.level[3].window_y = shape.level[3].window_w = shape.level[3].window_h = 0;
+  shape.level[0].window_y = 6;
+  shape.level[0].window_h = 4;
+  shape.out_w = 64;
+  shape.references = References::kRandom;
+  shape.tile_w = largest_tile(16);
+  const Descriptor d = session.stimulus.build_attention(shape);
+  session.stimulus.uniform_parameters(d.par_base, d.out_c, 0, 1, 0);
+  window_references(session, d);
+  const PointCensus points = census(session.expected, d);
+  context.log.note("%s: %" PRIu64 " points, %" PRIu64 " miss, %" PRIu64 " wholly outside",
+                   describe_attention(session.expected, d).c_str(), points.points, points.misses, points.outside);
+  if (points.misses == 0) context.log.error("no point misses");
+  session.submit(d);
+  if (!session.wait_idle() || !session.check("attention accuracy")) return;
+  dump_for_accuracy(context, session, d, "misses");
+}
+
+KB_TEST(perf_attention_misses, "perf long") { attention_over_seeds(context, true); }
