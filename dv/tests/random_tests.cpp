@@ -2,6 +2,7 @@
 #include <cinttypes>
 #include <string>
 
+#include "attention_layers.h"
 #include "common.h"
 #include "sampler_monitor.h"
 
@@ -145,17 +146,66 @@ std::vector<LayerShape> offset_chain(Random& random, bool record_limit) {
   return {offsets, deformable};
 }
 
-// one to three layers of a mode drawn at random
-std::vector<LayerShape> random_item(Random& random, bool record_limit) {
-  switch (random.below(7)) {
-    case 0:
-    case 1: return {random_convolution(random, true)};
-    case 2: return {random_depthwise(random)};
-    case 3: return {random_deformable(random), random_deformable(random)};
-    case 4: return {random_matmul(random)};
-    case 5: return {random_pooled(random)};
-    default: return offset_chain(random, record_limit);
+AttentionShape random_attention(Random& random) {
+  AttentionShape shape;
+  shape.levels = 1 + random.below(4);
+  shape.points = 1 + random.below(4);
+  shape.head_size = 16 * (1 + random.below(4));
+  shape.heads = 1 + random.below(shape.head_size == 16 ? 4 : 2);
+  const bool windows = random.chance(40);
+  for (unsigned level = 0; level < shape.levels; ++level) {
+    LevelShape& entry = shape.level[level];
+    entry = {1 + random.below(20), 1 + random.below(14)};
+    if (!windows) continue;
+    if (random.chance(25)) {
+      entry.window_w = entry.window_h = 0;
+      continue;
+    }
+    entry.window_w = 1 + random.below(entry.width);
+    entry.window_h = 1 + random.below(entry.height);
+    entry.window_x = random.below(entry.width - entry.window_w + 1);
+    entry.window_y = random.below(entry.height - entry.window_h + 1);
   }
+  shape.out_w = 1 + random.below(24);
+  shape.out_h = 1 + random.below(3);
+  shape.tile_w = 1 + random.below(std::min(largest_tile(shape.levels * shape.points), 40u));
+  shape.offset_pixels = 1.0 + random.below(6);
+  shape.weights = random.chance(50) ? AttentionWeights::kSoftmax : AttentionWeights::kRandom;
+  shape.relu = random.chance(30);
+  shape.zero_point = static_cast<int>(random.range(-20, 20));
+  shape.unaligned = random.chance(50);
+  shape.out_layout = static_cast<Layout>(random.below(3));
+  return shape;
+}
+
+// one item of a ring: a layer of the other modes, or an attention layer
+struct Item {
+  bool attention = false;
+  LayerShape shape;
+  AttentionShape attention_shape;
+};
+
+// one to three layers of a mode drawn at random
+std::vector<Item> random_item(Random& random, bool record_limit) {
+  std::vector<LayerShape> shapes;
+  switch (random.below(8)) {
+    case 0:
+    case 1: shapes = {random_convolution(random, true)}; break;
+    case 2: shapes = {random_depthwise(random)}; break;
+    case 3: shapes = {random_deformable(random), random_deformable(random)}; break;
+    case 4: shapes = {random_matmul(random)}; break;
+    case 5: shapes = {random_pooled(random)}; break;
+    case 6: shapes = offset_chain(random, record_limit); break;
+    default: {
+      Item item;
+      item.attention = true;
+      item.attention_shape = random_attention(random);
+      return {item};
+    }
+  }
+  std::vector<Item> items(shapes.size());
+  for (size_t index = 0; index < shapes.size(); ++index) items[index].shape = shapes[index];
+  return items;
 }
 
 AxiMemoryConfig random_memory(Random& random) {
@@ -178,6 +228,7 @@ const char* mode_name(const Descriptor& d) {
     case Opcode::kDepthwise: return "depthwise";
     case Opcode::kDeformable: return "deformable";
     case Opcode::kMatmul: return "matmul";
+    default: break;
   }
   return "unknown";
 }
@@ -192,37 +243,58 @@ std::string describe(const Descriptor& d) {
   return text;
 }
 
+// a layer of a ring and whether it is an attention layer
+struct RingLayer {
+  Descriptor d;
+  bool attention = false;
+};
+
 // builds a ring of up to limit layers; a chained deformable layer takes its offsets from the
 // record tensor of the layer before it
-std::vector<Descriptor> build_ring(Session& session, unsigned items, unsigned limit, bool record_limit) {
-  std::vector<Descriptor> ring;
+std::vector<RingLayer> build_ring(Session& session, unsigned items, unsigned limit, bool record_limit) {
+  std::vector<RingLayer> ring;
   for (unsigned item = 0; item < items; ++item) {
-    std::vector<LayerShape> shapes = random_item(session.random, record_limit);
-    if (ring.size() + shapes.size() > limit) break;
-    for (LayerShape& shape : shapes) {
+    std::vector<Item> drawn = random_item(session.random, record_limit);
+    if (ring.size() + drawn.size() > limit) break;
+    for (Item& entry : drawn) {
+      RingLayer next;
+      if (entry.attention) {
+        entry.attention_shape.irq_en = session.random.chance(50);
+        entry.attention_shape.fence = session.random.chance(20);
+        next.attention = true;
+        next.d = session.stimulus.build_attention(entry.attention_shape);
+        ring.push_back(next);
+        continue;
+      }
+      LayerShape& shape = entry.shape;
       shape.irq_en = session.random.chance(50);
       shape.fence = shape.fence || session.random.chance(20);
-      Descriptor d = session.build(shape);
-      if (shape.mode == Opcode::kDeformable && !ring.empty() && ring.back().out_offsets && shape.offset_src_mem &&
-          shape.fence) {
-        const Descriptor& source = ring.back();
-        d.ofs_base = source.ofs_base;
-        d.ofs_pixel_stride = source.ofs_pixel_stride;
-        d.ofs_row_stride = source.ofs_row_stride;
+      next.d = session.build(shape);
+      if (shape.mode == Opcode::kDeformable && !ring.empty() && !ring.back().attention && ring.back().d.out_offsets &&
+          shape.offset_src_mem && shape.fence) {
+        const Descriptor& source = ring.back().d;
+        next.d.ofs_base = source.ofs_base;
+        next.d.ofs_pixel_stride = source.ofs_pixel_stride;
+        next.d.ofs_row_stride = source.ofs_row_stride;
       }
-      ring.push_back(d);
+      ring.push_back(next);
     }
   }
-  ring.back().irq_en = true;
+  ring.back().d.irq_en = true;
   return ring;
 }
 
-bool submit_ring(Session& session, const std::vector<Descriptor>& ring, const char* label) {
+bool submit_ring(Session& session, const std::vector<RingLayer>& ring, const char* label) {
   std::vector<DescriptorWords> words;
-  for (const Descriptor& d : ring) {
-    words.push_back(encode(d));
+  for (const RingLayer& entry : ring) {
+    words.push_back(encode(entry.d));
+    if (entry.attention) {
+      session.log.note("%s, layer %zu: %s", label, words.size() - 1,
+                       describe_attention(session.expected, entry.d).c_str());
+      continue;
+    }
     const ErrorCode code = validate(words.back());
-    session.log.note("%s, layer %zu: %s", label, words.size() - 1, describe(d).c_str());
+    session.log.note("%s, layer %zu: %s", label, words.size() - 1, describe(entry.d).c_str());
     if (code != kErrNone) {
       session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
       return false;
@@ -239,9 +311,18 @@ void report_refusal(Session& session) {
                       error_name(code), code);
 }
 
-bool run_ring(Session& session, const std::vector<Descriptor>& ring, const char* label) {
+// the model checks an attention layer's level table only when it runs it
+void report_model_refusal(Session& session, const char* label) {
+  const uint32_t code = session.model.read(reg::kErrCode);
+  if (code != 0 && code != kErrAxiRead && code != kErrAxiWrite)
+    session.log.error("%s: model refuses descriptor %u with %s (0x%02x), the test built it wrong", label,
+                      session.model.read(reg::kErrIndex), error_name(code), code);
+}
+
+bool run_ring(Session& session, const std::vector<RingLayer>& ring, const char* label) {
   if (!submit_ring(session, ring, label) || !session.wait_idle()) return false;
   report_refusal(session);
+  report_model_refusal(session, label);
   return session.check(label);
 }
 
@@ -250,6 +331,37 @@ void new_ring(Session& session) {
   const uint64_t base = session.allocate(kDescriptorBytes * 16, 128, 0, "descriptor ring");
   session.setup_ring(base, 4);
   session.write(reg::kCtrl, reg::kCtrlEnable);
+}
+
+// a byte that an attention layer certainly reads: of its level table, a window, a record, a
+// reference point or its parameters, or one that it certainly writes
+void pick_attention_fault(Session& session, Random& random, const Descriptor& d, uint64_t* low, bool* writes) {
+  const LevelTable table = level_table(session.expected, d);
+  std::vector<std::pair<uint64_t, bool>> candidates;
+  candidates.push_back({d.level_table_base() + random.below(kLevelTableBytes), false});
+  for (unsigned level = 0; level < d.levels; ++level) {
+    const LevelEntry& entry = table[level];
+    if (entry.window_empty()) continue;
+    candidates.push_back({entry.pixel_address(entry.window_x + random.below(entry.window_w),
+                                              entry.window_y + random.below(entry.window_h),
+                                              random.below(d.channel_groups())) +
+                              random.below(16),
+                          false});
+  }
+  candidates.push_back(
+      {d.record_address(random.below(d.queries()), random.below(d.heads), random.below(d.level_points())) +
+           random.below(5),
+       false});
+  candidates.push_back({d.reference_address(random.below(d.queries())) + random.below(kReferenceBytes), false});
+  candidates.push_back({d.par_base + kParameterBytes * random.below(d.out_c), false});
+  const unsigned query = random.below(d.queries());
+  candidates.push_back({d.out_base + uint64_t{query % d.out_w} * d.out_pixel_stride +
+                            uint64_t{query / d.out_w} * d.out_row_stride +
+                            uint64_t{random.below(d.channel_groups())} * d.out_group_stride + random.below(16),
+                        true});
+  const auto& [address, write] = candidates[random.below(static_cast<uint32_t>(candidates.size()))];
+  *low = address;
+  *writes = write;
 }
 
 // a byte range of the layer that the model says the layer certainly reads (or writes)
@@ -280,14 +392,17 @@ bool pick_fault(Session& session, Random& random, const Descriptor& d, bool chai
 }
 
 // an AXI error on a fenced layer of the ring, then ERR_CLR reruns the ring from that layer
-bool run_with_error(Session& session, Random& random, std::vector<Descriptor>& ring, const char* label) {
+bool run_with_error(Session& session, Random& random, std::vector<RingLayer>& ring, const char* label) {
   const unsigned faulty = random.below(static_cast<uint32_t>(ring.size()));
-  const bool chained = faulty > 0 && ring[faulty - 1].out_offsets && ring[faulty].mode() == Opcode::kDeformable &&
-                       ring[faulty].offset_src_mem;
-  ring[faulty].fence = true;
+  Descriptor& d = ring[faulty].d;
+  const bool chained = faulty > 0 && !ring[faulty - 1].attention && ring[faulty - 1].d.out_offsets &&
+                       d.mode() == Opcode::kDeformable && d.offset_src_mem;
+  d.fence = true;
   uint64_t low = 0;
   bool writes = false;
-  if (!pick_fault(session, random, ring[faulty], chained, &low, &writes)) {
+  if (ring[faulty].attention) {
+    pick_attention_fault(session, random, d, &low, &writes);
+  } else if (!pick_fault(session, random, d, chained, &low, &writes)) {
     session.log.note("%s: no byte of layer %u is certainly read, the ring runs without a fault", label, faulty);
     return run_ring(session, ring, label);
   }
@@ -315,7 +430,7 @@ bool run_with_error(Session& session, Random& random, std::vector<Descriptor>& r
 }
 
 // an abort at a random point of a random layer; the model then runs the layers the block completed
-bool run_with_abort(Session& session, Random& random, const std::vector<Descriptor>& ring, const char* label) {
+bool run_with_abort(Session& session, Random& random, const std::vector<RingLayer>& ring, const char* label) {
   const unsigned target = random.below(static_cast<uint32_t>(ring.size()));
   const uint64_t delay = random.below(4000);
   session.model.set_auto_run(false);
@@ -368,7 +483,7 @@ void random_regression(TestContext& context, unsigned rings) {
                    memory.w_ready_percent, memory.r_gap_percent, memory.b_gap_percent);
   session.start(4);
   for (unsigned index = 0; index < rings && !context.log.failed(); ++index) {
-    std::vector<Descriptor> ring = build_ring(session, 2 + session.random.below(3), 8, record_limit);
+    std::vector<RingLayer> ring = build_ring(session, 2 + session.random.below(3), 8, record_limit);
     char label[64];
     std::snprintf(label, sizeof label, "ring %u", index);
     bool good = false;
