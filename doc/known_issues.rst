@@ -6,12 +6,21 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No test of ``make test`` and no check of ``make formal`` is known to fail, and ``dv/known_failures.txt``, which excuses a listed failure in CI, is empty.
+No check of ``make formal`` is known to fail. The tests below fail in ``make test`` and are listed in ``dv/known_failures.txt``, which excuses a listed failure in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``attn_levels_points``, ``attn_head_sizes``, ``attn_reference_points``, ``attn_integer_positions``, ``attn_edge_points``, ``attn_weights``, ``attn_window_misses``, ``attn_gather_slots_full``, ``attn_back_to_back``, ``attn_mixed_ring``
+     - The RTL refuses opcode 4 with ``ErrOpcode``, because attention sampling is not yet built in the command processor, sequencer and sampler.
 
 Features not yet built
 ----------------------
 
-Every feature of the requirements is built and runs at the top level.
+Every feature of the requirements is built and runs at the top level, except attention sampling (opcode 4), which the interface specification defines and the block refuses with ``ErrOpcode`` until its units are built.
 
 Targets not yet met or measured
 -------------------------------
@@ -67,3 +76,7 @@ Known weaknesses
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Depthwise weight chunks that start at an odd block
      - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
+   * - Attention accuracy at random reference points
+     - The reference position ((rx x W) >> 10) - 32 keeps 1/64 pixel and truncates, so a point can sit up to 1/64 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, a layer with random reference points reached only 68% to 95% of reduced values within 1 LSB of exact double-precision grid sampling, with up to 7.9 LSB error, in ``make test-refmodel``. The same layers are within 0.6 LSB of the double-precision model at the positions that the specification forms, and the encoder layer of the accuracy target, whose reference points sit at pixel centres, is exact to 0.62 LSB.
+   * - Model of an AXI error on a level table fetched ahead
+     - The reference model records an AXI read error on a descriptor or its level table when that descriptor comes to run. The block reads both ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.

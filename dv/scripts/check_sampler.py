@@ -8,11 +8,19 @@ import sys
 
 import numpy as np
 
+# the attention check is imported from beside this file, and no bytecode is left in the source tree
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import check_attention  # noqa: E402
+
 # at least this share within one LSB of the rounded ideal value, and none beyond two
 SHARE_WITHIN_ONE = 0.99
 LARGEST = 2
 
 CLOSING = re.compile(r"^(?:[\w.-]+: )?(\d+) passed, (\d+) failed")
+# an attention test that passed on the RTL must have left reduced values with the monitor
+ATTENTION_PASS = re.compile(r"^PASS attn_(?!monitor_self|model_rules)")
 
 
 def ideal(samples):
@@ -52,14 +60,40 @@ def check_table(path):
 
 
 def test_counts(path):
-    """Passed and failed counts of the last closing line of a test log."""
+    """Passed and failed counts of the last closing line of a test log, and whether an attention
+    test passed on the RTL."""
     counts = (0, 1)
+    attention = False
     with open(path, errors="replace") as log:
         for line in log:
+            attention |= bool(ATTENTION_PASS.match(line))
             match = CLOSING.match(line)
             if match:
                 counts = (int(match.group(1)), int(match.group(2)))
-    return counts
+    return counts, attention
+
+
+def attention_path(path):
+    """The monitor writes the reduced attention values beside each table."""
+    folder, name = os.path.split(path)
+    return os.path.join(folder, "attention_" + name)
+
+
+def check_attention_table(path, required):
+    """The reduced values beside a table, which must hold some when an attention test passed; None
+    when none is required and none was kept."""
+    companion = attention_path(path)
+    try:
+        rows = np.load(companion)
+    except (OSError, ValueError) as error:
+        print("FAIL attention %s: %s" % (os.path.basename(companion), error))
+        return False
+    if len(rows) == 0:
+        if not required:
+            return None
+        print("FAIL attention %s: attention tests passed and no reduced value was kept" % os.path.basename(companion))
+        return False
+    return check_attention.check_table(companion)
 
 
 def main():
@@ -68,7 +102,7 @@ def main():
     parser.add_argument("--tests", help="log of the run that wrote the table, whose counts are added")
     parser.add_argument("--status", type=int, default=0, help="exit status of that run")
     arguments = parser.parse_args()
-    passed, failed = test_counts(arguments.tests) if arguments.tests else (0, 0)
+    (passed, failed), attention = test_counts(arguments.tests) if arguments.tests else ((0, 0), False)
     if arguments.status != 0 and failed == 0:
         print("FAIL sampler run: exit status %d" % arguments.status)
         failed += 1
@@ -80,6 +114,10 @@ def main():
             good = False
         passed += int(good)
         failed += int(not good)
+        good = check_attention_table(path, attention)
+        if good is not None:
+            passed += int(good)
+            failed += int(not good)
     print("sampler: %d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 
