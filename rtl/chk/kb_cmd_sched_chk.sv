@@ -158,23 +158,23 @@ module kb_cmd_sched_chk
   // both halves and an attention tile's record load one. The last writer's completion, or the
   // last offset-mode POST's o_ready, makes a half READY, the last reading COMPUTE releases it
   // and the address generator's last offset read frees it.
-  for (genvar b = 0; b < 2; b++) begin : g_half
-    logic fill;
-    logic fill_done;
-    logic release_read;
-    logic free;
-    logic open_q;
-    logic complete_q;
+  logic [1:0] fill;
+  logic [1:0] fill_done;
+  logic [1:0] release_read;
+  logic [1:0] free;
+  logic [1:0] open_q;
+  logic [1:0] complete_q;
 
-    assign fill = (load_fire[LoadPof] && load_first_pof && (load_ofs
+  for (genvar b = 0; b < 2; b++) begin : g_half
+    assign fill[b] = (load_fire[LoadPof] && load_first_pof && (load_ofs
         || (load_rec && (load_head[LoadPof].load.map.buffer == b))))
         || (post_fire && post_o_write && post_head.o_first);
-    assign fill_done = (load_done[LoadPof] && done_last[LoadPof] && (done_ofs
+    assign fill_done[b] = (load_done[LoadPof] && done_last[LoadPof] && (done_ofs
         || (done_rec && (done_buffer[LoadPof] == b))))
         || (unit_cmd_events_i.o_ready && o_ready_expect_valid && !stop);
-    assign release_read = compute_fire && !compute_level && compute_head.o_last
+    assign release_read[b] = compute_fire && !compute_level && compute_head.o_last
         && (compute_head.deform_phase || (compute_attn && (compute_head.o_half == b)));
-    assign free = unit_cmd_events_i.o_free && o_free_expect_valid && !stop
+    assign free[b] = unit_cmd_events_i.o_free && o_free_expect_valid && !stop
         && (o_free_expect.both || (o_free_expect.buffer == b));
 
     a_o_step :
@@ -192,7 +192,7 @@ module kb_cmd_sched_chk
     ) == BufFree) && !$past(
         clear
     ) |-> $past(
-        fill
+        fill[b]
     ));
 
     a_o_ready_by_writer :
@@ -201,7 +201,7 @@ module kb_cmd_sched_chk
     ) == BufFilling) && !$past(
         clear
     ) |-> $past(
-        fill_done
+        fill_done[b]
     ));
 
     a_o_released_by_last_reader :
@@ -210,7 +210,7 @@ module kb_cmd_sched_chk
     ) == BufReady) && !$past(
         clear
     ) |-> $past(
-        release_read
+        release_read[b]
     ));
 
     a_o_freed_by_last_read :
@@ -219,45 +219,45 @@ module kb_cmd_sched_chk
     ) == BufReleasing) && !$past(
         clear
     ) |-> $past(
-        free
+        free[b]
     ));
 
     // Every fill of a half is freed exactly once, and no COMPUTE reads a half before its last
     // write has completed. A fill opens at its first writer's dispatch.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        open_q     <= 1'b0;
-        complete_q <= 1'b0;
+        open_q[b]     <= 1'b0;
+        complete_q[b] <= 1'b0;
       end else if (clear) begin
-        open_q     <= 1'b0;
-        complete_q <= 1'b0;
+        open_q[b]     <= 1'b0;
+        complete_q[b] <= 1'b0;
       end else begin
-        if (fill) begin
-          open_q     <= 1'b1;
-          complete_q <= 1'b0;
-        end else if (free) begin
-          open_q     <= 1'b0;
-          complete_q <= 1'b0;
+        if (fill[b]) begin
+          open_q[b]     <= 1'b1;
+          complete_q[b] <= 1'b0;
+        end else if (free[b]) begin
+          open_q[b]     <= 1'b0;
+          complete_q[b] <= 1'b0;
         end
-        if (fill_done) begin
-          complete_q <= 1'b1;
+        if (fill_done[b]) begin
+          complete_q[b] <= 1'b1;
         end
       end
     end
 
     a_o_fill_once :
-    assert property (fill |-> !open_q);
+    assert property (fill[b] |-> !open_q[b]);
 
     a_o_free_once :
-    assert property (free |-> open_q && complete_q);
+    assert property (free[b] |-> open_q[b] && complete_q[b]);
 
     a_o_read_complete :
     assert property (compute_fire && !compute_level
         && (compute_head.deform_phase || (compute_attn && (compute_head.o_half == b)))
-        |-> open_q && complete_q);
+        |-> open_q[b] && complete_q[b]);
 
     c_o_half_cycle :
-    cover property (free && !o_free_expect.both);
+    cover property (free[b] && !o_free_expect.both);
   end
 
   // dispatch only in the right token state

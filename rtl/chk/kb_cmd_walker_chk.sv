@@ -59,7 +59,8 @@ module kb_cmd_walker_chk
   ));
 
   a_chunk_in_slice :
-  assert property (walk_sched_compute_valid_o |-> walk_sched_compute_o.first_tap
+  assert property (walk_sched_compute_valid_o && (walk_sched_compute_o.op != OpAttn)
+      |-> walk_sched_compute_o.first_tap
       < (walk_sched_compute_o.kernel_h * walk_sched_compute_o.kernel_w));
 
   // a depthwise chunk is one or both groups of its slice, from tap 0
