@@ -51,8 +51,10 @@ module kb_acc_hazard
 
   assign head_clear_o = !head_reads || !(bank_busy || pixel_busy);
 
-  // accumulating steps of the last two cycles, staging steps excluded
-  assign issued_valid_d0 = head_issue_i && !head_tag_i.stage_low;
+  // Accumulating steps of the last two cycles. Staging steps and attention points before
+  // the last of their query reach no accumulator bank.
+  assign issued_valid_d0 = head_issue_i && !head_tag_i.stage_low
+      && !(head_tag_i.attn && !head_tag_i.point_last);
 
   assign issued_d0 = '{c_buffer: head_tag_i.c_buffer, bank: head_bank, pixel: head_tag_i.pixel};
 

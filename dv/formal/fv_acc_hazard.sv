@@ -50,6 +50,7 @@ module fv_acc_hazard
     assume (rst_ni == !init_q);
     if (!init_q) begin
       assume (!head_issue_i || head_clear);
+      assume (!head_tag_i.attn || (head_tag_i.first_pass && !head_tag_i.stage_low));
       assume (!(issued_q1.valid && (issued_q1.c_buffer == head_tag_i.c_buffer))
           || (issued_q1.map_low == head_tag_i.acc_map_low));
       assume (!(issued_q2.valid && (issued_q2.c_buffer == head_tag_i.c_buffer))
@@ -65,7 +66,8 @@ module fv_acc_hazard
   assign second_pixel = head_tag_i.pixel - PixelW'(2);
 
   assign issued_d0 = '{
-          valid: head_issue_i && !head_tag_i.stage_low,
+          valid: head_issue_i && !head_tag_i.stage_low
+          && !(head_tag_i.attn && !head_tag_i.point_last),
           c_buffer: head_tag_i.c_buffer,
           map_low: head_tag_i.acc_map_low,
           pixel: head_tag_i.pixel
@@ -111,6 +113,8 @@ module fv_acc_hazard
           && (((head_tag_i.pixel == 0) && (issued_q1.pixel[1:0] == 2'd3)
           && (issued_q2.pixel == issued_q1.pixel - PixelW'(1))) || ((head_tag_i.pixel == 1)
           && (issued_q1.pixel == 0) && (issued_q2.pixel[1:0] == 2'd3)))) || head_clear);
+
+      a_attn_never_waits : assert (!head_tag_i.attn || head_clear);
 
       a_map_low_flows :
       assert (!(head_tag_i.acc_map_low && !issued_q1.valid && issued_q2.valid

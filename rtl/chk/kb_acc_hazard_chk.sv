@@ -36,7 +36,8 @@ module kb_acc_hazard_chk
   assign second_pixel = head_tag_i.pixel - PixelW'(2);
 
   assign issued_d0 = '{
-          valid: head_issue_i && !head_tag_i.stage_low,
+          valid: head_issue_i && !head_tag_i.stage_low
+          && !(head_tag_i.attn && !head_tag_i.point_last),
           c_buffer: head_tag_i.c_buffer,
           map_low: head_tag_i.acc_map_low,
           pixel: head_tag_i.pixel
@@ -104,6 +105,21 @@ module kb_acc_hazard_chk
   assert property (head_tag_i.acc_map_low && !issued_q1.valid && issued_q2.valid
       && issued_q2.map_low && (issued_q2.c_buffer == head_tag_i.c_buffer)
       && (issued_q2.pixel == previous_pixel) |-> head_clear_o);
+
+  // An attention query makes one step of the array, a first write, which never waits.
+  a_attn_first_write :
+  assert property (head_issue_i && head_tag_i.attn |-> head_tag_i.first_pass
+      && !head_tag_i.stage_low);
+
+  a_attn_never_waits :
+  assert property (head_tag_i.attn && head_tag_i.first_pass |-> head_clear_o);
+
+  c_attn_back_to_back :
+  cover property (head_issue_i && head_tag_i.attn && head_tag_i.point_last && issued_q1.valid);
+
+  c_attn_two_apart :
+  cover property (head_issue_i && head_tag_i.attn && head_tag_i.point_last && !issued_q1.valid
+      && issued_q2.valid);
 
   c_bank_wait :
   cover property (head_reads && !head_clear_o && !(issued_q1.valid

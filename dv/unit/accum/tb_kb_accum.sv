@@ -8,6 +8,8 @@ module tb_kb_accum;
   localparam int RandomJobs = 400;
   localparam int ResetJob = 150;
   localparam int MapLowJobs = 60;
+  localparam int AttentionJobs = 60;
+  localparam int PointsMax = 16;
 
   typedef logic [ArrayCols-1:0][AccW-1:0] acc_word_t;
 
@@ -20,11 +22,14 @@ module tb_kb_accum;
     bit                c_done;
     bit                stage_low;
     bit                acc_map_low;
+    bit                attn;
+    bit                point_last;
   } step_t;
 
   typedef struct {
     string group;
     int    pixels;
+    bit    attn;
     bit    map_low;
     int    stall_one_in;
     int    hazard_stalls;
@@ -143,6 +148,8 @@ module tb_kb_accum;
       head_tag.c_done      = queue[0].c_done;
       head_tag.stage_low   = queue[0].stage_low;
       head_tag.acc_map_low = queue[0].acc_map_low;
+      head_tag.attn        = queue[0].attn;
+      head_tag.point_last  = queue[0].point_last;
     end
     head_go = 1'b1;
     if (head_valid && (jobs[queue[0].job].stall_one_in != 0)) begin
@@ -188,7 +195,7 @@ module tb_kb_accum;
     popped = '{default: 0};
     if (issue) begin
       popped = queue.pop_front();
-      popped.valid = !popped.stage_low;
+      popped.valid = !popped.stage_low && !(popped.attn && !popped.point_last);
       steps++;
     end
     for (int s = PipeDepth - 1; s > 0; s--) begin
@@ -213,6 +220,7 @@ module tb_kb_accum;
     end
     job.group = group;
     job.pixels = pixels;
+    job.attn = 1'b0;
     job.map_low = map_low;
     job.stall_one_in = stall_one_in;
     job.hazard_stalls = 0;
@@ -238,6 +246,59 @@ module tb_kb_accum;
     end
     ready_expected[buffer]++;
     drain_pending[buffer] = 1'b1;
+  endtask
+
+  // An attention tile: each query pops its points, and only the last reaches the array, as a
+  // first write. With two or more points the steps take the low-bit bank map.
+  task automatic run_attention_job(string group, bit buffer, int queries, int points);
+    job_t  job;
+    step_t step;
+    while (drain_pending[buffer]) begin
+      @(negedge clk);
+    end
+    job.group = group;
+    job.pixels = queries;
+    job.attn = 1'b1;
+    job.map_low = points >= 2;
+    job.stall_one_in = stall_one_in;
+    job.hazard_stalls = 0;
+    jobs.push_back(job);
+    tile_pixels[buffer] = queries;
+    tile_job[buffer] = jobs.size() - 1;
+    for (int q = 0; q < queries; q++) begin
+      for (int k = 0; k < points; k++) begin
+        step = '{default: 0};
+        step.job = jobs.size() - 1;
+        step.pixel = PixelW'(q);
+        step.c_buffer = buffer;
+        step.acc_map_low = job.map_low;
+        step.first_pass = 1'b1;
+        step.attn = 1'b1;
+        step.point_last = (k == points - 1);
+        step.c_done = step.point_last && (q == queries - 1);
+        queue.push_back(step);
+      end
+    end
+    ready_expected[buffer]++;
+    drain_pending[buffer] = 1'b1;
+  endtask
+
+  task automatic attention_jobs();
+    int points;
+    bit buffer;
+    buffer = 1'b0;
+    for (int job = 0; job < AttentionJobs; job++) begin
+      stall_one_in = ($urandom_range(2) == 0) ? int'($urandom_range(6, 2)) : 0;
+      case (job % 4)
+        0: points = 1;
+        1: points = 2;
+        2: points = PointsMax;
+        default: points = int'($urandom_range(PointsMax, 1));
+      endcase
+      run_attention_job($sformatf("accum.attention.points%0d", (points > 2) ? 3 : points), buffer,
+                        random_pixels(), points);
+      buffer = !buffer;
+    end
   endtask
 
   // The post-processor drains a ready buffer in a random order, one pixel a cycle with
@@ -371,10 +432,17 @@ module tb_kb_accum;
   endtask
 
   // Dense streams must not wait for the accumulator where the bank map lets them run:
-  // passes of a multiple of four pixels, and even passes of deformable INT4 steps.
+  // passes of a multiple of four pixels, and even passes of deformable INT4 steps. Attention
+  // steps never wait.
   task automatic check_throughput();
     foreach (jobs[j]) begin
-      if ((jobs[j].stall_one_in == 0) && (jobs[j].map_low ? (jobs[j].pixels % 2 == 0) : (jobs[j].pixels % 4 == 0))) begin
+      if (jobs[j].attn) begin
+        count("accum.attention.no_wait", jobs[j].hazard_stalls == 0);
+        if (jobs[j].hazard_stalls != 0) begin
+          $display("accum: ERROR %s of %0d queries waited %0d cycles for the accumulator",
+                   jobs[j].group, jobs[j].pixels, jobs[j].hazard_stalls);
+        end
+      end else if ((jobs[j].stall_one_in == 0) && (jobs[j].map_low ? (jobs[j].pixels % 2 == 0) : (jobs[j].pixels % 4 == 0))) begin
         count(jobs[j].map_low ? "accum.map_low.no_wait" : "accum.no_wait",
               jobs[j].hazard_stalls == 0);
         if (jobs[j].hazard_stalls != 0) begin
@@ -449,6 +517,11 @@ module tb_kb_accum;
         drain_loop();
       join_none
       random_jobs(ResetJob, RandomJobs, 1'b0);
+      wait_idle();
+
+      // attention tiles, then standard jobs on the buffers they wrote
+      attention_jobs();
+      random_jobs(0, 20, 1'b0);
       wait_idle();
 
       count("accum.drain_beside_steps", drain_overlap > 0);
