@@ -21,8 +21,7 @@ module kb_interp
   localparam int unsigned ByteW = 8;
   localparam int unsigned BlendShift = 2 * FracW;
   localparam int unsigned BlendW = BlendShift + ByteW;
-  localparam int unsigned PointsMax = 16;
-  localparam int unsigned SumW = BlendW + $clog2(PointsMax);
+  localparam int unsigned SumW = BlendW + $clog2(AttnPointsMax);
   localparam logic [FactorW-1:0] FracOne = FactorW'(64);
   localparam logic [MaskW-1:0] MaskOne = 9'd256;
   localparam logic [ScaledW-1:0] MaskRound = ScaledW'(128);

@@ -26,8 +26,7 @@ module kb_interp_chk
   localparam int unsigned Latency = 2;
   localparam int unsigned Corners = 4;
   localparam int unsigned ReplayWords = 2 * TilePixels;
-  localparam int unsigned PointsMax = 16;
-  localparam int unsigned PointCountW = $clog2(PointsMax);
+  localparam int unsigned PointCountW = $clog2(AttnPointsMax);
 
   logic           [    Latency-1:0] clear_q;
   logic                             clear_recent;
@@ -422,7 +421,7 @@ module kb_interp_chk
   cover property (in_last && !in_open_q);
 
   c_attn_points_max :
-  cover property (in_last && in_open_q && in_points_q == PointCountW'(PointsMax - 1));
+  cover property (in_last && in_open_q && in_points_q == PointCountW'(AttnPointsMax - 1));
 
   c_attn_bubble_in_query :
   cover property (!gather_interp_valid_i && in_open_q);
