@@ -146,7 +146,7 @@ Every step that leaves the sample queue is in the interpolator's output register
 
 A miss slot holds one flag per row pool, set at allocation when the row needs no line or its line is already complete, and set at the end of the cycle in which the beat that completes the line is written. The head's readiness is the flag pair of its slot, so a miss whose last beat is written in cycle t pops in t + 1 at the earliest and reads the line RAM in that cycle. A miss that shares a line in the cycle in which the line's last beat is written has its flag set at allocation, because the flag at allocation is the line's complete bit ORed with a match on that beat. When the head miss releases the last reference to a line in the cycle in which a miss in the allocation stage shares it, the share wins: the line's user count stays at one and the entry stays held. A share whose line was released in an earlier cycle is dropped, and the line is allocated again.
 
-The miss engine forms the two line addresses of a miss in two stages. In the first, x0, y0 times the row stride and the channel group times the group stride are reduced to carry-save form, and in the second they are added to the base, once for row y0 and once more with the row stride for row y0 + 1. A line table key is the address of the first pixel read (x0 + 1 when x0 lies left of the image) together with the in-image flags of pixels x0 and x0 + 1, so a line request is the key itself and needs no add. New lines wait in one request queue per row pool. The pick between the two queue heads registers the chosen entry, and the key of that entry is read into the request register in the next cycle.
+The miss engine forms the two line addresses of a miss in two stages. In the first, the base, x0, y0 times the row stride and the channel group times the group stride are reduced to carry-save form, and in the second the two halves are added, once for row y0 and once with the row stride for row y0 + 1. A line table key is the address of the first pixel read (x0 + 1 when x0 lies left of the image) together with the in-image flags of pixels x0 and x0 + 1, so a line request is the key itself and needs no add. New lines wait in one request queue per row pool. The pick between the two queue heads registers the chosen entry, and the key of that entry is read into the request register in the next cycle.
 
 An attention point's lines are formed the same way from its level's memory base and strides, which the step carries. Because a key is a memory address, lines of two levels share an entry only when they name the same bytes, and a line is read once however many levels and points use it. The miss engine's checker asserts that point k of every query of a COMPUTE carries the base, strides and channel group that point k of the COMPUTE's first query carried.
 

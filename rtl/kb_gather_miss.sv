@@ -29,8 +29,9 @@ module kb_gather_miss
     input  logic            [ActWordW-1:0]               dma_gather_line_data_i
 );
 
-  localparam int unsigned ProductRows = 24;
   localparam int unsigned ColumnRow = CoordW + GroupW;
+  localparam int unsigned BaseRow = ColumnRow + 1;
+  localparam int unsigned ProductRows = BaseRow + 1;
   localparam int unsigned FirstPixelRow = 2;
   localparam int unsigned Rows = 2;
   localparam logic [LinePixels-1:0] ExtentSecond = 2'b10;
@@ -43,9 +44,8 @@ module kb_gather_miss
     logic                            y0_odd;
     logic [Rows-1:0]                 need_row;
     logic [Rows-1:0][LinePixels-1:0] extent_row;
-    logic [LineAddrW-1:0]            base;
-    logic [LineAddrW-1:0]            offset_sum;
-    logic [LineAddrW-1:0]            offset_carry;
+    logic [LineAddrW-1:0]            address_sum;
+    logic [LineAddrW-1:0]            address_carry;
     logic [LineAddrW-1:0]            row_stride;
   } product_t;
 
@@ -75,10 +75,10 @@ module kb_gather_miss
     return result;
   endfunction
 
-  // 24 rows to two in seven levels of 3:2 compressors, modulo 2^LineAddrW like the address
+  // 25 rows to two in seven levels of 3:2 compressors, modulo 2^LineAddrW like the address
   function automatic redundant_t reduce_rows(logic [ProductRows-1:0][LineAddrW-1:0] rows);
-    logic       [LineAddrW-1:0] level_1[16];
-    logic       [LineAddrW-1:0] level_2[11];
+    logic       [LineAddrW-1:0] level_1[17];
+    logic       [LineAddrW-1:0] level_2[12];
     logic       [LineAddrW-1:0] level_3[ 8];
     logic       [LineAddrW-1:0] level_4[ 6];
     logic       [LineAddrW-1:0] level_5[ 4];
@@ -88,19 +88,19 @@ module kb_gather_miss
       level_1[2*j] = step.sum;
       level_1[2*j+1] = step.carry;
     end
+    level_1[16] = rows[24];
     for (int j = 0; j < 5; j++) begin
       step = compress(level_1[3*j], level_1[3*j+1], level_1[3*j+2]);
       level_2[2*j] = step.sum;
       level_2[2*j+1] = step.carry;
     end
     level_2[10] = level_1[15];
-    for (int j = 0; j < 3; j++) begin
+    level_2[11] = level_1[16];
+    for (int j = 0; j < 4; j++) begin
       step = compress(level_2[3*j], level_2[3*j+1], level_2[3*j+2]);
       level_3[2*j] = step.sum;
       level_3[2*j+1] = step.carry;
     end
-    level_3[6] = level_2[9];
-    level_3[7] = level_2[10];
     for (int j = 0; j < 2; j++) begin
       step = compress(level_3[3*j], level_3[3*j+1], level_3[3*j+2]);
       level_4[2*j] = step.sum;
@@ -130,8 +130,8 @@ module kb_gather_miss
   logic                                                             free_q1;
   logic                                                             free_q2;
   logic                                                             free_q3;
-  logic          [ProductRows-1:0][  LineAddrW-1:0]                 offset_row_d1;
-  redundant_t                                                       offset_d1;
+  logic          [ProductRows-1:0][  LineAddrW-1:0]                 term_d1;
+  redundant_t                                                       address_d1;
   logic          [  LineAddrW-1:0]                                  addr_row_d2      [Rows];
 
   // line table
@@ -199,33 +199,33 @@ module kb_gather_miss
   logic                                                             request_beats_q;
   kb_line_key_t                                                     request_key;
 
-  // product stage: x0 + y0 x row stride + group x group stride in carry-save form
+  // product stage: base + x0 + y0 x row stride + group x group stride in carry-save form
   // The multiplies end without a carry-propagate add, which the address stage does anyway.
   // The sign row of y0 adds the complement of its stride, and its +1 sits in bit 0 of
   // row 1, which is free. A line whose pixel x0 lies left of the image is read from x0 + 1,
   // and that +1 sits in bit 0 of row 2, so the key names the first pixel read and the line
   // request needs no add.
   always_comb begin
-    offset_row_d1 = '0;
+    term_d1 = '0;
     for (int i = 0; i < CoordW - 1; i++) begin
-      offset_row_d1[i] = agen_gather_line_i.y0[i] ?
-          LineAddrW'(agen_gather_line_i.row_stride) << i : '0;
+      term_d1[i] = agen_gather_line_i.y0[i] ? LineAddrW'(agen_gather_line_i.row_stride) << i : '0;
     end
-    offset_row_d1[CoordW-1] = agen_gather_line_i.y0[CoordW-1] ?
+    term_d1[CoordW-1] = agen_gather_line_i.y0[CoordW-1] ?
         ~(LineAddrW'(agen_gather_line_i.row_stride) << (CoordW - 1)) : '0;
-    offset_row_d1[1][0] = agen_gather_line_i.y0[CoordW-1];
+    term_d1[1][0] = agen_gather_line_i.y0[CoordW-1];
     for (int j = 0; j < GroupW; j++) begin
-      offset_row_d1[CoordW+j] = agen_gather_line_i.group[j] ?
+      term_d1[CoordW+j] = agen_gather_line_i.group[j] ?
           LineAddrW'(agen_gather_line_i.group_stride) << j : '0;
     end
-    offset_row_d1[ColumnRow] = {
+    term_d1[ColumnRow] = {
       {(LineAddrW - CoordW) {agen_gather_line_i.x0[CoordW-1]}}, agen_gather_line_i.x0
     };
-    offset_row_d1[FirstPixelRow][0] = (agen_gather_line_i.in_image[1:0] == ExtentSecond)
+    term_d1[BaseRow] = agen_gather_line_i.in_base;
+    term_d1[FirstPixelRow][0] = (agen_gather_line_i.in_image[1:0] == ExtentSecond)
         || (agen_gather_line_i.in_image[3:2] == ExtentSecond);
   end
 
-  assign offset_d1 = reduce_rows(offset_row_d1);
+  assign address_d1 = reduce_rows(term_d1);
 
   always_comb begin
     logic miss;
@@ -236,9 +236,8 @@ module kb_gather_miss
     product_d1.need_row[1] = miss && (|agen_gather_sample_i.corner_valid[3:2]);
     product_d1.extent_row[0] = agen_gather_line_i.in_image[1:0];
     product_d1.extent_row[1] = agen_gather_line_i.in_image[3:2];
-    product_d1.base = agen_gather_line_i.in_base;
-    product_d1.offset_sum = offset_d1.sum;
-    product_d1.offset_carry = offset_d1.carry;
+    product_d1.address_sum = address_d1.sum;
+    product_d1.address_carry = address_d1.carry;
     product_d1.row_stride = LineAddrW'(agen_gather_line_i.row_stride);
   end
 
@@ -262,9 +261,8 @@ module kb_gather_miss
   end
 
   // address stage: row y0 and row y0 + 1, sorted into the even and odd pool
-  assign addr_row_d2[0] = product_q1.base + product_q1.offset_sum + product_q1.offset_carry;
-  assign addr_row_d2[1] = product_q1.base + product_q1.offset_sum + product_q1.offset_carry
-      + product_q1.row_stride;
+  assign addr_row_d2[0] = product_q1.address_sum + product_q1.address_carry;
+  assign addr_row_d2[1] = product_q1.address_sum + product_q1.address_carry + product_q1.row_stride;
 
   always_comb begin
     lookup_d2.sample = product_q1.sample;
