@@ -183,7 +183,7 @@ void Model::run(unsigned limit) {
 
     // the level table is read with its descriptor, and a failed read stops the ring there
     if (fetches_level_table(words)) {
-      const uint64_t table = decode(words).level_table_base() & ~uint64_t{15};
+      const uint64_t table = decode(words).level_table_base() & ~uint64_t{kLevelTableBytes - 1};
       if (read_error(table, table + kLevelTableBytes)) {
         record_error(kErrAxiRead, head_);
         halted_ = true;
