@@ -37,12 +37,14 @@ uint32_t pair(unsigned low, unsigned high) { return (low & 0xfff) | ((high & 0xf
 
 // a built attention layer with its level table, both edited by a case before they are written
 struct Attention {
+  Session* session;
   Descriptor d;
   LevelTable table;
 };
 
 Attention build(Session& session, const AttentionShape& shape) {
   Attention layer;
+  layer.session = &session;
   layer.d = session.stimulus.build_attention(shape);
   layer.table = level_table(session.expected, layer.d);
   return layer;
@@ -87,6 +89,8 @@ std::vector<BadAttention> bad_attention() {
       {"attention word bit 21", kErrReserved, none_shape, none_layer, word(7, 1u << 21)},
       {"attention word bit 31", kErrReserved, none_shape, none_layer, word(7, 1u << 31)},
       {"attention word 30", kErrReserved, none_shape, none_layer, word(30, 1u)},
+      {"weight base bit 40", kErrReserved, none_shape, none_layer, word(19, 1u << 8)},
+      {"offset parameter base bit 40", kErrReserved, none_shape, none_layer, word(29, 1u << 8)},
 
       // fields of other modes
       {"int4 weights", kField, none_shape, none_layer, word(0, 1u << 4)},
@@ -137,7 +141,11 @@ std::vector<BadAttention> bad_attention() {
       {"tile_h 2", kErrTileShape, none_shape, [](Attention& l) { l.d.tile_h = 2; }, none_words},
       {"clip", kErrClip, none_shape, [](Attention& l) { l.d.clip_min = 10; l.d.clip_max = -10; }, none_words},
       {"parameter base", kErrAlign, none_shape, [](Attention& l) { l.d.par_base += 8; }, none_words},
-      {"level table base", kErrAlign, none_shape, [](Attention& l) { l.d.in_base += 8; }, none_words},
+      {"level table base off 16 bytes", kErrAlign, none_shape, [](Attention& l) { l.d.in_base += 8; }, none_words},
+      // a region that holds 128 bytes from the base whichever way the block rounds it
+      {"level table base off 128 bytes", kErrAlign, none_shape,
+       [](Attention& l) { l.d.in_base = l.session->allocate(2 * kLevelTableBytes, kLevelTableBytes) + 64; },
+       none_words},
       {"record base", kErrAlign, none_shape, [](Attention& l) { l.d.ofs_base += 4; }, none_words},
       {"record head stride", kErrAlign, none_shape, [](Attention& l) { l.d.ofs_pixel_stride += 4; }, none_words},
       {"reference base", kErrAlign, none_shape, [](Attention& l) { l.d.ofs_wgt_base += 2; }, none_words},
@@ -166,6 +174,8 @@ std::vector<BadAttention> bad_attention() {
       {"window below level", kWindow, none_shape,
        level(1, [](LevelEntry& v) { v.window_y = 2; v.window_h = 2; }), none_words},
       {"window wider than level", kWindow, none_shape, level(1, [](LevelEntry& v) { v.window_w = 4; }),
+       none_words},
+      {"window of 257 columns", kWindow, [](AttentionShape& s) { s.level[0] = {300, 2, 0, 0, 257, 2}; }, none_layer,
        none_words},
       {"empty window with height", kWindow, none_shape, level(0, [](LevelEntry& v) { v.window_w = 0; }),
        none_words},
@@ -223,6 +233,8 @@ std::vector<AttentionShape> limit_layers() {
   tile.out_w = 120;
   tile.out_h = 2;
   tile.tile_w = largest_tile(4);
+  AttentionShape columns = tiny_attention();
+  columns.level[0] = {256, 2};
   AttentionShape wide = tiny_attention();
   wide.levels = 4;
   wide.points = 4;
@@ -230,7 +242,7 @@ std::vector<AttentionShape> limit_layers() {
   wide.level[3] = {1, 1};
   wide.out_w = 40;
   wide.tile_w = largest_tile(16);
-  return {fit, tile, wide};
+  return {fit, tile, columns, wide};
 }
 
 }  // namespace
@@ -252,7 +264,7 @@ KB_TEST(attention_decode_errors, "ci attention") {
       table[word] = session.expected.read32(layer.d.level_table_base() + 4 * word);
     if (bad.entry >= 0) table[kLevelEntryWords * bad.entry + bad.entry_word] |= bad.entry_bits;
     // a misaligned table base names a table the case leaves where it was
-    if (layer.d.level_table_base() % 16 == 0) session.stimulus.write_level_table(layer.d, table);
+    if (layer.d.level_table_base() % kLevelTableBytes == 0) session.stimulus.write_level_table(layer.d, table);
     DescriptorWords words = encode(layer.d);
     bad.words(words);
     const ErrorCode wanted = validate(words, session.expected);
@@ -324,13 +336,19 @@ void attention_axi_error(TestContext& context, AttentionFault fault, AxiResponse
   const uint64_t high = low + 4;
   session.tb.axi.add_error_range(low, high, true, false, response);
   session.model.add_error_range(low, high, true, false);
-  session.submit({encode(first), encode(d)});
+
+  // a level table is read with its descriptor, ahead of the layers before it, and its error is
+  // recorded against the oldest descriptor not yet completed, so that fault goes on a ring of one
+  const bool alone = fault == AttentionFault::kLevelTable;
+  if (alone) session.submit(d);
+  else session.submit({encode(first), encode(d)});
   if (!session.wait_idle()) return;
   session.check("after the error");
   if (!session.tb.axi.idle()) context.log.error("memory still has transactions after the drain");
-  if (session.model.read(reg::kErrCode) != kErrAxiRead || session.model.read(reg::kErrIndex) != 1)
-    context.log.error("model records 0x%02x at descriptor %u, the case wants an AXI read error at descriptor 1",
-                      session.model.read(reg::kErrCode), session.model.read(reg::kErrIndex));
+  const unsigned index = alone ? 0 : 1;
+  if (session.model.read(reg::kErrCode) != kErrAxiRead || session.model.read(reg::kErrIndex) != index)
+    context.log.error("model records 0x%02x at descriptor %u, the case wants an AXI read error at descriptor %u",
+                      session.model.read(reg::kErrCode), session.model.read(reg::kErrIndex), index);
 
   // the failed layer runs again once the fault is gone and the error cleared
   session.tb.axi.clear_error_ranges();
