@@ -334,11 +334,14 @@ void new_ring(Session& session) {
 }
 
 // a byte that an attention layer certainly reads: of its level table, a window, a record, a
-// reference point or its parameters, or one that it certainly writes
-void pick_attention_fault(Session& session, Random& random, const Descriptor& d, uint64_t* low, bool* writes) {
+// reference point or its parameters, or one that it certainly writes. The level table is read
+// ahead with its descriptor and its error recorded against the oldest descriptor not completed,
+// so only the first layer of a ring takes a fault there.
+void pick_attention_fault(Session& session, Random& random, const Descriptor& d, bool first, uint64_t* low,
+                          bool* writes) {
   const LevelTable table = level_table(session.expected, d);
   std::vector<std::pair<uint64_t, bool>> candidates;
-  candidates.push_back({d.level_table_base() + random.below(kLevelTableBytes), false});
+  if (first) candidates.push_back({d.level_table_base() + random.below(kLevelTableBytes), false});
   for (unsigned level = 0; level < d.levels; ++level) {
     const LevelEntry& entry = table[level];
     if (entry.window_empty()) continue;
@@ -401,7 +404,7 @@ bool run_with_error(Session& session, Random& random, std::vector<RingLayer>& ri
   uint64_t low = 0;
   bool writes = false;
   if (ring[faulty].attention) {
-    pick_attention_fault(session, random, d, &low, &writes);
+    pick_attention_fault(session, random, d, faulty == 0, &low, &writes);
   } else if (!pick_fault(session, random, d, chained, &low, &writes)) {
     session.log.note("%s: no byte of layer %u is certainly read, the ring runs without a fault", label, faulty);
     return run_ring(session, ring, label);
