@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, and rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, and rows 25 to 29 from the review of attention sampling.
 
 .. list-table::
    :header-rows: 1
@@ -132,6 +132,31 @@ The architecture was reviewed before design work by working concrete cases throu
      - low
      - None in the RTL. The interpolator already zeroes the word with the weight in P + 1, and the walker tags every live step of a pair ``replay_write``, the zero odd step included. The text now says both and describes stage_low once, as the low half of the output register.
      - The assertions ``a_outside_corner_zero`` (weight and word zero) and ``a_replay_written`` (every replay read finds a written word) of ``kb_interp_chk`` in every top-level test, ``deform_short_passes`` (INT4, three input-channel groups, a pair), ``deform_int4``, ``deform_corner_cases``, ``make test-interp``
+   * - 25
+     - The encoder layer in tiles of 48 queries with one token O for the whole offset buffer: the record load of tile t + 1 waits for the last offset read of tile t, so each tile takes about 768 sampling and 460 load cycles (62.5%). With the buffer's two memories split by word parity a DMA write also steals a sampling cycle, and records stored query by query need 48 separate reads a tile.
+     - high
+     - In attention sampling the offset buffer is two halves with tokens O0 and O1, alternating by tile, each half one of the buffer's two memories, so the DMA writes one while the address generator reads the other. Records are stored head by head, contiguous over the queries, so a tile's records load in one run, and the address generator streams a record at most one word per cycle.
+     - ``perf_attention`` in ``make test-top-long``: point samples per cycle on five seeds against 80%, the stretches without a step with the bytes requested meanwhile by region, and the stall counters of the lowest seed. The offset buffer's bound checker asserts that the DMA and the address generator never use one half in one cycle
+   * - 26
+     - A point at an integer position (a zero offset on its own level) meets the exact pass-through of samples with zero fractions and no mask: it adds v instead of v x a / 256 (127 instead of about 8 for a = 16) and bypasses the reducer. A point wholly outside its level turned into a pad step would emit the pad word.
+     - high
+     - Every point of an attention layer takes the blend with its corner weights scaled by a. There is no pass-through and no pad step, and a point wholly outside its level adds 0.
+     - ``attention_shapes`` (zero offsets on every level, a point exactly on a pixel and a last point wholly outside its level, in layers of every L, P and D), ``attn_integer_positions``, ``attn_edge_points``, and the sampler monitor on every reduced value in every top-level test
+   * - 27
+     - A value map stored interleaved (pixel stride C = 256, group stride 16): a line read at x0 = 5 holds groups g and g + 1 of pixel 5, which are blended as pixels 5 and 6, and a window load becomes 1,360 single-beat reads.
+     - medium
+     - Levels are channel-group planar, with pixel stride 16 and base, row stride and group stride multiples of 16. ``ErrAttnLayout`` refuses any other level.
+     - ``attention_decode_errors`` (a misaligned base, row stride and group stride, a zero width and height, and each reserved field of a used level entry), ``attention_axi_error_miss_line``, ``attn_window_misses`` and ``perf_attention_misses`` (line reads of planar levels)
+   * - 28
+     - Two descriptors of one encoder layer split by bands of rows, without a fence: the second's level table, read with its descriptor while the first still samples, replaces the first's window, and a point of the first reads rows of the wrong band.
+     - medium
+     - The level table travels in COMPUTE order. The tile sequencer holds the table of the COMPUTE that it walks and sends each step its level's fields.
+     - ``attention_bands_no_fence`` and ``attn_back_to_back`` (two band descriptors on the same value maps, each with its own window, no fence), against the model
+   * - 29
+     - Area: the sampler units had about 440 um2 left under their 15% share. A reducer of 16 sums of 25 bits (about 230 um2) and a level table held in the sampler (about 230 um2) exceed it before any multiply or select is added.
+     - medium
+     - The level table and the reference multiply sit in the tile sequencer, which already sends per-step geometry to the address generator. The reducer was synthesized alone before the rest was built.
+     - ``make synth``, area by unit with the share of the address generator, gather buffer and interpolator
 
 Decisions recorded with the review
 ----------------------------------
