@@ -306,13 +306,14 @@ module kb_tile_seq_attn
   assign attn_step_valid_o = base_valid;
 
   // The reduced step of a query carries the pass and accumulator tags, the other points
-  // leave the interpolator as bubbles.
+  // leave the interpolator as bubbles. Every point is tagged a first write, so the accumulator
+  // hazard rule never holds a point at the queue head.
   always_comb begin
     attn_step_o = '0;
     attn_step_o.tag.pixel = query_q;
     attn_step_o.tag.c_buffer = step_cmd.c_buffer;
     attn_step_o.tag.pass_start = point_last && (query_q == '0);
-    attn_step_o.tag.first_pass = point_last;
+    attn_step_o.tag.first_pass = 1'b1;
     attn_step_o.tag.c_done = step_last && step_cmd.c_last;
     attn_step_o.tag.a_done = step_last && step_cmd.a_done;
     attn_step_o.tag.a_buffer = step_cmd.a_buffer;

@@ -713,7 +713,7 @@ module kb_tile_seq_chk
                    && seq_agen_attn_o.record == exp_record_q
                    && seq_agen_step_o.tag.point_last == exp_point_last
                    && seq_agen_step_o.tag.instr_last == exp_step_last
-                   && seq_agen_step_o.tag.first_pass == exp_point_last
+                   && seq_agen_step_o.tag.first_pass
                    && seq_agen_step_o.tag.pass_start == (exp_point_last && exp_query_q == '0));
 
   a_attn_reference_first :

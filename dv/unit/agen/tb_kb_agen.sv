@@ -819,7 +819,7 @@ module tb_kb_agen;
               s.tag.attn = 1'b1;
               s.tag.point_last = (l == tile_levels[h] - 1) && (p == tile_ppl[h] - 1);
               s.tag.pass_start = s.tag.point_last && (q == 0);
-              s.tag.first_pass = s.tag.point_last;
+              s.tag.first_pass = 1'b1;
               s.tag.instr_last = last;
               s.tag.a_buffer = 1'(t);
               s.tag.acc_map_low = (tile_levels[h] * tile_ppl[h] > 1);

@@ -444,7 +444,7 @@ module tb_kb_tile_seq;
           e.step.tag.pixel = PixelW'(q);
           e.step.tag.c_buffer = c.c_buffer;
           e.step.tag.pass_start = point_last && (q == 0);
-          e.step.tag.first_pass = point_last;
+          e.step.tag.first_pass = 1'b1;
           e.step.tag.c_done = last && c.c_last;
           e.step.tag.a_done = last && c.a_last && !c.a_unused;
           e.step.tag.a_buffer = c.a_buffer;
