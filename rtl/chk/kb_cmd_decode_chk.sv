@@ -6,6 +6,8 @@ module kb_cmd_decode_chk
     // verilator lint_off UNUSEDSIGNAL
     input logic      clk_i,
     input logic      rst_ni,
+    input logic      cmd_all_clear_i,
+    input logic      host_cmd_ring_reset_i,
     input logic      decode_walk_valid_o,
     input kb_layer_t decode_walk_layer_o,
     input logic      walk_decode_ready_i
@@ -66,9 +68,10 @@ module kb_cmd_decode_chk
   assign record_words = (int'(layer.tile_w) * int'(layer.level_points) + 1) / 2
       + (int'(layer.tile_w) + 3) / 4;
 
-  // an offered layer stays, unchanged, until the walker takes it
+  // an offered layer stays, unchanged, until the walker takes it or a clear drops it
   a_layer_held :
-  assert property (decode_walk_valid_o && !walk_decode_ready_i |=> decode_walk_valid_o && $stable(
+  assert property (decode_walk_valid_o && !walk_decode_ready_i && !cmd_all_clear_i
+      && !host_cmd_ring_reset_i |=> decode_walk_valid_o && $stable(
       decode_walk_layer_o
   ));
 
