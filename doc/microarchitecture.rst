@@ -43,7 +43,7 @@ Units
    * - ``kb_gather``
      - In-order sample queue of 512 entries, accumulator hazard rule, scratchpad read stage, miss slots and line table
    * - ``kb_interp``
-     - Two-stage bilinear interpolator, 16 channels per cycle, whose corner products are formed a cycle ahead at the pop, with a 256-bit bypass for integer samples, the replay RAM and the staging of deformable INT4 pairs
+     - Two-stage bilinear interpolator, 16 channels per cycle, whose corner products are formed a cycle ahead at the pop, with a 256-bit bypass for integer samples, the replay RAM, the staging of deformable INT4 pairs and the point reducer of attention layers (``kb_interp_reduce``)
    * - ``kb_mac_array``
      - 16 x 32 array of 8 x 8 multipliers built from 8 x 4 halves, active and shadow weights, carry-save reduction
    * - ``kb_accum``
@@ -133,13 +133,13 @@ Every step that leaves the sample queue is in the interpolator's output register
      - Operation
    * - P
      - ``kb_gather``, ``kb_interp``
-     - The pop is decided from registers only: the queue's output buffer, the line flags of the head's miss slot, the hazard rule's record of the two steps issued before, the feeder's weight readiness and the clear. A hit issues its scratchpad read, and a miss its line RAM read and the release of its slot and lines. The head's fractions go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits) and registers them.
+     - The pop is decided from registers only: the queue's output buffer, the line flags of the head's miss slot, the hazard rule's record of the two steps issued before, the feeder's weight readiness and the clear. A hit issues its scratchpad read, and a miss its line RAM read and the release of its slot and lines. The head's fractions, corner flags and mask go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits), zeroes the product of a corner outside the image and registers the products with the mask scale (the mask, or 256 without one).
    * - P + 1
      - ``kb_gather``, ``kb_interp``
-     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad or the line RAM returns the corner words. The interpolator multiplies each product by the mask (by 256 without one), adds 128, keeps bits 8 to 20 and zeroes both the weight and the corner word of a corner outside the image. The word must be zeroed too, because the scratchpad and the line RAM return an undefined word for such a corner. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
+     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad or the line RAM returns the corner words. The interpolator multiplies each registered product by the registered mask scale, adds 128 and keeps bits 8 to 20, so every operand of this multiply comes from a register. It zeroes the corner word of a corner outside the image, because the scratchpad and the line RAM return an undefined word for such a corner. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
    * - P + 2
      - ``kb_interp``
-     - The blend of 16 channels, or the bypass, pad or replay word, is registered in the output register. A stage_low step loads only the low half and sends nothing.
+     - The blend of 16 channels, or the bypass, pad or replay word, is registered in the output register. A stage_low step loads only the low half and sends nothing, and so does an attention point before the last of its query, which stores its partial sums instead.
    * - P + 3
      - ``kb_interp``
      - The output register drives the array's input. A step tagged ``replay_write`` writes its word into the replay RAM.
@@ -200,7 +200,7 @@ A point whose footprint leaves its level's window is a miss. The gather buffer f
 Reducer and accumulator
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The interpolator scales the corner weights by a as it scales them by a mask, and adds the 16 channel sums of each point, unrounded (25 bits signed), into a reducer. The point tagged ``point_last`` adds the rounding constant, shifts, clamps and sends the reduced sample. The other points leave the interpolator as bubbles, so the pop-to-array latency and the weight feeder are unchanged. The feeder gives the array a unit diagonal block without reading the weight scratchpad.
+The interpolator scales the corner weights by a as it scales them by a mask. Its blend adds a fifth addend to the four corner products of each channel, 24 bits wide: the rounding constant 2048, or the partial sum of the query when the point continues an open query. The first point of a query therefore starts the sum at 2048, the points are summed unrounded, and the point tagged ``point_last`` shifts the sum right by 12, clamps it to INT8 and sends it. The 24 bits hold 16 points of at most 128 x 4096 each. The clamp is shared by every blend and acts only on attention sums, since the weights of one sample add up to at most 4096. The other points leave the interpolator as bubbles, so the pop-to-array latency and the weight feeder are unchanged. Between points the partial sums are held in the output register and the far replay register, which attention layers do not otherwise use (``kb_interp_reduce`` holds the open flag, the addend select and the clamp). The feeder gives the array a unit diagonal block without reading the weight scratchpad.
 
 Each query and channel group makes one step of the array, a first write of its accumulator pixel without a read. With two or more points per query these steps are at least two cycles apart, and they take the low-bit bank map, so the accumulator hazard rule never holds them. The POST drains the 16 channels of the group as a depthwise POST does.
 
