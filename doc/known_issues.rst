@@ -25,7 +25,7 @@ Targets not yet met or measured
    * - Timing at 2.5 ns in synthesis of the whole design
      - Missed. ``make synth`` gives a worst setup slack of -87.8 ps with an ideal clock and +157 ps by the synthesis layout estimate. Synthesis runs at a fixed effort and seed, so a revision always gives the same netlist and figure, but every edit redraws the whole design and a path near zero moves by up to about 150 ps between revisions (``tools/README.rst``). The 19 negative endpoints of the shipped revision lie in four places:
 
-       - the miss engine's line request address in ``kb_gather`` (-87.8 ps, ``request_addr_q``), from the request queue's read pointer through the line table's key to a 36-bit increment. No change was made to this path, which an earlier revision put at -152.8 ps;
+       - the miss engine's line request address in ``kb_gather`` (-87.8 ps, ``request_addr_q``), from the request queue's read pointer through the line table's key to a 36-bit increment. The key now names the first pixel read and is read a cycle after the pick, and the base is added in the product stage's carry-save rows. After that change ``make synth`` gave a worst setup slack of +1.3 ps for the whole design, at the miss engine's address stage (``lookup_q2``);
        - the interpolator's corner weights (-72.6 ps, ``blend_weight_q1``). The corner products are now formed in the pop cycle and the mask scaling in the next, which gave +48.8 ps in one revision and -72.6 ps in this one;
        - the decoder's arithmetic unit in ``kb_cmd_proc`` (-56.7 ps, ``acc_q``), positive in every earlier run;
        - the walker's padding distance in ``kb_cmd_proc`` (-30.4 ps, ``col_pad_q``). The walker's address adds take every operand from a flop and are split over two cycles with a registered carry.
