@@ -77,6 +77,6 @@ Known weaknesses
    * - Depthwise weight chunks that start at an odd block
      - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
    * - Attention accuracy at random reference points
-     - The reference position ((rx x W) >> 10) - 32 keeps 1/64 pixel and truncates, so a point can sit up to 1/64 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, a layer with random reference points reached only 68% to 95% of reduced values within 1 LSB of exact double-precision grid sampling, with up to 7.9 LSB error, in ``make test-refmodel``. The same layers are within 0.6 LSB of the double-precision model at the positions that the specification forms, and the encoder layer of the accuracy target, whose reference points sit at pixel centres, is exact to 0.62 LSB.
+     - The reference position ((rx x W) >> 10) - 32 keeps 1/64 pixel and truncates, so a point can sit up to 1/64 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, ten of the sixteen small layers with random reference points (seed 1) in ``make test-refmodel`` had fewer than 99% of reduced values within 1 LSB of exact double-precision grid sampling (75% at worst), with errors up to 7.9 LSB. Every layer is within 0.65 LSB of the double-precision model at the positions that the specification forms, and the encoder layer of the accuracy target, whose reference points sit at pixel centres, is within 0.65 LSB of exact grid sampling.
    * - Model of an AXI error on a level table fetched ahead
      - The reference model records an AXI read error on a descriptor or its level table when that descriptor comes to run. The block reads both ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.
