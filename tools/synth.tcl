@@ -16,14 +16,18 @@ set_design_rules -same_polarity
 
 read_sdc $::env(KB_SYNTH_SDC)
 
-# One effort and one draw for every run, so that a revision always gives the same netlist.
-# Signals that reach four or more register or macro data pins get their buffer trees here
-# rather than in layout, since the ideal-clock timing below has no repair of its own, and a
-# build margin of 5% on paths between registers keeps near-critical paths from landing on
-# either side of zero as the draw changes.
+# The ideal-clock timing below has no repair of its own and times wide nets as they stand, so
+# every net is buffered here to the 320 ps slew limit of the cell library, which layout keeps
+# as well, and signals that reach four or more register or macro data pins get their buffer
+# trees here. Paths between registers are built with 15% to spare by the layout estimate,
+# because at 5% ripple adders and long control paths that the estimate calls met missed the
+# ideal clock by up to 90 ps.
+set_max_transition 320 [current_design]
+
+# one effort and one draw for every run, so that a revision always gives the same netlist
 set effort medium
 set seed 0
-set_layout_estimate -figures {pin_trees 4 derate 0.05}
+set_layout_estimate -figures {pin_trees 4 derate 0.15}
 
 # the stages and the reference serve the equivalence check
 if {[info exists ::env(KB_SYNTH_EQ)] && $::env(KB_SYNTH_EQ) ne ""} {
