@@ -136,7 +136,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The encoder layer in tiles of 48 queries with one token O for the whole offset buffer: the record load of tile t + 1 waits for the last offset read of tile t, so each tile takes about 768 sampling and 460 load cycles (62.5%). With the buffer's two memories split by word parity a DMA write also steals a sampling cycle, and records stored query by query need 48 separate reads a tile.
      - high
      - In attention sampling the offset buffer is two halves with tokens O0 and O1, alternating by tile, each half one of the buffer's two memories, so the DMA writes one while the address generator reads the other. Records are stored head by head, contiguous over the queries, so a tile's records load in one run, and the address generator streams a record at most one word per cycle.
-     - ``perf_attention`` in ``make test-top-long``: point samples per cycle on five seeds against 80%, the stretches without a step with the bytes requested meanwhile by region, and the stall counters of the lowest seed. The offset buffer's bound checker asserts that the DMA and the address generator never use one half in one cycle
+     - ``perf_attention`` in ``make test-top-long``: 94.6% to 94.7% of one point sample per cycle over five seeds at a latency of 200 (target 80%). No step is lost to a record load inside a channel group, and the only stretches without a step, about 860 cycles each, come at the start of a channel group. The lowest seed has 19,881 cycles in ``PERF_STALL_EMPTY``, none in the other stall counters, ``PERF_READS_PEAK`` 12 and 3.40 reads in flight on average. The offset buffer's bound checker asserts that the DMA and the address generator never use one half in one cycle
    * - 26
      - A point at an integer position (a zero offset on its own level) meets the exact pass-through of samples with zero fractions and no mask: it adds v instead of v x a / 256 (127 instead of about 8 for a = 16) and bypasses the reducer. A point wholly outside its level turned into a pad step would emit the pad word.
      - high
