@@ -6,25 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No check of ``make formal`` is known to fail. The tests below fail in ``make test`` and are listed in ``dv/known_failures.txt``, which excuses a listed failure in CI.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``attn_levels_points``, ``attn_head_sizes``, ``attn_reference_points``, ``attn_integer_positions``, ``attn_edge_points``, ``attn_weights``, ``attn_window_misses``, ``attn_gather_slots_full``, ``attn_back_to_back``, ``attn_mixed_ring``
-     - The RTL refuses opcode 4 with ``ErrOpcode``, because attention sampling is not yet built in the command processor, sequencer and sampler.
-   * - ``attention_decode_errors``, ``attention_axi_error_level_table``, ``attention_axi_error_window_load``, ``attention_axi_error_record_load``, ``attention_axi_error_reference_load``, ``attention_axi_error_miss_line``, ``attention_abort_reads_outstanding``, ``attention_shapes``, ``attention_bands_no_fence``, ``attention_accuracy``
-     - The RTL refuses opcode 4 with ``ErrOpcode``, because attention sampling is not yet built.
-   * - ``random_rings_ci_1``, ``random_rings_ci_2``, ``random_rings_ci_5``, ``random_rings_ci_10``
-     - Every CI seed draws at least one attention layer, which the RTL refuses with ``ErrOpcode`` until attention sampling is built.
-
-Features not yet built
-----------------------
-
-Every feature of the requirements is built and runs at the top level, except attention sampling (opcode 4). Its descriptors and level tables are fetched and checked, but the walker and the sampler units do not yet run the mode, so software must not ring a valid attention descriptor.
+No check of ``make formal`` and no test of ``make test`` is known to fail, so ``dv/known_failures.txt`` lists no test.
 
 Targets not yet met or measured
 -------------------------------
@@ -84,8 +66,6 @@ Known weaknesses
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Depthwise weight chunks that start at an odd block
      - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
-   * - Attention throughput and accuracy on the RTL
-     - Not measured, because the RTL refuses opcode 4. ``perf_attention`` (80% of one point sample per cycle on five seeds) and ``perf_attention_misses`` in ``make test-top-long``, and the accuracy of their reduced values and of ``attention_accuracy`` in ``make test-sampler``, fail until attention sampling is built.
    * - Attention accuracy at random reference points
      - The reference position ((rx x W) >> 10) - 32 keeps 1/64 pixel and truncates, so a point can sit up to 1/64 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, ten of the sixteen small layers with random reference points (seed 1) in ``make test-refmodel`` had fewer than 99% of reduced values within 1 LSB of exact double-precision grid sampling (75% at worst), with errors up to 7.9 LSB. Every layer is within 0.65 LSB of the double-precision model at the positions that the specification forms, and the encoder layer of the accuracy target, whose reference points sit at pixel centres, is within 0.65 LSB of exact grid sampling.
    * - Model of an AXI error on a level table fetched ahead
