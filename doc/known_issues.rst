@@ -66,6 +66,8 @@ Known weaknesses
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Depthwise weight chunks that start at an odd block
      - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
+   * - Attention layers with many misses
+     - The band layer of ``perf_attention_misses``, in which 27,050 to 27,330 of 86,016 points miss their windows, reaches 18.7% of one point sample per cycle on each of five seeds at a memory latency of 200 (``make test-top-one-perf_attention_misses``). Its line reads hold 15.0 of the 16 read IDs on average, and ``PERF_STALL_MISS`` counts 711,168 of 920,810 cycles on the lowest seed, so the read IDs bound the rate of such layers. The specification's rate table assumes every point inside its window.
    * - Attention accuracy at random reference points
      - The reference position ((rx x W) >> 10) - 32 keeps 1/64 pixel and truncates, so a point can sit up to 1/64 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, ten of the sixteen small layers with random reference points (seed 1) in ``make test-refmodel`` had fewer than 99% of reduced values within 1 LSB of exact double-precision grid sampling (75% at worst), with errors up to 7.9 LSB. Every layer is within 0.65 LSB of the double-precision model at the positions that the specification forms, and the encoder layer of the accuracy target, whose reference points sit at pixel centres, is within 0.65 LSB of exact grid sampling.
    * - Model of an AXI error on a level table fetched ahead
