@@ -6,21 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No check of ``make formal`` is known to fail. The tests below fail in ``make test`` and are listed in ``dv/known_failures.txt``, which excuses a listed failure in CI.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``attn_levels_points``, ``attn_head_sizes``, ``attn_reference_points``, ``attn_integer_positions``, ``attn_edge_points``, ``attn_weights``, ``attn_window_misses``, ``attn_gather_slots_full``, ``attn_back_to_back``, ``attn_mixed_ring``
-     - The RTL refuses opcode 4 with ``ErrOpcode``, because attention sampling is not yet built in the command processor, sequencer and sampler.
-
-Features not yet built
-----------------------
-
-Every feature of the requirements is built and runs at the top level, except attention sampling (opcode 4). Its descriptors and level tables are fetched and checked, but the walker and the sampler units do not yet run the mode, so software must not ring a valid attention descriptor.
+No check of ``make formal`` and no test of ``make test`` is known to fail, so ``dv/known_failures.txt`` lists no test.
 
 Targets not yet met or measured
 -------------------------------
@@ -80,6 +66,8 @@ Known weaknesses
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Depthwise weight chunks that start at an odd block
      - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
+   * - Attention layers with many misses
+     - The band layer of ``perf_attention_misses``, in which 27,050 to 27,330 of 86,016 points miss their windows, reaches 18.7% of one point sample per cycle on each of five seeds at a memory latency of 200 (``make test-top-one-perf_attention_misses``). Its line reads hold 15.0 of the 16 read IDs on average, and ``PERF_STALL_MISS`` counts 711,168 of 920,810 cycles on the lowest seed, so the read IDs bound the rate of such layers. The specification's rate table assumes every point inside its window.
    * - Attention accuracy at random reference points
      - The reference position ((rx x W) >> 10) - 32 keeps 1/64 pixel and truncates, so a point can sit up to 1/64 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, ten of the sixteen small layers with random reference points (seed 1) in ``make test-refmodel`` had fewer than 99% of reduced values within 1 LSB of exact double-precision grid sampling (75% at worst), with errors up to 7.9 LSB. Every layer is within 0.65 LSB of the double-precision model at the positions that the specification forms, and the encoder layer of the accuracy target, whose reference points sit at pixel centres, is within 0.65 LSB of exact grid sampling.
    * - Model of an AXI error on a level table fetched ahead
