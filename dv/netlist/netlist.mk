@@ -5,8 +5,8 @@ NETLIST := $(BUILD)/synth/netlist.v
 NETLIST_RTL := $(shell mk/expand_list.sh rtl/kb_top.f 2> /dev/null)
 NETLIST_MACROS := rtl/lib/macros/macros.f
 
-# the shortest deformable test of the CI set on the netlist
-NETLIST_TESTS := conv_smoke,deform_corner_cases
+# the shortest deformable and attention tests of the CI set, the latter with points on two levels
+NETLIST_TESTS := conv_smoke,deform_corner_cases,attn_edge_points
 
 .PHONY: netlist-sim netlist-xstart
 
