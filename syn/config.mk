@@ -39,4 +39,10 @@ endif
 # timing repair
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 10
+
+# The write data of the activation scratchpad fans out to its macros behind long hold-buffer
+# chains, and with a margin of 20 the routed WC corner ended 13 ps short at a macro data pin.
+ifeq ($(DESIGN_NAME),kb_act_spad)
+export SETUP_SLACK_MARGIN = 60
+endif
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))post_cts.tcl
