@@ -17,29 +17,18 @@ Targets not yet met or measured
 
    * - Target
      - Status
-   * - Timing at 2.5 ns in synthesis of the whole design
-     - Missed. ``make synth`` gives a worst setup slack of -87.8 ps with an ideal clock and +157 ps by the synthesis layout estimate. Synthesis runs at a fixed effort and seed, so a revision always gives the same netlist and figure, but every edit redraws the whole design and a path near zero moves by up to about 150 ps between revisions (``tools/README.rst``). The 19 negative endpoints of the shipped revision lie in four places:
-
-       - the miss engine's line request address in ``kb_gather`` (-87.8 ps, ``request_addr_q``), from the request queue's read pointer through the line table's key to a 36-bit increment. The key now names the first pixel read and is read a cycle after the pick, and the base is added in the product stage's carry-save rows. After that change ``make synth`` gave a worst setup slack of +1.3 ps for the whole design, at the miss engine's address stage (``lookup_q2``);
-       - the interpolator's corner weights (-72.6 ps, ``blend_weight_q1``). The corner products are now formed in the pop cycle and the mask scaling in the next, which gave +48.8 ps in one revision and -72.6 ps in this one;
-       - the decoder's arithmetic unit in ``kb_cmd_proc`` (-56.7 ps, ``acc_q``), positive in every earlier run;
-       - the walker's padding distance in ``kb_cmd_proc`` (-30.4 ps, ``col_pad_q``). The walker's address adds take every operand from a flop and are split over two cycles with a registered carry.
-
-     Earlier revisions also showed the ready chain from the miss engine's allocation stage back into the sequencer's walker (-148.4 ps at ``walk_q``) and the walker's tile rows from the APB address input (-73.8 ps at ``out_row_q``), which pass in this revision. The sample queue's pop, the accumulator's write data and the DMA's context write, which failed before, pass in every run since their changes.
    * - Proof of the RAM macros
      - The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values. Its checker assertion runs in simulation.
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved.
-   * - Layout of the whole block and of the last revision
-     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Every unit passed ``make pnr-UNIT`` with every net routed, no router violation and no negative setup or hold slack at WC and BC on the revisions named in ``syn/README.rst``. The RTL of ``kb_cmd_proc``, ``kb_dma``, ``kb_host_if``, ``kb_mac_array`` and ``kb_vpu`` changed after those runs, and these units were not laid out again.
-   * - Synthesis report of a unit taken alone
-     - ``make pnr-kb_mac_array`` stops in synthesis, because the timing report of synthesis finds no endpoints by unit and fails although the unit has instances. ``kb_host_if`` stopped the same way until the report accepted a top without instances, and its layout was made from a copy with that check skipped. The netlist is written before the report, which does not bear on it.
+   * - Layout of the whole block
+     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Every one of the 12 units passed ``make pnr-UNIT`` on the shipped RTL, with every net routed, no router violation and no negative setup or hold slack at WC and BC (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC), and ``kb_act_spad`` met setup at WC only with a larger setup margin in its layout settings (113.6 ps).
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time of half an hour on eight cores
      - Not measured on eight cores. A clean clone of the released revision passed ``.ci/run`` in 30 minutes restricted to six cores, while another run used the remaining two. Restricted to two cores, a clean clone of a revision a few commits earlier took 78 minutes, within the 120-minute limit, with four of its 30 mutant runs cut short, so that figure is short by four unit-test builds.
    * - Synthesized netlist in simulation
-     - ``make netlist-sim`` runs only ``conv_smoke`` and ``deform_corner_cases`` on the synthesized netlist, and the monitor of the interpolator is not bound there. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
+     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases`` and ``attn_edge_points`` on the synthesized netlist, and the monitor of the interpolator is not bound there. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 
 Known weaknesses
 ----------------
@@ -66,6 +55,10 @@ Known weaknesses
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
    * - Depthwise weight chunks that start at an odd block
      - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
+   * - Window load at a channel-group change
+     - The windows of the next channel group load only after the first tile of the current group has been issued, and the stretch between the last point of one group and the first of the next is about 860 cycles on the encoder layer of ``perf_attention``, about 3.7% of its cycles. Issuing the next group's window load earlier was not tried.
+   * - Area of the command processor
+     - The decoded layer carries the whole level table (four levels of memory base, strides, sizes, window and scratchpad fields) in the fetch buffer, the decoder's output and the walker's copy. ``kb_cmd_proc`` grew from 3,888 to 5,945 µm² of standard cells in ``make synth`` with attention sampling. Checking each level as its beats arrive and keeping one copy of the table would save most of it.
    * - Attention layers with many misses
      - The band layer of ``perf_attention_misses``, in which 27,050 to 27,330 of 86,016 points miss their windows, reaches 18.7% of one point sample per cycle on each of five seeds at a memory latency of 200 (``make test-top-one-perf_attention_misses``). Its line reads hold 15.0 of the 16 read IDs on average, and ``PERF_STALL_MISS`` counts 711,168 of 920,810 cycles on the lowest seed, so the read IDs bound the rate of such layers. The specification's rate table assumes every point inside its window.
    * - Attention accuracy at random reference points

@@ -1,6 +1,6 @@
 # Kobe-NPU
 
-Kobe-NPU is a convolution accelerator IP for the text-detection and text-recognition networks of a car SoC. It has one 16 x 32 INT8 MAC array (1,024 MACs with INT4 weights), a modulated deformable-convolution sampler, 168 KiB of on-chip SRAM, an APB4 register port, a 128-bit AXI4 manager port and a descriptor-driven command processor. It targets ASAP7 at 400 MHz with one clock and one reset.
+Kobe-NPU is a convolution accelerator IP for the text-detection and text-recognition networks of a car SoC. It has one 16 x 32 INT8 MAC array (1,024 MACs with INT4 weights), a modulated deformable-convolution and attention sampler, 168 KiB of on-chip SRAM, an APB4 register port, a 128-bit AXI4 manager port and a descriptor-driven command processor. It targets ASAP7 at 400 MHz with one clock and one reset.
 
 ```
  APB4 ──► kb_host_if ──► kb_cmd_proc ──────── LOAD, STORE ────────────┐
@@ -24,6 +24,7 @@ What runs end to end today, from descriptor fetch to the last write response, an
 - matrix multiply as a 1 x 1 convolution;
 - modulated deformable convolution, 3 x 3, with or without mask, one, two or four offset groups, with offsets from memory or predicted by the fused offset convolution on the same array; window misses are fetched as 32-byte lines by the gather buffer's 32 slots, and output-channel groups run in pairs that share each sample through a replay RAM;
 - convolutions that write Q10.6 offsets and sigmoid masks in the offset-record format, for a later deformable layer;
+- multi-scale deformable attention sampling: 1 to 4 feature levels, 1 to 4 points per level and 1 to 16 heads of 16, 32, 48 or 64 channels, with reference points and attention records read from memory, each level's window held on chip and points outside it fetched as lines, the points of a query summed before one rounding and the result requantized as in a depthwise layer;
 - INT8 and INT4 weights;
 - requantization with bias, multiplier, rounding shift, zero point, ReLU and clip, and max pooling over 1 x 2, 2 x 1 and 2 x 2;
 - a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort, and performance counters that split the array's idle cycles by cause.
@@ -33,6 +34,12 @@ What runs end to end today, from descriptor fetch to the last write response, an
 Release 1.0 contains every feature above in one design, `rtl/kb_top.f`, with its specification, microarchitecture, review record, test plan, reference model and testbench. On the released revision, `make ci` was run on a clean clone (lint, tests on both simulators, elaboration, coverage, formal proofs and mutants) and `make synth` on the whole design. On revisions shortly before it, which differ in the command processor, the DMA, the host interface and the gather buffer's checkers, the following were run: the performance tests of `make test-top-long` on five seeds each and its long random regression (test by test from its binary, not as one target), `make pnr-<unit>` with the routed-netlist proof of every unit, and `make netlist-sim` and `make netlist-xstart` on the synthesized netlist. The layout of the whole block, a proof of the whole `kb_top` netlist, a simulation of a routed netlist and the protocol models were not run for the release.
 
 The release misses one target. Synthesis of the whole design at 2.5 ns ends at -87.8 ps with an ideal clock, in the miss engine's line request address, the interpolator's corner weights and two command-processor paths. `doc/known_issues.rst` lists it with the open weaknesses. None of them is a missing feature, a known data corruption or a known hang.
+
+## Attention sampling
+
+Attention sampling is the first feature after release 1.0 and is on the current revision. Its descriptors, level tables, validity rules, arithmetic and rates are in `doc/interface.rst`, and its units in `doc/microarchitecture.rst`. Every attention test of the test plan passes bit for bit against the reference model on both simulators, with the sampler monitor checking every reduced value. On the current revision, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on every one of the 12 units, and the performance and accuracy tests of the mode test by test from the top-level binary with the arguments of `make test-top-long`. `make test-top-long` was not run as one target.
+
+Synthesis now meets 2.5 ns with an ideal clock. Buffering to the cell library's slew limit and a 15% build margin brought the ideal-clock timing within 5% of the synthesis layout estimate, at a cost of 287 µm² (`tools/README.rst`). The miss engine's line request and the interpolator's mask scaling, which missed the clock in release 1.0, were restructured.
 
 ## Measured results
 
@@ -48,11 +55,14 @@ The release misses one target. Synthesis of the whole design at 2.5 ns ends at -
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
 | MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
 | Six fenced 1 x 1 and matrix-multiply layers on 8 to 32 pixels | 1,658 cycles per layer, 25.1% utilization; decode 309 cycles for the first layer and hidden for the others | | `make test-top-long` (`perf_head_chain`) |
-| Standard-cell and macro area | 50,236 µm² of standard cells (367,368 cells), 89,407 µm² of SRAM and register-file macros (92 macros) | | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 14.1% (7,097 µm² of 50,236 µm²) | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | -87.8 ps with an ideal clock, +157 ps by the synthesis layout estimate (a known issue) | 0 or more | `make synth` |
-| Layout, unit by unit | Every one of the 12 units routed with no router violation and no negative setup or hold slack at WC and BC, and its routed netlist proved equal to its RTL, on the revisions named in `syn/README.rst`. The smallest margins are 84.7 ps of setup (`kb_accum`, WC) and 3.0 ps of hold (`kb_act_spad`, BC). Five units changed afterwards and were not laid out again | every unit clean | `make pnr-<unit>`, `make eq` (see `syn/README.rst`) |
-| Synthesized netlist | `conv_smoke` and `deform_corner_cases` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
+| Point samples per cycle of attention sampling, encoder layer of levels 32 x 32, 16 x 16, 8 x 8 and 4 x 4, 8 heads of 32 channels, 4 points per level, 1,360 queries at their pixel centres, offsets within 4 level pixels, softmax weights, all levels resident, memory latency 200 | Minimum 94.6%, median 94.7% over five seeds. Lowest seed: `PERF_CYCLES` 368,041, `PERF_MAC` 21,760, stalls empty 19,881, miss 0, weight 0, hazard 0. Reads in flight 3.40 on average (`PERF_READS_SUM` 1,252,780), 12 at the peak | at least 80% on every seed | `make test-top-long` (`perf_attention`) |
+| The same layer in bands with windows smaller than the levels, about 32% of points outside their window | 18.7% to 18.8% over five seeds, `PERF_STALL_MISS` 711,168 of 920,810 cycles on the lowest seed, 15.0 of 16 read IDs in use on average (a known weakness) | | `make test-top-long` (`perf_attention_misses`) |
+| Accuracy of attention sampling, reduced values against double-precision grid sampling | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
+| Standard-cell and macro area | 53,835 µm² of standard cells (393,236 cells), 89,407 µm² of SRAM and register-file macros (92 macros) | | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 14.1% (7,598 µm² of 53,835 µm²) | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | +48.5 ps with an ideal clock (the tile sequencer's reference-point scaling), +90 ps by the synthesis layout estimate | 0 or more | `make synth` |
+| Layout, unit by unit | Every one of the 12 units routed with no router violation and no negative setup or hold slack at WC and BC, and its routed netlist proved equal to its RTL, all on the shipped RTL (`syn/README.rst`). The smallest margins are 113.6 ps of setup (`kb_act_spad`, WC, with a larger setup margin in the layout settings of that unit) and 0.6 ps of hold (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq` |
+| Synthesized netlist | `conv_smoke`, `deform_corner_cases` and `attn_edge_points` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
 | Line and branch coverage of the design | 100.0% of 2,611 line points and 99.7% of 1,496 branch points over the design, merged over the Verilator runs of `make test`; every unit at 99.1% or more. Five regions are excluded, each with its reason (elaboration-only functions, an unreachable default, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 177 bins (110 counted by the testbench at the ports, 67 cover properties in the checkers), 174 hit. The full line-request queue of each row pool and a depthwise weight chunk that starts at an odd block are listed gaps | every bin hit or listed as a gap | `make coverage` |
 | Formal proofs | 86 properties of six units proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine and the scoreboard by induction (depth 3 or 4). The DMA read path (4 of 16 IDs) and the miss engine (4 of 32 slots) are proved at reduced sizes | | `make formal` |
