@@ -53,8 +53,6 @@ Known weaknesses
      - The tile sequencer keeps one level table and takes a layer's level entries only after the last point of the previous attention layer has left it, and an attention COMPUTE waits until the loop walk is idle and the reverse. Each layer change therefore costs the sequencer a few cycles, which the sample queue does not hide at the start of a layer.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
-   * - Depthwise weight chunks that start at an odd block
-     - The feeder's path for a depthwise chunk that starts at an odd block (``group_odd``) is reached by no test of ``make test``. Its cover property in the sequencer's checker is listed as a gap of ``make coverage``, and whether the walker can issue such a chunk was not analyzed.
    * - Window load at a channel-group change
      - The windows of the next channel group load only after the first tile of the current group has been issued, and the stretch between the last point of one group and the first of the next is about 860 cycles on the encoder layer of ``perf_attention``, about 3.7% of its cycles. Issuing the next group's window load earlier was not tried.
    * - Area of the command processor
