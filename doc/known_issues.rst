@@ -25,8 +25,8 @@ Targets not yet met or measured
      - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Every one of the 12 units passed ``make pnr-UNIT`` on the shipped RTL, with every net routed, no router violation and no negative setup or hold slack at WC and BC (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC), and ``kb_act_spad`` met setup at WC only with a larger setup margin in its layout settings (113.6 ps).
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
-   * - CI time of half an hour on eight cores
-     - Not measured on eight cores. A clean clone of the released revision passed ``.ci/run`` in 30 minutes restricted to six cores, while another run used the remaining two. Restricted to two cores, a clean clone of a revision a few commits earlier took 78 minutes, within the 120-minute limit, with four of its 30 mutant runs cut short, so that figure is short by four unit-test builds.
+   * - CI time
+     - Not within half an hour as measured. On a clean clone of the current revision, ``.ci/run`` took 48 minutes for lint, test, elaboration, coverage and the formal proofs on eight cores that were shared with layout runs, before its mutant stage. The two-core time was not measured for this revision. Release 1.0 took 78 minutes on two cores with 79 top-level tests on each simulator, and this revision runs 101, so the margin to the 120-minute limit is smaller and unmeasured.
    * - Synthesized netlist in simulation
      - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases`` and ``attn_edge_points`` on the synthesized netlist, and the monitor of the interpolator is not bound there. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 

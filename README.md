@@ -45,12 +45,12 @@ Synthesis now meets 2.5 ns with an ideal clock. Buffering to the cell library's 
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 626 passed, 0 failed: unit tests on Verilator and the second simulator, and 79 top-level tests on each of the two simulators | no unknown failure | `make test` |
+| Tests | 792 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, and 101 top-level tests on each of the two simulators | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), 88.9% to 89.4% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.8%, median 66.1% over five seeds. Stalls on the lowest seed: queue empty 55,997 cycles, miss 20,427, weight 75, hazard 2 of 223,957. Reads in flight 11.7 on average, 16 at the peak. On a random memory of each seed, 69.6% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,909,984 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
 | Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed (2.19 to 2.31 million channel samples each), none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
-| Random regression | Seeds 1, 2, 5 and 10 in CI (two with an injected AXI error, one with an abort). Of the 40 long seeds 1000 to 1039, 31 passed and 9 stopped on a checker bound that was then corrected, after which those 9 passed when rerun alone | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
+| Random regression | Seeds 1, 2, 5 and 10 in CI, whose rings now draw attention layers beside the other modes (two with an injected AXI error, one with an abort). The 40 long seeds 1000 to 1039 passed on release 1.0 apart from 9 that stopped on a checker bound, since corrected, and were not rerun with attention layers | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
 | MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
@@ -63,10 +63,10 @@ Synthesis now meets 2.5 ns with an ideal clock. Buffering to the cell library's 
 | Worst setup slack at 2.5 ns, slow corner | +48.5 ps with an ideal clock (the tile sequencer's reference-point scaling), +90 ps by the synthesis layout estimate | 0 or more | `make synth` |
 | Layout, unit by unit | Every one of the 12 units routed with no router violation and no negative setup or hold slack at WC and BC, and its routed netlist proved equal to its RTL, all on the shipped RTL (`syn/README.rst`). The smallest margins are 113.6 ps of setup (`kb_act_spad`, WC, with a larger setup margin in the layout settings of that unit) and 0.6 ps of hold (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq` |
 | Synthesized netlist | `conv_smoke`, `deform_corner_cases` and `attn_edge_points` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
-| Line and branch coverage of the design | 100.0% of 2,611 line points and 99.7% of 1,496 branch points over the design, merged over the Verilator runs of `make test`; every unit at 99.1% or more. Five regions are excluded, each with its reason (elaboration-only functions, an unreachable default, a folded case) | at least 90% of each | `make coverage` |
-| Cover points of the test plan | 177 bins (110 counted by the testbench at the ports, 67 cover properties in the checkers), 174 hit. The full line-request queue of each row pool and a depthwise weight chunk that starts at an odd block are listed gaps | every bin hit or listed as a gap | `make coverage` |
-| Formal proofs | 86 properties of six units proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine and the scoreboard by induction (depth 3 or 4). The DMA read path (4 of 16 IDs) and the miss engine (4 of 32 slots) are proved at reduced sizes | | `make formal` |
-| Mutants | 30 drawn, 30 killed, none waived | every mutant killed or waived, at most two waivers | `make mutants` |
+| Line and branch coverage of the design | 100.0% of 3,098 line points and 99.6% of 1,815 branch points over the design, merged over the Verilator runs of `make test`; every unit at 99.1% or more, and every file of attention sampling at 99.1% or more of its branches. Seven regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
+| Cover points of the test plan | 236 bins (139 counted by the testbench at the ports, 97 cover properties in the checkers), 234 hit, every bin of attention sampling among them. The full line-request queue of each row pool is a listed gap | every bin hit or listed as a gap | `make coverage` |
+| Formal proofs | 93 properties of six units proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule (attention steps never wait), the gather miss engine and the scoreboard with the offset halves' tokens (each freed once per fill, never read before its load completes) by induction (depth 3 or 4). The DMA read path (4 of 16 IDs) and the miss engine (4 of 32 slots) are proved at reduced sizes | | `make formal` |
+| Mutants | 34 rows, 34 killed, none waived. M014 and M037 left the table because their lines are gone, M038 replaces M014 on the miss engine's new request path, and M039 to M043 were drawn from the lines changed since release 1.0 (point reducer, interpolator pop stage, reference-point stream, attention walk, offset halves). Run on a clean clone of the current revision as `make mutants` after the CI run's own mutant stage was stopped, with M026, whose line had moved, rerun alone after its row was corrected | every mutant killed or waived, at most two waivers | `make mutants` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states (not rerun for this release) | | `make model` |
 
 ## Documents
@@ -89,4 +89,4 @@ CI runs `bash .ci/run`, which installs what the build needs and then runs the te
 make ci
 ```
 
-A clean clone of the released revision passed it in 30 minutes restricted to six cores with `taskset`. Restricted to two cores, a clean clone of a revision a few commits earlier took 78 minutes, with four of its 30 mutant runs cut short, so that figure is short by four unit-test builds. `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, with line and cover-property counters, the top-level set in four shards on each simulator, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`. Outside CI, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
+On a clean clone of the current revision, `.ci/run` passed lint, test, elaboration and the formal proofs in 48 minutes on eight cores shared with layout runs. Its coverage stage failed, because the point reducer's file was assigned to no unit of the coverage table, and passed on the same run's counts once the table was corrected. Its mutant stage was stopped from outside and was run again alone on the same clone (see the mutant row above). The time on two cores was not measured for this revision, and release 1.0 took 78 minutes there with fewer top-level tests. `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, with line and cover-property counters, the top-level set in four shards on each simulator, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`. Outside CI, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
