@@ -648,6 +648,15 @@ module kb_cmd_decode
   // area of the windows before it, and its memory address gains the origin row's offset.
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
+      layer_q.roi <= 1'b0;
+      layer_q.roi_samples_log2 <= '0;
+      layer_q.rois_last <= '0;
+      layer_q.roi_groups_last <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCheck) begin
       layer_q.levels <= level_decoded;
       for (int l = 0; l < AttnLevels; l++) begin
         layer_q.level_window_base[l] <= {level_window_line[l], LineShift'(0)};

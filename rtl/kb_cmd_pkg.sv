@@ -123,7 +123,28 @@ package kb_cmd_pkg;
     logic [AttnLevels-1:0]               level_live;
     kb_level_t [AttnLevels-1:0]          levels;
     logic [AttnLevels-1:0][AxiAddrW-1:0] level_window_base;
+    // ROI alignment reads in_base and the input strides as the map, ofs_base as the ROI table
+    // and ofs_pixel_stride as the output stride between ROIs
+    logic                                roi;
+    logic [1:0]                          roi_samples_log2;
+    logic [RoiIdxW-1:0]                  rois_last;
+    logic [3:0]                          roi_groups_last;
   } kb_layer_t;
+
+  // checked ROI record, record fetch to walker; only error is defined when error is set
+  typedef struct packed {
+    kb_roi_affine_t        affine;
+    logic [DimW-1:0]       window_x;
+    logic [DimW-1:0]       window_y;
+    logic [HalfWidthW-1:0] window_w;
+    logic [HalfWidthW-1:0] window_h;
+    logic [HalfWidthW-1:0] half_width;
+    logic [PlaneW-1:0]     plane;
+    logic                  empty;
+    logic                  groups_fit;
+    logic [7:0]            width_bins;
+    logic                  error;
+  } kb_roi_rec_t;
 
   // descriptor validity rules, in the order they are reported
   localparam int unsigned RuleCount = 21;

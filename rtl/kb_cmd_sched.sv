@@ -888,6 +888,7 @@ module kb_cmd_sched
   assign cmd_host_status_o.error_event = (ctl_q == CtlFinish) && error_pending_q;
   assign cmd_host_status_o.error_code = error_code_q;
   assign cmd_host_status_o.error_index = head_q;
+  assign cmd_host_status_o.error_roi = '0;
   assign cmd_host_status_o.abort_event = (ctl_q == CtlFinish) && abort_pending_q;
 
   // verilator lint_off UNUSEDSIGNAL

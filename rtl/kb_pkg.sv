@@ -76,12 +76,26 @@ package kb_pkg;
   localparam int unsigned OfsHalfWords = OfsWords / 2;
   localparam int unsigned OfsHalfAddrW = OfsAddrW - 1;
 
+  // ROI alignment
+  localparam int unsigned RoiMax = 1024;
+  localparam int unsigned RoiIdxW = 10;
+  localparam int unsigned RoiCountW = 11;
+  localparam int unsigned RoiCoordW = 32;
+  localparam int unsigned RoiFracW = 16;
+  localparam int unsigned RoiSumW = 42;
+  localparam int unsigned RoiOutWMax = 128;
+  localparam int unsigned RoiOutHMax = 32;
+  localparam int unsigned RoiRecordBytes = 32;
+  localparam int unsigned RoiRecordBeats = RoiRecordBytes / (AxiDataW / 8);
+  localparam int unsigned RoiGroupsMax = 16;
+
   typedef enum logic [3:0] {
     OpConv   = 4'd0,
     OpDwConv = 4'd1,
     OpDeform = 4'd2,
     OpMatmul = 4'd3,
-    OpAttn   = 4'd4
+    OpAttn   = 4'd4,
+    OpRoi    = 4'd5
   } kb_op_e;
 
   typedef enum logic [1:0] {
@@ -117,6 +131,10 @@ package kb_pkg;
     ErrAttnWindow    = 8'h16,
     ErrAttnWindowFit = 8'h17,
     ErrAttnRecords   = 8'h18,
+    ErrRoiField      = 8'h19,
+    ErrRoiShape      = 8'h1a,
+    ErrRoiLayout     = 8'h1b,
+    ErrRoiRecord     = 8'h1c,
     ErrAxiRead       = 8'h20,
     ErrAxiWrite      = 8'h21,
     ErrTailRange     = 8'h30
@@ -144,6 +162,7 @@ package kb_pkg;
   localparam logic [ApbAddrW-1:0] RegPerfStallHazard = 12'h048;
   localparam logic [ApbAddrW-1:0] RegPerfReadsPeak = 12'h04c;
   localparam logic [ApbAddrW-1:0] RegPerfReadsSum = 12'h050;
+  localparam logic [ApbAddrW-1:0] RegErrRoi = 12'h054;
   localparam logic [ApbDataW-1:0] IdValue = 32'h4b42_0100;
   localparam int unsigned RingSizeLog2Max = 12;
 
@@ -220,6 +239,14 @@ package kb_pkg;
     logic [2:0]  levels;
   } kb_desc_attn_t;
 
+  // word 7 of an ROI-alignment descriptor
+  typedef struct packed {
+    logic [4:0]           reserved_hi;
+    logic [RoiCountW-1:0] rois;
+    logic [13:0]          reserved_lo;
+    logic [1:0]           samples_log2;
+  } kb_desc_roi_t;
+
   typedef struct packed {
     logic [31:0]      reserved_w31;
     logic [31:0]      reserved_w30;
@@ -268,6 +295,32 @@ package kb_pkg;
   } kb_level_desc_t;
 
   typedef kb_level_desc_t [AttnLevels-1:0] kb_level_table_t;
+
+  // one ROI record in memory, word 7 down to word 0, coordinates in signed Q16.16 pixels
+  typedef struct packed {
+    logic [7:0]                  reserved;
+    logic [DimW-1:0]             window_h;
+    logic [DimW-1:0]             window_w;
+    logic [7:0]                  width_bins;
+    logic [DimW-1:0]             window_y;
+    logic [DimW-1:0]             window_x;
+    logic signed [RoiCoordW-1:0] v_y;
+    logic signed [RoiCoordW-1:0] v_x;
+    logic signed [RoiCoordW-1:0] u_y;
+    logic signed [RoiCoordW-1:0] u_x;
+    logic signed [RoiCoordW-1:0] p0_y;
+    logic signed [RoiCoordW-1:0] p0_x;
+  } kb_roi_desc_t;
+
+  // sample positions of one ROI: first sample, step along a bin row, step down a bin column
+  typedef struct packed {
+    logic signed [RoiCoordW-1:0] v_y;
+    logic signed [RoiCoordW-1:0] v_x;
+    logic signed [RoiCoordW-1:0] u_y;
+    logic signed [RoiCoordW-1:0] u_x;
+    logic signed [RoiCoordW-1:0] p0_y;
+    logic signed [RoiCoordW-1:0] p0_x;
+  } kb_roi_affine_t;
 
   // decoded level, memory addresses and strides in 16-byte units
   typedef struct packed {
@@ -406,6 +459,11 @@ package kb_pkg;
     logic                    o_half;
     logic                    a_unused;
     logic [OfsHalfAddrW-1:0] ref_word;
+    // ROI alignment
+    logic                    roi_entry;
+    logic                    roi_restart;
+    logic [1:0]              roi_samples_log2;
+    logic [7:0]              roi_width_bins;
   } kb_compute_t;
 
   typedef struct packed {
@@ -645,6 +703,7 @@ package kb_pkg;
     logic                error_event;
     logic [7:0]          error_code;
     logic [RingIdxW-1:0] error_index;
+    logic [RoiIdxW-1:0]  error_roi;
     logic                abort_event;
   } kb_cmd_status_t;
 
@@ -707,6 +766,35 @@ package kb_pkg;
     level.half_width        = entry.half_width;
     level.spad_base         = ActAddrW'(entry.plane);
     return level;
+  endfunction
+
+  // An ROI entry of the COMPUTE queue carries P0, u and v in the map fields of an ROI COMPUTE,
+  // which the entry itself does not use, so the queue does not widen.
+  function automatic kb_compute_t kb_roi_entry(input kb_roi_affine_t affine);
+    kb_compute_t entry;
+    entry = '0;
+    entry.op = OpRoi;
+    entry.roi_entry = 1'b1;
+    {entry.line_base, entry.line_row_stride, entry.line_group_stride, entry.origin_y,
+     entry.origin_x, entry.window_y, entry.window_x, entry.in_h, entry.in_w, entry.half_width,
+     entry.plane} = affine;
+    return entry;
+  endfunction
+
+  function automatic kb_roi_affine_t kb_entry_roi(input kb_compute_t entry);
+    return {
+      entry.line_base,
+      entry.line_row_stride,
+      entry.line_group_stride,
+      entry.origin_y,
+      entry.origin_x,
+      entry.window_y,
+      entry.window_x,
+      entry.in_h,
+      entry.in_w,
+      entry.half_width,
+      entry.plane
+    };
   endfunction
 
   function automatic logic [AxiAddrW-1:0] kb_desc_addr(input logic [31:0] lo, input logic [7:0] hi);
