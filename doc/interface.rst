@@ -1,7 +1,7 @@
 Kobe-NPU interface specification
 ================================
 
-Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8 or INT4 weights.
+Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8 or INT4 weights, or one of the two sampling modes, attention sampling and ROI alignment.
 
 This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, and the exact integer arithmetic of every mode. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt bit for bit, except the performance counters, whose values depend on timing.
 
@@ -208,7 +208,7 @@ The port is an APB4 completer with 32-bit data. Every access completes without w
 ``apb_pslverr_o`` is high in the access phase of an access that is refused. A refused write changes nothing, except that a refused ``RING_TAIL`` write records an error as described below. A refused read returns zero. The refused accesses are:
 
 - any access to an offset that is not in the register map;
-- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``PERF_CYCLES``, ``PERF_MAC``, ``PERF_STALL_EMPTY``, ``PERF_STALL_MISS``, ``PERF_STALL_WEIGHT``, ``PERF_STALL_HAZARD``, ``PERF_READS_PEAK``, ``PERF_READS_SUM``);
+- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``ERR_ROI``, ``PERF_CYCLES``, ``PERF_MAC``, ``PERF_STALL_EMPTY``, ``PERF_STALL_MISS``, ``PERF_STALL_WEIGHT``, ``PERF_STALL_HAZARD``, ``PERF_READS_PEAK``, ``PERF_READS_SUM``);
 - a write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` while ``STATUS.BUSY`` is set;
 - a write to ``RING_SIZE`` with a value above 12;
 - a write to ``RING_TAIL`` with a value not below the ring's entry count.
@@ -343,6 +343,11 @@ Registers
      - RO
      - 0
      - Sum over counted cycles of the number of AXI reads in flight, wrapping at 2^32
+   * - 0x054
+     - ``ERR_ROI``
+     - RO
+     - 0
+     - Bits 9:0, ROI index of that error when it is a record error
 
 Bits not named read as zero and ignore writes.
 
@@ -352,7 +357,7 @@ Bits not named read as zero and ignore writes.
 
 ``INT_STATUS`` bits are set by events and cleared by writing 1. A bit that is set by an event in the same cycle as it is cleared stays set. ``irq_o`` is high while any bit of ``INT_STATUS`` and the same bit of ``INT_ENABLE`` are both set. It is a registered output.
 
-``ERR_CODE`` and ``ERR_INDEX`` hold the first error recorded since reset or since the last ``ERR_CLR``. A later error while ``ERR_CODE`` is nonzero sets ``INT_STATUS.ERROR`` again but does not change them.
+``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI`` hold the first error recorded since reset or since the last ``ERR_CLR``. A later error while ``ERR_CODE`` is nonzero sets ``INT_STATUS.ERROR`` again but does not change them. ``ERR_ROI`` is written together with ``ERR_CODE``: it takes the index of the failing ROI for ``ErrRoiRecord`` (0x1C) and 0 for every other code.
 
 Descriptor ring
 ---------------
@@ -401,8 +406,8 @@ A descriptor is 128 bytes, read as 32 little-endian 32-bit words. Addresses are 
      - ``clip``
      - Bits 7:0 ``clip_min`` (signed), bits 15:8 ``clip_max`` (signed)
    * - 7
-     - ``attn``
-     - Attention shape (see `Attention descriptors`_), reserved in other modes
+     - ``attn``, ``roi``
+     - Attention shape (see `Attention descriptors`_) or ROI shape (see `ROI alignment descriptors`_), reserved in other modes
    * - 8, 9
      - ``in_base``
      - Input tensor base address
@@ -452,7 +457,7 @@ A descriptor is 128 bytes, read as 32 little-endian 32-bit words. Addresses are 
      - reserved
      -
 
-In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. Every bit of words 0 to 6 that no field names is reserved, as are words 30 and 31 and, except in attention sampling, word 7. Every reserved bit must be zero.
+In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. Every bit of words 0 to 6 that no field names is reserved, as are words 30 and 31 and, except in attention sampling and ROI alignment, word 7. Every reserved bit must be zero.
 
 .. list-table:: Word 0, ``ctrl``
    :header-rows: 1
@@ -463,7 +468,7 @@ In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 
      - Meaning
    * - 3:0
      - ``opcode``
-     - 0 convolution, 1 depthwise convolution, 2 deformable convolution, 3 matrix multiply, 4 attention sampling
+     - 0 convolution, 1 depthwise convolution, 2 deformable convolution, 3 matrix multiply, 4 attention sampling, 5 ROI alignment
    * - 4
      - ``wgt_int4``
      - Weights are INT4 (0: INT8)
@@ -642,12 +647,109 @@ The block processes a layer in tiles of ``tile_w`` consecutive queries of one ro
 
 The level table is read together with the descriptor, eight beats from ``in_base`` after the descriptor's own eight, whenever the descriptor's ``opcode`` field is 4. It is therefore read before the descriptor is checked, and before earlier descriptors complete even when ``fence`` is set. When ``in_base`` is not a multiple of 128, the 128 bytes from ``in_base`` rounded down to a multiple of 128 are read, and the descriptor then fails ``ErrAlign``. Software must not change a level table between the doorbell and the completion of the descriptors that name it, and no descriptor may write it. Otherwise abort, AXI errors, fences and completion act on an attention layer as on any other layer.
 
+ROI alignment descriptors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An ROI-alignment layer (opcode 5) resamples R regions of interest of one feature map, each onto a grid of ``out_w`` x ``out_h`` bins. A region is a parallelogram, usually a rotated rectangle, given by the position of its first sample and two steps in an ROI record (see `ROI records`_). Every bin is the average of s x s bilinear samples, with the border rule of rotated RoIAlign as the common frameworks define it (see `ROI alignment`_). Bin (j, i) is column j and row i of the grid. Only the first w_r bins of each row are sampled, with w_r given per ROI, so that regions of different lengths share one output shape.
+
+The map is an activation tensor of W x H pixels (``in_w`` x ``in_h``) and C channels at ``in_base``, stored with pixel stride 16 (channel-group planar). The output of every ROI is a tensor of ``out_w`` x ``out_h`` bins with C channels.
+
+In this mode the descriptor words are read as follows. A field that must be 0 fails ``ErrRoiField`` otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Word
+     - Name
+     - Use in ROI alignment
+   * - 0
+     - ``ctrl``
+     - ``opcode`` 5. ``irq_en``, ``fence`` and ``relu`` as in other modes. ``wgt_int4``, ``mask_en``, ``offset_src_mem``, ``offset_groups_log2``, ``pool``, ``out_offsets`` and ``pad_value`` must be 0
+   * - 1
+     - ``geom``
+     - Must be 0
+   * - 2
+     - ``in_size``
+     - Map width W (``in_w``) and height H (``in_h``), each 1 to 4095
+   * - 3
+     - ``channels``
+     - ``in_c`` and ``out_c``, both equal to C, a multiple of 16 from 16 to 256
+   * - 4
+     - ``out_size``
+     - Bin grid of every ROI, ``out_w`` 1 to 128 and ``out_h`` 1 to 32
+   * - 5
+     - ``tile``
+     - ``tile_w`` must be 0, ``tile_h`` bin rows per tile, ``out_zero_point``
+   * - 6
+     - ``clip``
+     - As in other modes
+   * - 7
+     - ``roi``
+     - s and R (below)
+   * - 8, 9
+     - ``in_base``
+     - Map base address, a multiple of 16
+   * - 10
+     - ``in_pixel_stride``
+     - 16
+   * - 11, 12
+     - ``in_row_stride``, ``in_group_stride``
+     - Map row and group strides, multiples of 16
+   * - 13 to 17
+     - ``out_base`` and output strides
+     - Output tensor of ROI 0, with the bins as its pixels (see `ROI records`_)
+   * - 18, 19
+     - ``wgt_base``
+     - Must be 0, because the block uses unit weights and reads none
+   * - 20, 21
+     - ``par_base``
+     - Post-processing parameters, as in other modes
+   * - 22, 23
+     - ``ofs_base``
+     - ROI table base address, a multiple of 32
+   * - 24
+     - ``ofs_pixel_stride``
+     - ``roi_stride``, the byte distance from the output of one ROI to that of the next, any value
+   * - 25
+     - ``ofs_row_stride``
+     - Must be 0
+   * - 26 to 29
+     - ``ofs_wgt_base``, ``ofs_par_base``
+     - Must be 0
+   * - 30, 31
+     - reserved
+     -
+
+In words 19, 27 and 29 only bits 7:0 must be 0 by ``ErrRoiField``, and bits 31:8 are reserved as in other modes.
+
+.. list-table:: Word 7, ``roi``
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - ``samples_log2``
+     - Samples per bin along each axis, s = 1, 2 or 4 for 0, 1 or 2 (value 3 is invalid)
+   * - 26:16
+     - ``rois``
+     - ROIs R, 1 to 1024
+   * - 15:2, 31:27
+     - reserved
+     -
+
+The block processes a layer ROI by ROI, each ROI channel group by channel group, in tiles of ``tile_h`` bin rows of ``out_w`` bins. The last tile of an ROI and channel group holds the rows that remain. The tile height affects performance and validity but not the result.
+
+The ROI table is read during the layer, not with the descriptor. Records are read in ROI order, each once unless an error or abort intervenes, at most two ahead of the ROI that the block is processing, and never past the record of ROI R - 1. Because no record is read before the descriptor starts, a descriptor with ``fence`` set sees records written by earlier descriptors. A record is checked when it arrives, and a record that fails stops the layer before its ROI (see `Errors`_). Otherwise abort, AXI errors, fences and completion act on an ROI-alignment layer as on any other layer.
+
 Validity rules
 ~~~~~~~~~~~~~~
 
 A descriptor is checked before it starts. The rules are checked in the order of the table, and the first that fails gives the error code. A descriptor that fails does not start. The error is recorded when the descriptor would start, that is while ``ENABLE`` is set and once every earlier descriptor has completed, so ``ERR_INDEX`` equals ``RING_HEAD`` (see `Errors`_).
 
-In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to descriptors of that mode. In an attention layer, L, P, D and H are the fields of word 7, and a level l is used when l < L.
+In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to descriptors of that mode. In an attention layer, L, P, D and H are the fields of word 7, and a level l is used when l < L. In an ROI-alignment layer, ``samples_log2`` and R are the fields of word 7.
 
 .. list-table::
    :header-rows: 1
@@ -658,7 +760,7 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
      - The descriptor fails when
    * - 0x01
      - ``ErrOpcode``
-     - ``opcode`` is above 4
+     - ``opcode`` is above 5
    * - 0x02
      - ``ErrReserved``
      - any reserved bit is set
@@ -668,15 +770,21 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
    * - 0x13
      - ``ErrAttnShape``
      - an attention layer has L or P outside 1 to 4, D other than 16, 32, 48 or 64, or H outside 1 to 16
+   * - 0x19
+     - ``ErrRoiField``
+     - an ROI-alignment layer has a nonzero field that must be 0 in `ROI alignment descriptors`_
+   * - 0x1A
+     - ``ErrRoiShape``
+     - an ROI-alignment layer has ``samples_log2`` 3, R outside 1 to 1024, ``out_w`` above 128, ``out_h`` above 32, ``in_c`` not a multiple of 16 or above 256, or ``out_c`` different from ``in_c``
    * - 0x03
      - ``ErrKernel``
-     - a layer other than attention sampling has ``kernel_h`` or ``kernel_w`` 0, a depthwise kernel is not 3 x 3 or 5 x 5, a deformable kernel is not 3 x 3, or a matrix-multiply kernel is not 1 x 1
+     - a layer other than attention sampling or ROI alignment has ``kernel_h`` or ``kernel_w`` 0, a depthwise kernel is not 3 x 3 or 5 x 5, a deformable kernel is not 3 x 3, or a matrix-multiply kernel is not 1 x 1
    * - 0x04
      - ``ErrStride``
-     - a layer other than attention sampling has a stride that is not 1 or 2, or a matrix-multiply stride is not 1
+     - a layer other than attention sampling or ROI alignment has a stride that is not 1 or 2, or a matrix-multiply stride is not 1
    * - 0x05
      - ``ErrDilation``
-     - a layer other than attention sampling has a dilation that is 0 or above 4, or a matrix-multiply dilation is not 1
+     - a layer other than attention sampling or ROI alignment has a dilation that is 0 or above 4, or a matrix-multiply dilation is not 1
    * - 0x06
      - ``ErrSize``
      - any of ``in_c``, ``out_c``, ``out_w``, ``out_h`` is 0, a layer other than attention sampling has ``in_w`` or ``in_h`` 0, or a matrix multiply has nonzero padding or ``out_w`` different from ``in_w`` or ``out_h`` different from ``in_h``
@@ -694,7 +802,7 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
      - ``offset_groups_log2`` is 3, a deformable layer has ``in_c`` not a multiple of 16 x G, a layer that is not deformable has ``mask_en`` or ``offset_src_mem`` set, or a layer that is neither deformable nor a convolution with ``out_offsets`` has a nonzero ``offset_groups_log2``
    * - 0x07
      - ``ErrTileShape``
-     - ``tile_w`` or ``tile_h`` is 0, ``tile_w`` x ``tile_h`` is above 128, a deformable layer has ``tile_w`` x ``tile_h`` x G above 128, a pooled direction has an odd tile size, or an attention layer has ``tile_h`` other than 1
+     - a layer other than ROI alignment has ``tile_w`` or ``tile_h`` 0 or ``tile_w`` x ``tile_h`` above 128, a deformable layer has ``tile_w`` x ``tile_h`` x G above 128, a pooled direction has an odd tile size, an attention layer has ``tile_h`` other than 1, or an ROI-alignment layer has ``tile_h`` 0 or ``tile_h`` x ``out_w`` above 128
    * - 0x0E
      - ``ErrPool``
      - pooling with an odd ``out_w`` (1 x 2 and 2 x 2) or an odd ``out_h`` (2 x 1 and 2 x 2), or pooling together with ``out_offsets``
@@ -706,7 +814,7 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
      - ``out_offsets`` is set on a layer that is not a convolution, or ``out_offsets`` is set and ``out_c`` is not 27 x G
    * - 0x0A
      - ``ErrAlign``
-     - ``wgt_base`` is not a multiple of 32, ``par_base`` is not a multiple of 16, a deformable layer with fused offsets has ``ofs_wgt_base`` not a multiple of 32 or ``ofs_par_base`` not a multiple of 16, or an attention layer has ``in_base`` not a multiple of 128, ``ofs_base`` or ``ofs_pixel_stride`` not a multiple of 8, or ``ofs_wgt_base`` not a multiple of 4
+     - ``wgt_base`` is not a multiple of 32, ``par_base`` is not a multiple of 16, a deformable layer with fused offsets has ``ofs_wgt_base`` not a multiple of 32 or ``ofs_par_base`` not a multiple of 16, an attention layer has ``in_base`` not a multiple of 128, ``ofs_base`` or ``ofs_pixel_stride`` not a multiple of 8 or ``ofs_wgt_base`` not a multiple of 4, or an ROI-alignment layer has ``ofs_base`` not a multiple of 32
    * - 0x0B
      - ``ErrDeformLayout``
      - a deformable layer has ``in_pixel_stride`` other than 16, or ``in_base``, ``in_row_stride`` or ``in_group_stride`` not a multiple of 16
@@ -725,13 +833,18 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
    * - 0x18
      - ``ErrAttnRecords``
      - the records and reference points of one tile do not fit half the offset buffer (below)
+   * - 0x1B
+     - ``ErrRoiLayout``
+     - an ROI-alignment layer has ``in_pixel_stride`` other than 16, or ``in_base``, ``in_row_stride`` or ``in_group_stride`` not a multiple of 16
    * - 0x08
      - ``ErrTileFit``
-     - a layer other than attention sampling has a tile whose input window does not fit one activation buffer (below)
+     - a layer other than attention sampling or ROI alignment has a tile whose input window does not fit one activation buffer (below)
 
 The input window of a tile is ``window_w`` = (``tile_w`` - 1) x ``stride_w`` + (``kernel_w`` - 1) x ``dil_w`` + 1 columns by ``window_h`` rows, defined the same way, plus 2 x ``margin`` in each direction for a deformable layer. The window fits when ceil(``window_h`` / 2) x ceil(``window_w`` / 2) is at most 1024, or at most 512 with INT4 weights.
 
 A window of a level is empty when its width or height is 0. A window that is not empty lies inside its level when origin x + width <= W, origin y + height <= H, and its width and height are at most 256. The windows fit when the sum over the used levels of ceil(height / 2) x ceil(width / 2) is at most 1024, where an empty window counts 0. The records and reference points of a tile fit when ceil(``tile_w`` x L x P / 2) + ceil(``tile_w`` / 4) is at most 256.
+
+The records of an ROI-alignment layer are not part of the descriptor. Each is checked when it arrives during the layer, by the rules in `ROI records`_.
 
 The deformable rules exist because of how the block samples its input. A deformable input must have a zero input zero point, because a masked or partly outside sample scales the zero point with the mask and the corner weights, and no bias can correct that. The pad value must therefore be 0. Samples near the edge of the on-chip window are read from memory as 32-byte lines of two horizontally adjacent pixels, so the input must be stored with a 16-byte pixel stride and 16-byte alignment.
 
@@ -745,7 +858,7 @@ Activations are INT8. A tensor of W x H pixels and C channels is divided into ce
 
 With these strides one format covers channel-group planar tensors (pixel stride 16, row stride 16W, group stride 16WH) and interleaved ones (pixel stride C, row stride CW, group stride 16). A matrix of M rows and K columns is a tensor of M x 1 pixels with K channels (pixel stride K, group stride 16).
 
-The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a level table, tensor, weight, parameter, offset, record or reference-point array that a descriptor names, so no read touches a 16-byte unit outside them. Output elements must not overlap each other or the layer's inputs.
+The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a level table, ROI table, tensor, weight, parameter, offset, record or reference-point array that a descriptor names, so no read touches a 16-byte unit outside them. Output elements must not overlap each other or the layer's inputs.
 
 Weights
 ~~~~~~~
@@ -813,6 +926,50 @@ The attention record of query q and head h holds the L x P points of the query a
 
 The output element of query (ox, oy) and channel group g is 16 bytes at ``out_base`` + ox x ``out_pixel_stride`` + oy x ``out_row_stride`` + g x ``out_group_stride``.
 
+ROI records
+~~~~~~~~~~~
+
+The ROI table holds one record of 32 bytes per ROI, and the record of ROI r is at ``ofs_base`` + 32r. Its coordinates are signed 32-bit little-endian values in Q16.16 pixels of the map (the value in pixels is the integer divided by 65536). Pixel centres lie at integer coordinates, so x = 0 is the centre of column 0 and y = 0 the centre of row 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bytes
+     - Contents
+   * - 0 to 3
+     - P0x, x of sample (0, 0) of bin (0, 0)
+   * - 4 to 7
+     - P0y, y of the same sample
+   * - 8 to 11
+     - ux, x step from a sample to the next one along a bin row
+   * - 12 to 15
+     - uy, y step of the same move
+   * - 16 to 19
+     - vx, x step from a sample to the next one down a bin column
+   * - 20 to 23
+     - vy, y step of the same move
+   * - 24 to 27
+     - Bits 11:0 window origin x, bits 23:12 window origin y, bits 31:24 w_r
+   * - 28 to 31
+     - Bits 11:0 window width, bits 23:12 window height, bits 31:24 reserved
+
+Sample (a, b) of bin (j, i) lies at P0 + (j x s + b) x u + (i x s + a) x v (see `ROI alignment`_). Software folds the rotation, the bin size divided by s and any half-pixel alignment of its framework into P0, u and v. w_r, from 0 to ``out_w``, is the number of bins of each row that are sampled. The bins from column w_r on are zero before requantization.
+
+The window is the part of the map that the block holds on chip for the ROI, with origin and size in pixels. It affects performance only: a sample whose corners leave the window is read from memory, and an empty window (width or height 0) leaves the whole ROI to such reads.
+
+A record fails with ``ErrRoiRecord`` (0x1C) when any of the following holds:
+
+- a reserved bit is set;
+- w_r is above ``out_w``;
+- the window is not empty and origin x + width is above W, origin y + height is above H, or the width or height is above 256;
+- the window is empty and its origin, width and height are not all 0;
+- ceil(height / 2) x ceil(width / 2) is above 1024, so one channel group of the window does not fit one activation buffer.
+
+The ROI table is an input of the layer. No output element may overlap it, and software must not change it between the doorbell and the completion of the descriptor.
+
+The output element of ROI r, bin (j, i) and channel group g is 16 bytes at ``out_base`` + r x ``roi_stride`` + j x ``out_pixel_stride`` + i x ``out_row_stride`` + g x ``out_group_stride``.
+
 Arithmetic
 ----------
 
@@ -869,9 +1026,9 @@ Attention sampling
 
 For query q, head h and point k = l x P + p, the record gives dy, dx and a, and the reference point rx and ry. With W and H the width and height of level l, the position in units of 1/64 pixel is
 
-   Px = ((rx x W) >> 10) - 32 + dx,  Py = ((ry x H) >> 10) - 32 + dy,
+   Px = ((rx x W + 512) >> 10) - 32 + dx,  Py = ((ry x H + 512) >> 10) - 32 + dy,
 
-which places pixel centres at integer positions. From Px and Py, the corners (y0, x0) to (y0 + 1, x0 + 1), the fractions fy and fx and the corner weights w are formed as in `Deformable convolution`_, and a corner outside 0 <= x < W, 0 <= y < H has weight 0. Each weight becomes
+which rounds the reference point to the nearest 1/64 pixel, ties upward, and places pixel centres at integer positions. From Px and Py, the corners (y0, x0) to (y0 + 1, x0 + 1), the fractions fy and fx and the corner weights w are formed as in `Deformable convolution`_, and a corner outside 0 <= x < W, 0 <= y < H has weight 0. Each weight becomes
 
    w' = (w x a + 128) >> 8.
 
@@ -882,6 +1039,35 @@ For channel c of channel group g, with g in head h = g / (D / 16), the points ar
 where value(c, l, corner) is the byte of channel c of level l at the corner (0 for a corner outside the level). Every point takes this path, so a point at an integer position is still scaled by a, and a point wholly outside its level adds 0.
 
 The layer then computes acc = sample(c) for output channel n = c, as a depthwise layer of one tap with weight 1 would, and requantizes it as below. The output is a tensor of the queries with C channels.
+
+ROI alignment
+~~~~~~~~~~~~~
+
+For ROI r, bin (j, i) with 0 <= j < ``out_w`` and 0 <= i < ``out_h``, and sample (a, b) with 0 <= a, b < s, the record gives the exact position of the sample in Q16.16 pixels
+
+   X = P0x + (j x s + b) x ux + (i x s + a) x vx,  Y = P0y + (j x s + b) x uy + (i x s + a) x vy,
+
+which is rounded to the nearest 1/64 pixel, ties upward:
+
+   Px = (X + 512) >> 10,  Py = (Y + 512) >> 10.
+
+A position less than one pixel outside the map is then moved onto its edge, as by the border rule of RoIAlign:
+
+   Px = 0 when -64 <= Px < 0,  Px = 64 x (W - 1) when 64 x (W - 1) < Px <= 64 x W,
+
+and Py likewise with H. Other positions are unchanged. From Px and Py, the corners (y0, x0) to (y0 + 1, x0 + 1), the fractions fy and fx and the corner weights w are formed as in `Deformable convolution`_, and a corner outside 0 <= x < W, 0 <= y < H has weight 0. Each weight is scaled by the constant A = 256 / s^2, which is 256, 64 or 16 for s = 1, 2 or 4:
+
+   w' = (w x A + 128) >> 8.
+
+A sample beyond the border region on either axis (Px < -64, Px > 64 x W, Py < -64 or Py > 64 x H) has both corners of that axis outside the map and adds 0, however far outside it lies. X and Y are exact, so no position wraps back into the map.
+
+For channel c of channel group g and a bin with j < w_r, the s x s samples are summed before one rounding:
+
+   sample(c) = clamp((sum over the s x s samples and their corners of value(c, corner) x w' + 2048) >> 12, -128, 127)
+
+where value(c, corner) is the map's byte of channel c at the corner (0 for a corner outside the map). A bin with j >= w_r has sample(c) = 0.
+
+The layer then computes acc = sample(c) for output channel n = c, as in attention sampling, and requantizes it as below, so a bin past w_r takes the requantized value of 0. There is no pooling. The output of ROI r is a tensor of ``out_w`` x ``out_h`` bins with C channels (see `ROI records`_).
 
 Requantization
 ~~~~~~~~~~~~~~
@@ -943,14 +1129,16 @@ Errors
      - Outcome
    * - Invalid descriptor
      - Once every earlier descriptor has completed, the error code and the descriptor's index are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the invalid descriptor.
-   * - AXI error on a read or write, including the read of a level table
+   * - Record of ROI r fails a rule of `ROI records`_
+     - The layer stops before ROI r. Once every earlier descriptor has completed and every write of ROIs 0 to r - 1 has received its response, code 0x1C, the descriptor's index and r are recorded in ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the descriptor. Nothing of ROI r or a later ROI is read or written, except that the records of ROIs r + 1 and r + 2 may have been read.
+   * - AXI error on a read or write, including the read of a level table or an ROI record
      - The data of the failing response is discarded and the block issues no new request. Every outstanding read is taken and its data discarded, every issued write burst is completed with strobes off for data not yet produced, and every write response is taken. Then all engines, queues and buffers are cleared. Code 0x20 (read) or 0x21 (write) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set. ``RING_HEAD`` stays at that descriptor.
    * - ``RING_TAIL`` write at or beyond the entry count
      - The write is refused with ``apb_pslverr_o``, ``RING_TAIL`` keeps its value, code 0x30 is recorded with ``ERR_INDEX`` set to the refused value and ``INT_STATUS.ERROR`` is set. The block does not halt.
 
-Writing 1 to ``CTRL.ERR_CLR`` clears ``STATUS.HALTED``, ``ERR_CODE`` and ``ERR_INDEX``. It does not clear ``INT_STATUS.ERROR``. Processing then resumes at ``RING_HEAD``, so an invalid descriptor is fetched and checked again. Software can also write ``RING_SIZE`` or the ring base while the block is not busy, to set up a new ring. Such a write does not clear ``STATUS.HALTED``, so the new ring starts only after ``ERR_CLR``. An ``ERR_CLR`` while not halted only clears ``ERR_CODE`` and ``ERR_INDEX``.
+Writing 1 to ``CTRL.ERR_CLR`` clears ``STATUS.HALTED``, ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``. It does not clear ``INT_STATUS.ERROR``. Processing then resumes at ``RING_HEAD``, so an invalid descriptor is fetched and checked again, and a descriptor stopped by a record error runs again from ROI 0. Software can also write ``RING_SIZE`` or the ring base while the block is not busy, to set up a new ring. Such a write does not clear ``STATUS.HALTED``, so the new ring starts only after ``ERR_CLR``. An ``ERR_CLR`` while not halted only clears ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``.
 
-The output memory of a descriptor that did not complete is undefined, within the bytes of its output tensor.
+The output memory of a descriptor that did not complete is undefined, within the bytes of its output tensor. The one exception is a record error, after which the outputs of the ROIs before the failing one are complete.
 
 Abort
 -----
@@ -996,6 +1184,8 @@ Concurrent requests
      - Order free. Software must keep their memory apart or set the fence flag.
    * - The read of a level table and writes of earlier descriptors, with or without fence
      - Order free, because the table is read with its descriptor. No descriptor may write a level table.
+   * - The reads of an ROI table and writes of earlier descriptors, without fence
+     - Order free, as for every read of the layer. An earlier descriptor may write the ROI table only when the ROI-alignment descriptor has ``fence`` set.
    * - Reads and writes of the same descriptor to overlapping memory
      - Undefined. Inputs and outputs of a descriptor must not overlap.
 
@@ -1004,11 +1194,11 @@ Performance
 
 ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
 
-The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, or from the cycle after an invalid descriptor reaches the point where it would start, until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
+The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, from the cycle after an invalid descriptor reaches the point where it would start, or from the cycle after every earlier descriptor and every earlier ROI of a failing record have completed (see `Errors`_), until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
 
 The stall counters split the counted cycles in which no sample left the sample queue, the point after which every step reaches the array four cycles later. In each such cycle exactly one counter advances, chosen in this order: ``PERF_STALL_EMPTY`` when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding, ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_MAC`` counts a step of the array when the cycle in which its sample left the queue was counted, so it can still advance in the first four cycles of a drain and after the last counted cycle of a layer.
 
-Every sample that leaves the queue makes one step, except in an INT4 deformable layer, where the even channel group's sample of each pixel is staged and makes no step of its own, and in an attention layer, where only the last point of each query and channel group makes a step. So, once the array has taken its last step, ``PERF_MAC`` and the four stall counters add up to ``PERF_CYCLES`` when the counters were cleared while the block was idle and no INT4 deformable or attention layer ran since, and to less otherwise.
+Every sample that leaves the queue makes one step, except in an INT4 deformable layer, where the even channel group's sample of each pixel is staged and makes no step of its own, in an attention layer, where only the last point of each query and channel group makes a step, and in an ROI-alignment layer, where only the last sample of each bin and channel group makes a step. So, once the array has taken its last step, ``PERF_MAC`` and the four stall counters add up to ``PERF_CYCLES`` when the counters were cleared while the block was idle and no INT4 deformable, attention or ROI-alignment layer ran since, and to less otherwise.
 
 A read is in flight from the cycle after its ``axi_ar*`` handshake to the cycle of its last data beat's handshake. The mean number of reads in flight is ``PERF_READS_SUM`` / ``PERF_CYCLES``.
 
@@ -1080,3 +1270,9 @@ The block samples one point per cycle while the records of the next tile load in
      - 472
      - 504
      - 0.98
+
+An ROI-alignment layer also samples one point per cycle. Each channel group g of an ROI r forms a pair (r, g), whose tiles take
+
+   S = ``out_h`` x (w_r x s^2 + ``out_w`` - w_r)
+
+point steps, because a bin past w_r is one step. ``PERF_MAC`` counts one step per bin and channel group, that is ``out_h`` x ``out_w`` per pair. While a pair samples, the next window load runs into the other activation buffer. When the windows of all C / 16 channel groups of an ROI fit one activation buffer ((C / 16) x ceil(height / 2) x ceil(width / 2) at most 1024), one load brings them all and the ROIs alternate between the two buffers. Otherwise the pairs alternate, and an empty window takes no load. A pair is thus bound either by its point steps or by the AXI read beats B of its loads and misses, and the layer takes about the sum over its pairs of max(S, B) cycles, plus its first loads and last store. The testbench measures the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o`` against that sum with a fixed memory latency.

@@ -25,6 +25,7 @@
 #define KB_REG_PERF_STALL_HAZARD    0x048u
 #define KB_REG_PERF_READS_PEAK      0x04Cu
 #define KB_REG_PERF_READS_SUM       0x050u
+#define KB_REG_ERR_ROI              0x054u
 
 #define KB_ID_VALUE                 0x4B420100u
 
@@ -48,6 +49,9 @@
 
 #define KB_RING_SIZE_LOG2_MAX       12u
 #define KB_RING_BASE_ALIGN          128u
+
+/* ERR_ROI */
+#define KB_ERR_ROI_MASK             0x3FFu
 
 /* error codes */
 #define KB_ERR_NONE                 0x00u
@@ -75,6 +79,10 @@
 #define KB_ERR_ATTN_WINDOW          0x16u
 #define KB_ERR_ATTN_WINDOW_FIT      0x17u
 #define KB_ERR_ATTN_RECORDS         0x18u
+#define KB_ERR_ROI_FIELD            0x19u
+#define KB_ERR_ROI_SHAPE            0x1Au
+#define KB_ERR_ROI_LAYOUT           0x1Bu
+#define KB_ERR_ROI_RECORD           0x1Cu
 #define KB_ERR_AXI_READ             0x20u
 #define KB_ERR_AXI_WRITE            0x21u
 #define KB_ERR_TAIL_RANGE           0x30u
@@ -85,6 +93,7 @@
 #define KB_OP_DEFORM                2u
 #define KB_OP_MATMUL                3u
 #define KB_OP_ATTN                  4u
+#define KB_OP_ROI                   5u
 
 #define KB_POOL_NONE                0u
 #define KB_POOL_1X2                 1u
@@ -148,6 +157,16 @@
 #define KB_ATTN_HEADS_SHIFT         16u
 #define KB_ATTN_HEADS_MASK          0x1Fu
 
+/* descriptor word 7, ROI alignment only */
+#define KB_ROI_SAMPLES_LOG2_SHIFT   0u
+#define KB_ROI_SAMPLES_LOG2_MASK    0x3u
+#define KB_ROI_COUNT_SHIFT          16u
+#define KB_ROI_COUNT_MASK           0x7FFu
+#define KB_ROI_COUNT_MAX            1024u
+#define KB_ROI_OUT_W_MAX            128u
+#define KB_ROI_OUT_H_MAX            32u
+#define KB_ROI_CHANNELS_MAX         256u
+
 /* attention level table entry, words 4 to 6 use the pair layout of words 2 to 4 */
 #define KB_LEVEL_TABLE_BYTES        128u
 #define KB_LEVEL_TABLE_ALIGN        128u
@@ -165,6 +184,19 @@
 #define KB_ATTN_POINT_BYTES         8u
 #define KB_ATTN_REF_BYTES           4u
 
+/* ROI record, coordinates in signed Q16.16 pixels */
+#define KB_ROI_RECORD_BYTES         32u
+#define KB_ROI_RECORD_ALIGN         32u
+#define KB_ROI_FRAC_BITS            16u
+#define KB_ROI_WINDOW_X_SHIFT       0u
+#define KB_ROI_WINDOW_Y_SHIFT       12u
+#define KB_ROI_WINDOW_MASK          0xFFFu
+#define KB_ROI_WIDTH_BINS_SHIFT     24u
+#define KB_ROI_WIDTH_BINS_MASK      0xFFu
+#define KB_ROI_WINDOW_W_SHIFT       0u
+#define KB_ROI_WINDOW_H_SHIFT       12u
+#define KB_ROI_WINDOW_MAX           256u
+
 #define KB_DESC_BYTES               128u
 #define KB_WEIGHT_BLOCK_BYTES       512u
 #define KB_PARAM_BYTES              8u
@@ -178,7 +210,7 @@ typedef struct {
   uint32_t out_size;
   uint32_t tile;
   uint32_t clip;
-  uint32_t attn;
+  uint32_t attn; /* ROI shape in ROI alignment */
   uint32_t in_base_lo;
   uint32_t in_base_hi;
   uint32_t in_pixel_stride;
@@ -215,5 +247,16 @@ typedef struct {
   uint32_t window_size;
   uint32_t reserved7;
 } kb_level_t;
+
+typedef struct {
+  int32_t  p0_x;
+  int32_t  p0_y;
+  int32_t  u_x;
+  int32_t  u_y;
+  int32_t  v_x;
+  int32_t  v_y;
+  uint32_t window_origin;
+  uint32_t window_size;
+} kb_roi_t;
 
 #endif
