@@ -28,8 +28,8 @@ module kb_tile_seq_attn
   localparam int unsigned RecordW = OfsHalfAddrW + 1;
   localparam int unsigned ProductW = RefW + DimW;
   localparam int unsigned ScaleShift = 10;
-  localparam int unsigned BaseW = ProductW - ScaleShift + 1;
-  localparam logic signed [BaseW-1:0] CentreOffset = BaseW'(32);
+  // half a 1/64 pixel up for the rounding, 32 of them down to the pixel centre
+  localparam logic [ProductW:0] CentreOffset = (ProductW + 1)'((32 << ScaleShift) - 512);
 
   typedef struct packed {
     logic                    c_buffer;
@@ -48,9 +48,10 @@ module kb_tile_seq_attn
   } attn_cmd_t;
 
   typedef struct packed {
-    logic [RefW-1:0]       ry;
-    logic [RefW-1:0]       rx;
-    logic [AttnLevelW-1:0] level;
+    logic [RefW-1:0] ry;
+    logic [RefW-1:0] rx;
+    logic [DimW-1:0] height;
+    logic [DimW-1:0] width;
   } scale_t;
 
   typedef struct packed {
@@ -90,12 +91,10 @@ module kb_tile_seq_attn
   logic                         scale_load;
   logic                         base_last_level;
   logic                         base_last_query;
-  logic        [      DimW-1:0] scale_height;
-  logic        [      DimW-1:0] scale_width;
   logic        [  ProductW-1:0] product_y;
   logic        [  ProductW-1:0] product_x;
-  logic signed [     BaseW-1:0] centre_y;
-  logic signed [     BaseW-1:0] centre_x;
+  logic        [    ProductW:0] centre_y;
+  logic        [    ProductW:0] centre_x;
   base_t                        base_in;
   logic                         base_in_ready;
   logic        [           1:0] base_count;
@@ -208,9 +207,11 @@ module kb_tile_seq_attn
     end
   end
 
-  // The reference point stays in the scale register for the query's later levels.
+  // The reference point stays in the scale register for the query's later levels. The level's
+  // size is registered with it, so the multiply starts from flops.
   always_comb begin
-    scale_d.level = base_level_q;
+    scale_d.height = table_q[base_level_q].height;
+    scale_d.width = table_q[base_level_q].width;
     if (base_level_q == '0) begin
       scale_d.ry = agen_seq_ref_i.ry;
       scale_d.rx = agen_seq_ref_i.rx;
@@ -236,15 +237,13 @@ module kb_tile_seq_attn
     end
   end
 
-  // reference multiply, ((r x size) >> 10) - 32 in 1/64 pixel
-  assign scale_height = table_q[scale_q.level].height;
-  assign scale_width = table_q[scale_q.level].width;
-  assign product_y = ProductW'(scale_q.ry) * ProductW'(scale_height);
-  assign product_x = ProductW'(scale_q.rx) * ProductW'(scale_width);
-  assign centre_y = $signed({1'b0, product_y[ProductW-1:ScaleShift]}) - CentreOffset;
-  assign centre_x = $signed({1'b0, product_x[ProductW-1:ScaleShift]}) - CentreOffset;
-  assign base_in.base_y = AttnPosW'(centre_y);
-  assign base_in.base_x = AttnPosW'(centre_x);
+  // reference multiply, ((r x size + 512) >> 10) - 32 in 1/64 pixel
+  assign product_y = ProductW'(scale_q.ry) * ProductW'(scale_q.height);
+  assign product_x = ProductW'(scale_q.rx) * ProductW'(scale_q.width);
+  assign centre_y = {1'b0, product_y} - CentreOffset;
+  assign centre_x = {1'b0, product_x} - CentreOffset;
+  assign base_in.base_y = AttnPosW'($signed(centre_y[ProductW:ScaleShift]));
+  assign base_in.base_x = AttnPosW'($signed(centre_x[ProductW:ScaleShift]));
 
   kb_fifo #(
       .T    (base_t),
@@ -355,7 +354,7 @@ module kb_tile_seq_attn
   // the other fields of a compute belong to the other modes
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{cmd_attn_i, base_count, product_y[ScaleShift-1:0], product_x[ScaleShift-1:0]};
+  assign unused_inputs = ^{cmd_attn_i, base_count, centre_y[ScaleShift-1:0], centre_x[ScaleShift-1:0]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

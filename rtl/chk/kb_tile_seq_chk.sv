@@ -689,8 +689,8 @@ module kb_tile_seq_chk
   assign exp_point_last = (exp_point_q == step_shape.points_last)
       && (exp_level_q == step_shape.levels_last);
   assign exp_step_last = exp_point_last && (8'(exp_query_q) + 1'b1 == step_shape.tile_w);
-  assign exp_base_y = AttnPosW'(((32'(step_ref.ry) * 32'(step_level.height)) >> 10) - 32);
-  assign exp_base_x = AttnPosW'(((32'(step_ref.rx) * 32'(step_level.width)) >> 10) - 32);
+  assign exp_base_y = AttnPosW'(((32'(step_ref.ry) * 32'(step_level.height) + 512) >> 10) - 32);
+  assign exp_base_x = AttnPosW'(((32'(step_ref.rx) * 32'(step_level.width) + 512) >> 10) - 32);
 
   a_attn_own_table :
   assert property (attn_step

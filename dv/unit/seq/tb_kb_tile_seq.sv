@@ -90,6 +90,7 @@ module tb_kb_tile_seq;
   bit attn_running;
   int attn_bubbles;
   int attn_full_steps;
+  int attn_ties;
   expect_t expect_q[$];
   expect_t queue_q[$];
   flight_t flight_q[$];
@@ -428,7 +429,13 @@ module tb_kb_tile_seq;
       kb_ref_point_t r;
       r.rx = RefW'($urandom());
       r.ry = RefW'($urandom());
-      if ($urandom_range(3) == 0) r = '{ry: 16'hffff, rx: 16'h0000};
+      // corners of the map, and 512 / 65536 of a level, a rounding tie when its size is odd
+      case ($urandom_range(7))
+        0: r = '{ry: 16'hffff, rx: 16'h0000};
+        1: r = '{ry: 16'h0200, rx: 16'h0200};
+        2: r = '{ry: 16'h0000, rx: 16'hffff};
+        default: ;
+      endcase
       refs.push_back(r);
       for (int l = 0; l < levels; l++) begin
         for (int p = 0; p < points; p++) begin
@@ -472,8 +479,10 @@ module tb_kb_tile_seq;
           e.attn.o_half = c.o_half;
           e.attn.spad_base = v.spad_base;
           e.attn.record = (OfsHalfAddrW + 1)'(record);
-          e.attn.base_y = AttnPosW'(((int'(r.ry) * int'(v.height)) >> 10) - 32);
-          e.attn.base_x = AttnPosW'(((int'(r.rx) * int'(v.width)) >> 10) - 32);
+          attn_ties += int'((int'(r.ry) * int'(v.height)) % 1024 == 512)
+              + int'((int'(r.rx) * int'(v.width)) % 1024 == 512);
+          e.attn.base_y = AttnPosW'(((int'(r.ry) * int'(v.height) + 512) >> 10) - 32);
+          e.attn.base_x = AttnPosW'(((int'(r.rx) * int'(v.width) + 512) >> 10) - 32);
           e.attn_checked = 1'b1;
           e.deform_checked = 1'b1;
           e.w_buffer = c.w_buffer;
@@ -786,6 +795,7 @@ module tb_kb_tile_seq;
     attn_running = 1'b0;
     attn_bubbles = 0;
     attn_full_steps = 0;
+    attn_ties = 0;
     accepted = 0;
     one_pixel_jobs = 0;
     odd_group_jobs = 0;
@@ -841,6 +851,8 @@ module tb_kb_tile_seq;
              attn_bubbles);
     count("seq.attention.full_rate", (attn_bubbles == 0) && (attn_full_steps != 0));
     count("seq.attention.requests", (ref_request_errors == 0) && (ref_requests_seen != 0));
+    $display("seq: %0d attention base positions on a rounding tie", attn_ties);
+    count("seq.attention.rounding_ties", attn_ties != 0);
 
     passed = 0;
     failed = 0;
