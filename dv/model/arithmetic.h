@@ -68,9 +68,10 @@ struct BilinearCorners {
 
 BilinearCorners bilinear_corners(const BilinearInput& input, unsigned width, unsigned height);
 
-// an attention point's position before its offset, in 1/64 pixel: (r x size) >> 10, less half a pixel
+// an attention point's position before its offset, in 1/64 pixel: r x size rounded to the nearest
+// 1/64 pixel, ties upward, less half a pixel
 inline int32_t attention_base(uint16_t reference, unsigned size) {
-  return static_cast<int32_t>((uint32_t{reference} * size) >> 10) - 32;
+  return static_cast<int32_t>((uint32_t{reference} * size + 512) >> 10) - 32;
 }
 
 inline int8_t bilinear_value(const BilinearCorners& corners, const int values[4]) {

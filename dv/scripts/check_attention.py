@@ -62,8 +62,8 @@ def sample_layer(shape, levels, references, points, specified_positions=False):
             for point in range(point_count):
                 record = points[head, :, level_index * point_count + point].astype(np.float64)
                 if specified_positions:
-                    base_x = np.floor(references[:, 0].astype(np.float64) * width / 1024.0) / 64.0 - 0.5
-                    base_y = np.floor(references[:, 1].astype(np.float64) * height / 1024.0) / 64.0 - 0.5
+                    base_x = np.floor((references[:, 0].astype(np.float64) * width + 512) / 1024.0) / 64.0 - 0.5
+                    base_y = np.floor((references[:, 1].astype(np.float64) * height + 512) / 1024.0) / 64.0 - 0.5
                 else:
                     base_x = reference_x * width - 0.5
                     base_y = reference_y * height - 0.5

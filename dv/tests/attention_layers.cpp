@@ -13,7 +13,7 @@ namespace {
 uint64_t ceil_div(uint64_t value, uint64_t divisor) { return (value + divisor - 1) / divisor; }
 
 int reference_position(unsigned reference, unsigned size) {
-  return static_cast<int>((uint64_t{reference} * size) >> 10) - 32;
+  return attention_base(static_cast<uint16_t>(reference), size);
 }
 
 }  // namespace
