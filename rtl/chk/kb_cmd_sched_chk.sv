@@ -157,7 +157,9 @@ module kb_cmd_sched_chk
   // Each offset half follows its roles. A deformable tile's load or first offset-mode POST fills
   // both halves and an attention tile's record load one. The last writer's completion, or the
   // last offset-mode POST's o_ready, makes a half READY, the last reading COMPUTE releases it
-  // and the address generator's last offset read frees it.
+  // and the address generator's last offset read frees it. Unlike load completions, the
+  // post-processor's and address generator's events are not withheld in a drain, and the
+  // tokens follow them until the clear.
   logic [1:0] fill;
   logic [1:0] fill_done;
   logic [1:0] release_read;
@@ -171,10 +173,10 @@ module kb_cmd_sched_chk
         || (post_fire && post_o_write && post_head.o_first);
     assign fill_done[b] = (load_done[LoadPof] && done_last[LoadPof] && (done_ofs
         || (done_rec && (done_buffer[LoadPof] == b))))
-        || (unit_cmd_events_i.o_ready && o_ready_expect_valid && !stop);
+        || (unit_cmd_events_i.o_ready && o_ready_expect_valid);
     assign release_read[b] = compute_fire && !compute_level && compute_head.o_last
         && (compute_head.deform_phase || (compute_attn && (compute_head.o_half == b)));
-    assign free[b] = unit_cmd_events_i.o_free && o_free_expect_valid && !stop
+    assign free[b] = unit_cmd_events_i.o_free && o_free_expect_valid
         && (o_free_expect.both || (o_free_expect.buffer == b));
 
     a_o_step :
