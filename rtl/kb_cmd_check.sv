@@ -2,12 +2,14 @@ module kb_cmd_check
   import kb_pkg::*;
   import kb_cmd_pkg::*;
 (
-    input  kb_desc_t                                        desc_i,
-    input  kb_level_table_t                                 levels_i,
-    output logic            [ RuleCount-1:0]                check_rules_o,
-    output kb_level_t       [AttnLevels-1:0]                check_levels_o,
-    output logic            [AttnLevels-1:0]                check_level_live_o,
-    output logic            [AttnLevels-1:0][LineAddrW-1:0] check_window_line_o
+    input  kb_desc_t                  desc_i,
+    input  logic      [ AxiDataW-1:0] table_beat_i,
+    output logic      [RuleCount-1:0] check_rules_o,
+    output kb_level_t                 check_level_o,
+    output logic                      check_lower_bad_o,
+    output logic                      check_upper_bad_o,
+    output logic                      check_window_bad_o,
+    output logic                      check_empty_o
 );
 
   localparam int unsigned TilePixelsMax = 128;
@@ -16,47 +18,47 @@ module kb_cmd_check
   // the rules do not read the output tensor's address and strides
   // verilator lint_off UNUSEDSIGNAL
 
-  kb_desc_t                                  desc;
+  kb_desc_t                       desc;
   // verilator lint_on UNUSEDSIGNAL
-  kb_op_e                                    op;
-  logic                                      is_conv;
-  logic                                      is_dw;
-  logic                                      is_deform;
-  logic                                      is_matmul;
-  logic                                      is_attn;
-  logic      [      DimW-1:0]                in_w;
-  logic      [      DimW-1:0]                in_h;
-  logic      [      DimW-1:0]                in_c;
-  logic      [      DimW-1:0]                out_w;
-  logic      [      DimW-1:0]                out_h;
-  logic      [      DimW-1:0]                out_c;
-  logic      [           2:0]                kernel_h;
-  logic      [           2:0]                kernel_w;
-  logic      [           1:0]                stride_h;
-  logic      [           1:0]                stride_w;
-  logic      [           2:0]                dil_h;
-  logic      [           2:0]                dil_w;
-  logic      [           1:0]                groups_log2;
-  logic                                      pool_x;
-  logic                                      pool_y;
-  logic      [          15:0]                tile_pixels;
-  logic      [          17:0]                tile_samples;
-  logic      [ RuleCount-1:0]                rules;
-  logic                                      reserved_set;
-  logic                                      attn_reserved_set;
-  logic                                      attn_unused_set;
+  kb_op_e                         op;
+  logic                           is_conv;
+  logic                           is_dw;
+  logic                           is_deform;
+  logic                           is_matmul;
+  logic                           is_attn;
+  logic           [     DimW-1:0] in_w;
+  logic           [     DimW-1:0] in_h;
+  logic           [     DimW-1:0] in_c;
+  logic           [     DimW-1:0] out_w;
+  logic           [     DimW-1:0] out_h;
+  logic           [     DimW-1:0] out_c;
+  logic           [          2:0] kernel_h;
+  logic           [          2:0] kernel_w;
+  logic           [          1:0] stride_h;
+  logic           [          1:0] stride_w;
+  logic           [          2:0] dil_h;
+  logic           [          2:0] dil_w;
+  logic           [          1:0] groups_log2;
+  logic                           pool_x;
+  logic                           pool_y;
+  logic           [         15:0] tile_pixels;
+  logic           [         17:0] tile_samples;
+  logic           [RuleCount-1:0] rules;
+  logic                           reserved_set;
+  logic                           attn_reserved_set;
+  logic                           attn_unused_set;
 
-  // attention shape and level table
-  logic      [           2:0]                attn_levels;
-  logic      [           2:0]                attn_points;
-  logic      [           2:0]                attn_head_groups;
-  logic      [      DimW-1:0]                attn_channels;
-  logic      [AttnLevels-1:0]                level_used;
-  logic      [AttnLevels-1:0]                level_empty;
-  logic      [AttnLevels-1:0]                level_layout_bad;
-  logic      [AttnLevels-1:0]                level_window_bad;
-  kb_level_t [AttnLevels-1:0]                level_decoded;
-  logic      [AttnLevels-1:0][LineAddrW-1:0] level_window_line;
+  // attention shape and one beat of the level table
+  logic           [          2:0] attn_levels;
+  logic           [          2:0] attn_points;
+  logic           [          2:0] attn_head_groups;
+  logic           [     DimW-1:0] attn_channels;
+  kb_level_desc_t                 entry;
+  logic           [       DimW:0] right;
+  logic           [       DimW:0] bottom;
+  logic                           level_empty;
+  logic                           level_window_bad;
+  kb_level_t                      level_decoded;
 
   assign desc = desc_i;
   assign op = desc.ctrl.opcode;
@@ -104,46 +106,45 @@ module kb_cmd_check
       || (desc.wgt_base_lo != '0) || (desc.wgt_base_hi.hi != '0) || (desc.ofs_row_stride != '0)
       || (desc.ofs_par_base_lo != '0) || (desc.ofs_par_base_hi.hi != '0);
 
-  // level table checks, one level at a time
-  always_comb begin
-    for (int l = 0; l < AttnLevels; l++) begin
-      kb_level_desc_t entry;
-      logic [DimW:0] right;
-      logic [DimW:0] bottom;
-      entry = levels_i[l];
-      level_used[l] = (3'(l) < attn_levels);
-      level_empty[l] = (entry.window_size.lo == '0) || (entry.window_size.hi == '0);
-      level_layout_bad[l] = (entry.base_lo[3:0] != '0) || (entry.row_stride[3:0] != '0)
-          || (entry.group_stride[3:0] != '0) || (entry.size.lo == '0) || (entry.size.hi == '0)
-          || (|entry.base_hi.reserved) || (|entry.size.reserved_hi) || (|entry.size.reserved_lo)
-          || (|entry.window_origin.reserved_hi) || (|entry.window_origin.reserved_lo)
-          || (|entry.window_size.reserved_hi) || (|entry.window_size.reserved_lo)
-          || (|entry.reserved_w7);
-      right = {1'b0, entry.window_origin.lo} + {1'b0, entry.window_size.lo};
-      bottom = {1'b0, entry.window_origin.hi} + {1'b0, entry.window_size.hi};
-      if (level_empty[l]) begin
-        level_window_bad[l] = (entry.window_size.lo != '0) || (entry.window_size.hi != '0)
-            || (entry.window_origin.lo != '0) || (entry.window_origin.hi != '0);
-      end else begin
-        level_window_bad[l] = (right > {1'b0, entry.size.lo}) || (bottom > {1'b0, entry.size.hi})
-            || (entry.window_size.lo > DimW'(AttnWindowMax))
-            || (entry.window_size.hi > DimW'(AttnWindowMax));
-      end
+  // A level is two beats, words 0 to 3 and then words 4 to 7. The beat is read both ways, and
+  // the decoder takes the lower results from the first beat and the upper ones from the second.
+  assign entry = kb_level_desc_t'({table_beat_i, table_beat_i});
+  assign level_empty = (entry.window_size.lo == '0) || (entry.window_size.hi == '0);
+  assign right = {1'b0, entry.window_origin.lo} + {1'b0, entry.window_size.lo};
+  assign bottom = {1'b0, entry.window_origin.hi} + {1'b0, entry.window_size.hi};
 
-      level_decoded[l].line_base = {entry.base_hi.hi, entry.base_lo[31:LineShift]};
-      level_decoded[l].line_row_stride = entry.row_stride[31:LineShift];
-      level_decoded[l].line_group_stride = entry.group_stride[31:LineShift];
-      level_decoded[l].width = entry.size.lo;
-      level_decoded[l].height = entry.size.hi;
-      level_decoded[l].window_x = level_empty[l] ? '0 : entry.window_origin.lo;
-      level_decoded[l].window_y = level_empty[l] ? '0 : entry.window_origin.hi;
-      level_decoded[l].window_w = level_empty[l] ? '0 : HalfWidthW'(entry.window_size.lo);
-      level_decoded[l].window_h = level_empty[l] ? '0 : HalfWidthW'(entry.window_size.hi);
-      level_decoded[l].half_width = level_decoded[l].window_w[HalfWidthW-1:1]
-          + HalfWidthW'(level_decoded[l].window_w[0]);
-      level_decoded[l].spad_base = '0;
-      level_window_line[l] = level_decoded[l].line_base + LineAddrW'(level_decoded[l].window_x);
+  assign check_lower_bad_o = (entry.base_lo[3:0] != '0) || (entry.row_stride[3:0] != '0)
+      || (entry.group_stride[3:0] != '0) || (|entry.base_hi.reserved);
+  assign check_upper_bad_o = (entry.size.lo == '0) || (entry.size.hi == '0)
+      || (|entry.size.reserved_hi) || (|entry.size.reserved_lo)
+      || (|entry.window_origin.reserved_hi) || (|entry.window_origin.reserved_lo)
+      || (|entry.window_size.reserved_hi) || (|entry.window_size.reserved_lo)
+      || (|entry.reserved_w7);
+
+  always_comb begin
+    if (level_empty) begin
+      level_window_bad = (entry.window_size.lo != '0) || (entry.window_size.hi != '0)
+          || (entry.window_origin.lo != '0) || (entry.window_origin.hi != '0);
+    end else begin
+      level_window_bad = (right > {1'b0, entry.size.lo}) || (bottom > {1'b0, entry.size.hi})
+          || (entry.window_size.lo > DimW'(AttnWindowMax))
+          || (entry.window_size.hi > DimW'(AttnWindowMax));
     end
+  end
+
+  always_comb begin
+    level_decoded.line_base = {entry.base_hi.hi, entry.base_lo[31:LineShift]};
+    level_decoded.line_row_stride = entry.row_stride[31:LineShift];
+    level_decoded.line_group_stride = entry.group_stride[31:LineShift];
+    level_decoded.width = entry.size.lo;
+    level_decoded.height = entry.size.hi;
+    level_decoded.window_x = level_empty ? '0 : entry.window_origin.lo;
+    level_decoded.window_y = level_empty ? '0 : entry.window_origin.hi;
+    level_decoded.window_w = level_empty ? '0 : HalfWidthW'(entry.window_size.lo);
+    level_decoded.window_h = level_empty ? '0 : HalfWidthW'(entry.window_size.hi);
+    level_decoded.half_width = level_decoded.window_w[HalfWidthW-1:1]
+        + HalfWidthW'(level_decoded.window_w[0]);
+    level_decoded.spad_base = '0;
   end
 
   // validity rules
@@ -206,13 +207,14 @@ module kb_cmd_check
         || (desc.in_base_lo[3:0] != '0) || (desc.in_row_stride[3:0] != '0)
         || (desc.in_group_stride[3:0] != '0));
     rules[RuleDeformPad] = is_deform && (desc.ctrl.pad_value != '0);
-    rules[RuleAttnLayout] = is_attn && (|(level_used & level_layout_bad));
-    rules[RuleAttnWindow] = is_attn && (|(level_used & level_window_bad));
+    // the level rules are added by the decoder as the table arrives
+    rules[RuleAttnLayout] = 1'b0;
+    rules[RuleAttnWindow] = 1'b0;
   end
 
   assign check_rules_o = rules;
-  assign check_levels_o = level_decoded;
-  assign check_level_live_o = is_attn ? (level_used & ~level_empty) : '0;
-  assign check_window_line_o = level_window_line;
+  assign check_level_o = level_decoded;
+  assign check_window_bad_o = level_window_bad;
+  assign check_empty_o = level_empty;
 
 endmodule

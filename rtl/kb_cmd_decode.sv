@@ -2,17 +2,18 @@ module kb_cmd_decode
   import kb_pkg::*;
   import kb_cmd_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic            cmd_all_clear_i,
-    input  logic            host_cmd_ring_reset_i,
-    input  logic            fetch_decode_valid_i,
-    input  kb_desc_t        fetch_decode_desc_i,
-    input  kb_level_table_t fetch_decode_levels_i,
-    output logic            decode_fetch_ready_o,
-    output logic            decode_walk_valid_o,
-    output kb_layer_t       decode_walk_layer_o,
-    input  logic            walk_decode_ready_i
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     cmd_all_clear_i,
+    input  logic                     host_cmd_ring_reset_i,
+    input  logic                     fetch_decode_valid_i,
+    input  kb_desc_t                 fetch_decode_desc_i,
+    output logic                     decode_fetch_ready_o,
+    input  logic                     fetch_decode_table_valid_i,
+    input  logic      [AxiDataW-1:0] fetch_decode_table_data_i,
+    output logic                     decode_walk_valid_o,
+    output kb_layer_t                decode_walk_layer_o,
+    input  logic                     walk_decode_ready_i
 );
 
   localparam int unsigned OperandW = 16;
@@ -32,6 +33,7 @@ module kb_cmd_decode
   typedef enum logic [5:0] {
     StIdle,
     StCheck,
+    StTable,
     StPick,
     StPlane,
     StFit,
@@ -73,80 +75,90 @@ module kb_cmd_decode
     StDone
   } state_e;
 
-  state_e                                      state_q;
-  state_e                                      state_d;
-  kb_layer_t                                   layer_q;
-  logic                                        layer_valid_q;
-  logic      [   RuleCount-1:0]                rules_q;
-  logic      [       SpanW-1:0]                half_h_q;
-  logic      [       SpanW-1:0]                half_w_q;
-  logic      [ GroupCountW-1:0]                groups_q;
-  logic      [     2*SpanW-1:0]                plane_q;
-  logic                                        started_q;
-  logic      [       AreaW-1:0]                area_sum_q;
-  logic      [RecordWordsW-1:0]                record_words_q;
+  state_e                       state_q;
+  state_e                       state_d;
+  kb_layer_t                    layer_q;
+  logic                         layer_valid_q;
+  logic      [   RuleCount-1:0] rules_q;
+  logic      [       SpanW-1:0] half_h_q;
+  logic      [       SpanW-1:0] half_w_q;
+  logic      [ GroupCountW-1:0] groups_q;
+  logic      [     2*SpanW-1:0] plane_q;
+  logic                         started_q;
+  logic      [       AreaW-1:0] area_sum_q;
+  logic      [RecordWordsW-1:0] record_words_q;
+  logic      [  AttnLevels-1:0] level_used_q;
+  logic      [             2:0] table_beat_q;
+  logic                         lower_bad_q;
 
   // descriptor fields
-  kb_desc_t                                    desc;
-  kb_op_e                                      op;
-  logic                                        is_conv;
-  logic                                        is_deform;
-  logic                                        is_attn;
-  logic      [        DimW-1:0]                in_w;
-  logic      [        DimW-1:0]                in_h;
-  logic      [        DimW-1:0]                in_c;
-  logic      [        DimW-1:0]                out_w;
-  logic      [        DimW-1:0]                out_h;
-  logic      [        DimW-1:0]                out_c;
-  logic      [             2:0]                kernel_h;
-  logic      [             2:0]                kernel_w;
-  logic      [             1:0]                stride_h;
-  logic      [             1:0]                stride_w;
-  logic      [             2:0]                dil_h;
-  logic      [             2:0]                dil_w;
-  logic      [             1:0]                groups_log2;
-  logic                                        pool_x;
-  logic                                        pool_y;
-  logic      [             5:0]                reach_w;
-  logic      [             5:0]                reach_h;
-  logic      [       SpanW-1:0]                span_w;
-  logic      [       SpanW-1:0]                span_h;
-  logic      [ GroupCountW-1:0]                in_groups;
-  logic      [          DimW:0]                out_groups;
-  logic      [          DimW:0]                out_og;
-  logic      [   RuleCount-1:0]                rules;
+  kb_desc_t                     desc;
+  kb_op_e                       op;
+  logic                         is_conv;
+  logic                         is_deform;
+  logic                         is_attn;
+  logic      [        DimW-1:0] in_w;
+  logic      [        DimW-1:0] in_h;
+  logic      [        DimW-1:0] in_c;
+  logic      [        DimW-1:0] out_w;
+  logic      [        DimW-1:0] out_h;
+  logic      [        DimW-1:0] out_c;
+  logic      [             2:0] kernel_h;
+  logic      [             2:0] kernel_w;
+  logic      [             1:0] stride_h;
+  logic      [             1:0] stride_w;
+  logic      [             2:0] dil_h;
+  logic      [             2:0] dil_w;
+  logic      [             1:0] groups_log2;
+  logic                         pool_x;
+  logic                         pool_y;
+  logic      [             5:0] reach_w;
+  logic      [             5:0] reach_h;
+  logic      [       SpanW-1:0] span_w;
+  logic      [       SpanW-1:0] span_h;
+  logic      [ GroupCountW-1:0] in_groups;
+  logic      [          DimW:0] out_groups;
+  logic      [          DimW:0] out_og;
+  logic      [   RuleCount-1:0] rules;
 
   // attention shape and level table
-  logic      [             2:0]                attn_levels;
-  logic      [             2:0]                attn_points;
-  logic      [             2:0]                attn_head_groups;
-  kb_level_t [  AttnLevels-1:0]                level_decoded;
-  logic      [  AttnLevels-1:0][LineAddrW-1:0] level_window_line;
-  logic      [  AttnLevels-1:0]                level_live;
-  logic      [  AttnLevelW-1:0]                arith_level;
-  logic      [    OperandW-1:0]                attn_product;
+  logic      [             2:0] attn_levels;
+  logic      [             2:0] attn_points;
+  logic      [             2:0] attn_head_groups;
+  logic      [  AttnLevels-1:0] level_used;
+  kb_level_t                    level_decoded;
+  logic                         level_lower_bad;
+  logic                         level_upper_bad;
+  logic                         level_window_bad;
+  logic                         level_empty;
+  logic                         table_beat;
+  logic                         table_upper;
+  logic                         table_last;
+  logic      [  AttnLevelW-1:0] table_level;
+  logic      [  AttnLevelW-1:0] arith_level;
+  logic      [    OperandW-1:0] attn_product;
 
   // sequential arithmetic
-  logic                                        arith_start;
-  logic                                        arith_divide;
-  logic      [    OperandW-1:0]                arith_a;
-  logic      [     FactorW-1:0]                arith_b;
-  logic                                        arith_done;
-  logic      [    AxiAddrW-1:0]                arith_product;
-  logic      [    OperandW-1:0]                arith_quotient;
-  logic      [    OperandW-1:0]                arith_remainder;
-  logic                                        arith_step;
-  logic      [ GroupCountW-1:0]                groups_fit;
-  logic      [ GroupCountW-1:0]                groups_per_slice;
-  logic      [ GroupCountW-1:0]                dw_slice_groups;
-  logic      [ GroupCountW-1:0]                blocks_full_inputs;
-  logic      [ GroupCountW-1:0]                blocks_last_inputs;
-  logic      [ BlockCountW-1:0]                chunks_full;
-  logic      [ BlockCountW-1:0]                chunks_last;
-  logic      [ BlockCountW-1:0]                pair_chunks_full;
-  logic      [ BlockCountW-1:0]                pair_chunks_last;
-  logic      [ GroupCountW-1:0]                in_blocks;
-  logic      [    OperandW-1:0]                plane_max;
+  logic                         arith_start;
+  logic                         arith_divide;
+  logic      [    OperandW-1:0] arith_a;
+  logic      [     FactorW-1:0] arith_b;
+  logic                         arith_done;
+  logic      [    AxiAddrW-1:0] arith_product;
+  logic      [    OperandW-1:0] arith_quotient;
+  logic      [    OperandW-1:0] arith_remainder;
+  logic                         arith_step;
+  logic      [ GroupCountW-1:0] groups_fit;
+  logic      [ GroupCountW-1:0] groups_per_slice;
+  logic      [ GroupCountW-1:0] dw_slice_groups;
+  logic      [ GroupCountW-1:0] blocks_full_inputs;
+  logic      [ GroupCountW-1:0] blocks_last_inputs;
+  logic      [ BlockCountW-1:0] chunks_full;
+  logic      [ BlockCountW-1:0] chunks_last;
+  logic      [ BlockCountW-1:0] pair_chunks_full;
+  logic      [ BlockCountW-1:0] pair_chunks_last;
+  logic      [ GroupCountW-1:0] in_blocks;
+  logic      [    OperandW-1:0] plane_max;
 
   assign desc = fetch_decode_desc_i;
   assign op = desc.ctrl.opcode;
@@ -173,15 +185,28 @@ module kb_cmd_decode
   assign attn_points = desc.attn.points;
   assign attn_head_groups = desc.attn.head_size[6:4];
 
-  // validity rules and the level table
+  always_comb begin
+    for (int l = 0; l < AttnLevels; l++) begin
+      level_used[l] = (3'(l) < attn_levels);
+    end
+  end
+
+  // validity rules, and the level table one beat at a time
   kb_cmd_check u_check (
-      .desc_i             (desc),
-      .levels_i           (fetch_decode_levels_i),
-      .check_rules_o      (rules),
-      .check_levels_o     (level_decoded),
-      .check_level_live_o (level_live),
-      .check_window_line_o(level_window_line)
+      .desc_i            (desc),
+      .table_beat_i      (fetch_decode_table_data_i),
+      .check_rules_o     (rules),
+      .check_level_o     (level_decoded),
+      .check_lower_bad_o (level_lower_bad),
+      .check_upper_bad_o (level_upper_bad),
+      .check_window_bad_o(level_window_bad),
+      .check_empty_o     (level_empty)
   );
+
+  assign table_beat = (state_q == StTable) && fetch_decode_table_valid_i;
+  assign table_upper = table_beat_q[0];
+  assign table_level = table_beat_q[2:1];
+  assign table_last = (table_beat_q == 3'(LevelTableBeats - 1));
 
   // window of one full tile
   // a deformable window is widened by the margin on both sides
@@ -208,7 +233,12 @@ module kb_cmd_decode
           state_d = StCheck;
         end
       end
-      StCheck: state_d = StPick;
+      StCheck: state_d = is_attn ? StTable : StPick;
+      StTable: begin
+        if (table_beat && table_last) begin
+          state_d = StPick;
+        end
+      end
       StPick: begin
         if (rules_q != '0) begin
           state_d = StDone;
@@ -260,7 +290,7 @@ module kb_cmd_decode
   end
 
   // every arithmetic step launches once
-  assign arith_step  = !(state_q inside {StIdle, StCheck, StPick, StFit, StAttnFit, StDone});
+  assign arith_step  = !(state_q inside {StIdle, StCheck, StTable, StPick, StFit, StAttnFit, StDone});
   assign arith_start = arith_step && !started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -470,7 +500,6 @@ module kb_cmd_decode
   // descriptor fields and window
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
-      rules_q <= rules;
       half_w_q <= (span_w + 1'b1) >> 1;
       half_h_q <= (span_h + 1'b1) >> 1;
       groups_q <= in_groups;
@@ -536,7 +565,6 @@ module kb_cmd_decode
       layer_q.points_last <= AttnPointW'(attn_points - 1'b1);
       layer_q.level_points <= 5'(attn_levels) * 5'(attn_points);
       layer_q.head_groups_last <= 2'(attn_head_groups - 1'b1);
-      layer_q.level_live <= level_live;
       // offset records are the output tensor of an out_offsets convolution
       if (desc.ctrl.out_offsets) begin
         layer_q.out_base <= kb_desc_addr(desc.ofs_base_lo, desc.ofs_base_hi.hi);
@@ -644,8 +672,6 @@ module kb_cmd_decode
     end
   end
 
-  // Levels are taken from the table in the check step. Each window's scratchpad base is the
-  // area of the windows before it, and its memory address gains the origin row's offset.
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
       layer_q.roi <= 1'b0;
@@ -655,12 +681,62 @@ module kb_cmd_decode
     end
   end
 
+  // The descriptor's rules are taken in the check step, and the level rules of each used level
+  // are added when its second beat arrives.
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
-      layer_q.levels <= level_decoded;
-      for (int l = 0; l < AttnLevels; l++) begin
-        layer_q.level_window_base[l] <= {level_window_line[l], LineShift'(0)};
-      end
+      rules_q <= rules;
+      level_used_q <= level_used;
+    end else if (table_beat && table_upper && level_used_q[table_level]) begin
+      rules_q[RuleAttnLayout] <= rules_q[RuleAttnLayout] || lower_bad_q || level_upper_bad;
+      rules_q[RuleAttnWindow] <= rules_q[RuleAttnWindow] || level_window_bad;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_beat && !table_upper) begin
+      lower_bad_q <= level_lower_bad;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_beat_q <= '0;
+    end else if (state_q == StCheck) begin
+      table_beat_q <= '0;
+    end else if (table_beat) begin
+      table_beat_q <= table_beat_q + 1'b1;
+    end
+  end
+
+  // Each level is decoded from its two beats. Its window's memory address starts at the origin
+  // pixel of row 0, and gains the origin row's offset later. Each window's scratchpad base is
+  // the area of the windows before it.
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCheck) begin
+      layer_q.level_live <= '0;
+    end else if (table_beat && table_upper) begin
+      layer_q.level_live[table_level] <= level_used_q[table_level] && !level_empty;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_beat && !table_upper) begin
+      layer_q.levels[table_level].line_base <= level_decoded.line_base;
+      layer_q.levels[table_level].line_row_stride <= level_decoded.line_row_stride;
+      layer_q.levels[table_level].line_group_stride <= level_decoded.line_group_stride;
+      layer_q.level_window_base[table_level] <= {level_decoded.line_base, LineShift'(0)};
+    end else if (table_beat) begin
+      layer_q.levels[table_level].width <= level_decoded.width;
+      layer_q.levels[table_level].height <= level_decoded.height;
+      layer_q.levels[table_level].window_x <= level_decoded.window_x;
+      layer_q.levels[table_level].window_y <= level_decoded.window_y;
+      layer_q.levels[table_level].window_w <= level_decoded.window_w;
+      layer_q.levels[table_level].window_h <= level_decoded.window_h;
+      layer_q.levels[table_level].half_width <= level_decoded.half_width;
+      layer_q.levels[table_level].spad_base <= level_decoded.spad_base;
+      layer_q.level_window_base[table_level] <= layer_q.level_window_base[table_level]
+          + (AxiAddrW'(level_decoded.window_x) << LineShift);
     end else if (arith_done) begin
       unique case (state_q)
         StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3: begin

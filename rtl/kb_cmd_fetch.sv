@@ -1,24 +1,25 @@
 module kb_cmd_fetch
   import kb_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           cmd_all_clear_i,
-    input  kb_host_cfg_t                   host_cmd_cfg_i,
-    input  logic                           host_cmd_ring_reset_i,
-    input  logic                           sched_fetch_run_i,
-    input  logic            [RingIdxW-1:0] sched_fetch_head_i,
-    output logic                           cmd_dma_desc_valid_o,
-    output logic            [AxiAddrW-1:0] cmd_dma_desc_addr_o,
-    input  logic                           cmd_dma_desc_ready_i,
-    input  logic                           dma_cmd_desc_valid_i,
-    input  logic            [AxiDataW-1:0] dma_cmd_desc_data_i,
-    input  logic                           dma_cmd_desc_last_i,
-    output logic                           fetch_decode_valid_o,
-    output kb_desc_t                       fetch_decode_desc_o,
-    output kb_level_table_t                fetch_decode_levels_o,
-    input  logic                           decode_fetch_ready_i,
-    output logic                           fetch_busy_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        cmd_all_clear_i,
+    input  kb_host_cfg_t                host_cmd_cfg_i,
+    input  logic                        host_cmd_ring_reset_i,
+    input  logic                        sched_fetch_run_i,
+    input  logic         [RingIdxW-1:0] sched_fetch_head_i,
+    output logic                        cmd_dma_desc_valid_o,
+    output logic         [AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    input  logic                        cmd_dma_desc_ready_i,
+    input  logic                        dma_cmd_desc_valid_i,
+    input  logic         [AxiDataW-1:0] dma_cmd_desc_data_i,
+    input  logic                        dma_cmd_desc_last_i,
+    output logic                        fetch_decode_valid_o,
+    output kb_desc_t                    fetch_decode_desc_o,
+    input  logic                        decode_fetch_ready_i,
+    output logic                        fetch_decode_table_valid_o,
+    output logic         [AxiDataW-1:0] fetch_decode_table_data_o,
+    output logic                        fetch_busy_o
 );
 
   localparam int unsigned BeatW = $clog2(DescBeats);
@@ -26,25 +27,25 @@ module kb_cmd_fetch
   localparam int unsigned OpcodeW = 4;
   localparam int unsigned InBaseBeat = 2;
 
-  logic [       RingIdxW-1:0]               index_q;
-  logic [       RingIdxW-1:0]               index_mask;
-  logic                                     request_q;
-  logic [       AxiAddrW-1:0]               address_q;
-  logic                                     pending_q;
-  logic [          BeatW-1:0]               beat_q;
-  logic [      DescBeats-1:0][AxiDataW-1:0] desc_q;
-  logic [LevelTableBeats-1:0][AxiDataW-1:0] table_q;
-  logic                                     table_phase_q;
-  logic                                     desc_valid_q;
-  logic                                     attn;
-  logic [          BaseW-1:0]               table_base;
-  logic                                     table_start;
-  logic                                     read_done;
-  logic                                     start;
-  logic                                     accepted;
-  logic                                     beat;
-  logic                                     desc_done;
-  logic                                     desc_taken;
+  logic [ RingIdxW-1:0]               index_q;
+  logic [ RingIdxW-1:0]               index_mask;
+  logic                               request_q;
+  logic [ AxiAddrW-1:0]               address_q;
+  logic                               pending_q;
+  logic [    BeatW-1:0]               beat_q;
+  logic [DescBeats-1:0][AxiDataW-1:0] desc_q;
+  logic                               table_phase_q;
+  logic                               desc_valid_q;
+  logic                               attn;
+  logic [    BaseW-1:0]               table_base;
+  logic                               table_start;
+  logic                               table_done;
+  logic                               read_done;
+  logic                               start;
+  logic                               accepted;
+  logic                               beat;
+  logic                               desc_done;
+  logic                               desc_taken;
 
   assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_cfg_i.ring_size_log2) - 1'b1;
 
@@ -56,12 +57,15 @@ module kb_cmd_fetch
   assign read_done = beat && dma_cmd_desc_last_i;
   assign desc_taken = desc_valid_q && decode_fetch_ready_i;
 
-  // An attention descriptor's level table is a second read, aligned down to 128 bytes so that
-  // it never crosses 4 KiB. A misaligned base is refused by the decoder.
+  // An attention descriptor's level table is read when the decoder takes the descriptor, and
+  // its beats go straight to the decoder, which checks each level as it arrives. The read is
+  // aligned down to 128 bytes so that it never crosses 4 KiB, and a misaligned base is refused
+  // by the decoder. The next descriptor read waits for the table.
   assign attn = (desc_q[0][OpcodeW-1:0] == OpcodeW'(OpAttn));
   assign table_base = desc_q[InBaseBeat][AxiAddrW-1:7];
-  assign table_start = read_done && !table_phase_q && attn;
-  assign desc_done = read_done && !table_start;
+  assign table_start = desc_taken && attn;
+  assign table_done = read_done && table_phase_q;
+  assign desc_done = read_done && !table_phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,7 +96,7 @@ module kb_cmd_fetch
       table_phase_q <= 1'b0;
     end else if (table_start) begin
       table_phase_q <= 1'b1;
-    end else if (desc_done) begin
+    end else if (table_done) begin
       table_phase_q <= 1'b0;
     end
   end
@@ -135,12 +139,6 @@ module kb_cmd_fetch
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat && table_phase_q) begin
-      table_q[beat_q] <= dma_cmd_desc_data_i;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_valid_q <= 1'b0;
@@ -153,11 +151,12 @@ module kb_cmd_fetch
     end
   end
 
-  assign cmd_dma_desc_valid_o  = request_q;
-  assign cmd_dma_desc_addr_o   = address_q;
-  assign fetch_decode_valid_o  = desc_valid_q;
-  assign fetch_decode_desc_o   = kb_desc_t'(desc_q);
-  assign fetch_decode_levels_o = kb_level_table_t'(table_q);
-  assign fetch_busy_o          = request_q || pending_q;
+  assign cmd_dma_desc_valid_o       = request_q;
+  assign cmd_dma_desc_addr_o        = address_q;
+  assign fetch_decode_valid_o       = desc_valid_q;
+  assign fetch_decode_desc_o        = kb_desc_t'(desc_q);
+  assign fetch_decode_table_valid_o = beat && table_phase_q;
+  assign fetch_decode_table_data_o  = dma_cmd_desc_data_i;
+  assign fetch_busy_o               = request_q || pending_q;
 
 endmodule

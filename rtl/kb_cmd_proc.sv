@@ -33,81 +33,84 @@ module kb_cmd_proc
     output logic                             cmd_all_clear_o
 );
 
-  logic                              clear;
+  logic                            clear;
 
   // fetch to decode to walker
-  logic                              fetch_decode_valid;
-  kb_desc_t                          fetch_decode_desc;
-  logic                              decode_fetch_ready;
-  logic                              fetch_busy;
-  logic                              decode_walk_valid;
-  kb_layer_t                         decode_walk_layer;
-  logic                              walk_decode_ready;
+  logic                            fetch_decode_valid;
+  kb_desc_t                        fetch_decode_desc;
+  logic                            decode_fetch_ready;
+  logic                            fetch_busy;
+  logic                            decode_walk_valid;
+  kb_layer_t                       decode_walk_layer;
+  logic                            walk_decode_ready;
 
-  // level table of an attention descriptor
-  kb_level_table_t                   fetch_decode_levels;
+  // level table of an attention descriptor, beat by beat
+  logic                            fetch_decode_table_valid;
+  logic          [   AxiDataW-1:0] fetch_decode_table_data;
 
   // walker to scheduler
-  logic                              walk_sched_start;
-  logic                              walk_sched_irq_en;
-  logic                              walk_sched_error;
-  kb_err_e                           walk_sched_error_code;
-  logic            [LoadClasses-1:0] walk_sched_load_valid;
-  kb_load_t                          walk_sched_load;
-  logic                              walk_sched_load_first;
-  logic                              walk_sched_load_last;
-  logic            [LoadClasses-1:0] sched_walk_load_ready;
-  logic                              walk_sched_compute_valid;
-  kb_compute_t                       walk_sched_compute;
-  logic                              sched_walk_compute_ready;
-  logic                              walk_sched_post_valid;
-  kb_post_t                          walk_sched_post;
-  logic                              sched_walk_post_ready;
-  logic                              walk_sched_store_valid;
-  kb_cmd_store_t                     walk_sched_store;
-  logic                              sched_walk_store_ready;
-  logic                              sched_walk_run;
-  logic                              sched_walk_idle;
-  logic                              sched_walk_room;
-  logic                              sched_walk_o_post_queued;
-  logic                              walk_busy;
-  logic            [   RingIdxW-1:0] sched_fetch_head;
+  logic                            walk_sched_start;
+  logic                            walk_sched_irq_en;
+  logic                            walk_sched_error;
+  kb_err_e                         walk_sched_error_code;
+  logic          [LoadClasses-1:0] walk_sched_load_valid;
+  kb_load_t                        walk_sched_load;
+  logic                            walk_sched_load_first;
+  logic                            walk_sched_load_last;
+  logic          [LoadClasses-1:0] sched_walk_load_ready;
+  logic                            walk_sched_compute_valid;
+  kb_compute_t                     walk_sched_compute;
+  logic                            sched_walk_compute_ready;
+  logic                            walk_sched_post_valid;
+  kb_post_t                        walk_sched_post;
+  logic                            sched_walk_post_ready;
+  logic                            walk_sched_store_valid;
+  kb_cmd_store_t                   walk_sched_store;
+  logic                            sched_walk_store_ready;
+  logic                            sched_walk_run;
+  logic                            sched_walk_idle;
+  logic                            sched_walk_room;
+  logic                            sched_walk_o_post_queued;
+  logic                            walk_busy;
+  logic          [   RingIdxW-1:0] sched_fetch_head;
 
   assign cmd_all_clear_o = clear;
 
   kb_cmd_fetch u_fetch (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cmd_all_clear_i      (clear),
-      .host_cmd_cfg_i       (host_cmd_cfg_i),
-      .host_cmd_ring_reset_i(host_cmd_pulse_i.ring_reset),
-      .sched_fetch_run_i    (sched_walk_run),
-      .sched_fetch_head_i   (sched_fetch_head),
-      .cmd_dma_desc_valid_o (cmd_dma_desc_valid_o),
-      .cmd_dma_desc_addr_o  (cmd_dma_desc_addr_o),
-      .cmd_dma_desc_ready_i (cmd_dma_desc_ready_i),
-      .dma_cmd_desc_valid_i (dma_cmd_desc_valid_i),
-      .dma_cmd_desc_data_i  (dma_cmd_desc_data_i),
-      .dma_cmd_desc_last_i  (dma_cmd_desc_last_i),
-      .fetch_decode_valid_o (fetch_decode_valid),
-      .fetch_decode_desc_o  (fetch_decode_desc),
-      .fetch_decode_levels_o(fetch_decode_levels),
-      .decode_fetch_ready_i (decode_fetch_ready),
-      .fetch_busy_o         (fetch_busy)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cmd_all_clear_i           (clear),
+      .host_cmd_cfg_i            (host_cmd_cfg_i),
+      .host_cmd_ring_reset_i     (host_cmd_pulse_i.ring_reset),
+      .sched_fetch_run_i         (sched_walk_run),
+      .sched_fetch_head_i        (sched_fetch_head),
+      .cmd_dma_desc_valid_o      (cmd_dma_desc_valid_o),
+      .cmd_dma_desc_addr_o       (cmd_dma_desc_addr_o),
+      .cmd_dma_desc_ready_i      (cmd_dma_desc_ready_i),
+      .dma_cmd_desc_valid_i      (dma_cmd_desc_valid_i),
+      .dma_cmd_desc_data_i       (dma_cmd_desc_data_i),
+      .dma_cmd_desc_last_i       (dma_cmd_desc_last_i),
+      .fetch_decode_valid_o      (fetch_decode_valid),
+      .fetch_decode_desc_o       (fetch_decode_desc),
+      .decode_fetch_ready_i      (decode_fetch_ready),
+      .fetch_decode_table_valid_o(fetch_decode_table_valid),
+      .fetch_decode_table_data_o (fetch_decode_table_data),
+      .fetch_busy_o              (fetch_busy)
   );
 
   kb_cmd_decode u_decode (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cmd_all_clear_i      (clear),
-      .host_cmd_ring_reset_i(host_cmd_pulse_i.ring_reset),
-      .fetch_decode_valid_i (fetch_decode_valid),
-      .fetch_decode_desc_i  (fetch_decode_desc),
-      .fetch_decode_levels_i(fetch_decode_levels),
-      .decode_fetch_ready_o (decode_fetch_ready),
-      .decode_walk_valid_o  (decode_walk_valid),
-      .decode_walk_layer_o  (decode_walk_layer),
-      .walk_decode_ready_i  (walk_decode_ready)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cmd_all_clear_i           (clear),
+      .host_cmd_ring_reset_i     (host_cmd_pulse_i.ring_reset),
+      .fetch_decode_valid_i      (fetch_decode_valid),
+      .fetch_decode_desc_i       (fetch_decode_desc),
+      .decode_fetch_ready_o      (decode_fetch_ready),
+      .fetch_decode_table_valid_i(fetch_decode_table_valid),
+      .fetch_decode_table_data_i (fetch_decode_table_data),
+      .decode_walk_valid_o       (decode_walk_valid),
+      .decode_walk_layer_o       (decode_walk_layer),
+      .walk_decode_ready_i       (walk_decode_ready)
   );
 
   kb_cmd_walker u_walker (

@@ -6,6 +6,7 @@ module kb_cmd_fetch_chk
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    cmd_all_clear_i,
+    input logic                    host_cmd_ring_reset_i,
     input logic                    dma_cmd_desc_valid_i,
     input logic                    dma_cmd_desc_last_i,
     input logic                    pending_q,
@@ -14,6 +15,7 @@ module kb_cmd_fetch_chk
     input logic     [         2:0] beat_q,
     input logic     [AxiAddrW-1:0] cmd_dma_desc_addr_o,
     input logic                    table_phase_q,
+    input logic                    decode_fetch_ready_i,
     input kb_desc_t                fetch_decode_desc_o
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -39,7 +41,8 @@ module kb_cmd_fetch_chk
   a_address_aligned :
   assert property (request_q |-> cmd_dma_desc_addr_o[6:0] == '0);
 
-  // the level table follows its attention descriptor, from its base aligned down to 128 bytes
+  // the level table is read when the decoder takes its descriptor, from its base aligned down
+  // to 128 bytes
   a_table_only_attn :
   assert property (table_phase_q |-> fetch_decode_desc_o.ctrl.opcode == OpAttn);
 
@@ -48,11 +51,11 @@ module kb_cmd_fetch_chk
     fetch_decode_desc_o.in_base_hi.hi, fetch_decode_desc_o.in_base_lo[31:7], 7'b0
   });
 
-  a_attn_with_table :
-  assert property ($rose(
-      desc_valid_q
-  ) && (fetch_decode_desc_o.ctrl.opcode == OpAttn) |-> $past(
-      table_phase_q
-  ));
+  a_table_after_take :
+  assert property (desc_valid_q && decode_fetch_ready_i && !cmd_all_clear_i
+      && !host_cmd_ring_reset_i && (fetch_decode_desc_o.ctrl.opcode == OpAttn) |=> request_q && table_phase_q);
+
+  a_no_table_otherwise :
+  assert property ($rose(table_phase_q) |-> $past(desc_valid_q && decode_fetch_ready_i));
 
 endmodule
