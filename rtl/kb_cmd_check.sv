@@ -26,6 +26,7 @@ module kb_cmd_check
   logic                           is_deform;
   logic                           is_matmul;
   logic                           is_attn;
+  logic                           is_roi;
   logic           [     DimW-1:0] in_w;
   logic           [     DimW-1:0] in_h;
   logic           [     DimW-1:0] in_c;
@@ -47,6 +48,10 @@ module kb_cmd_check
   logic                           reserved_set;
   logic                           attn_reserved_set;
   logic                           attn_unused_set;
+  kb_desc_roi_t                   roi;
+  logic                           roi_reserved_set;
+  logic                           roi_unused_set;
+  logic           [         19:0] roi_tile_bins;
 
   // attention shape and one beat of the level table
   logic           [          2:0] attn_levels;
@@ -67,6 +72,7 @@ module kb_cmd_check
   assign is_deform = (op == OpDeform);
   assign is_matmul = (op == OpMatmul);
   assign is_attn = (op == OpAttn);
+  assign is_roi = (op == OpRoi);
   assign in_w = desc.in_size.lo;
   assign in_h = desc.in_size.hi;
   assign in_c = desc.channels.lo;
@@ -105,6 +111,19 @@ module kb_cmd_check
       || (desc.in_pixel_stride != '0) || (desc.in_row_stride != '0) || (desc.in_group_stride != '0)
       || (desc.wgt_base_lo != '0) || (desc.wgt_base_hi.hi != '0) || (desc.ofs_row_stride != '0)
       || (desc.ofs_par_base_lo != '0) || (desc.ofs_par_base_hi.hi != '0);
+
+  // ROI shape in word 7, and the fields of other modes that an ROI layer leaves zero
+  assign roi = kb_desc_roi_t'(desc.attn);
+  assign roi_reserved_set = (|roi.reserved_hi) || (|roi.reserved_lo);
+  assign roi_tile_bins = 20'(desc.tile.tile_h) * 20'(out_w);
+
+  assign roi_unused_set = desc.ctrl.wgt_int4 || desc.ctrl.mask_en || desc.ctrl.offset_src_mem
+      || (desc.ctrl.offset_groups_log2 != '0) || (desc.ctrl.pool != PoolNone)
+      || desc.ctrl.out_offsets || (desc.ctrl.pad_value != '0) || (desc.geom[29:0] != '0)
+      || (desc.tile.tile_w != '0) || (desc.wgt_base_lo != '0) || (desc.wgt_base_hi.hi != '0)
+      || (desc.ofs_row_stride != '0) || (desc.ofs_wgt_base_lo != '0)
+      || (desc.ofs_wgt_base_hi.hi != '0) || (desc.ofs_par_base_lo != '0)
+      || (desc.ofs_par_base_hi.hi != '0);
 
   // A level is two beats, words 0 to 3 and then words 4 to 7. The beat is read both ways, and
   // the decoder takes the lower results from the first beat and the upper ones from the second.
@@ -153,7 +172,7 @@ module kb_cmd_check
       || (|desc.channels.reserved_hi) || (|desc.channels.reserved_lo)
       || (|desc.out_size.reserved_hi) || (|desc.out_size.reserved_lo)
       || (|desc.tile.reserved) || (|desc.clip.reserved)
-      || (is_attn ? attn_reserved_set : (|desc.attn))
+      || (is_attn ? attn_reserved_set : is_roi ? roi_reserved_set : (|desc.attn))
       || (|desc.in_base_hi.reserved) || (|desc.out_base_hi.reserved)
       || (|desc.wgt_base_hi.reserved) || (|desc.par_base_hi.reserved)
       || (|desc.ofs_base_hi.reserved) || (|desc.ofs_wgt_base_hi.reserved)
@@ -161,21 +180,26 @@ module kb_cmd_check
 
   always_comb begin
     rules = '0;
-    rules[RuleOpcode] = (op > OpAttn);
+    rules[RuleOpcode] = (op > OpRoi);
     rules[RuleReserved] = reserved_set;
     rules[RuleAttnField] = is_attn && attn_unused_set;
     rules[RuleAttnShape] = is_attn && ((attn_levels == '0) || (attn_levels > 3'(AttnLevels))
         || (attn_points == '0) || (attn_points > 3'd4) || (desc.attn.head_size[3:0] != '0)
         || (attn_head_groups == '0) || (attn_head_groups > 3'd4)
         || (desc.attn.heads == '0) || (desc.attn.heads > 5'd16));
-    rules[RuleKernel] = !is_attn && ((kernel_h == 3'd0) || (kernel_w == 3'd0)
+    rules[RuleRoiField] = is_roi && roi_unused_set;
+    rules[RuleRoiShape] = is_roi && ((roi.samples_log2 == 2'd3) || (roi.rois == '0)
+        || (roi.rois > RoiCountW'(RoiMax)) || (out_w > DimW'(RoiOutWMax))
+        || (out_h > DimW'(RoiOutHMax)) || (in_c[3:0] != '0) || (in_c > DimW'(ChanPerGroup * RoiGroupsMax))
+        || (out_c != in_c));
+    rules[RuleKernel] = !is_attn && !is_roi && ((kernel_h == 3'd0) || (kernel_w == 3'd0)
         || (is_dw && !((kernel_h == kernel_w) && ((kernel_h == 3'd3) || (kernel_h == 3'd5))))
         || (is_deform && !((kernel_h == 3'd3) && (kernel_w == 3'd3)))
         || (is_matmul && !((kernel_h == 3'd1) && (kernel_w == 3'd1))));
-    rules[RuleStride] = !is_attn && (!(stride_h inside {2'd1, 2'd2})
+    rules[RuleStride] = !is_attn && !is_roi && (!(stride_h inside {2'd1, 2'd2})
         || !(stride_w inside {2'd1, 2'd2})
         || (is_matmul && ((stride_h != 2'd1) || (stride_w != 2'd1))));
-    rules[RuleDilation] = !is_attn && ((dil_h == 3'd0) || (dil_h > 3'd4) || (dil_w == 3'd0)
+    rules[RuleDilation] = !is_attn && !is_roi && ((dil_h == 3'd0) || (dil_h > 3'd4) || (dil_w == 3'd0)
         || (dil_w > 3'd4) || (is_matmul && ((dil_h != 3'd1) || (dil_w != 3'd1))));
     rules[RuleSize] = (!is_attn && ((in_w == '0) || (in_h == '0))) || (in_c == '0) || (out_c == '0)
         || (out_w == '0) || (out_h == '0)
@@ -188,11 +212,12 @@ module kb_cmd_check
         || (is_deform && ((in_c & ((DimW'(16) << groups_log2) - 1'b1)) != '0))
         || (!is_deform && (desc.ctrl.mask_en || desc.ctrl.offset_src_mem))
         || (!is_deform && !(is_conv && desc.ctrl.out_offsets) && (groups_log2 != 2'd0));
-    rules[RuleTileShape] = (desc.tile.tile_w == '0) || (desc.tile.tile_h == '0)
-        || (tile_pixels > 16'(TilePixelsMax))
+    rules[RuleTileShape] = is_roi ? ((desc.tile.tile_h == '0)
+        || (roi_tile_bins > 20'(TilePixelsMax))) : ((desc.tile.tile_w == '0)
+        || (desc.tile.tile_h == '0) || (tile_pixels > 16'(TilePixelsMax))
         || (is_deform && (tile_samples > 18'(TilePixelsMax)))
         || (pool_x && desc.tile.tile_w[0]) || (pool_y && desc.tile.tile_h[0])
-        || (is_attn && (desc.tile.tile_h != 8'd1));
+        || (is_attn && (desc.tile.tile_h != 8'd1)));
     rules[RulePool] = (pool_x && out_w[0]) || (pool_y && out_h[0])
         || ((desc.ctrl.pool != PoolNone) && desc.ctrl.out_offsets);
     rules[RuleClip] = $signed(desc.clip.clip_min) > $signed(desc.clip.clip_max);
@@ -202,7 +227,8 @@ module kb_cmd_check
         || (is_deform && !desc.ctrl.offset_src_mem
         && ((desc.ofs_wgt_base_lo[4:0] != '0) || (desc.ofs_par_base_lo[3:0] != '0)))
         || (is_attn && ((desc.in_base_lo[6:0] != '0) || (desc.ofs_base_lo[2:0] != '0)
-        || (desc.ofs_pixel_stride[2:0] != '0) || (desc.ofs_wgt_base_lo[1:0] != '0)));
+        || (desc.ofs_pixel_stride[2:0] != '0) || (desc.ofs_wgt_base_lo[1:0] != '0)))
+        || (is_roi && (desc.ofs_base_lo[4:0] != '0));
     rules[RuleDeformLayout] = is_deform && ((desc.in_pixel_stride != 32'd16)
         || (desc.in_base_lo[3:0] != '0) || (desc.in_row_stride[3:0] != '0)
         || (desc.in_group_stride[3:0] != '0));
@@ -210,6 +236,9 @@ module kb_cmd_check
     // the level rules are added by the decoder as the table arrives
     rules[RuleAttnLayout] = 1'b0;
     rules[RuleAttnWindow] = 1'b0;
+    rules[RuleRoiLayout] = is_roi && ((desc.in_pixel_stride != 32'd16)
+        || (desc.in_base_lo[3:0] != '0) || (desc.in_row_stride[3:0] != '0)
+        || (desc.in_group_stride[3:0] != '0));
   end
 
   assign check_rules_o = rules;

@@ -75,96 +75,103 @@ module kb_cmd_decode
     StDone
   } state_e;
 
-  state_e                       state_q;
-  state_e                       state_d;
-  kb_layer_t                    layer_q;
-  logic                         layer_valid_q;
-  logic      [   RuleCount-1:0] rules_q;
-  logic      [       SpanW-1:0] half_h_q;
-  logic      [       SpanW-1:0] half_w_q;
-  logic      [ GroupCountW-1:0] groups_q;
-  logic      [     2*SpanW-1:0] plane_q;
-  logic                         started_q;
-  logic      [       AreaW-1:0] area_sum_q;
-  logic      [RecordWordsW-1:0] record_words_q;
-  logic      [  AttnLevels-1:0] level_used_q;
-  logic      [             2:0] table_beat_q;
-  logic                         lower_bad_q;
+  state_e                          state_q;
+  state_e                          state_d;
+  kb_layer_t                       layer_q;
+  logic                            layer_valid_q;
+  logic         [   RuleCount-1:0] rules_q;
+  logic         [       SpanW-1:0] half_h_q;
+  logic         [       SpanW-1:0] half_w_q;
+  logic         [ GroupCountW-1:0] groups_q;
+  logic         [     2*SpanW-1:0] plane_q;
+  logic                            started_q;
+  logic         [       AreaW-1:0] area_sum_q;
+  logic         [RecordWordsW-1:0] record_words_q;
+  logic         [  AttnLevels-1:0] level_used_q;
+  logic         [             2:0] table_beat_q;
+  logic                            lower_bad_q;
 
   // descriptor fields
-  kb_desc_t                     desc;
-  kb_op_e                       op;
-  logic                         is_conv;
-  logic                         is_deform;
-  logic                         is_attn;
-  logic      [        DimW-1:0] in_w;
-  logic      [        DimW-1:0] in_h;
-  logic      [        DimW-1:0] in_c;
-  logic      [        DimW-1:0] out_w;
-  logic      [        DimW-1:0] out_h;
-  logic      [        DimW-1:0] out_c;
-  logic      [             2:0] kernel_h;
-  logic      [             2:0] kernel_w;
-  logic      [             1:0] stride_h;
-  logic      [             1:0] stride_w;
-  logic      [             2:0] dil_h;
-  logic      [             2:0] dil_w;
-  logic      [             1:0] groups_log2;
-  logic                         pool_x;
-  logic                         pool_y;
-  logic      [             5:0] reach_w;
-  logic      [             5:0] reach_h;
-  logic      [       SpanW-1:0] span_w;
-  logic      [       SpanW-1:0] span_h;
-  logic      [ GroupCountW-1:0] in_groups;
-  logic      [          DimW:0] out_groups;
-  logic      [          DimW:0] out_og;
-  logic      [   RuleCount-1:0] rules;
+  kb_desc_t                        desc;
+  kb_op_e                          op;
+  logic                            is_conv;
+  logic                            is_deform;
+  logic                            is_attn;
+  logic                            is_roi;
+  // word 7 of an ROI layer, whose reserved bits only the rules read
+  // verilator lint_off UNUSEDSIGNAL
+  kb_desc_roi_t                    roi;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [        DimW-1:0] in_w;
+  logic         [        DimW-1:0] in_h;
+  logic         [        DimW-1:0] in_c;
+  logic         [        DimW-1:0] out_w;
+  logic         [        DimW-1:0] out_h;
+  logic         [        DimW-1:0] out_c;
+  logic         [             2:0] kernel_h;
+  logic         [             2:0] kernel_w;
+  logic         [             1:0] stride_h;
+  logic         [             1:0] stride_w;
+  logic         [             2:0] dil_h;
+  logic         [             2:0] dil_w;
+  logic         [             1:0] groups_log2;
+  logic                            pool_x;
+  logic                            pool_y;
+  logic         [             5:0] reach_w;
+  logic         [             5:0] reach_h;
+  logic         [       SpanW-1:0] span_w;
+  logic         [       SpanW-1:0] span_h;
+  logic         [ GroupCountW-1:0] in_groups;
+  logic         [          DimW:0] out_groups;
+  logic         [          DimW:0] out_og;
+  logic         [   RuleCount-1:0] rules;
 
   // attention shape and level table
-  logic      [             2:0] attn_levels;
-  logic      [             2:0] attn_points;
-  logic      [             2:0] attn_head_groups;
-  logic      [  AttnLevels-1:0] level_used;
-  kb_level_t                    level_decoded;
-  logic                         level_lower_bad;
-  logic                         level_upper_bad;
-  logic                         level_window_bad;
-  logic                         level_empty;
-  logic                         table_beat;
-  logic                         table_upper;
-  logic                         table_last;
-  logic      [  AttnLevelW-1:0] table_level;
-  logic      [  AttnLevelW-1:0] arith_level;
-  logic      [    OperandW-1:0] attn_product;
+  logic         [             2:0] attn_levels;
+  logic         [             2:0] attn_points;
+  logic         [             2:0] attn_head_groups;
+  logic         [  AttnLevels-1:0] level_used;
+  kb_level_t                       level_decoded;
+  logic                            level_lower_bad;
+  logic                            level_upper_bad;
+  logic                            level_window_bad;
+  logic                            level_empty;
+  logic                            table_beat;
+  logic                            table_upper;
+  logic                            table_last;
+  logic         [  AttnLevelW-1:0] table_level;
+  logic         [  AttnLevelW-1:0] arith_level;
+  logic         [    OperandW-1:0] attn_product;
 
   // sequential arithmetic
-  logic                         arith_start;
-  logic                         arith_divide;
-  logic      [    OperandW-1:0] arith_a;
-  logic      [     FactorW-1:0] arith_b;
-  logic                         arith_done;
-  logic      [    AxiAddrW-1:0] arith_product;
-  logic      [    OperandW-1:0] arith_quotient;
-  logic      [    OperandW-1:0] arith_remainder;
-  logic                         arith_step;
-  logic      [ GroupCountW-1:0] groups_fit;
-  logic      [ GroupCountW-1:0] groups_per_slice;
-  logic      [ GroupCountW-1:0] dw_slice_groups;
-  logic      [ GroupCountW-1:0] blocks_full_inputs;
-  logic      [ GroupCountW-1:0] blocks_last_inputs;
-  logic      [ BlockCountW-1:0] chunks_full;
-  logic      [ BlockCountW-1:0] chunks_last;
-  logic      [ BlockCountW-1:0] pair_chunks_full;
-  logic      [ BlockCountW-1:0] pair_chunks_last;
-  logic      [ GroupCountW-1:0] in_blocks;
-  logic      [    OperandW-1:0] plane_max;
+  logic                            arith_start;
+  logic                            arith_divide;
+  logic         [    OperandW-1:0] arith_a;
+  logic         [     FactorW-1:0] arith_b;
+  logic                            arith_done;
+  logic         [    AxiAddrW-1:0] arith_product;
+  logic         [    OperandW-1:0] arith_quotient;
+  logic         [    OperandW-1:0] arith_remainder;
+  logic                            arith_step;
+  logic         [ GroupCountW-1:0] groups_fit;
+  logic         [ GroupCountW-1:0] groups_per_slice;
+  logic         [ GroupCountW-1:0] dw_slice_groups;
+  logic         [ GroupCountW-1:0] blocks_full_inputs;
+  logic         [ GroupCountW-1:0] blocks_last_inputs;
+  logic         [ BlockCountW-1:0] chunks_full;
+  logic         [ BlockCountW-1:0] chunks_last;
+  logic         [ BlockCountW-1:0] pair_chunks_full;
+  logic         [ BlockCountW-1:0] pair_chunks_last;
+  logic         [ GroupCountW-1:0] in_blocks;
+  logic         [    OperandW-1:0] plane_max;
 
   assign desc = fetch_decode_desc_i;
   assign op = desc.ctrl.opcode;
   assign is_conv = (op == OpConv);
   assign is_deform = (op == OpDeform);
   assign is_attn = (op == OpAttn);
+  assign is_roi = (op == OpRoi);
+  assign roi = kb_desc_roi_t'(desc.attn);
   assign in_w = desc.in_size.lo;
   assign in_h = desc.in_size.hi;
   assign in_c = desc.channels.lo;
@@ -243,7 +250,7 @@ module kb_cmd_decode
         if (rules_q != '0) begin
           state_d = StDone;
         end else begin
-          state_d = layer_q.attn ? StAttnArea0 : StPlane;
+          state_d = layer_q.attn ? StAttnArea0 : layer_q.roi ? StOutCol : StPlane;
         end
       end
       StFit:   state_d = (plane_q > (2 * SpanW)'(plane_max)) ? StDone : StGroups;
@@ -527,7 +534,8 @@ module kb_cmd_decode
       layer_q.in_h <= in_h;
       layer_q.out_w <= out_w;
       layer_q.out_h <= out_h;
-      layer_q.tile_w <= desc.tile.tile_w;
+      // an ROI tile is tile_h whole rows of bins
+      layer_q.tile_w <= is_roi ? out_w[7:0] : desc.tile.tile_w;
       layer_q.tile_h <= desc.tile.tile_h;
       layer_q.taps <= TapW'(kernel_h) * TapW'(kernel_w);
       layer_q.reach_w <= reach_w;
@@ -561,10 +569,10 @@ module kb_cmd_decode
       layer_q.ofs_wgt_base <= kb_desc_addr(desc.ofs_wgt_base_lo, desc.ofs_wgt_base_hi.hi);
       layer_q.ofs_par_base <= kb_desc_addr(desc.ofs_par_base_lo, desc.ofs_par_base_hi.hi);
       layer_q.attn <= is_attn;
-      layer_q.levels_last <= AttnLevelW'(attn_levels - 1'b1);
-      layer_q.points_last <= AttnPointW'(attn_points - 1'b1);
-      layer_q.level_points <= 5'(attn_levels) * 5'(attn_points);
-      layer_q.head_groups_last <= 2'(attn_head_groups - 1'b1);
+      layer_q.levels_last <= is_attn ? AttnLevelW'(attn_levels - 1'b1) : '0;
+      layer_q.points_last <= is_attn ? AttnPointW'(attn_points - 1'b1) : '0;
+      layer_q.level_points <= is_attn ? 5'(attn_levels) * 5'(attn_points) : '0;
+      layer_q.head_groups_last <= is_attn ? 2'(attn_head_groups - 1'b1) : '0;
       // offset records are the output tensor of an out_offsets convolution
       if (desc.ctrl.out_offsets) begin
         layer_q.out_base <= kb_desc_addr(desc.ofs_base_lo, desc.ofs_base_hi.hi);
@@ -674,10 +682,10 @@ module kb_cmd_decode
 
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
-      layer_q.roi <= 1'b0;
-      layer_q.roi_samples_log2 <= '0;
-      layer_q.rois_last <= '0;
-      layer_q.roi_groups_last <= '0;
+      layer_q.roi <= is_roi;
+      layer_q.roi_samples_log2 <= is_roi ? roi.samples_log2 : '0;
+      layer_q.rois_last <= is_roi ? RoiIdxW'(roi.rois - 1'b1) : '0;
+      layer_q.roi_groups_last <= is_roi ? 4'(in_groups - 1'b1) : '0;
     end
   end
 
@@ -720,8 +728,22 @@ module kb_cmd_decode
     end
   end
 
+  // An ROI layer's map takes the place of level 0, without a window.
   always_ff @(posedge clk_i) begin
-    if (table_beat && !table_upper) begin
+    if ((state_q == StCheck) && is_roi) begin
+      layer_q.levels[0].line_base <= {desc.in_base_hi.hi, desc.in_base_lo[31:LineShift]};
+      layer_q.levels[0].line_row_stride <= desc.in_row_stride[31:LineShift];
+      layer_q.levels[0].line_group_stride <= desc.in_group_stride[31:LineShift];
+      layer_q.levels[0].width <= in_w;
+      layer_q.levels[0].height <= in_h;
+      layer_q.levels[0].window_x <= '0;
+      layer_q.levels[0].window_y <= '0;
+      layer_q.levels[0].window_w <= '0;
+      layer_q.levels[0].window_h <= '0;
+      layer_q.levels[0].half_width <= '0;
+      layer_q.levels[0].spad_base <= '0;
+      layer_q.level_window_base[0] <= kb_desc_addr(desc.in_base_lo, desc.in_base_hi.hi);
+    end else if (table_beat && !table_upper) begin
       layer_q.levels[table_level].line_base <= level_decoded.line_base;
       layer_q.levels[table_level].line_row_stride <= level_decoded.line_row_stride;
       layer_q.levels[table_level].line_group_stride <= level_decoded.line_group_stride;

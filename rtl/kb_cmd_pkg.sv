@@ -147,13 +147,15 @@ package kb_cmd_pkg;
   } kb_roi_rec_t;
 
   // descriptor validity rules, in the order they are reported
-  localparam int unsigned RuleCount = 21;
+  localparam int unsigned RuleCount = 24;
 
   typedef enum logic [4:0] {
     RuleOpcode,
     RuleReserved,
     RuleAttnField,
     RuleAttnShape,
+    RuleRoiField,
+    RuleRoiShape,
     RuleKernel,
     RuleStride,
     RuleDilation,
@@ -170,10 +172,13 @@ package kb_cmd_pkg;
     RuleDeformLayout,
     RuleDeformPad,
     RuleAttnLayout,
-    RuleAttnWindow
+    RuleAttnWindow,
+    RuleRoiLayout
   } kb_rule_e;
 
-  // the first failing rule gives the code
+  // The first failing rule gives the code. The attention fit rules, checked later by the
+  // decoder, fall between the attention window and the ROI layout, which never meet in one
+  // layer.
   function automatic kb_err_e kb_rule_code(input logic [RuleCount-1:0] failed);
     kb_err_e code;
     code = ErrNone;
@@ -184,6 +189,8 @@ package kb_cmd_pkg;
           RuleReserved:     code = ErrReserved;
           RuleAttnField:    code = ErrAttnField;
           RuleAttnShape:    code = ErrAttnShape;
+          RuleRoiField:     code = ErrRoiField;
+          RuleRoiShape:     code = ErrRoiShape;
           RuleKernel:       code = ErrKernel;
           RuleStride:       code = ErrStride;
           RuleDilation:     code = ErrDilation;
@@ -200,7 +207,8 @@ package kb_cmd_pkg;
           RuleDeformLayout: code = ErrDeformLayout;
           RuleDeformPad:    code = ErrDeformPad;
           RuleAttnLayout:   code = ErrAttnLayout;
-          default:          code = ErrAttnWindow;
+          RuleAttnWindow:   code = ErrAttnWindow;
+          default:          code = ErrRoiLayout;
         endcase
       end
     end

@@ -25,6 +25,7 @@ module kb_cmd_decode_chk
   // verilator lint_off UNUSEDSIGNAL
   kb_layer_t layer;
   logic      attn_valid;
+  logic      roi_valid;
   int        area_before    [AttnLevels];
   int        area_total;
   int        record_words;
@@ -34,6 +35,7 @@ module kb_cmd_decode_chk
 
   assign layer = decode_walk_layer_o;
   assign attn_valid = decode_walk_valid_o && layer.attn && (layer.error == ErrNone);
+  assign roi_valid = decode_walk_valid_o && layer.roi && (layer.error == ErrNone);
 
   // reference figures of an accepted attention layer, from its decoded fields
   always_comb begin
@@ -79,12 +81,46 @@ module kb_cmd_decode_chk
   a_attn_codes :
   assert property (decode_walk_valid_o && layer.attn |-> !(layer.error inside {ErrKernel, ErrStride,
       ErrDilation, ErrChannels, ErrWeightWidth, ErrOffsetGroups, ErrPool, ErrOutputMode,
-      ErrDeformLayout, ErrDeformPad, ErrTileFit}));
+      ErrDeformLayout, ErrDeformPad, ErrTileFit, ErrRoiField, ErrRoiShape, ErrRoiLayout,
+      ErrRoiRecord}));
 
   a_attn_codes_only :
   assert property (decode_walk_valid_o && !layer.attn |-> !(layer.error inside {ErrAttnField,
       ErrAttnShape, ErrAttnChannels, ErrAttnLayout, ErrAttnWindow, ErrAttnWindowFit,
       ErrAttnRecords}));
+
+  // An ROI layer fails only the rules that read it. The pooling, offset and weight rules are
+  // reached by no ROI layer, because a field that they read is zero by an earlier ROI rule.
+  a_roi_codes :
+  assert property (decode_walk_valid_o && layer.roi |-> layer.error inside {ErrNone, ErrReserved,
+      ErrRoiField, ErrRoiShape, ErrSize, ErrTileShape, ErrClip, ErrAlign, ErrRoiLayout});
+
+  a_roi_codes_only :
+  assert property (decode_walk_valid_o && !layer.roi |-> !(layer.error inside {ErrRoiField,
+      ErrRoiShape, ErrRoiLayout, ErrRoiRecord}));
+
+  // an accepted ROI layer is one the block can run
+  a_roi_shape :
+  assert property (roi_valid |-> (layer.op == OpRoi) && !layer.attn
+      && (layer.roi_samples_log2 != 2'd3) && (layer.out_w != '0)
+      && (layer.out_w <= DimW'(RoiOutWMax)) && (layer.out_h != '0)
+      && (layer.out_h <= DimW'(RoiOutHMax)) && (layer.tile_w == 8'(layer.out_w))
+      && (layer.tile_h != '0) && (int'(layer.tile_h) * int'(layer.out_w) <= TilePixels)
+      && (layer.in_w != '0) && (layer.in_h != '0)
+      && (int'(layer.og_last) == int'(layer.roi_groups_last) / 2));
+
+  a_roi_map :
+  assert property (roi_valid |-> (layer.levels[0].width == layer.in_w)
+      && (layer.levels[0].height == layer.in_h)
+      && ({layer.levels[0].line_base, 4'b0} == layer.in_base)
+      && ({layer.levels[0].line_row_stride, 4'b0} == layer.in_row_stride)
+      && ({layer.levels[0].line_group_stride, 4'b0} == layer.in_group_stride)
+      && (layer.in_pixel_stride == 32'd16) && (layer.ofs_base[4:0] == '0)
+      && (layer.level_live == '0));
+
+  a_roi_steps :
+  assert property (roi_valid |-> (layer.out_row_step
+      == AxiAddrW'(layer.tile_h) * AxiAddrW'(layer.out_row_stride)));
 
   // an accepted attention layer is one the block can run
   a_attn_shape :
@@ -115,5 +151,11 @@ module kb_cmd_decode_chk
 
   c_attn_refused :
   cover property (decode_walk_valid_o && layer.attn && (layer.error != ErrNone));
+
+  c_roi_accepted :
+  cover property (roi_valid && walk_decode_ready_i);
+
+  c_roi_refused :
+  cover property (decode_walk_valid_o && layer.roi && (layer.error != ErrNone));
 
 endmodule

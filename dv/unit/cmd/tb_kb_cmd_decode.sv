@@ -1,0 +1,461 @@
+module tb_kb_cmd_decode;
+  import kb_pkg::*;
+  import kb_cmd_pkg::*;
+
+  localparam int WatchdogCycles = 2_000_000;
+
+  logic clk;
+  logic rst_n;
+  logic desc_valid;
+  kb_desc_t desc;
+  logic desc_ready;
+  logic layer_valid;
+  kb_layer_t layer;
+  logic layer_ready;
+
+  int cycle;
+  int errors;
+  int checks;
+  int passed;
+  int failed;
+
+  kb_cmd_decode u_dut (
+      .clk_i                     (clk),
+      .rst_ni                    (rst_n),
+      .cmd_all_clear_i           (1'b0),
+      .host_cmd_ring_reset_i     (1'b0),
+      .fetch_decode_valid_i      (desc_valid),
+      .fetch_decode_desc_i       (desc),
+      .decode_fetch_ready_o      (desc_ready),
+      .fetch_decode_table_valid_i(1'b0),
+      .fetch_decode_table_data_i ('0),
+      .decode_walk_valid_o       (layer_valid),
+      .decode_walk_layer_o       (layer),
+      .walk_decode_ready_i       (layer_ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: the test did not finish in %0d cycles", WatchdogCycles);
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle++;
+    end
+  end
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("cmd_decode: ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // shape of an ROI-alignment layer
+  typedef struct {
+    int map_w;
+    int map_h;
+    int channels;
+    int out_w;
+    int out_h;
+    int tile_h;
+    int samples_log2;
+    int rois;
+  } shape_t;
+
+  function automatic shape_t random_shape();
+    shape_t s;
+    s.map_w = $urandom_range(1, 4095);
+    s.map_h = $urandom_range(1, 4095);
+    s.channels = 16 * $urandom_range(1, 16);
+    s.out_w = $urandom_range(1, 128);
+    s.out_h = $urandom_range(1, 32);
+    s.tile_h = $urandom_range(1, 128 / s.out_w);
+    s.samples_log2 = $urandom_range(0, 2);
+    s.rois = $urandom_range(1, 1024);
+    return s;
+  endfunction
+
+  // a legal ROI-alignment descriptor, every field as the ROI descriptor table asks
+  function automatic kb_desc_t roi_desc(shape_t s);
+    kb_desc_t d;
+    kb_desc_roi_t roi;
+    d = '0;
+    d.ctrl.opcode = OpRoi;
+    d.ctrl.irq_en = 1'($urandom_range(0, 1));
+    d.ctrl.fence = 1'($urandom_range(0, 1));
+    d.ctrl.relu = 1'($urandom_range(0, 1));
+    d.in_size.lo = DimW'(s.map_w);
+    d.in_size.hi = DimW'(s.map_h);
+    d.channels.lo = DimW'(s.channels);
+    d.channels.hi = DimW'(s.channels);
+    d.out_size.lo = DimW'(s.out_w);
+    d.out_size.hi = DimW'(s.out_h);
+    d.tile.tile_h = 8'(s.tile_h);
+    d.tile.out_zero_point = 8'($urandom());
+    d.clip.clip_min = 8'h80;
+    d.clip.clip_max = 8'h7f;
+    roi = '0;
+    roi.samples_log2 = 2'(s.samples_log2);
+    roi.rois = RoiCountW'(s.rois);
+    d.attn = kb_desc_attn_t'(roi);
+    d.in_base_lo = ($urandom() & 32'hffff_fff0);
+    d.in_base_hi.hi = 8'($urandom());
+    d.in_pixel_stride = 32'd16;
+    d.in_row_stride = ($urandom() & 32'hffff_fff0);
+    d.in_group_stride = ($urandom() & 32'hffff_fff0);
+    d.out_base_lo = $urandom();
+    d.out_base_hi.hi = 8'($urandom());
+    d.out_pixel_stride = $urandom_range(16, 4096);
+    d.out_row_stride = $urandom_range(16, 1 << 20);
+    d.out_group_stride = 32'd16;
+    d.par_base_lo = ($urandom() & 32'hffff_fff0);
+    d.ofs_base_lo = ($urandom() & 32'hffff_ffe0);
+    d.ofs_base_hi.hi = 8'($urandom());
+    d.ofs_pixel_stride = $urandom();
+    return d;
+  endfunction
+
+  // Decodes one descriptor and returns the layer as the walker would take it.
+  task automatic decode(kb_desc_t d, output kb_layer_t out);
+    @(negedge clk);
+    desc = d;
+    desc_valid = 1'b1;
+    do @(posedge clk); while (!desc_ready);
+    @(negedge clk);
+    desc_valid = 1'b0;
+    do @(posedge clk); while (!layer_valid);
+    out = layer;
+    @(negedge clk);
+    layer_ready = 1'b1;
+    @(negedge clk);
+    layer_ready = 1'b0;
+  endtask
+
+  task automatic expect_code(string name, kb_desc_t d, kb_err_e code);
+    kb_layer_t l;
+    decode(d, l);
+    check(l.error == code, $sformatf("%s: code 0x%02h, expected 0x%02h", name, l.error, code));
+  endtask
+
+  function automatic void set_roi_word(ref kb_desc_t d, input int samples_log2, input int rois);
+    kb_desc_roi_t roi;
+    roi = kb_desc_roi_t'(d.attn);
+    roi.samples_log2 = 2'(samples_log2);
+    roi.rois = RoiCountW'(rois);
+    d.attn = kb_desc_attn_t'(roi);
+  endfunction
+
+  task automatic finish_test(string name, int errors_before);
+    if (errors == errors_before) begin
+      $display("PASS %s", name);
+      passed++;
+    end else begin
+      $display("FAIL %s", name);
+      failed++;
+    end
+  endtask
+
+  // a legal layer is accepted and its fields are those the walker reads
+  task automatic test_legal();
+    int errors_before;
+    errors_before = errors;
+    for (int n = 0; n < 40; n++) begin
+      shape_t s;
+      kb_desc_t d;
+      kb_layer_t l;
+      s = random_shape();
+      if (n == 0) begin
+        s = '{160, 96, 64, 32, 8, 4, 1, 48};
+      end else if (n == 1) begin
+        s = '{4095, 4095, 256, 128, 32, 1, 2, 1024};
+      end else if (n == 2) begin
+        s = '{1, 1, 16, 1, 1, 128, 0, 1};
+      end
+      d = roi_desc(s);
+      decode(d, l);
+      check(l.error == ErrNone, $sformatf("legal layer %0d refused with 0x%02h", n, l.error));
+      check((l.op == OpRoi) && l.roi && !l.attn && !l.deform, "mode flags");
+      check(
+          (int'(l.roi_samples_log2) == s.samples_log2) && (int'(l.rois_last) == s.rois - 1)
+            && (int'(l.roi_groups_last) == s.channels / 16 - 1),
+          "ROI shape fields");
+      check(
+          (int'(l.in_w) == s.map_w) && (int'(l.in_h) == s.map_h) && (int'(l.out_w) == s.out_w)
+            && (int'(l.out_h) == s.out_h) && (int'(l.tile_w) == s.out_w)
+            && (int'(l.tile_h) == s.tile_h),
+          "grid and tile");
+      check(
+          (l.levels[0].line_base == {d.in_base_hi.hi, d.in_base_lo[31:4]})
+            && (l.levels[0].line_row_stride == d.in_row_stride[31:4])
+            && (l.levels[0].line_group_stride == d.in_group_stride[31:4])
+            && (int'(l.levels[0].width) == s.map_w) && (int'(l.levels[0].height) == s.map_h)
+            && (l.level_live == '0),
+          "map in level 0");
+      check(
+          (l.ofs_base == {d.ofs_base_hi.hi, d.ofs_base_lo})
+            && (l.ofs_pixel_stride == d.ofs_pixel_stride),
+          "ROI table and ROI stride");
+      check(
+          (l.out_base == {d.out_base_hi.hi, d.out_base_lo})
+            && (l.out_pixel_stride == d.out_pixel_stride)
+            && (l.out_row_stride == d.out_row_stride)
+            && (l.out_group_stride == d.out_group_stride),
+          "output tensor");
+      check(l.out_row_step == AxiAddrW'(s.tile_h) * AxiAddrW'(d.out_row_stride), "tile row step");
+      check(l.out_col_step == AxiAddrW'(s.out_w) * AxiAddrW'(d.out_pixel_stride),
+            "tile column step");
+      check(
+          (int'(l.og_last) == (s.channels + 31) / 32 - 1)
+            && (l.last_og_single == ((s.channels / 16) % 2 == 1)),
+          "output-channel groups");
+      check(
+          (l.irq_en == d.ctrl.irq_en) && (l.fence == d.ctrl.fence) && (l.relu == d.ctrl.relu)
+            && (l.out_zero_point == d.tile.out_zero_point),
+          "control fields");
+    end
+    finish_test("decode_roi_legal", errors_before);
+  endtask
+
+  // every rule that names an ROI layer, alone and against the rule before it
+  task automatic test_rules();
+    int errors_before;
+    shape_t s;
+    kb_desc_t base;
+    kb_desc_t d;
+    errors_before = errors;
+    s = '{160, 96, 64, 32, 8, 4, 1, 48};
+    base = roi_desc(s);
+
+    d = base;
+    d.ctrl.opcode = kb_op_e'(4'd6);
+    expect_code("opcode 6", d, ErrOpcode);
+
+    // reserved bits of word 7, of an address word and of word 0
+    d = base;
+    d.attn[2] = 1'b1;
+    expect_code("word 7 bit 2", d, ErrReserved);
+    d = base;
+    d.attn[31] = 1'b1;
+    expect_code("word 7 bit 31", d, ErrReserved);
+    d = base;
+    d.wgt_base_hi.reserved[0] = 1'b1;
+    expect_code("word 19 bit 8", d, ErrReserved);
+    d = base;
+    d.ofs_par_base_hi.reserved[23] = 1'b1;
+    expect_code("word 29 bit 31", d, ErrReserved);
+    d = base;
+    d.ctrl.reserved_bit = 1'b1;
+    expect_code("word 0 reserved bit", d, ErrReserved);
+
+    // fields that must be zero
+    for (int f = 0; f < 16; f++) begin
+      d = base;
+      unique case (f)
+        0: d.ctrl.wgt_int4 = 1'b1;
+        1: d.ctrl.mask_en = 1'b1;
+        2: d.ctrl.offset_src_mem = 1'b1;
+        3: d.ctrl.offset_groups_log2 = 2'd1;
+        4: d.ctrl.pool = Pool2x2;
+        5: d.ctrl.out_offsets = 1'b1;
+        6: d.ctrl.pad_value = 8'd1;
+        7: d.geom.kernel_h = 3'd1;
+        8: d.geom.margin = 4'd1;
+        9: d.tile.tile_w = 8'd1;
+        10: d.wgt_base_lo = 32'h20;
+        11: d.wgt_base_hi.hi = 8'd1;
+        12: d.ofs_row_stride = 32'd1;
+        13: d.ofs_wgt_base_lo = 32'h100;
+        14: d.ofs_par_base_hi.hi = 8'h80;
+        default: d.ofs_par_base_lo = 32'h10;
+      endcase
+      expect_code($sformatf("zero field %0d", f), d, ErrRoiField);
+    end
+
+    // shape
+    d = base;
+    set_roi_word(d, 3, 48);
+    expect_code("samples_log2 3", d, ErrRoiShape);
+    d = base;
+    set_roi_word(d, 1, 0);
+    expect_code("R 0", d, ErrRoiShape);
+    d = base;
+    set_roi_word(d, 1, 1025);
+    expect_code("R 1025", d, ErrRoiShape);
+    d = base;
+    d.out_size.lo = 129;
+    expect_code("out_w 129", d, ErrRoiShape);
+    d = base;
+    d.out_size.hi = 33;
+    expect_code("out_h 33", d, ErrRoiShape);
+    d = base;
+    d.channels.lo = 24;
+    d.channels.hi = 24;
+    expect_code("C 24", d, ErrRoiShape);
+    d = base;
+    d.channels.lo = 272;
+    d.channels.hi = 272;
+    expect_code("C 272", d, ErrRoiShape);
+    d = base;
+    d.channels.hi = 48;
+    expect_code("out_c 48 of 64", d, ErrRoiShape);
+    d = base;
+    d.channels.hi = 0;
+    d.channels.lo = 16;
+    expect_code("out_c 0, in_c 16", d, ErrRoiShape);
+    d = base;
+    d.channels.lo = 0;
+    d.channels.hi = 16;
+    expect_code("in_c 0, out_c 16", d, ErrRoiShape);
+
+    // sizes, with the kernel, stride and dilation of zero accepted
+    d = base;
+    d.channels.lo = 0;
+    d.channels.hi = 0;
+    expect_code("C 0", d, ErrSize);
+    d = base;
+    d.out_size.lo = 0;
+    expect_code("out_w 0", d, ErrSize);
+    d = base;
+    d.out_size.hi = 0;
+    expect_code("out_h 0", d, ErrSize);
+    d = base;
+    d.in_size.lo = 0;
+    expect_code("in_w 0", d, ErrSize);
+    d = base;
+    d.in_size.hi = 0;
+    expect_code("in_h 0", d, ErrSize);
+
+    // tile
+    d = base;
+    d.tile.tile_h = 0;
+    expect_code("tile_h 0", d, ErrTileShape);
+    d = base;
+    d.out_size.lo = 65;
+    d.tile.tile_h = 2;
+    expect_code("tile_h 2 of 65 bins", d, ErrTileShape);
+    d = base;
+    d.out_size.lo = 1;
+    d.tile.tile_h = 129;
+    expect_code("tile_h 129 of 1 bin", d, ErrTileShape);
+    d = base;
+    d.out_size.lo = 64;
+    d.out_size.hi = 1;
+    d.tile.tile_h = 2;
+    expect_code("tile_h 2 of 64 bins and one row", d, ErrNone);
+
+    d = base;
+    d.clip.clip_min = 8'd5;
+    d.clip.clip_max = 8'd4;
+    expect_code("clip", d, ErrClip);
+
+    // alignment
+    d = base;
+    d.par_base_lo = 32'h8;
+    expect_code("par_base 8", d, ErrAlign);
+    d = base;
+    d.ofs_base_lo = 32'h10;
+    expect_code("ofs_base 16", d, ErrAlign);
+    d = base;
+    d.ofs_base_lo = 32'h1;
+    expect_code("ofs_base 1", d, ErrAlign);
+
+    // map layout
+    d = base;
+    d.in_pixel_stride = 32'd32;
+    expect_code("pixel stride 32", d, ErrRoiLayout);
+    d = base;
+    d.in_pixel_stride = 32'd0;
+    expect_code("pixel stride 0", d, ErrRoiLayout);
+    d = base;
+    d.in_base_lo[3] = 1'b1;
+    expect_code("in_base 8", d, ErrRoiLayout);
+    d = base;
+    d.in_row_stride[2] = 1'b1;
+    expect_code("row stride", d, ErrRoiLayout);
+    d = base;
+    d.in_group_stride[0] = 1'b1;
+    expect_code("group stride", d, ErrRoiLayout);
+
+    // order: the earlier rule of the table gives the code
+    d = base;
+    d.ctrl.reserved_bit = 1'b1;
+    d.ctrl.mask_en = 1'b1;
+    expect_code("reserved before field", d, ErrReserved);
+    d = base;
+    d.ctrl.pool = Pool1x2;
+    set_roi_word(d, 3, 48);
+    expect_code("field before shape", d, ErrRoiField);
+    d = base;
+    d.out_size.lo = 200;
+    d.out_size.hi = 0;
+    expect_code("shape before size", d, ErrRoiShape);
+    d = base;
+    d.out_size.hi = 0;
+    d.tile.tile_h = 0;
+    expect_code("size before tile", d, ErrSize);
+    d = base;
+    d.tile.tile_h = 0;
+    d.clip.clip_min = 8'd1;
+    d.clip.clip_max = 8'd0;
+    expect_code("tile before clip", d, ErrTileShape);
+    d = base;
+    d.clip.clip_min = 8'd1;
+    d.clip.clip_max = 8'd0;
+    d.par_base_lo = 32'h4;
+    expect_code("clip before align", d, ErrClip);
+    d = base;
+    d.ofs_base_lo = 32'h20 + 32'h8;
+    d.in_pixel_stride = 32'd48;
+    expect_code("align before layout", d, ErrAlign);
+    finish_test("decode_roi_rules", errors_before);
+  endtask
+
+  // word 7 stays reserved in the modes before attention sampling
+  task automatic test_other_modes();
+    int errors_before;
+    kb_desc_t d;
+    errors_before = errors;
+    d = roi_desc('{160, 96, 64, 32, 8, 4, 1, 48});
+    d.ctrl.opcode = OpConv;
+    expect_code("convolution with word 7 set", d, ErrReserved);
+    d.attn = '0;
+    expect_code("convolution with zero kernel", d, ErrKernel);
+    finish_test("decode_roi_other_modes", errors_before);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    desc_valid = 1'b0;
+    desc = '0;
+    layer_ready = 1'b0;
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    passed = 0;
+    failed = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    test_legal();
+    test_rules();
+    test_other_modes();
+
+    $display("cmd_decode: %0d checks, %0d wrong", checks, errors);
+    $display("cmd_decode: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
