@@ -1,31 +1,43 @@
 module kb_cmd_fetch
   import kb_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        cmd_all_clear_i,
-    input  kb_host_cfg_t                host_cmd_cfg_i,
-    input  logic                        host_cmd_ring_reset_i,
-    input  logic                        sched_fetch_run_i,
-    input  logic         [RingIdxW-1:0] sched_fetch_head_i,
-    output logic                        cmd_dma_desc_valid_o,
-    output logic         [AxiAddrW-1:0] cmd_dma_desc_addr_o,
-    input  logic                        cmd_dma_desc_ready_i,
-    input  logic                        dma_cmd_desc_valid_i,
-    input  logic         [AxiDataW-1:0] dma_cmd_desc_data_i,
-    input  logic                        dma_cmd_desc_last_i,
-    output logic                        fetch_decode_valid_o,
-    output kb_desc_t                    fetch_decode_desc_o,
-    input  logic                        decode_fetch_ready_i,
-    output logic                        fetch_decode_table_valid_o,
-    output logic         [AxiDataW-1:0] fetch_decode_table_data_o,
-    output logic                        fetch_busy_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           cmd_all_clear_i,
+    input  kb_host_cfg_t                   host_cmd_cfg_i,
+    input  logic                           host_cmd_ring_reset_i,
+    input  logic                           sched_fetch_run_i,
+    input  logic         [   RingIdxW-1:0] sched_fetch_head_i,
+    output logic                           cmd_dma_desc_valid_o,
+    output logic         [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    output logic         [CmdReadLenW-1:0] cmd_dma_desc_len_o,
+    output logic         [CmdReadTagW-1:0] cmd_dma_desc_tag_o,
+    input  logic                           cmd_dma_desc_ready_i,
+    input  logic                           dma_cmd_desc_valid_i,
+    input  logic         [   AxiDataW-1:0] dma_cmd_desc_data_i,
+    input  logic                           dma_cmd_desc_last_i,
+    input  logic         [CmdReadTagW-1:0] dma_cmd_desc_tag_i,
+    input  logic                           roi_fetch_read_valid_i,
+    input  logic         [   AxiAddrW-1:0] roi_fetch_read_addr_i,
+    input  logic                           roi_fetch_read_slot_i,
+    output logic                           fetch_roi_read_ready_o,
+    output logic                           fetch_roi_beat_valid_o,
+    output logic                           fetch_roi_beat_slot_o,
+    output logic         [   AxiDataW-1:0] fetch_roi_beat_data_o,
+    output logic                           fetch_decode_valid_o,
+    output kb_desc_t                       fetch_decode_desc_o,
+    input  logic                           decode_fetch_ready_i,
+    output logic                           fetch_decode_table_valid_o,
+    output logic         [   AxiDataW-1:0] fetch_decode_table_data_o,
+    output logic                           fetch_busy_o
 );
 
   localparam int unsigned BeatW = $clog2(DescBeats);
   localparam int unsigned BaseW = AxiAddrW - 7;
   localparam int unsigned OpcodeW = 4;
   localparam int unsigned InBaseBeat = 2;
+  localparam logic [CmdReadTagW-1:0] TagOwn = CmdReadTagW'(0);
+  localparam logic [CmdReadTagW-1:0] TagRecord = CmdReadTagW'(1);
 
   logic [ RingIdxW-1:0]               index_q;
   logic [ RingIdxW-1:0]               index_mask;
@@ -46,14 +58,19 @@ module kb_cmd_fetch
   logic                               beat;
   logic                               desc_done;
   logic                               desc_taken;
+  logic                               own_beat;
+  logic                               pick_record;
+  logic                               shown_q;
+  logic                               shown_record_q;
 
   assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_cfg_i.ring_size_log2) - 1'b1;
 
   // one descriptor read at a time, into a free slot
   assign start = !request_q && !pending_q && !desc_valid_q && sched_fetch_run_i
       && host_cmd_cfg_i.enable && (index_q != host_cmd_cfg_i.ring_tail);
-  assign accepted = request_q && cmd_dma_desc_ready_i;
-  assign beat = dma_cmd_desc_valid_i && pending_q;
+  assign accepted = request_q && !pick_record && cmd_dma_desc_ready_i;
+  assign own_beat = dma_cmd_desc_valid_i && (dma_cmd_desc_tag_i == TagOwn);
+  assign beat = own_beat && pending_q;
   assign read_done = beat && dma_cmd_desc_last_i;
   assign desc_taken = desc_valid_q && decode_fetch_ready_i;
 
@@ -151,12 +168,39 @@ module kb_cmd_fetch
     end
   end
 
-  assign cmd_dma_desc_valid_o       = request_q;
-  assign cmd_dma_desc_addr_o        = address_q;
-  assign fetch_decode_valid_o       = desc_valid_q;
-  assign fetch_decode_desc_o        = kb_desc_t'(desc_q);
+  // ROI record reads share the port and go first. A request once shown stays until taken.
+  assign pick_record = shown_q ? shown_record_q : roi_fetch_read_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q        <= 1'b0;
+      shown_record_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      shown_q        <= 1'b0;
+      shown_record_q <= 1'b0;
+    end else begin
+      shown_q        <= cmd_dma_desc_valid_o && !cmd_dma_desc_ready_i;
+      shown_record_q <= pick_record;
+    end
+  end
+
+  assign cmd_dma_desc_valid_o = pick_record ? roi_fetch_read_valid_i : request_q;
+  assign cmd_dma_desc_addr_o = pick_record ? roi_fetch_read_addr_i : address_q;
+  assign cmd_dma_desc_len_o = pick_record ? CmdReadLenW'(RoiRecordBeats - 1)
+      : CmdReadLenW'(DescBeats - 1);
+  assign cmd_dma_desc_tag_o = pick_record ? TagRecord + CmdReadTagW'(roi_fetch_read_slot_i)
+      : TagOwn;
+  assign fetch_roi_read_ready_o = pick_record && cmd_dma_desc_ready_i;
+
+  // record beats, tagged by slot
+  assign fetch_roi_beat_valid_o = dma_cmd_desc_valid_i && (dma_cmd_desc_tag_i != TagOwn);
+  assign fetch_roi_beat_slot_o = (dma_cmd_desc_tag_i != TagRecord);
+  assign fetch_roi_beat_data_o = dma_cmd_desc_data_i;
+
+  assign fetch_decode_valid_o = desc_valid_q;
+  assign fetch_decode_desc_o = kb_desc_t'(desc_q);
   assign fetch_decode_table_valid_o = beat && table_phase_q;
-  assign fetch_decode_table_data_o  = dma_cmd_desc_data_i;
-  assign fetch_busy_o               = request_q || pending_q;
+  assign fetch_decode_table_data_o = dma_cmd_desc_data_i;
+  assign fetch_busy_o = request_q || pending_q;
 
 endmodule

@@ -9,10 +9,13 @@ module kb_cmd_proc
     output kb_cmd_status_t                   cmd_host_status_o,
     output logic                             cmd_dma_desc_valid_o,
     output logic           [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    output logic           [CmdReadLenW-1:0] cmd_dma_desc_len_o,
+    output logic           [CmdReadTagW-1:0] cmd_dma_desc_tag_o,
     input  logic                             cmd_dma_desc_ready_i,
     input  logic                             dma_cmd_desc_valid_i,
     input  logic           [   AxiDataW-1:0] dma_cmd_desc_data_i,
     input  logic                             dma_cmd_desc_last_i,
+    input  logic           [CmdReadTagW-1:0] dma_cmd_desc_tag_i,
     output logic           [LoadClasses-1:0] cmd_dma_load_valid_o,
     output kb_load_t       [LoadClasses-1:0] cmd_dma_load_o,
     input  logic           [LoadClasses-1:0] cmd_dma_load_ready_i,
@@ -47,6 +50,23 @@ module kb_cmd_proc
   // level table of an attention descriptor, beat by beat
   logic                            fetch_decode_table_valid;
   logic          [   AxiDataW-1:0] fetch_decode_table_data;
+
+  // ROI records, read through the fetch unit's port
+  logic                            roi_fetch_read_valid;
+  logic          [   AxiAddrW-1:0] roi_fetch_read_addr;
+  logic                            roi_fetch_read_slot;
+  logic                            fetch_roi_read_ready;
+  logic                            fetch_roi_beat_valid;
+  logic                            fetch_roi_beat_slot;
+  logic          [   AxiDataW-1:0] fetch_roi_beat_data;
+
+  // record stream to the walker
+  logic                            walk_roi_start;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                            roi_walk_valid;
+  kb_roi_rec_t                     roi_walk_rec;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                            walk_roi_ready;
 
   // walker to scheduler
   logic                            walk_sched_start;
@@ -86,10 +106,20 @@ module kb_cmd_proc
       .sched_fetch_head_i        (sched_fetch_head),
       .cmd_dma_desc_valid_o      (cmd_dma_desc_valid_o),
       .cmd_dma_desc_addr_o       (cmd_dma_desc_addr_o),
+      .cmd_dma_desc_len_o        (cmd_dma_desc_len_o),
+      .cmd_dma_desc_tag_o        (cmd_dma_desc_tag_o),
       .cmd_dma_desc_ready_i      (cmd_dma_desc_ready_i),
       .dma_cmd_desc_valid_i      (dma_cmd_desc_valid_i),
       .dma_cmd_desc_data_i       (dma_cmd_desc_data_i),
       .dma_cmd_desc_last_i       (dma_cmd_desc_last_i),
+      .dma_cmd_desc_tag_i        (dma_cmd_desc_tag_i),
+      .roi_fetch_read_valid_i    (roi_fetch_read_valid),
+      .roi_fetch_read_addr_i     (roi_fetch_read_addr),
+      .roi_fetch_read_slot_i     (roi_fetch_read_slot),
+      .fetch_roi_read_ready_o    (fetch_roi_read_ready),
+      .fetch_roi_beat_valid_o    (fetch_roi_beat_valid),
+      .fetch_roi_beat_slot_o     (fetch_roi_beat_slot),
+      .fetch_roi_beat_data_o     (fetch_roi_beat_data),
       .fetch_decode_valid_o      (fetch_decode_valid),
       .fetch_decode_desc_o       (fetch_decode_desc),
       .decode_fetch_ready_i      (decode_fetch_ready),
@@ -111,6 +141,29 @@ module kb_cmd_proc
       .decode_walk_valid_o       (decode_walk_valid),
       .decode_walk_layer_o       (decode_walk_layer),
       .walk_decode_ready_i       (walk_decode_ready)
+  );
+
+  // the records of an ROI layer are read from the walker's start of the layer on
+  assign walk_roi_start = walk_sched_start && decode_walk_layer.roi;
+  assign walk_roi_ready = 1'b0;
+
+  kb_cmd_roi_fetch u_roi_fetch (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cmd_all_clear_i       (clear),
+      .sched_roi_run_i       (sched_walk_run),
+      .walk_roi_start_i      (walk_roi_start),
+      .walk_roi_layer_i      (decode_walk_layer),
+      .roi_fetch_read_valid_o(roi_fetch_read_valid),
+      .roi_fetch_read_addr_o (roi_fetch_read_addr),
+      .roi_fetch_read_slot_o (roi_fetch_read_slot),
+      .fetch_roi_read_ready_i(fetch_roi_read_ready),
+      .fetch_roi_beat_valid_i(fetch_roi_beat_valid),
+      .fetch_roi_beat_slot_i (fetch_roi_beat_slot),
+      .fetch_roi_beat_data_i (fetch_roi_beat_data),
+      .roi_walk_valid_o      (roi_walk_valid),
+      .roi_walk_rec_o        (roi_walk_rec),
+      .walk_roi_ready_i      (walk_roi_ready)
   );
 
   kb_cmd_walker u_walker (

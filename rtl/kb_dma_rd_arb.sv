@@ -10,6 +10,8 @@ module kb_dma_rd_arb
     // descriptor fetch
     input  logic                                       cmd_dma_desc_valid_i,
     input  logic               [         AxiAddrW-1:0] cmd_dma_desc_addr_i,
+    input  logic               [      CmdReadLenW-1:0] cmd_dma_desc_len_i,
+    input  logic               [      CmdReadTagW-1:0] cmd_dma_desc_tag_i,
     output logic                                       dma_cmd_desc_ready_o,
     // gather line reads
     input  logic                                       gather_dma_line_valid_i,
@@ -47,6 +49,8 @@ module kb_dma_rd_arb
 
   logic                                 desc_valid_q;
   logic               [   AxiAddrW-1:0] desc_addr_q;
+  logic               [CmdReadLenW-1:0] desc_len_q;
+  logic               [CmdReadTagW-1:0] desc_tag_q;
   logic                                 line_valid;
   line_req_t                            line_in;
   line_req_t                            line_req;
@@ -82,7 +86,8 @@ module kb_dma_rd_arb
   logic               [            1:0] ar_count;
   logic               [            1:0] unused_line_count;
 
-  // descriptor request register
+  // Command-processor request register. Its reads are tagged by requester, and each read
+  // gets an ID of its own like any other, so several may be in flight.
   assign dma_cmd_desc_ready_o = run_i && !drain_i && !desc_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,6 +105,8 @@ module kb_dma_rd_arb
   always_ff @(posedge clk_i) begin
     if (cmd_dma_desc_valid_i && dma_cmd_desc_ready_o) begin
       desc_addr_q <= cmd_dma_desc_addr_i;
+      desc_len_q  <= cmd_dma_desc_len_i;
+      desc_tag_q  <= cmd_dma_desc_tag_i;
     end
   end
 
@@ -242,8 +249,9 @@ module kb_dma_rd_arb
       ar_in.len = AxiLenW'(line_req.beats && !line_split);
     end else if (grant_desc) begin
       alloc_ctx_o.kind = KindDesc;
+      alloc_ctx_o.tag = 6'(desc_tag_q);
       ar_in.addr = desc_addr_q;
-      ar_in.len = AxiLenW'(DescBeats - 1);
+      ar_in.len = AxiLenW'(desc_len_q);
     end else begin
       alloc_ctx_o.kind = KindLoad;
       alloc_ctx_o.load_class = load_pick;

@@ -13,6 +13,7 @@ module kb_dma_rd_out
     output logic                                              dma_cmd_desc_valid_o,
     output logic             [   AxiDataW-1:0]                dma_cmd_desc_data_o,
     output logic                                              dma_cmd_desc_last_o,
+    output logic             [CmdReadTagW-1:0]                dma_cmd_desc_tag_o,
     output logic                                              dma_gather_line_valid_o,
     output logic             [            5:0]                dma_gather_line_tag_o,
     output logic                                              dma_gather_line_beat_o,
@@ -71,6 +72,7 @@ module kb_dma_rd_out
   assign dma_cmd_desc_valid_o = op_valid_i && !drain_i && (op_i.kind == KindDesc);
   assign dma_cmd_desc_data_o = op_i.window[AxiDataW-1:0];
   assign dma_cmd_desc_last_o = op_i.last;
+  assign dma_cmd_desc_tag_o = op_i.tag[CmdReadTagW-1:0];
   assign dma_gather_line_valid_o = op_valid_i && !drain_i && (op_i.kind == KindLine);
   assign dma_gather_line_tag_o = op_i.tag;
   assign dma_gather_line_beat_o = op_i.beat;

@@ -62,6 +62,10 @@ package kb_pkg;
   localparam int unsigned DescBeats = DescBytes / (AxiDataW / 8);
   localparam int unsigned DescW = DescBytes * 8;
 
+  // reads of the command processor: descriptors, level tables and ROI records
+  localparam int unsigned CmdReadTagW = 2;
+  localparam int unsigned CmdReadLenW = 3;
+
   // attention sampling
   localparam int unsigned AttnLevels = 4;
   localparam int unsigned AttnLevelW = 2;

@@ -2,6 +2,7 @@
 rtl/chk/kb_host_if_chk.sv
 rtl/chk/kb_cmd_fetch_chk.sv
 rtl/chk/kb_cmd_decode_chk.sv
+rtl/chk/kb_cmd_roi_fetch_chk.sv
 rtl/chk/kb_cmd_walker_chk.sv
 rtl/chk/kb_cmd_sched_chk.sv
 rtl/chk/kb_cmd_proc_chk.sv
@@ -24,6 +25,7 @@ rtl/chk/kb_host_if_bind.sv
 rtl/chk/kb_cmd_proc_bind.sv
 rtl/chk/kb_cmd_fetch_bind.sv
 rtl/chk/kb_cmd_decode_bind.sv
+rtl/chk/kb_cmd_roi_fetch_bind.sv
 rtl/chk/kb_cmd_walker_bind.sv
 rtl/chk/kb_cmd_sched_bind.sv
 rtl/chk/kb_agen_bind.sv

@@ -65,10 +65,13 @@ module kb_top
   // descriptor fetch
   logic                                                           cmd_dma_desc_valid;
   logic                           [   AxiAddrW-1:0]               cmd_dma_desc_addr;
+  logic                           [CmdReadLenW-1:0]               cmd_dma_desc_len;
+  logic                           [CmdReadTagW-1:0]               cmd_dma_desc_tag;
   logic                                                           dma_cmd_desc_ready;
   logic                                                           dma_cmd_desc_valid;
   logic                           [   AxiDataW-1:0]               dma_cmd_desc_data;
   logic                                                           dma_cmd_desc_last;
+  logic                           [CmdReadTagW-1:0]               dma_cmd_desc_tag;
 
   // instructions
   logic                           [LoadClasses-1:0]               cmd_dma_load_valid;
@@ -239,10 +242,13 @@ module kb_top
       .cmd_host_status_o      (cmd_host_status),
       .cmd_dma_desc_valid_o   (cmd_dma_desc_valid),
       .cmd_dma_desc_addr_o    (cmd_dma_desc_addr),
+      .cmd_dma_desc_len_o     (cmd_dma_desc_len),
+      .cmd_dma_desc_tag_o     (cmd_dma_desc_tag),
       .cmd_dma_desc_ready_i   (dma_cmd_desc_ready),
       .dma_cmd_desc_valid_i   (dma_cmd_desc_valid),
       .dma_cmd_desc_data_i    (dma_cmd_desc_data),
       .dma_cmd_desc_last_i    (dma_cmd_desc_last),
+      .dma_cmd_desc_tag_i     (dma_cmd_desc_tag),
       .cmd_dma_load_valid_o   (cmd_dma_load_valid),
       .cmd_dma_load_o         (cmd_dma_load),
       .cmd_dma_load_ready_i   (dma_cmd_load_ready),
@@ -305,10 +311,13 @@ module kb_top
       .axi_rready_o           (axi_rready_o),
       .cmd_dma_desc_valid_i   (cmd_dma_desc_valid),
       .cmd_dma_desc_addr_i    (cmd_dma_desc_addr),
+      .cmd_dma_desc_len_i     (cmd_dma_desc_len),
+      .cmd_dma_desc_tag_i     (cmd_dma_desc_tag),
       .dma_cmd_desc_ready_o   (dma_cmd_desc_ready),
       .dma_cmd_desc_valid_o   (dma_cmd_desc_valid),
       .dma_cmd_desc_data_o    (dma_cmd_desc_data),
       .dma_cmd_desc_last_o    (dma_cmd_desc_last),
+      .dma_cmd_desc_tag_o     (dma_cmd_desc_tag),
       .cmd_dma_load_valid_i   (cmd_dma_load_valid),
       .cmd_dma_load_i         (cmd_dma_load),
       .dma_cmd_load_ready_o   (dma_cmd_load_ready),

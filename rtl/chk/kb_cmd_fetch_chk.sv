@@ -9,6 +9,12 @@ module kb_cmd_fetch_chk
     input logic                    host_cmd_ring_reset_i,
     input logic                    dma_cmd_desc_valid_i,
     input logic                    dma_cmd_desc_last_i,
+    input logic                    own_beat,
+    input logic                    pick_record,
+    input logic                    shown_q,
+    input logic                    shown_record_q,
+    input logic                    cmd_dma_desc_valid_o,
+    input logic                    roi_fetch_read_valid_i,
     input logic                    pending_q,
     input logic                    request_q,
     input logic                    desc_valid_q,
@@ -25,12 +31,12 @@ module kb_cmd_fetch_chk
 
   default disable iff (!rst_ni);
 
-  // beats only for the one read in flight, eight of them, into a free slot
+  // beats of the own reads only for the one in flight, eight of them, into a free slot
   a_beat_expected :
-  assert property (dma_cmd_desc_valid_i && !cmd_all_clear_i |-> pending_q);
+  assert property (own_beat && !cmd_all_clear_i |-> pending_q);
 
   a_last_is_eighth :
-  assert property (dma_cmd_desc_valid_i && pending_q |-> dma_cmd_desc_last_i == (beat_q == 3'd7));
+  assert property (own_beat && pending_q |-> dma_cmd_desc_last_i == (beat_q == 3'd7));
 
   a_slot_free :
   assert property (pending_q |-> !desc_valid_q);
@@ -39,7 +45,14 @@ module kb_cmd_fetch_chk
   assert property (!(request_q && pending_q));
 
   a_address_aligned :
-  assert property (request_q |-> cmd_dma_desc_addr_o[6:0] == '0);
+  assert property (request_q && !pick_record |-> cmd_dma_desc_addr_o[6:0] == '0);
+
+  // a request shown on the port keeps its source until taken
+  a_source_held :
+  assert property (shown_q |-> (pick_record == shown_record_q) && cmd_dma_desc_valid_o);
+
+  a_record_first :
+  assert property (!shown_q && roi_fetch_read_valid_i |-> pick_record);
 
   // the level table is read when the decoder takes its descriptor, from its base aligned down
   // to 128 bytes
@@ -47,7 +60,7 @@ module kb_cmd_fetch_chk
   assert property (table_phase_q |-> fetch_decode_desc_o.ctrl.opcode == OpAttn);
 
   a_table_address :
-  assert property (request_q && table_phase_q |-> cmd_dma_desc_addr_o == {
+  assert property (request_q && !pick_record && table_phase_q |-> cmd_dma_desc_addr_o == {
     fetch_decode_desc_o.in_base_hi.hi, fetch_decode_desc_o.in_base_lo[31:7], 7'b0
   });
 

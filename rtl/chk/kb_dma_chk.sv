@@ -4,50 +4,55 @@ module kb_dma_chk
     parameter int unsigned BulkIdsMax = 12,
     localparam int unsigned CountW = $clog2(AxiReadIds + 1)
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      cmd_all_clear_i,
-    input logic                      cmd_all_abort_i,
-    input logic                      axi_arvalid_o,
-    input logic                      axi_arready_i,
-    input logic       [  AxiIdW-1:0] axi_arid_o,
-    input logic       [AxiAddrW-1:0] axi_araddr_o,
-    input logic       [ AxiLenW-1:0] axi_arlen_o,
-    input logic       [         2:0] axi_arsize_o,
-    input logic       [         1:0] axi_arburst_o,
-    input logic       [         3:0] axi_arcache_o,
-    input logic       [         2:0] axi_arprot_o,
-    input logic                      axi_rvalid_i,
-    input logic                      axi_rready_o,
-    input logic       [  AxiIdW-1:0] axi_rid_i,
-    input logic                      axi_rlast_i,
-    input logic                      axi_awvalid_o,
-    input logic                      axi_awready_i,
-    input logic       [  AxiIdW-1:0] axi_awid_o,
-    input logic       [AxiAddrW-1:0] axi_awaddr_o,
-    input logic       [ AxiLenW-1:0] axi_awlen_o,
-    input logic       [         2:0] axi_awsize_o,
-    input logic       [         1:0] axi_awburst_o,
-    input logic       [         3:0] axi_awcache_o,
-    input logic       [         2:0] axi_awprot_o,
-    input logic                      axi_wvalid_o,
-    input logic                      axi_wready_i,
-    input logic       [AxiDataW-1:0] axi_wdata_o,
-    input logic       [AxiStrbW-1:0] axi_wstrb_o,
-    input logic                      axi_wlast_o,
-    input logic                      axi_bvalid_i,
-    input logic                      axi_bready_o,
-    input logic                      dma_cmd_desc_valid_o,
-    input logic                      dma_cmd_desc_last_o,
-    input logic                      gather_dma_line_valid_i,
-    input logic       [AxiAddrW-1:0] gather_dma_line_addr_i,
-    input logic                      dma_gather_line_valid_o,
-    input logic                      dma_spad_wr_valid_o,
-    input kb_dma_wr_t                dma_spad_wr_o,
-    input logic                      dma_cmd_error_o,
-    input logic                      dma_cmd_idle_o,
-    input logic       [  CountW-1:0] bulk_count,
-    input logic       [         4:0] dma_host_reads_o
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         cmd_all_clear_i,
+    input logic                         cmd_all_abort_i,
+    input logic                         axi_arvalid_o,
+    input logic                         axi_arready_i,
+    input logic       [     AxiIdW-1:0] axi_arid_o,
+    input logic       [   AxiAddrW-1:0] axi_araddr_o,
+    input logic       [    AxiLenW-1:0] axi_arlen_o,
+    input logic       [            2:0] axi_arsize_o,
+    input logic       [            1:0] axi_arburst_o,
+    input logic       [            3:0] axi_arcache_o,
+    input logic       [            2:0] axi_arprot_o,
+    input logic                         axi_rvalid_i,
+    input logic                         axi_rready_o,
+    input logic       [     AxiIdW-1:0] axi_rid_i,
+    input logic                         axi_rlast_i,
+    input logic                         axi_awvalid_o,
+    input logic                         axi_awready_i,
+    input logic       [     AxiIdW-1:0] axi_awid_o,
+    input logic       [   AxiAddrW-1:0] axi_awaddr_o,
+    input logic       [    AxiLenW-1:0] axi_awlen_o,
+    input logic       [            2:0] axi_awsize_o,
+    input logic       [            1:0] axi_awburst_o,
+    input logic       [            3:0] axi_awcache_o,
+    input logic       [            2:0] axi_awprot_o,
+    input logic                         axi_wvalid_o,
+    input logic                         axi_wready_i,
+    input logic       [   AxiDataW-1:0] axi_wdata_o,
+    input logic       [   AxiStrbW-1:0] axi_wstrb_o,
+    input logic                         axi_wlast_o,
+    input logic                         axi_bvalid_i,
+    input logic                         axi_bready_o,
+    input logic                         cmd_dma_desc_valid_i,
+    input logic                         dma_cmd_desc_ready_o,
+    input logic       [CmdReadLenW-1:0] cmd_dma_desc_len_i,
+    input logic       [CmdReadTagW-1:0] cmd_dma_desc_tag_i,
+    input logic                         dma_cmd_desc_valid_o,
+    input logic                         dma_cmd_desc_last_o,
+    input logic       [CmdReadTagW-1:0] dma_cmd_desc_tag_o,
+    input logic                         gather_dma_line_valid_i,
+    input logic       [   AxiAddrW-1:0] gather_dma_line_addr_i,
+    input logic                         dma_gather_line_valid_o,
+    input logic                         dma_spad_wr_valid_o,
+    input kb_dma_wr_t                   dma_spad_wr_o,
+    input logic                         dma_cmd_error_o,
+    input logic                         dma_cmd_idle_o,
+    input logic       [     CountW-1:0] bulk_count,
+    input logic       [            4:0] dma_host_reads_o
 );
 
   localparam int unsigned PageBeats = 256;
@@ -63,9 +68,13 @@ module kb_dma_chk
   logic [WriteCountW-1:0] writes_out_q;
   logic                   error_seen_q;
   logic                   drain_seen_q;
-  logic [            3:0] desc_beat_q;
+  localparam int unsigned CmdReadTags = 1 << CmdReadTagW;
+
+  logic [CmdReadLenW-1:0] desc_beat_q [CmdReadTags];
+  logic [CmdReadLenW-1:0] desc_len_q  [CmdReadTags];
+  logic [CmdReadTags-1:0] desc_open_q;
   logic [    AxiLenW-1:0] w_beat_q;
-  logic [    AxiLenW-1:0] w_len_q      [$];
+  logic [    AxiLenW-1:0] w_len_q     [          $];
 
   assign ar_fire = axi_arvalid_o && axi_arready_i;
   assign r_last_fire = axi_rvalid_i && axi_rready_o && axi_rlast_i;
@@ -124,13 +133,32 @@ module kb_dma_chk
     end
   end
 
+  // Each tag has one command-processor read in flight at most, so its beats are counted
+  // against the length of its last request.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_beat_q <= '0;
+      desc_open_q <= '0;
+      for (int t = 0; t < CmdReadTags; t++) begin
+        desc_beat_q[t] <= '0;
+        desc_len_q[t]  <= '0;
+      end
     end else if (cmd_all_clear_i) begin
-      desc_beat_q <= '0;
-    end else if (dma_cmd_desc_valid_o) begin
-      desc_beat_q <= dma_cmd_desc_last_o ? '0 : desc_beat_q + 1'b1;
+      desc_open_q <= '0;
+      for (int t = 0; t < CmdReadTags; t++) begin
+        desc_beat_q[t] <= '0;
+      end
+    end else begin
+      if (cmd_dma_desc_valid_i && dma_cmd_desc_ready_o) begin
+        desc_open_q[cmd_dma_desc_tag_i] <= 1'b1;
+        desc_len_q[cmd_dma_desc_tag_i]  <= cmd_dma_desc_len_i;
+      end
+      if (dma_cmd_desc_valid_o) begin
+        desc_beat_q[dma_cmd_desc_tag_o] <= dma_cmd_desc_last_o ? '0
+            : desc_beat_q[dma_cmd_desc_tag_o] + 1'b1;
+        if (dma_cmd_desc_last_o) begin
+          desc_open_q[dma_cmd_desc_tag_o] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -214,9 +242,14 @@ module kb_dma_chk
   assert property (dma_cmd_idle_o |-> !axi_arvalid_o && !axi_awvalid_o && !axi_wvalid_o
                    && reads_out_q == '0 && writes_out_q == '0);
 
-  // descriptors come as eight beats
+  // a command-processor read comes back as the beats it asked for, on its own tag
   a_desc_last :
-  assert property (dma_cmd_desc_valid_o |-> dma_cmd_desc_last_o == (desc_beat_q == 4'd7));
+  assert property (dma_cmd_desc_valid_o |-> desc_open_q[dma_cmd_desc_tag_o]
+      && (dma_cmd_desc_last_o == (desc_beat_q[dma_cmd_desc_tag_o] == desc_len_q[dma_cmd_desc_tag_o])));
+
+  a_desc_tag_single :
+  assert property (cmd_dma_desc_valid_i && dma_cmd_desc_ready_o |-> !desc_open_q[cmd_dma_desc_tag_i]
+      || (dma_cmd_desc_valid_o && dma_cmd_desc_last_o && (dma_cmd_desc_tag_o == cmd_dma_desc_tag_i)));
 
   // interface assumptions checked as assertions
   a_line_aligned :

@@ -6,6 +6,11 @@ CMD_TB_LISTS := rtl/lib/kb_lib.f rtl/kb_lib_sim.f
 
 $(eval $(call kb_verilator_test,test-cmd-attn,tb_kb_cmd_attn,$(CMD_TB_LISTS),dv/unit/cmd/kb_cmd_tb.vlt $(CMD_TB_SOURCES),,+seed=$(SEED)))
 
+CMD_ROI_FETCH_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_roi_fetch.sv \
+  rtl/chk/kb_cmd_roi_fetch_chk.sv rtl/chk/kb_cmd_roi_fetch_bind.sv dv/unit/cmd/tb_kb_cmd_roi_fetch.sv
+
+$(eval $(call kb_verilator_test,test-cmd-roi-fetch,tb_kb_cmd_roi_fetch,,dv/unit/cmd/kb_cmd_tb.vlt $(CMD_ROI_FETCH_SOURCES),,+seed=$(SEED)))
+
 CMD_DECODE_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_arith.sv rtl/kb_cmd_check.sv \
   rtl/kb_cmd_decode.sv rtl/chk/kb_cmd_decode_chk.sv rtl/chk/kb_cmd_decode_bind.sv \
   dv/unit/cmd/tb_kb_cmd_decode.sv

@@ -62,10 +62,13 @@ module tb_kb_dma;
   logic           [            1:0] bresp;
   logic                             desc_valid;
   logic           [           39:0] desc_addr;
+  logic           [            2:0] desc_len;
+  logic           [            1:0] desc_tag;
   logic                             desc_ready;
   logic                             desc_out_valid;
   logic           [          127:0] desc_out_data;
   logic                             desc_out_last;
+  logic           [            1:0] desc_out_tag;
   logic           [LoadClasses-1:0] load_valid;
   kb_load_t       [LoadClasses-1:0] load;
   logic                             load_valid_class[LoadClasses];
@@ -143,10 +146,13 @@ module tb_kb_dma;
       .axi_bresp_i            (bresp),
       .cmd_dma_desc_valid_i   (desc_valid),
       .cmd_dma_desc_addr_i    (desc_addr),
+      .cmd_dma_desc_len_i     (desc_len),
+      .cmd_dma_desc_tag_i     (desc_tag),
       .dma_cmd_desc_ready_o   (desc_ready),
       .dma_cmd_desc_valid_o   (desc_out_valid),
       .dma_cmd_desc_data_o    (desc_out_data),
       .dma_cmd_desc_last_o    (desc_out_last),
+      .dma_cmd_desc_tag_o     (desc_out_tag),
       .cmd_dma_load_valid_i   (load_valid),
       .cmd_dma_load_i         (load),
       .dma_cmd_load_ready_o   (load_ready),
@@ -693,12 +699,16 @@ module tb_kb_dma;
   // descriptor fetch
   bit [127:0] desc_beats[$];
   bit         desc_lasts[$];
+  bit [127:0] tag_beats [4][$];
+  bit         tag_lasts [4][$];
 
   always @(posedge clk) begin
     if (rst_n && desc_out_valid) begin
       if (writes_forbidden || error) fail("descriptor data after an error or abort");
       desc_beats.push_back(desc_out_data);
       desc_lasts.push_back(desc_out_last);
+      tag_beats[desc_out_tag].push_back(desc_out_data);
+      tag_lasts[desc_out_tag].push_back(desc_out_last);
     end
   end
 
@@ -1063,6 +1073,8 @@ module tb_kb_dma;
     cmd_all_clear = 1'b0;
     cmd_all_abort = 1'b0;
     desc_valid = 1'b0;
+    desc_len = 3'd7;
+    desc_tag = 2'd0;
     for (int c = 0; c < LoadClasses; c++) load_valid_class[c] = 1'b0;
     store_valid = 1'b0;
     line_valid  = 1'b0;
@@ -1109,6 +1121,8 @@ module tb_kb_dma;
       @(negedge clk);
       desc_valid <= 1'b1;
       desc_addr  <= a;
+      desc_len   <= 3'd7;
+      desc_tag   <= 2'd0;
       do @(posedge clk); while (!desc_ready);
       desc_valid <= 1'b0;
       while (desc_beats.size() < 8 * (i + 1)) @(posedge clk);
@@ -1119,6 +1133,70 @@ module tb_kb_dma;
       if (desc_beats[i] != expected) fail($sformatf("descriptor beat %0d data", i));
       if (desc_lasts[i] != (i % 8 == 7)) fail($sformatf("descriptor beat %0d last", i));
     end
+    wait_idle(2000);
+    end_test();
+  endtask
+
+  // Eight-beat reads on tag 0 and two-beat reads on tags 1 and 2, with up to three in flight.
+  // The beats of each tag must come in request order with the right last flags, whatever the
+  // order of the memory's responses.
+  task automatic test_desc_tags();
+    longint unsigned addrs[4][$];
+    int lengths[4][$];
+    int requested[4];
+    int received;
+    int wanted;
+    begin_test("desc_tags");
+    bus_default();
+    for (int t = 0; t < 4; t++) begin
+      tag_beats[t].delete();
+      tag_lasts[t].delete();
+      requested[t] = 0;
+    end
+    wanted = 0;
+    for (int i = 0; i < 24; i++) begin
+      int tag;
+      int beats;
+      longint unsigned a;
+      tag = i % 3;
+      beats = (tag == 0) ? 8 : 2;
+      a = (40'h02_0000_0000 + (longint'(urange(0, 1 << 20)) << 7)) & ~40'h1f;
+      if (tag == 0) a = a & ~40'h7f;
+      // at most one read of a tag in flight, as the command processor issues them
+      while (tag_beats[tag].size() < requested[tag]) @(posedge clk);
+      addrs[tag].push_back(a);
+      lengths[tag].push_back(beats);
+      requested[tag] += beats;
+      wanted += beats;
+      @(negedge clk);
+      desc_valid <= 1'b1;
+      desc_addr  <= a;
+      desc_len   <= 3'(beats - 1);
+      desc_tag   <= 2'(tag);
+      do @(posedge clk); while (!desc_ready);
+      desc_valid <= 1'b0;
+    end
+    do begin
+      @(posedge clk);
+      received = 0;
+      for (int t = 0; t < 4; t++) received += tag_beats[t].size();
+    end while (received < wanted);
+    for (int t = 0; t < 3; t++) begin
+      int beat;
+      beat = 0;
+      foreach (addrs[t][r]) begin
+        for (int k = 0; k < lengths[t][r]; k++) begin
+          bit [127:0] expected;
+          for (int b = 0; b < 16; b++) expected[8*b+:8] = mem.read(addrs[t][r] + 16 * k + b);
+          if (tag_beats[t][beat] != expected) fail($sformatf("tag %0d beat %0d data", t, beat));
+          if (tag_lasts[t][beat] != (k == lengths[t][r] - 1)) begin
+            fail($sformatf("tag %0d beat %0d last", t, beat));
+          end
+          beat++;
+        end
+      end
+    end
+    if (tag_beats[3].size() != 0) fail("beats on an unused tag");
     wait_idle(2000);
     end_test();
   endtask
@@ -1585,6 +1663,7 @@ module tb_kb_dma;
 
     if (selected("reset_idle")) test_reset_idle();
     if (selected("desc_fetch")) test_desc_fetch();
+    if (selected("desc_tags")) test_desc_tags();
     if (selected("load_sizes_contiguous")) test_load_sizes(1'b1);
     if (selected("load_sizes_strided")) test_load_sizes(1'b0);
     if (selected("load_page_splits")) test_page_splits();
