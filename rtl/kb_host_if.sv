@@ -51,6 +51,7 @@ module kb_host_if
     SelRingTail,
     SelErrCode,
     SelErrIndex,
+    SelErrRoi,
     SelPerfCycles,
     SelPerfMac,
     SelPerfCtrl,
@@ -93,6 +94,7 @@ module kb_host_if
   logic      [RingIdxW-1:0] tail_q;
   logic      [         7:0] err_code_q;
   logic      [RingIdxW-1:0] err_index_q;
+  logic      [ RoiIdxW-1:0] err_roi_q;
   logic      [ApbDataW-1:0] perf_cycles_q;
   logic      [ApbDataW-1:0] perf_mac_q;
   kb_stall_t                stall_cause;
@@ -128,6 +130,7 @@ module kb_host_if
   logic                     error_event;
   logic      [         7:0] error_code;
   logic      [RingIdxW-1:0] error_index;
+  logic      [ RoiIdxW-1:0] error_roi;
 
   // word address decode, the two low address bits are ignored
   always_comb begin
@@ -146,6 +149,7 @@ module kb_host_if
       RegRingTail:        sel = SelRingTail;
       RegErrCode:         sel = SelErrCode;
       RegErrIndex:        sel = SelErrIndex;
+      RegErrRoi:          sel = SelErrRoi;
       RegPerfCycles:      sel = SelPerfCycles;
       RegPerfMac:         sel = SelPerfMac;
       RegPerfCtrl:        sel = SelPerfCtrl;
@@ -197,6 +201,7 @@ module kb_host_if
       SelRingTail:        read_value = tail_word;
       SelErrCode:         read_value[7:0] = err_code_q;
       SelErrIndex:        read_value[RingIdxW-1:0] = err_index_q;
+      SelErrRoi:          read_value[RoiIdxW-1:0] = err_roi_q;
       SelPerfCycles:      read_value = perf_cycles_q;
       SelPerfMac:         read_value = perf_mac_q;
       SelPerfStallEmpty:  read_value = perf_stall_q[StallEmpty];
@@ -211,7 +216,8 @@ module kb_host_if
 
   // access checks
   assign read_only = (sel == SelId) || (sel == SelStatus) || (sel == SelRingHead)
-      || (sel == SelErrCode) || (sel == SelErrIndex) || (sel == SelPerfCycles)
+      || (sel == SelErrCode) || (sel == SelErrIndex) || (sel == SelErrRoi)
+      || (sel == SelPerfCycles)
       || (sel == SelPerfMac) || (sel == SelPerfStallEmpty) || (sel == SelPerfStallMiss)
       || (sel == SelPerfStallWeight) || (sel == SelPerfStallHazard) || (sel == SelPerfReadsPeak)
       || (sel == SelPerfReadsSum);
@@ -335,12 +341,14 @@ module kb_host_if
     error_event = 1'b0;
     error_code  = cmd_host_status_i.error_code;
     error_index = cmd_host_status_i.error_index;
+    error_roi   = (cmd_host_status_i.error_code == ErrRoiRecord) ? cmd_host_status_i.error_roi : '0;
     if (cmd_host_status_i.error_event) begin
       error_event = 1'b1;
     end else if (access && tail_range_q) begin
       error_event = 1'b1;
       error_code  = ErrTailRange;
       error_index = tail_refused_index_q;
+      error_roi   = '0;
     end
   end
 
@@ -348,12 +356,15 @@ module kb_host_if
     if (!rst_ni) begin
       err_code_q  <= '0;
       err_index_q <= '0;
+      err_roi_q   <= '0;
     end else if (error_event && (error_clear || (err_code_q == ErrNone))) begin
       err_code_q  <= error_code;
       err_index_q <= error_index;
+      err_roi_q   <= error_roi;
     end else if (error_clear) begin
       err_code_q  <= '0;
       err_index_q <= '0;
+      err_roi_q   <= '0;
     end
   end
 
