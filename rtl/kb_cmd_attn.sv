@@ -92,6 +92,7 @@ module kb_cmd_attn
   logic   [         AttnLevels-1:0] live;
   logic   [         AttnLevels-1:0] live_above;
   logic                             win_last;
+  logic                             win_pending;
   logic                             a_used;
   logic                             a_group_q;
 
@@ -151,6 +152,7 @@ module kb_cmd_attn
   assign live_above = live >> win_level_q >> 1;
   assign win_last = (live_above == '0);
   assign a_used = (live != '0);
+  assign win_pending = win_ahead_q && !win_done_q;
 
   assign group_last_index = {walk_attn_layer_i.og_last, !walk_attn_layer_i.last_og_single};
   assign group_last = (group_q == group_last_index);
@@ -158,8 +160,12 @@ module kb_cmd_attn
   assign tile_final = tile_attn_last_x_i && tile_attn_last_y_i;
 
   // Groups outer, query tiles inner. The level entries lead the layer's COMPUTEs. The windows
-  // of group 0 load before its first tile, and those of group g + 1 right after the first
-  // tile of group g, into the other activation buffer.
+  // of group 0 load before its first tile, and those of group g + 1 from the first tile of
+  // group g on, into the other activation buffer. A set holds up to four loads against an
+  // activation queue of two, and its first load waits for the buffer that group g - 1 frees,
+  // so waiting for the queue would hold back the tiles of group g. The next group's loads
+  // are therefore offered once between tiles, and the walker waits for them only at the
+  // group change.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= AIdle;
@@ -185,6 +191,8 @@ module kb_cmd_attn
         AWinLoad: begin
           if (win_taken) begin
             state_q <= AWinLow;
+          end else if (win_ahead_q) begin
+            state_q <= ANext;
           end
         end
         AWinLow:     state_q <= AWinHigh;
@@ -233,7 +241,7 @@ module kb_cmd_attn
         end
         ATileLow:    state_q <= ATileHigh;
         ATileHigh: begin
-          if (tile_first_q && a_used && !group_last) begin
+          if ((tile_first_q && a_used && !group_last) || win_pending) begin
             state_q <= AWinSelect;
           end else begin
             state_q <= ANext;
@@ -242,6 +250,8 @@ module kb_cmd_attn
         ANext: begin
           if (!tile_final) begin
             state_q <= ATileSize;
+          end else if (win_pending) begin
+            state_q <= AWinSelect;
           end else if (!group_last) begin
             state_q <= AGroupLow;
           end else begin
