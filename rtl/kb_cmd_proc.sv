@@ -72,8 +72,25 @@ module kb_cmd_proc
   logic                              sched_walk_o_post_queued;
   logic                              walk_busy;
   logic            [   RingIdxW-1:0] sched_fetch_head;
+  logic                              walk_sched_roi_error;
+  logic            [    RoiIdxW-1:0] walk_sched_roi_index;
+
+  // ROI records, fetch to walker
+  logic                              walk_roi_start;
+  logic                              roi_walk_valid;
+  kb_roi_rec_t                       roi_walk_rec;
+  logic                              walk_roi_ready;
 
   assign cmd_all_clear_o = clear;
+
+  // The record fetch is connected with its unit. Until then no record arrives.
+  assign roi_walk_valid = 1'b0;
+  assign roi_walk_rec = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_roi_fetch;
+  assign unused_roi_fetch = ^{walk_roi_start, walk_roi_ready};
+  // verilator lint_on UNUSEDSIGNAL
 
   kb_cmd_fetch u_fetch (
       .clk_i                (clk_i),
@@ -126,6 +143,12 @@ module kb_cmd_proc
       .walk_sched_irq_en_o       (walk_sched_irq_en),
       .walk_sched_error_o        (walk_sched_error),
       .walk_sched_error_code_o   (walk_sched_error_code),
+      .walk_sched_roi_error_o    (walk_sched_roi_error),
+      .walk_sched_roi_index_o    (walk_sched_roi_index),
+      .walk_roi_start_o          (walk_roi_start),
+      .roi_walk_valid_i          (roi_walk_valid),
+      .roi_walk_rec_i            (roi_walk_rec),
+      .walk_roi_ready_o          (walk_roi_ready),
       .walk_sched_load_valid_o   (walk_sched_load_valid),
       .walk_sched_load_o         (walk_sched_load),
       .walk_sched_load_first_o   (walk_sched_load_first),
@@ -153,6 +176,8 @@ module kb_cmd_proc
       .walk_sched_irq_en_i       (walk_sched_irq_en),
       .walk_sched_error_i        (walk_sched_error),
       .walk_sched_error_code_i   (walk_sched_error_code),
+      .walk_sched_roi_error_i    (walk_sched_roi_error),
+      .walk_sched_roi_index_i    (walk_sched_roi_index),
       .walk_sched_load_valid_i   (walk_sched_load_valid),
       .walk_sched_load_i         (walk_sched_load),
       .walk_sched_load_first_i   (walk_sched_load_first),

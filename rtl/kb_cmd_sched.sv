@@ -11,6 +11,8 @@ module kb_cmd_sched
     input  logic                             walk_sched_irq_en_i,
     input  logic                             walk_sched_error_i,
     input  kb_err_e                          walk_sched_error_code_i,
+    input  logic                             walk_sched_roi_error_i,
+    input  logic           [    RoiIdxW-1:0] walk_sched_roi_index_i,
     input  logic           [LoadClasses-1:0] walk_sched_load_valid_i,
     input  kb_load_t                         walk_sched_load_i,
     input  logic                             walk_sched_load_first_i,
@@ -98,6 +100,10 @@ module kb_cmd_sched
   logic                                               dma_handshake;
   logic                                               error_seen;
   kb_err_e                                            error_seen_code;
+  logic                                               roi_wait_q;
+  logic          [     RoiIdxW-1:0]                   roi_index_q;
+  logic          [     RoiIdxW-1:0]                   error_roi_q;
+  logic                                               issued_complete;
 
   // queue outputs
   kb_cmd_load_t                                       load_in;
@@ -137,7 +143,8 @@ module kb_cmd_sched
   logic                                               load_rec;
   logic                                               load_o_any;
   logic                                               compute_attn;
-  logic                                               compute_level;
+  logic                                               compute_sampled;
+  logic                                               compute_entry;
   logic                                               compute_a_ok;
   logic                                               compute_w_ok;
   logic                                               compute_o_ok;
@@ -337,13 +344,14 @@ module kb_cmd_sched
     end
   end
 
-  // An attention COMPUTE reads one offset half and no weight bank, and with every window
-  // empty no activation buffer. A level entry only carries the level table, so it takes no
-  // token and expects no event.
-  assign compute_attn  = (compute_head.op == OpAttn);
-  assign compute_level = compute_head.level_entry;
-  assign compute_a_ok  = compute_head.a_unused || (a_state_q[compute_head.a_buffer] == BufReady);
-  assign compute_w_ok  = compute_attn || (w_state_q[compute_head.w_buffer] == BufReady);
+  // An attention or ROI COMPUTE reads no weight bank, an attention one also one offset half,
+  // and with an empty window neither reads an activation buffer. A level or ROI entry only
+  // carries its table, so it takes no token and expects no event.
+  assign compute_attn    = (compute_head.op == OpAttn);
+  assign compute_sampled = compute_attn || (compute_head.op == OpRoi);
+  assign compute_entry   = compute_head.level_entry || compute_head.roi_entry;
+  assign compute_a_ok    = compute_head.a_unused || (a_state_q[compute_head.a_buffer] == BufReady);
+  assign compute_w_ok    = compute_sampled || (w_state_q[compute_head.w_buffer] == BufReady);
 
   always_comb begin
     if (compute_head.deform_phase) begin
@@ -355,8 +363,9 @@ module kb_cmd_sched
     end
   end
 
-  assign compute_ok = compute_level || (compute_a_ok && compute_w_ok && compute_c_ok
-      && compute_o_ok && (w_expect_ready || compute_attn) && (a_expect_ready || !compute_head.a_last)
+  assign compute_ok = compute_entry || (compute_a_ok && compute_w_ok && compute_c_ok
+      && compute_o_ok && (w_expect_ready || compute_sampled)
+      && (a_expect_ready || !compute_head.a_last)
       && (c_ready_expect_ready || !compute_head.c_last)
       && (o_free_expect_ready || !compute_head.o_last));
 
@@ -478,7 +487,7 @@ module kb_cmd_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clear),
-      .in_valid_i (compute_fire && !compute_level && compute_head.a_last),
+      .in_valid_i (compute_fire && !compute_entry && compute_head.a_last),
       .in_ready_o (a_expect_ready),
       .in_data_i  (compute_head.a_buffer),
       .out_valid_o(a_expect_valid),
@@ -494,7 +503,7 @@ module kb_cmd_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clear),
-      .in_valid_i (compute_fire && !compute_level && !compute_attn),
+      .in_valid_i (compute_fire && !compute_entry && !compute_sampled),
       .in_ready_o (w_expect_ready),
       .in_data_i  (compute_head.w_buffer),
       .out_valid_o(w_expect_valid),
@@ -511,7 +520,7 @@ module kb_cmd_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clear),
-      .in_valid_i (compute_fire && !compute_level && compute_head.c_last),
+      .in_valid_i (compute_fire && !compute_entry && compute_head.c_last),
       .in_ready_o (c_ready_expect_ready),
       .in_data_i  ({compute_head.pair, compute_head.c_buffer}),
       .out_valid_o(c_ready_expect_valid),
@@ -615,7 +624,7 @@ module kb_cmd_sched
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clear),
-      .in_valid_i (compute_fire && !compute_level && compute_head.o_last),
+      .in_valid_i (compute_fire && !compute_entry && compute_head.o_last),
       .in_ready_o (o_free_expect_ready),
       .in_data_i  ({!compute_attn, compute_head.o_half}),
       .out_valid_o(o_free_expect_valid),
@@ -705,8 +714,8 @@ module kb_cmd_sched
         p_state_d[load_head[LoadPof].load.map.buffer] = BufFilling;
       end
     end
-    if (compute_fire && !compute_level) begin
-      if (!compute_attn) begin
+    if (compute_fire && !compute_entry) begin
+      if (!compute_sampled) begin
         w_state_d[compute_head.w_buffer] = BufReleasing;
       end
       if (compute_head.a_last) begin
@@ -801,6 +810,29 @@ module kb_cmd_sched
   assign dma_handshake = (cmd_dma_desc_valid_i && cmd_dma_desc_ready_i) || (|load_fire)
       || store_fire;
 
+  // A record error waits until everything issued before it has completed, the stores with
+  // their write responses, so that every earlier ROI is in memory when it is reported.
+  assign issued_complete = !(|load_head_valid) && !compute_head_valid && !post_head_valid
+      && !store_head_valid && !(|load_expect_valid) && !a_expect_valid && !w_expect_valid
+      && !c_ready_expect_valid && !c_free_expect_valid && !p_expect_valid
+      && !o_ready_expect_valid && !o_free_expect_valid && !store_expect_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      roi_wait_q <= 1'b0;
+    end else if (clear) begin
+      roi_wait_q <= 1'b0;
+    end else if (walk_sched_roi_error_i) begin
+      roi_wait_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_sched_roi_error_i) begin
+      roi_index_q <= walk_sched_roi_index_i;
+    end
+  end
+
   always_comb begin
     error_seen = 1'b0;
     error_seen_code = ErrNone;
@@ -810,6 +842,9 @@ module kb_cmd_sched
     end else if (walk_sched_error_i) begin
       error_seen = 1'b1;
       error_seen_code = walk_sched_error_code_i;
+    end else if (roi_wait_q && issued_complete) begin
+      error_seen = 1'b1;
+      error_seen_code = ErrRoiRecord;
     end
   end
 
@@ -822,6 +857,7 @@ module kb_cmd_sched
       abort_pending_q <= 1'b0;
       error_pending_q <= 1'b0;
       error_code_q    <= ErrNone;
+      error_roi_q     <= '0;
       quiet_count_q   <= '0;
     end else begin
       if ((ctl_q != CtlDrain) || !quiet) begin
@@ -832,6 +868,7 @@ module kb_cmd_sched
       if (error_seen && !error_pending_q && (ctl_q inside {CtlRun, CtlDrain})) begin
         error_pending_q <= 1'b1;
         error_code_q    <= error_seen_code;
+        error_roi_q     <= (error_seen_code == ErrRoiRecord) ? roi_index_q : '0;
       end
       if (host_cmd_pulse_i.abort_request) begin
         abort_pending_q <= 1'b1;
@@ -888,7 +925,7 @@ module kb_cmd_sched
   assign cmd_host_status_o.error_event = (ctl_q == CtlFinish) && error_pending_q;
   assign cmd_host_status_o.error_code = error_code_q;
   assign cmd_host_status_o.error_index = head_q;
-  assign cmd_host_status_o.error_roi = '0;
+  assign cmd_host_status_o.error_roi = error_roi_q;
   assign cmd_host_status_o.abort_event = (ctl_q == CtlFinish) && abort_pending_q;
 
   // verilator lint_off UNUSEDSIGNAL

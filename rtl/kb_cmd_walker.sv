@@ -17,6 +17,12 @@ module kb_cmd_walker
     output logic                            walk_sched_irq_en_o,
     output logic                            walk_sched_error_o,
     output kb_err_e                         walk_sched_error_code_o,
+    output logic                            walk_sched_roi_error_o,
+    output logic          [    RoiIdxW-1:0] walk_sched_roi_index_o,
+    output logic                            walk_roi_start_o,
+    input  logic                            roi_walk_valid_i,
+    input  kb_roi_rec_t                     roi_walk_rec_i,
+    output logic                            walk_roi_ready_o,
     output logic          [LoadClasses-1:0] walk_sched_load_valid_o,
     output kb_load_t                        walk_sched_load_o,
     output logic                            walk_sched_load_first_o,
@@ -64,7 +70,8 @@ module kb_cmd_walker
     WPost,
     WStore,
     WNextTile,
-    WAttn
+    WAttn,
+    WRoi
   } state_e;
 
   typedef logic signed [CoordW-1:0] coord_t;
@@ -201,6 +208,21 @@ module kb_cmd_walker
   logic                             attn_store_valid;
   kb_cmd_store_t                    attn_store;
   kb_layer_t                        tile_start_layer;
+
+  // ROI alignment, walked by its own loop from the record stream
+  logic                             roi_start;
+  logic                             roi_busy;
+  logic                             roi_a_toggle;
+  logic                             roi_p_toggle;
+  logic                             roi_c_toggle;
+  logic           [LoadClasses-1:0] roi_load_valid;
+  kb_load_t                         roi_load;
+  logic                             roi_compute_valid;
+  kb_compute_t                      roi_compute;
+  logic                             roi_post_valid;
+  kb_post_t                         roi_post;
+  logic                             roi_store_valid;
+  kb_cmd_store_t                    roi_store;
 
   // An attention layer restarts the tiles of every channel group at the group's output base.
   always_comb begin
@@ -362,6 +384,43 @@ module kb_cmd_walker
       .attn_walk_busy_o          (attn_busy)
   );
 
+  assign roi_start = start && decode_walk_layer_i.roi;
+
+  kb_cmd_roi u_roi (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .cmd_all_clear_i          (cmd_all_clear_i),
+      .walk_roi_start_i         (roi_start),
+      .walk_roi_start_layer_i   (decode_walk_layer_i),
+      .walk_roi_layer_i         (layer_q),
+      .sched_roi_load_ready_i   (sched_walk_load_ready_i),
+      .walk_roi_a_next_i        (a_next_q),
+      .walk_roi_p_next_i        (p_next_q),
+      .walk_roi_c_next_i        (c_next_q),
+      .roi_walk_a_toggle_o      (roi_a_toggle),
+      .roi_walk_p_toggle_o      (roi_p_toggle),
+      .roi_walk_c_toggle_o      (roi_c_toggle),
+      .record_roi_valid_i       (roi_walk_valid_i),
+      .record_roi_i             (roi_walk_rec_i),
+      .roi_record_ready_o       (walk_roi_ready_o),
+      .roi_sched_load_valid_o   (roi_load_valid),
+      .roi_sched_load_o         (roi_load),
+      .roi_sched_compute_valid_o(roi_compute_valid),
+      .roi_sched_compute_o      (roi_compute),
+      .sched_roi_compute_ready_i(sched_walk_compute_ready_i),
+      .roi_sched_post_valid_o   (roi_post_valid),
+      .roi_sched_post_o         (roi_post),
+      .sched_roi_post_ready_i   (sched_walk_post_ready_i),
+      .roi_sched_store_valid_o  (roi_store_valid),
+      .roi_sched_store_o        (roi_store),
+      .sched_roi_store_ready_i  (sched_walk_store_ready_i),
+      .roi_sched_error_o        (walk_sched_roi_error_o),
+      .roi_sched_error_index_o  (walk_sched_roi_index_o),
+      .roi_walk_busy_o          (roi_busy)
+  );
+
+  assign walk_roi_start_o = roi_start;
+
   assign walk_decode_ready_o = start;
   assign walk_sched_start_o = start;
   assign walk_sched_irq_en_o = decode_walk_layer_i.irq_en;
@@ -392,12 +451,19 @@ module kb_cmd_walker
             error_q <= 1'b1;
           end else if (attn_start) begin
             state_q <= WAttn;
+          end else if (roi_start) begin
+            state_q <= WRoi;
           end else if (start) begin
             state_q <= WTileSize;
           end
         end
         WAttn: begin
           if (!attn_busy) begin
+            state_q <= WIdle;
+          end
+        end
+        WRoi: begin
+          if (!roi_busy) begin
             state_q <= WIdle;
           end
         end
@@ -662,20 +728,20 @@ module kb_cmd_walker
         a_cur_q  <= a_next_q;
         a_next_q <= !a_next_q;
       end
-      if (attn_a_toggle) begin
+      if (attn_a_toggle || roi_a_toggle) begin
         a_next_q <= !a_next_q;
       end
       if (wgt_taken) begin
         w_cur_q  <= w_next_q;
         w_next_q <= !w_next_q;
       end
-      if (par_taken || attn_p_toggle) begin
+      if (par_taken || attn_p_toggle || roi_p_toggle) begin
         p_next_q <= !p_next_q;
       end
       if (par_taken && !par_sub_q) begin
         p_first_q <= p_next_q;
       end
-      if ((unit_done && !unit_two) || attn_c_toggle) begin
+      if ((unit_done && !unit_two) || attn_c_toggle || roi_c_toggle) begin
         c_next_q <= !c_next_q;
       end
     end
@@ -784,6 +850,10 @@ module kb_cmd_walker
         walk_sched_load_valid_o = attn_load_valid;
         walk_sched_load_o       = attn_load;
       end
+      WRoi: begin
+        walk_sched_load_valid_o = roi_load_valid;
+        walk_sched_load_o       = roi_load;
+      end
       default: ;
     endcase
   end
@@ -845,6 +915,10 @@ module kb_cmd_walker
       walk_sched_compute_valid_o = attn_compute_valid;
       walk_sched_compute_o       = attn_compute;
     end
+    if (state_q == WRoi) begin
+      walk_sched_compute_valid_o = roi_compute_valid;
+      walk_sched_compute_o       = roi_compute;
+    end
   end
 
   // post-processing of one output-channel group, or of two in offset mode
@@ -873,6 +947,10 @@ module kb_cmd_walker
     if (state_q == WAttn) begin
       walk_sched_post_valid_o = attn_post_valid;
       walk_sched_post_o       = attn_post;
+    end
+    if (state_q == WRoi) begin
+      walk_sched_post_valid_o = roi_post_valid;
+      walk_sched_post_o       = roi_post;
     end
   end
 
@@ -915,6 +993,10 @@ module kb_cmd_walker
     if (state_q == WAttn) begin
       walk_sched_store_valid_o = attn_store_valid;
       walk_sched_store_o       = attn_store;
+    end
+    if (state_q == WRoi) begin
+      walk_sched_store_valid_o = roi_store_valid;
+      walk_sched_store_o       = roi_store;
     end
   end
 

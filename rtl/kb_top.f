@@ -11,6 +11,7 @@ rtl/kb_cmd_check.sv
 rtl/kb_cmd_decode.sv
 rtl/kb_cmd_tile.sv
 rtl/kb_cmd_attn.sv
+rtl/kb_cmd_roi.sv
 rtl/kb_cmd_walker.sv
 rtl/kb_cmd_sched.sv
 rtl/kb_cmd_proc.sv

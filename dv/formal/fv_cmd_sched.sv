@@ -10,6 +10,8 @@ module fv_cmd_sched
     input logic                            walk_sched_irq_en_i,
     input logic                            walk_sched_error_i,
     input kb_err_e                         walk_sched_error_code_i,
+    input logic                            walk_sched_roi_error_i,
+    input logic          [    RoiIdxW-1:0] walk_sched_roi_index_i,
     input logic          [LoadClasses-1:0] walk_sched_load_valid_i,
     input kb_load_t                        walk_sched_load_i,
     input logic                            walk_sched_load_first_i,
@@ -95,6 +97,7 @@ module fv_cmd_sched
   logic           [LoadClasses-1:0] load_first;
   logic           [LoadClasses-1:0] load_last;
   logic                             compute_attn;
+  logic                             compute_roi;
   logic                             compute_level;
   logic                             compute_a;
   logic                             compute_w;
@@ -114,6 +117,8 @@ module fv_cmd_sched
       .walk_sched_irq_en_i       (walk_sched_irq_en_i),
       .walk_sched_error_i        (walk_sched_error_i),
       .walk_sched_error_code_i   (walk_sched_error_code_i),
+      .walk_sched_roi_error_i    (walk_sched_roi_error_i),
+      .walk_sched_roi_index_i    (walk_sched_roi_index_i),
       .walk_sched_load_valid_i   (walk_sched_load_valid_i),
       .walk_sched_load_i         (walk_sched_load_i),
       .walk_sched_load_first_i   (walk_sched_load_first_i),
@@ -173,12 +178,13 @@ module fv_cmd_sched
     assign load_last[k]  = u_dut.load_head[k].last;
   end
 
-  // what a COMPUTE reads: a level entry nothing, an attention tile one offset half and no
-  // weight bank, a deformable tile both halves
+  // what a COMPUTE reads: a level or ROI entry nothing, an attention tile one offset half and
+  // no weight bank, an ROI tile no weight bank, a deformable tile both halves
   assign compute_attn = (compute.op == OpAttn);
-  assign compute_level = compute.level_entry;
+  assign compute_roi = (compute.op == OpRoi);
+  assign compute_level = compute.level_entry || compute.roi_entry;
   assign compute_a = !compute_level && !compute.a_unused;
-  assign compute_w = !compute_level && !compute_attn;
+  assign compute_w = !compute_level && !compute_attn && !compute_roi;
   assign compute_o = compute_level ? 2'b00 : compute.deform_phase ? 2'b11
       : compute_attn ? (2'b01 << compute.o_half) : 2'b00;
   assign c_free_target = u_dut.c_free_expect.both ? unit_cmd_events_i.c_free_buffer
@@ -237,8 +243,11 @@ module fv_cmd_sched
       assume (!(compute_fire && !compute_level) || !compute.o_last || compute.deform_phase
           || compute_attn);
       assume (!(compute_fire && !compute_level) || !compute.a_unused || !compute.a_last);
-      assume (!(compute_fire && compute_level) || (compute_attn && !compute.c_first
-          && !compute.c_last && !compute.a_last && !compute.o_last));
+      assume (!(compute_fire && compute_level) || ((compute.level_entry ? compute_attn
+          : compute_roi) && !compute.c_first && !compute.c_last && !compute.a_last
+          && !compute.o_last));
+      assume (!(compute_fire && compute_roi) || (!compute.o_last && !compute.deform_phase
+          && !compute.pair));
       assume (!load_fire[LoadAct] || (load_first[LoadAct]
           ? !a_chain_q[load[LoadAct].map.buffer] : a_chain_q[load[LoadAct].map.buffer]));
       assume (!load_fire[LoadWgt] || (load_first[LoadWgt] && load_last[LoadWgt]));
@@ -261,6 +270,8 @@ module fv_cmd_sched
       assume (!(unit_cmd_events_i.p_free && u_dut.p_expect.both && p_free_half_q)
           || (unit_cmd_events_i.p_free_buffer != p_free_first_q));
       assume (!cmd_all_clear || (unit_cmd_events_i == '0));
+      // a record error comes only as the walker's mark, never as a descriptor code
+      assume (walk_sched_error_code_i != ErrRoiRecord);
     end
   end
 
@@ -402,6 +413,11 @@ module fv_cmd_sched
     if (!init_q) begin
       // one first writer of the offset buffer at a time
       a_one_o_writer : assert (!o_writers_race);
+
+      // a record error is raised only when everything issued before it has completed
+      a_roi_error_after_complete :
+      assert (!(u_dut.error_seen && (u_dut.error_seen_code == ErrRoiRecord))
+          || (u_dut.issued_complete && !u_dut.store_expect_valid));
 
       // a buffer is read only after the load or the writer that fills it has completed
       a_compute_reads_filled :

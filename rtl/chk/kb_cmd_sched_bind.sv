@@ -38,6 +38,9 @@ bind kb_cmd_sched kb_cmd_sched_chk u_kb_cmd_sched_chk (
     .sched_walk_room_o   (sched_walk_room_o),
     .desc_complete       (desc_complete),
     .desc_valid          (desc_valid),
+    .error_seen          (error_seen),
+    .error_seen_code     (error_seen_code),
+    .issued_complete     (issued_complete),
     .dma_cmd_idle_i      (dma_cmd_idle_i),
     .cmd_all_abort_o     (cmd_all_abort_o),
     .cmd_all_clear_o     (cmd_all_clear_o)

@@ -43,6 +43,9 @@ module kb_cmd_sched_chk
     input logic                              sched_walk_room_o,
     input logic                              desc_complete,
     input logic                              desc_valid,
+    input logic                              error_seen,
+    input kb_err_e                           error_seen_code,
+    input logic                              issued_complete,
     input logic                              dma_cmd_idle_i,
     input logic                              cmd_all_abort_o,
     input logic                              cmd_all_clear_o
@@ -72,13 +75,15 @@ module kb_cmd_sched_chk
 
   // instruction kinds
   logic compute_attn;
+  logic compute_roi;
   logic compute_level;
   logic compute_deform_read;
   logic load_first_pof;
   logic load_last_pof;
 
   assign compute_attn = (compute_head.op == OpAttn);
-  assign compute_level = compute_head.level_entry;
+  assign compute_roi = (compute_head.op == OpRoi);
+  assign compute_level = compute_head.level_entry || compute_head.roi_entry;
   assign compute_deform_read = compute_head.deform_phase && !compute_level;
   assign load_first_pof = load_head[LoadPof].first;
   assign load_last_pof = load_head[LoadPof].last;
@@ -294,7 +299,7 @@ module kb_cmd_sched_chk
   a_compute_reads_ready :
   assert property (compute_fire && !compute_level
       |-> (compute_head.a_unused || (a_state_q[compute_head.a_buffer] == BufReady))
-      && (compute_attn || (w_state_q[compute_head.w_buffer] == BufReady)));
+      && (compute_attn || compute_roi || (w_state_q[compute_head.w_buffer] == BufReady)));
 
   a_deform_reads_offsets_ready :
   assert property (compute_fire && compute_deform_read |-> o_state_q == {BufReady, BufReady});
@@ -310,10 +315,15 @@ module kb_cmd_sched_chk
   a_a_unused_not_last :
   assert property (compute_fire && compute_head.a_unused |-> !compute_head.a_last);
 
-  // a level entry takes no token and is no instruction of any buffer
+  // a level or ROI entry takes no token and is no instruction of any buffer
   a_level_entry_roles :
-  assert property (compute_fire && compute_level |-> compute_attn && !compute_head.a_last
+  assert property (compute_fire && compute_level
+      |-> (compute_head.level_entry ? compute_attn : compute_roi) && !compute_head.a_last
       && !compute_head.c_first && !compute_head.c_last && !compute_head.o_last);
+
+  a_roi_no_offsets :
+  assert property (compute_fire && compute_roi |-> !compute_head.o_last
+      && !compute_head.deform_phase && !compute_head.pair);
 
   a_compute_first_writer :
   assert property (compute_fire && !compute_level && compute_head.c_first && !compute_head.pair
@@ -402,6 +412,10 @@ module kb_cmd_sched_chk
   assert property (desc_complete |-> desc_valid);
 
   // recovery
+  a_roi_error_after_complete :
+  assert property (error_seen && (error_seen_code == ErrRoiRecord)
+      |-> issued_complete && !store_expect_valid);
+
   a_clear_when_idle :
   assert property (cmd_all_clear_o |-> dma_cmd_idle_i && cmd_all_abort_o);
 

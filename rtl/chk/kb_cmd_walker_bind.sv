@@ -9,6 +9,7 @@ bind kb_cmd_walker kb_cmd_walker_chk u_kb_cmd_walker_chk (
     .walk_sched_error_o        (walk_sched_error_o),
     .sched_walk_o_post_queued_i(sched_walk_o_post_queued_i),
     .walk_sched_load_valid_o   (walk_sched_load_valid_o),
+    .sched_walk_load_ready_i   (sched_walk_load_ready_i),
     .walk_sched_load_o         (walk_sched_load_o),
     .walk_sched_load_first_o   (walk_sched_load_first_o),
     .walk_sched_load_last_o    (walk_sched_load_last_o),

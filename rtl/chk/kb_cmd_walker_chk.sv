@@ -14,6 +14,7 @@ module kb_cmd_walker_chk
     input logic                            walk_sched_error_o,
     input logic                            sched_walk_o_post_queued_i,
     input logic          [LoadClasses-1:0] walk_sched_load_valid_o,
+    input logic          [LoadClasses-1:0] sched_walk_load_ready_i,
     input kb_load_t                        walk_sched_load_o,
     input logic                            walk_sched_load_first_o,
     input logic                            walk_sched_load_last_o,
@@ -59,7 +60,7 @@ module kb_cmd_walker_chk
   ));
 
   a_chunk_in_slice :
-  assert property (walk_sched_compute_valid_o && (walk_sched_compute_o.op != OpAttn)
+  assert property (walk_sched_compute_valid_o && !(walk_sched_compute_o.op inside {OpAttn, OpRoi})
       |-> walk_sched_compute_o.first_tap
       < (walk_sched_compute_o.kernel_h * walk_sched_compute_o.kernel_w));
 
@@ -146,6 +147,91 @@ module kb_cmd_walker_chk
   assert property (walk_sched_post_valid_o && layer_q.attn
       |-> (walk_sched_post_o.groups == 2'd1) && !walk_sched_post_o.offsets_mode
       && (walk_sched_post_o.tile_h == 8'd1));
+
+  // ROI alignment: each ROI's entry ahead of its COMPUTEs. An ROI starts with the first tile
+  // of its group 0, so an entry is followed by exactly that COMPUTE and no other.
+  logic roi_entry_taken;
+  logic roi_tile;
+  logic roi_start_tile;
+  logic roi_window;
+  logic roi_entry_open_q;
+
+  assign roi_entry_taken = walk_sched_compute_valid_o && sched_walk_compute_ready_i
+      && walk_sched_compute_o.roi_entry;
+  assign roi_tile = walk_sched_compute_valid_o && (walk_sched_compute_o.op == OpRoi)
+      && !walk_sched_compute_o.roi_entry;
+  assign roi_start_tile = roi_tile && walk_sched_compute_o.roi_restart
+      && (walk_sched_compute_o.first_group == '0);
+  assign roi_window = walk_sched_load_valid_o[LoadAct] && layer_q.roi;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      roi_entry_open_q <= 1'b0;
+    end else if (walk_sched_start_o) begin
+      roi_entry_open_q <= 1'b0;
+    end else if (roi_entry_taken) begin
+      roi_entry_open_q <= 1'b1;
+    end else if (roi_tile && sched_walk_compute_ready_i) begin
+      roi_entry_open_q <= 1'b0;
+    end
+  end
+
+  a_roi_op_only_in_roi :
+  assert property (walk_sched_compute_valid_o && (walk_sched_compute_o.op == OpRoi)
+      |-> layer_q.roi);
+
+  a_roi_entry_once :
+  assert property (walk_sched_compute_valid_o && walk_sched_compute_o.roi_entry
+      |-> !roi_entry_open_q && (walk_sched_compute_o.op == OpRoi));
+
+  a_roi_entry_first :
+  assert property (roi_tile |-> roi_entry_open_q == roi_start_tile);
+
+  a_roi_tile_roles :
+  assert property (roi_tile |-> walk_sched_compute_o.c_first && walk_sched_compute_o.c_last
+      && !walk_sched_compute_o.o_last && !walk_sched_compute_o.deform_phase
+      && (walk_sched_compute_o.tile_w == 8'(layer_q.out_w))
+      && (walk_sched_compute_o.tile_h != '0) && (walk_sched_compute_o.tile_h <= layer_q.tile_h)
+      && (!walk_sched_compute_o.a_unused || !walk_sched_compute_o.a_last));
+
+  // An ROI window LOAD is the only writer of its buffer, and no ROI COMPUTE reads a buffer
+  // whose window LOAD has not been issued or whose last reader has passed.
+  logic [1:0] roi_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      roi_loaded_q <= '0;
+    end else if (walk_sched_start_o) begin
+      roi_loaded_q <= '0;
+    end else begin
+      if (roi_window && sched_walk_load_ready_i[LoadAct]) begin
+        roi_loaded_q[walk_sched_load_o.map.buffer] <= 1'b1;
+      end
+      if (roi_tile && sched_walk_compute_ready_i && walk_sched_compute_o.a_last) begin
+        roi_loaded_q[walk_sched_compute_o.a_buffer] <= 1'b0;
+      end
+    end
+  end
+
+  a_roi_window_roles :
+  assert property (roi_window |-> walk_sched_load_first_o && walk_sched_load_last_o
+      && (walk_sched_load_o.map.dst == DstAct) && (walk_sched_load_o.box.group_dim == 2'd2)
+      && !roi_loaded_q[walk_sched_load_o.map.buffer]);
+
+  a_roi_reads_loaded :
+  assert property (roi_tile && !walk_sched_compute_o.a_unused
+      |-> roi_loaded_q[walk_sched_compute_o.a_buffer]);
+
+  c_roi_all_groups :
+  cover property (roi_window && sched_walk_load_ready_i[LoadAct]
+      && (walk_sched_load_o.box.count2 != 16'd1));
+
+  c_roi_group_load :
+  cover property (roi_window && sched_walk_load_ready_i[LoadAct]
+      && (walk_sched_load_o.box.count2 == 16'd1) && (layer_q.roi_groups_last != '0));
+
+  c_roi_empty_window :
+  cover property (roi_tile && walk_sched_compute_o.a_unused);
 
   c_attn_window_set :
   cover property (walk_sched_load_valid_o[LoadAct] && !walk_sched_load_first_o

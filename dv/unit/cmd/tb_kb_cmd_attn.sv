@@ -43,6 +43,10 @@ module tb_kb_cmd_attn;
   logic walk_irq_en;
   logic walk_error;
   kb_err_e walk_error_code;
+  logic walk_roi_error;
+  logic [RoiIdxW-1:0] walk_roi_index;
+  logic walk_roi_start;
+  logic walk_roi_ready;
   logic [LoadClasses-1:0] walk_load_valid;
   kb_load_t walk_load;
   logic walk_load_first;
@@ -109,6 +113,12 @@ module tb_kb_cmd_attn;
       .walk_sched_irq_en_o       (walk_irq_en),
       .walk_sched_error_o        (walk_error),
       .walk_sched_error_code_o   (walk_error_code),
+      .walk_sched_roi_error_o    (walk_roi_error),
+      .walk_sched_roi_index_o    (walk_roi_index),
+      .walk_roi_start_o          (walk_roi_start),
+      .roi_walk_valid_i          (1'b0),
+      .roi_walk_rec_i            ('0),
+      .walk_roi_ready_o          (walk_roi_ready),
       .walk_sched_load_valid_o   (walk_load_valid),
       .walk_sched_load_o         (walk_load),
       .walk_sched_load_first_o   (walk_load_first),
@@ -136,6 +146,8 @@ module tb_kb_cmd_attn;
       .walk_sched_irq_en_i       (walk_irq_en),
       .walk_sched_error_i        (walk_error),
       .walk_sched_error_code_i   (walk_error_code),
+      .walk_sched_roi_error_i    (walk_roi_error),
+      .walk_sched_roi_index_i    (walk_roi_index),
       .walk_sched_load_valid_i   (walk_load_valid),
       .walk_sched_load_i         (walk_load),
       .walk_sched_load_first_i   (walk_load_first),
