@@ -62,10 +62,8 @@ module kb_cmd_proc
 
   // record stream to the walker
   logic                            walk_roi_start;
-  // verilator lint_off UNUSEDSIGNAL
   logic                            roi_walk_valid;
   kb_roi_rec_t                     roi_walk_rec;
-  // verilator lint_on UNUSEDSIGNAL
   logic                            walk_roi_ready;
 
   // walker to scheduler
@@ -93,6 +91,8 @@ module kb_cmd_proc
   logic                            sched_walk_o_post_queued;
   logic                            walk_busy;
   logic          [   RingIdxW-1:0] sched_fetch_head;
+  logic                            walk_sched_roi_error;
+  logic          [    RoiIdxW-1:0] walk_sched_roi_index;
 
   assign cmd_all_clear_o = clear;
 
@@ -143,10 +143,6 @@ module kb_cmd_proc
       .walk_decode_ready_i       (walk_decode_ready)
   );
 
-  // the records of an ROI layer are read from the walker's start of the layer on
-  assign walk_roi_start = walk_sched_start && decode_walk_layer.roi;
-  assign walk_roi_ready = 1'b0;
-
   kb_cmd_roi_fetch u_roi_fetch (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -182,6 +178,12 @@ module kb_cmd_proc
       .walk_sched_irq_en_o       (walk_sched_irq_en),
       .walk_sched_error_o        (walk_sched_error),
       .walk_sched_error_code_o   (walk_sched_error_code),
+      .walk_sched_roi_error_o    (walk_sched_roi_error),
+      .walk_sched_roi_index_o    (walk_sched_roi_index),
+      .walk_roi_start_o          (walk_roi_start),
+      .roi_walk_valid_i          (roi_walk_valid),
+      .roi_walk_rec_i            (roi_walk_rec),
+      .walk_roi_ready_o          (walk_roi_ready),
       .walk_sched_load_valid_o   (walk_sched_load_valid),
       .walk_sched_load_o         (walk_sched_load),
       .walk_sched_load_first_o   (walk_sched_load_first),
@@ -209,6 +211,8 @@ module kb_cmd_proc
       .walk_sched_irq_en_i       (walk_sched_irq_en),
       .walk_sched_error_i        (walk_sched_error),
       .walk_sched_error_code_i   (walk_sched_error_code),
+      .walk_sched_roi_error_i    (walk_sched_roi_error),
+      .walk_sched_roi_index_i    (walk_sched_roi_index),
       .walk_sched_load_valid_i   (walk_sched_load_valid),
       .walk_sched_load_i         (walk_sched_load),
       .walk_sched_load_first_i   (walk_sched_load_first),
