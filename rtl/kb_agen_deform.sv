@@ -40,6 +40,7 @@ module kb_agen_deform
   localparam int unsigned HalfAddrW = OfsAddrW - 1;
   localparam logic [TapW-1:0] LastTap = TapW'(8);
   localparam logic [1:0] MaskWord = 2'd2;
+  localparam logic [MaskW:0] RoiWeightOne = (MaskW + 1)'(256);
 
   typedef struct packed {
     kb_step_tag_t               tag;
@@ -58,6 +59,7 @@ module kb_agen_deform
     logic [DimW-1:0]            in_w;
     logic [HalfWidthW-1:0]      half_width;
     logic [PlaneW-1:0]          plane;
+    logic [1:0]                 samples_log2;
     kb_deform_step_t            deform;
   } read_t;
 
@@ -199,12 +201,13 @@ module kb_agen_deform
   // Taps 0 to 3 read words 0 and 3, taps 4 to 7 words 1 and 2, tap 8 word 2. An attention
   // point reads its half's word with the even point of the pair and reuses it for the odd one.
   // Its dy and dx sit where tap 0 or 2 has them and its weight where tap 0 or 8 has its mask.
+  // An ROI sample has no record.
   assign read_upper  = (seq_agen_step_i.tap >= TapW'(4));
   assign record_addr = seq_agen_attn_i.record[HalfAddrW:1];
 
   always_comb begin
     if (seq_agen_step_i.tag.attn) begin
-      step_reads = !seq_agen_attn_i.record[0];
+      step_reads = !seq_agen_attn_i.record[0] && !seq_agen_step_i.tag.roi;
       even_read  = !seq_agen_attn_i.o_half;
       odd_read   = seq_agen_attn_i.o_half;
     end else begin
@@ -323,6 +326,7 @@ module kb_agen_deform
     read_d1.half_width = seq_agen_step_i.half_width;
     read_d1.plane = seq_agen_step_i.tag.attn ? PlaneW'(seq_agen_attn_i.spad_base)
         : seq_agen_step_i.plane;
+    read_d1.samples_log2 = seq_agen_attn_i.samples_log2;
     read_d1.deform = seq_agen_deform_i;
   end
 
@@ -372,8 +376,9 @@ module kb_agen_deform
   assign mask_word = read_q1.mask_odd ? odd_word : even_word;
 
   // position stage: Q10.6 offsets added to the position in 1/64 pixel, none for plain steps
+  // and ROI samples
   always_comb begin
-    if (read_q1.plain) begin
+    if (read_q1.plain || read_q1.tag.roi) begin
       offset_y = '0;
       offset_x = '0;
     end else begin
@@ -396,6 +401,10 @@ module kb_agen_deform
       if ((read_q1.tap == TapW'(t)) && !read_q1.plain) begin
         position_d2.mask = mask_word[MaskW*(MaskByte+t)+:MaskW];
       end
+    end
+    // 256 / s^2, which for s = 1 leaves the mask off
+    if (read_q1.tag.roi) begin
+      position_d2.mask = MaskW'(RoiWeightOne >> {read_q1.samples_log2, 1'b0});
     end
   end
 
@@ -524,7 +533,8 @@ module kb_agen_deform
     sample_d4.frac_y = corner_q3.frac_y;
     sample_d4.frac_x = corner_q3.frac_x;
     sample_d4.mask = corner_q3.mask;
-    sample_d4.mask_en = corner_q3.step.mask_en || corner_q3.step.tag.attn;
+    sample_d4.mask_en = corner_q3.step.mask_en
+        || (corner_q3.step.tag.attn && !corner_q3.step.tag.roi);
     sample_d4.integer_pos = (corner_q3.frac_y == '0) && (corner_q3.frac_x == '0)
         && !corner_q3.step.tag.attn;
     sample_d4.pad = pad;

@@ -67,6 +67,7 @@ package kb_pkg;
   localparam int unsigned AttnLevelW = 2;
   localparam int unsigned AttnPointW = 2;
   localparam int unsigned AttnPointsMax = 16;
+  localparam int unsigned QueryPointW = $clog2(AttnPointsMax);
   localparam int unsigned AttnPosW = 20;
   localparam int unsigned RefW = 16;
   localparam int unsigned AttnWeightW = 8;
@@ -505,9 +506,11 @@ package kb_pkg;
     logic              replay;
     logic              replay_write;
     logic              acc_map_low;
-    // attention points, reduced per query and group
+    // attention points and ROI samples, reduced per query or bin and group
     logic              attn;
     logic              point_last;
+    logic              roi;
+    logic [QueryPointW-1:0] query_last_point;
   } kb_step_tag_t;
 
   // tile sequencer to address generator
@@ -542,6 +545,8 @@ package kb_pkg;
     logic [OfsHalfAddrW:0]      record;
     logic signed [AttnPosW-1:0] base_y;
     logic signed [AttnPosW-1:0] base_x;
+    // s = 1, 2 or 4 samples per bin side of an ROI step, whose weight is 256 / s^2
+    logic [1:0]                 samples_log2;
   } kb_attn_step_t;
 
   // tile sequencer to address generator: where a tile's reference points sit in its half

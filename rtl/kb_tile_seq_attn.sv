@@ -320,6 +320,9 @@ module kb_tile_seq_attn
     attn_step_o.tag.acc_map_low = step_cmd.acc_map_low;
     attn_step_o.tag.attn = 1'b1;
     attn_step_o.tag.point_last = point_last;
+    attn_step_o.tag.query_last_point = QueryPointW'(
+        (QueryPointW'(step_cmd.levels_last) + 1'b1) * (QueryPointW'(step_cmd.points_last) + 1'b1)
+        - 1'b1);
     attn_step_o.group = step_cmd.group;
     attn_step_o.deform = 1'b1;
     attn_step_o.mask_en = 1'b1;
@@ -349,6 +352,7 @@ module kb_tile_seq_attn
     attn_point_o.record = record_q;
     attn_point_o.base_y = base_head.base_y;
     attn_point_o.base_x = base_head.base_x;
+    attn_point_o.samples_log2 = '0;
   end
 
   // the other fields of a compute belong to the other modes

@@ -382,6 +382,8 @@ module kb_tile_seq_walk
     seq_agen_step_o.tag.acc_map_low = walk_cmd_q.int4_deform;
     seq_agen_step_o.tag.attn = 1'b0;
     seq_agen_step_o.tag.point_last = 1'b0;
+    seq_agen_step_o.tag.roi = 1'b0;
+    seq_agen_step_o.tag.query_last_point = '0;
     seq_agen_step_o.pos_y = walk_q.pos_y;
     seq_agen_step_o.pos_x = walk_q.pos_x;
     seq_agen_step_o.group = step_group;

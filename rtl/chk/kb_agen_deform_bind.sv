@@ -30,5 +30,8 @@ bind kb_agen_deform kb_agen_deform_chk u_kb_agen_deform_chk (
     .ref_request_half          (seq_agen_ref_req_i.o_half),
     .attn_step_valid           (seq_agen_step_valid_i && seq_agen_step_i.tag.attn),
     .attn_window_h             (seq_agen_deform_i.window_h),
-    .attn_window_w             (seq_agen_deform_i.window_w)
+    .attn_window_w             (seq_agen_deform_i.window_w),
+    .seq_agen_step_i           (seq_agen_step_i),
+    .seq_agen_deform_i         (seq_agen_deform_i),
+    .seq_agen_attn_i           (seq_agen_attn_i)
 );

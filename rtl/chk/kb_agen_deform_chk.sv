@@ -34,9 +34,26 @@ module kb_agen_deform_chk
     input logic                             ref_request_half,
     input logic                             attn_step_valid,
     input logic            [HalfWidthW-1:0] attn_window_h,
-    input logic            [HalfWidthW-1:0] attn_window_w
+    input logic            [HalfWidthW-1:0] attn_window_w,
+    input kb_step_t                         seq_agen_step_i,
+    input kb_deform_step_t                  seq_agen_deform_i,
+    input kb_attn_step_t                    seq_agen_attn_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // what an ROI sample must become: the step's position with no offset, its weight 256 / s^2
+  typedef struct {
+    bit                         roi;
+    logic signed [AttnPosW-1:0] pos_y;
+    logic signed [AttnPosW-1:0] pos_x;
+    logic [1:0]                 samples_log2;
+    bit                         window_empty;
+  } roi_expect_t;
+
+  roi_expect_t roi_expect_q[$];
+  roi_expect_t roi_head;
+  logic        sample_fire;
+  logic        roi_out;
 
   localparam int unsigned Corners = 4;
 
@@ -135,11 +152,77 @@ module kb_agen_deform_chk
   assert property (agen_gather_sample_valid_o && !agen_gather_sample_o.tag.attn
                    |-> agen_gather_sample_o.pad == (agen_gather_sample_o.corner_valid == '0));
 
-  // every attention point is blended, scaled by its weight
+  // every attention point is blended, scaled by its weight, and so is every ROI sample with
+  // more than one sample to a bin
   a_attn_blended :
   assert property (agen_gather_sample_valid_o && agen_gather_sample_o.tag.attn
                    |-> !agen_gather_sample_o.pad && !agen_gather_sample_o.integer_pos
-                   && agen_gather_sample_o.mask_en);
+                   && (agen_gather_sample_o.mask_en || agen_gather_sample_o.tag.roi));
+
+  // ROI samples read no record and keep the step's position
+  a_roi_no_record :
+  assert property (accept && seq_agen_step_i.tag.roi |-> !read_fire);
+
+  assign sample_fire = agen_gather_sample_valid_o && agen_gather_sample_ready_i && !cmd_all_clear_i;
+  always_comb begin
+    roi_head = '{default: '0};
+    if (roi_expect_q.size() != 0) begin
+      roi_head = roi_expect_q[0];
+    end
+  end
+  assign roi_out = sample_fire && agen_gather_sample_o.tag.roi;
+
+  a_roi_in_order :
+  assert property (sample_fire |-> roi_expect_q.size() != 0
+                   && roi_head.roi == agen_gather_sample_o.tag.roi);
+
+  a_roi_position :
+  assert property (roi_out
+                   |-> agen_gather_line_o.y0 == CoordW'(roi_head.pos_y >>> FracW)
+                   && agen_gather_line_o.x0 == CoordW'(roi_head.pos_x >>> FracW)
+                   && agen_gather_sample_o.frac_y == roi_head.pos_y[FracW-1:0]
+                   && agen_gather_sample_o.frac_x == roi_head.pos_x[FracW-1:0]);
+
+  a_roi_weight :
+  assert property (roi_out
+                   |-> agen_gather_sample_o.mask_en == (roi_head.samples_log2 != '0)
+                   && (!agen_gather_sample_o.mask_en
+                   || agen_gather_sample_o.mask == 8'(9'd256 >> (2 * roi_head.samples_log2))));
+
+  // an empty window leaves every corner to the gather buffer's line reads
+  a_roi_empty_window :
+  assert property (roi_out && roi_head.window_empty
+                   |-> agen_gather_sample_o.hit == (agen_gather_sample_o.corner_valid == '0));
+
+  c_roi_hit :
+  cover property (roi_out && agen_gather_sample_o.hit && (agen_gather_sample_o.corner_valid != '0));
+
+  c_roi_miss :
+  cover property (roi_out && !agen_gather_sample_o.hit);
+
+  c_roi_outside :
+  cover property (roi_out && (agen_gather_line_o.in_image == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      roi_expect_q.delete();
+    end else if (cmd_all_clear_i) begin
+      roi_expect_q.delete();
+    end else begin
+      if (sample_fire && (roi_expect_q.size() != 0)) begin
+        void'(roi_expect_q.pop_front());
+      end
+      if (accept) begin
+        roi_expect_q.push_back('{
+            roi: seq_agen_step_i.tag.roi,
+            pos_y: seq_agen_attn_i.base_y,
+            pos_x: seq_agen_attn_i.base_x,
+            samples_log2: seq_agen_attn_i.samples_log2,
+            window_empty: (seq_agen_deform_i.window_w == '0) || (seq_agen_deform_i.window_h == '0)
+        });
+      end
+    end
+  end
 
   a_miss_reads_nothing :
   assert property (agen_gather_sample_valid_o && !agen_gather_sample_o.hit

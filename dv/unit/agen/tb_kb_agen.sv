@@ -886,6 +886,104 @@ module tb_kb_agen;
     finish_steps(name, total);
   endtask
 
+  // ROI samples: the sequencer's rounded position with no offset and no record read, the
+  // weight 256 / s^2, or no weight for s = 1, and bins past w_r two pixels left of the map
+  task automatic run_roi(string name, int steps, int ready_p, int empty_p);
+    level_t map;
+    int samples_log2;
+    int integer_samples;
+    int outside_samples;
+    int empty_samples;
+    ready_percent = ready_p;
+    integer_samples = 0;
+    outside_samples = 0;
+    empty_samples = 0;
+    for (int k = 0; k < steps; k++) begin
+      kb_step_t s;
+      kb_deform_step_t d;
+      kb_attn_step_t a;
+      expect_t e;
+      int pos_y;
+      int pos_x;
+      if (k % 64 == 0) begin
+        map = random_level($urandom_range(99) < empty_p);
+        samples_log2 = $urandom_range(2);
+      end
+      case ($urandom_range(5))
+        0: begin
+          pos_y = 64 * $urandom_range(map.height - 1);
+          pos_x = 64 * $urandom_range(map.width - 1);
+        end
+        1: begin
+          pos_y = -128;
+          pos_x = -128;
+        end
+        2: begin
+          pos_y = ($urandom_range(1) == 0) ? -128 : 64 * (map.height + 1);
+          pos_x = $urandom_range(64 * (map.width + 3)) - 128;
+        end
+        default: begin
+          pos_y = $urandom_range(64 * (map.height + 3)) - 128;
+          pos_x = $urandom_range(64 * (map.width + 3)) - 128;
+        end
+      endcase
+      s = '0;
+      d = '0;
+      a = '0;
+      s.tag.pixel = PixelW'(k % 128);
+      s.tag.attn = 1'b1;
+      s.tag.roi = 1'b1;
+      s.tag.point_last = ($urandom_range(3) == 0);
+      s.tag.first_pass = 1'b1;
+      s.tag.acc_map_low = (samples_log2 != 0);
+      s.tag.query_last_point = s.tag.point_last ? '0 : QueryPointW'((1 << (2 * samples_log2)) - 1);
+      s.deform = 1'b1;
+      s.mask_en = (samples_log2 != 0);
+      s.group = GroupW'($urandom_range(15));
+      s.window_y = PosW'(map.window_y);
+      s.window_x = PosW'(map.window_x);
+      s.in_h = DimW'(map.height);
+      s.in_w = DimW'(map.width);
+      s.half_width = HalfWidthW'((map.window_w + 1) / 2);
+      s.plane = PlaneW'(map.spad_base);
+      d.window_h = HalfWidthW'(map.window_h);
+      d.window_w = HalfWidthW'(map.window_w);
+      d.in_base = map.line_base;
+      d.in_row_stride = map.row_stride;
+      d.in_group_stride = map.group_stride;
+      a.spad_base = ActAddrW'(map.spad_base);
+      a.record = (OfsHalfAddrW + 1)'($urandom());
+      a.base_y = AttnPosW'(pos_y);
+      a.base_x = AttnPosW'(pos_x);
+      a.samples_log2 = 2'(samples_log2);
+      e = attn_reference(s, d, a, 0, 0, (samples_log2 == 0) ? 0 : 256 >> (2 * samples_log2));
+      e.sample.mask_en = (samples_log2 != 0);
+      integer_samples += int'((pos_y % 64 == 0) && (pos_x % 64 == 0) && (e.line.in_image != '0));
+      outside_samples += int'(e.line.in_image == '0);
+      empty_samples += int'(map.window_w == 0);
+      expected.push_back(e);
+      @(negedge clk);
+      step_valid = 1'b1;
+      step = s;
+      deform = d;
+      attn = a;
+      #0.1;
+      while (!step_ready) begin
+        @(negedge clk);
+        #0.1;
+      end
+    end
+    @(negedge clk);
+    step_valid = 1'b0;
+    attn = '0;
+    $display("agen: %s: %0d samples at integer positions, %0d outside, %0d with an empty window",
+             name, integer_samples, outside_samples, empty_samples);
+    if (integer_samples == 0 || outside_samples == 0 || empty_samples == 0) begin
+      fail($sformatf("%s: a case of the plan was not reached", name));
+    end
+    finish_steps(name, steps);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -932,6 +1030,8 @@ module tb_kb_agen;
     run_attention("agen.attn_full_rate", 40, 100, 100, 10);
     run_attention("agen.attn_stalls", 40, 50, 40, 10);
     run_attention("agen.attn_empty_windows", 12, 80, 80, 60);
+    run_roi("agen.roi_full_rate", 2000, 100, 10);
+    run_roi("agen.roi_stalls", 2000, 50, 30);
 
     $display("agen: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -459,6 +459,7 @@ module tb_kb_tile_seq;
           e.step.tag.acc_map_low = (levels * points > 1);
           e.step.tag.attn = 1'b1;
           e.step.tag.point_last = point_last;
+          e.step.tag.query_last_point = QueryPointW'(levels * points - 1);
           e.step.group = c.first_group;
           e.step.deform = 1'b1;
           e.step.mask_en = 1'b1;
