@@ -8,6 +8,7 @@ rtl/chk/kb_cmd_proc_chk.sv
 rtl/chk/kb_act_spad_chk.sv
 rtl/chk/kb_wgt_spad_chk.sv
 rtl/chk/kb_tile_seq_chk.sv
+rtl/chk/kb_tile_seq_roi_chk.sv
 rtl/chk/kb_agen_chk.sv
 rtl/chk/kb_agen_deform_chk.sv
 rtl/chk/kb_gather_chk.sv
@@ -31,6 +32,7 @@ rtl/chk/kb_agen_deform_bind.sv
 rtl/chk/kb_gather_bind.sv
 rtl/chk/kb_gather_miss_bind.sv
 rtl/chk/kb_tile_seq_bind.sv
+rtl/chk/kb_tile_seq_roi_bind.sv
 rtl/chk/kb_act_spad_bind.sv
 rtl/chk/kb_wgt_spad_bind.sv
 rtl/chk/kb_interp_bind.sv

@@ -48,34 +48,49 @@ module kb_tile_seq
   kb_step_t              attn_step;
   kb_deform_step_t       attn_deform;
   kb_attn_step_t         attn_point;
+  logic                  roi_cmd_ready;
+  logic                  roi_busy;
+  logic                  roi_valid;
+  logic                  roi_step_valid;
+  kb_step_t              roi_step;
+  kb_deform_step_t       roi_deform;
+  kb_attn_step_t         roi_point;
   logic                  feed_cmd_ready;
   logic                  feed_valid;
   logic                  compute_attn;
+  logic                  compute_roi;
+  logic                  compute_entry;
   logic                  compute_unit;
   logic                  compute_depthwise;
   logic                  compute_pair;
   logic                  compute_group_odd;
   logic            [5:0] compute_blocks;
 
-  // Attention computes and level entries go to their own walk, the others to the loop walk.
-  // Steps of the two never interleave, so a compute waits while the other walk holds steps.
+  // Attention and ROI computes and their entries go to their own walks, the others to the loop
+  // walk. Steps of two walks never interleave, so a compute waits while another walk holds steps.
   assign compute_attn = (cmd_seq_compute_i.op == OpAttn);
-  assign compute_unit = compute_attn && !cmd_seq_compute_i.level_entry;
+  assign compute_roi = (cmd_seq_compute_i.op == OpRoi);
+  assign compute_entry = cmd_seq_compute_i.level_entry || cmd_seq_compute_i.roi_entry;
+  assign compute_unit = (compute_attn || compute_roi) && !compute_entry;
 
   always_comb begin
-    if (cmd_seq_compute_i.level_entry) begin
+    if (compute_roi) begin
+      cmd_seq_compute_ready_o = roi_cmd_ready
+          && (cmd_seq_compute_i.roi_entry || (feed_cmd_ready && !walk_busy && !attn_busy));
+    end else if (cmd_seq_compute_i.level_entry) begin
       cmd_seq_compute_ready_o = attn_cmd_ready;
     end else if (compute_attn) begin
-      cmd_seq_compute_ready_o = attn_cmd_ready && feed_cmd_ready && !walk_busy;
+      cmd_seq_compute_ready_o = attn_cmd_ready && feed_cmd_ready && !walk_busy && !roi_busy;
     end else begin
-      cmd_seq_compute_ready_o = walk_cmd_ready && feed_cmd_ready && !attn_busy;
+      cmd_seq_compute_ready_o = walk_cmd_ready && feed_cmd_ready && !attn_busy && !roi_busy;
     end
   end
 
-  assign walk_valid = cmd_seq_compute_valid_i && !compute_attn && cmd_seq_compute_ready_o;
-  assign attn_valid = cmd_seq_compute_valid_i && compute_attn && cmd_seq_compute_ready_o;
-  assign feed_valid = cmd_seq_compute_valid_i && !cmd_seq_compute_i.level_entry
+  assign walk_valid = cmd_seq_compute_valid_i && !compute_attn && !compute_roi
       && cmd_seq_compute_ready_o;
+  assign attn_valid = cmd_seq_compute_valid_i && compute_attn && cmd_seq_compute_ready_o;
+  assign roi_valid = cmd_seq_compute_valid_i && compute_roi && cmd_seq_compute_ready_o;
+  assign feed_valid = cmd_seq_compute_valid_i && !compute_entry && cmd_seq_compute_ready_o;
 
   assign compute_depthwise = (cmd_seq_compute_i.op == OpDwConv);
   assign compute_pair = (cmd_seq_compute_i.op == OpDeform) && cmd_seq_compute_i.deform_phase
@@ -85,10 +100,23 @@ module kb_tile_seq
   assign compute_blocks = compute_unit ? 6'd1 : cmd_seq_compute_i.blocks;
 
   // one walk holds steps at a time
-  assign seq_agen_step_valid_o = walk_step_valid || attn_step_valid;
-  assign seq_agen_step_o = attn_busy ? attn_step : walk_step;
-  assign seq_agen_deform_o = attn_busy ? attn_deform : walk_deform;
-  assign seq_agen_attn_o = attn_busy ? attn_point : '0;
+  assign seq_agen_step_valid_o = walk_step_valid || attn_step_valid || roi_step_valid;
+
+  always_comb begin
+    if (roi_busy) begin
+      seq_agen_step_o = roi_step;
+      seq_agen_deform_o = roi_deform;
+      seq_agen_attn_o = roi_point;
+    end else if (attn_busy) begin
+      seq_agen_step_o = attn_step;
+      seq_agen_deform_o = attn_deform;
+      seq_agen_attn_o = attn_point;
+    end else begin
+      seq_agen_step_o = walk_step;
+      seq_agen_deform_o = walk_deform;
+      seq_agen_attn_o = '0;
+    end
+  end
 
   kb_tile_seq_walk u_walk (
       .clk_i                (clk_i),
@@ -123,6 +151,21 @@ module kb_tile_seq
       .attn_deform_o           (attn_deform),
       .attn_point_o            (attn_point),
       .attn_step_ready_i       (seq_agen_step_ready_i)
+  );
+
+  kb_tile_seq_roi u_roi (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_all_clear_i (cmd_all_clear_i),
+      .cmd_roi_valid_i (roi_valid),
+      .cmd_roi_i       (cmd_seq_compute_i),
+      .roi_cmd_ready_o (roi_cmd_ready),
+      .roi_busy_o      (roi_busy),
+      .roi_step_valid_o(roi_step_valid),
+      .roi_step_o      (roi_step),
+      .roi_deform_o    (roi_deform),
+      .roi_point_o     (roi_point),
+      .roi_step_ready_i(seq_agen_step_ready_i)
   );
 
   kb_tile_seq_feed #(

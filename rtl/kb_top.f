@@ -27,6 +27,7 @@ rtl/kb_wgt_spad.sv
 rtl/kb_tile_seq_walk.sv
 rtl/kb_tile_seq_feed.sv
 rtl/kb_tile_seq_attn.sv
+rtl/kb_tile_seq_roi.sv
 rtl/kb_tile_seq.sv
 rtl/kb_agen_ref.sv
 rtl/kb_agen_deform.sv

@@ -160,9 +160,10 @@ module kb_tile_seq_chk
   logic       [ PopToCopy:0] pop_age_q;
   logic                      copy_now;
 
-  assign loop_valid = cmd_seq_compute_valid_i && (cmd_seq_compute_i.op != OpAttn);
+  assign loop_valid = cmd_seq_compute_valid_i && (cmd_seq_compute_i.op != OpAttn)
+      && (cmd_seq_compute_i.op != OpRoi);
   assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o
-      && !cmd_seq_compute_i.level_entry;
+      && !cmd_seq_compute_i.level_entry && !cmd_seq_compute_i.roi_entry;
   assign step_fire = seq_agen_step_valid_o && seq_agen_step_ready_i;
   assign compute_stall = cmd_seq_compute_valid_i && !cmd_seq_compute_ready_o && !cmd_all_clear_i;
   assign step_stall = seq_agen_step_valid_o && !seq_agen_step_ready_i && !cmd_all_clear_i;
@@ -512,12 +513,12 @@ module kb_tile_seq_chk
     if (compute_accept) begin
       accept_q[accept_seq_q] <= '{
           w_buffer: cmd_seq_compute_i.w_buffer,
-          blocks: (cmd_seq_compute_i.op == OpAttn) ? 6'd1 : cmd_seq_compute_i.blocks,
-          unit: cmd_seq_compute_i.op == OpAttn,
+          blocks: (cmd_seq_compute_i.op inside {OpAttn, OpRoi}) ? 6'd1 : cmd_seq_compute_i.blocks,
+          unit: cmd_seq_compute_i.op inside {OpAttn, OpRoi},
           depthwise: cmd_seq_compute_i.op == OpDwConv,
           group_odd:
           (
-          cmd_seq_compute_i.op == OpAttn
+          cmd_seq_compute_i.op inside {OpAttn, OpRoi}
           ) ?
           cmd_seq_compute_i.first_group[0]
           :
@@ -679,7 +680,7 @@ module kb_tile_seq_chk
   logic signed   [  AttnPosW-1:0] exp_base_y;
   logic signed   [  AttnPosW-1:0] exp_base_x;
 
-  assign attn_step = seq_agen_step_valid_o && seq_agen_step_o.tag.attn;
+  assign attn_step = seq_agen_step_valid_o && seq_agen_step_o.tag.attn && !seq_agen_step_o.tag.roi;
   assign level_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o
       && cmd_seq_compute_i.level_entry;
   assign attn_compute_accept = compute_accept && (cmd_seq_compute_i.op == OpAttn);
@@ -715,6 +716,11 @@ module kb_tile_seq_chk
                    && seq_agen_step_o.tag.instr_last == exp_step_last
                    && seq_agen_step_o.tag.first_pass
                    && seq_agen_step_o.tag.pass_start == (exp_point_last && exp_query_q == '0));
+
+  a_attn_point_count :
+  assert property (attn_step
+                   |-> 8'(seq_agen_step_o.tag.query_last_point) + 1'b1
+                   == (8'(step_shape.levels_last) + 1'b1) * (8'(step_shape.points_last) + 1'b1));
 
   a_attn_reference_first :
   assert property (attn_step |-> ref_wr_q != ref_rd_q);
@@ -792,7 +798,7 @@ module kb_tile_seq_chk
       if (step_fire) begin
         last_attn_q <= seq_agen_step_o.tag.attn;
       end
-      if (step_fire && seq_agen_step_o.tag.attn) begin
+      if (step_fire && seq_agen_step_o.tag.attn && !seq_agen_step_o.tag.roi) begin
         exp_record_q <= exp_step_last ? '0 : exp_record_q + 1'b1;
         if (exp_point_q != step_shape.points_last) begin
           exp_point_q <= exp_point_q + 1'b1;

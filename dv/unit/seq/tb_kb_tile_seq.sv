@@ -8,6 +8,14 @@ module tb_kb_tile_seq;
   localparam int ResetCompute = 200;
   localparam int WatchdogCycles = 3_000_000;
   localparam int BlockRows = 16;
+  localparam int RoiCaseCount = 24;
+  localparam string RoiCases[RoiCaseCount] = '{
+      "rounding_tie", "x.at_minus_one", "x.at_zero", "x.at_last", "x.at_size", "x.just_below",
+      "x.just_above", "x.far_low", "x.far_high", "y.at_minus_one", "y.at_zero", "y.at_last",
+      "y.at_size", "y.just_below", "y.just_above", "y.far_low", "y.far_high", "samples_1",
+      "samples_2", "samples_4", "width_bins_zero", "width_bins_one", "width_bins_all",
+      "negative_step"
+  };
 
   typedef enum int {
     KindConvInt8,
@@ -20,6 +28,8 @@ module tb_kb_tile_seq;
     KindDeformInt4Pair,
     KindAttn,
     KindLevel,
+    KindRoi,
+    KindRoiEntry,
     Kinds
   } kind_e;
 
@@ -91,6 +101,13 @@ module tb_kb_tile_seq;
   int attn_bubbles;
   int attn_full_steps;
   int attn_ties;
+  kb_roi_affine_t tb_affine;
+  int roi_pair_row;
+  int roi_cases[string];
+  string roi_case_order[$];
+  bit roi_running;
+  int roi_bubbles;
+  int roi_full_steps;
   expect_t expect_q[$];
   expect_t queue_q[$];
   flight_t flight_q[$];
@@ -122,7 +139,9 @@ module tb_kb_tile_seq;
       "deform_int4",
       "deform_int4_pair",
       "attention",
-      "level_entry"
+      "level_entry",
+      "roi",
+      "roi_entry"
   };
 
   kb_tile_seq #(
@@ -567,6 +586,332 @@ module tb_kb_tile_seq;
     end
   endtask
 
+  // ROI positions by the specification: exact sum, nearest 1/64 pixel with ties upward, the
+  // border rule, and the sequencer's replacement of a coordinate more than two pixels out
+  function automatic int roi_place(longint sum, int size_pixels, string axis);
+    longint p;
+    longint size;
+    size = longint'(size_pixels);
+    p = (sum + 512) >>> 10;
+    if ((sum + 512) % 1024 == 0 && sum % 1024 != 0) roi_note("rounding_tie");
+    if (p == -64) roi_note({axis, ".at_minus_one"});
+    if (p == 0) roi_note({axis, ".at_zero"});
+    if (p == 64 * (size - 1)) roi_note({axis, ".at_last"});
+    if (p == 64 * size) roi_note({axis, ".at_size"});
+    if (p == -65) roi_note({axis, ".just_below"});
+    if (p == 64 * size + 1) roi_note({axis, ".just_above"});
+    if (p >= -64 && p < 0) begin
+      p = 0;
+    end else if (p > 64 * (size - 1) && p <= 64 * size) begin
+      p = 64 * (size - 1);
+    end
+    if (p < -128) begin
+      roi_note({axis, ".far_low"});
+      p = -128;
+    end else if (p > 64 * (size + 1)) begin
+      roi_note({axis, ".far_high"});
+      p = 64 * (size + 1);
+    end
+    return int'(p);
+  endfunction
+
+  function automatic void roi_note(string name);
+    if (!roi_cases.exists(name)) begin
+      roi_cases[name] = 0;
+      roi_case_order.push_back(name);
+    end
+    roi_cases[name]++;
+  endfunction
+
+  // An ROI entry sets P0, u and v; a COMPUTE walks its bin rows, bins, sample rows and samples,
+  // a bin past w_r as one step two pixels left of the map.
+  function automatic void expand_roi(job_t job);
+    kb_compute_t c;
+    int samples;
+    int rows;
+    int cols;
+    expect_t e;
+    c = job.cmd;
+    if (c.roi_entry) begin
+      tb_affine = kb_entry_roi(c);
+      return;
+    end
+    if (c.roi_restart) roi_pair_row = 0;
+    samples = 1 << int'(c.roi_samples_log2);
+    rows = int'(c.tile_h);
+    cols = int'(c.tile_w);
+    roi_note($sformatf("samples_%0d", samples));
+    if (int'(c.roi_width_bins) == 0) roi_note("width_bins_zero");
+    if (int'(c.roi_width_bins) == 1) roi_note("width_bins_one");
+    if (int'(c.roi_width_bins) == cols) roi_note("width_bins_all");
+    if (tb_affine.u_x < 0 || tb_affine.v_y < 0) roi_note("negative_step");
+    for (int i = 0; i < rows; i++) begin
+      for (int j = 0; j < cols; j++) begin
+        bit outside;
+        int points;
+        outside = (j >= int'(c.roi_width_bins));
+        points = outside ? 1 : samples * samples;
+        for (int k = 0; k < points; k++) begin
+          longint n;
+          longint m;
+          bit point_last;
+          bit last;
+          int column;
+          int row;
+          column = j * samples + k % samples;
+          row = (roi_pair_row + i) * samples + k / samples;
+          n = longint'(column);
+          m = longint'(row);
+          point_last = (k == points - 1);
+          last = point_last && (i == rows - 1) && (j == cols - 1);
+          e.step = '0;
+          e.deform = '0;
+          e.attn = '0;
+          e.step.tag.pixel = PixelW'(i * cols + j);
+          e.step.tag.c_buffer = c.c_buffer;
+          e.step.tag.pass_start = point_last && (i == 0) && (j == 0);
+          e.step.tag.first_pass = 1'b1;
+          e.step.tag.c_done = last && c.c_last;
+          e.step.tag.a_done = last && c.a_last && !c.a_unused;
+          e.step.tag.a_buffer = c.a_buffer;
+          e.step.tag.instr_last = last;
+          e.step.tag.acc_map_low = (samples > 1);
+          e.step.tag.attn = 1'b1;
+          e.step.tag.point_last = point_last;
+          e.step.tag.roi = 1'b1;
+          e.step.tag.query_last_point = QueryPointW'(points - 1);
+          e.step.group = c.first_group;
+          e.step.deform = 1'b1;
+          e.step.mask_en = (samples > 1);
+          e.step.window_y = c.window_y;
+          e.step.window_x = c.window_x;
+          e.step.in_h = c.in_h;
+          e.step.in_w = c.in_w;
+          e.step.half_width = c.half_width;
+          e.step.plane = PlaneW'(ActAddrW'(c.plane));
+          e.deform.window_h = c.window_h;
+          e.deform.window_w = c.window_w;
+          e.deform.in_base = c.line_base;
+          e.deform.in_row_stride = c.line_row_stride;
+          e.deform.in_group_stride = c.line_group_stride;
+          e.attn.spad_base = ActAddrW'(c.plane);
+          e.attn.samples_log2 = c.roi_samples_log2;
+          if (outside) begin
+            e.attn.base_y = -AttnPosW'(128);
+            e.attn.base_x = -AttnPosW'(128);
+          end else begin
+            e.attn.base_y = AttnPosW'(roi_place(longint'(tb_affine.p0_y) + n
+                * longint'(tb_affine.u_y) + m * longint'(tb_affine.v_y), int'(c.in_h), "y"));
+            e.attn.base_x = AttnPosW'(roi_place(longint'(tb_affine.p0_x) + n
+                * longint'(tb_affine.u_x) + m * longint'(tb_affine.v_x), int'(c.in_w), "x"));
+          end
+          e.attn_checked = 1'b1;
+          e.deform_checked = 1'b1;
+          e.w_buffer = c.w_buffer;
+          e.block = 0;
+          e.weights_checked = point_last;
+          e.unit_half = int'(c.first_group[0]);
+          e.group = $sformatf("roi.s%0d", samples);
+          expect_q.push_back(e);
+        end
+      end
+    end
+    roi_pair_row += rows;
+  endfunction
+
+  // Q16.16 coordinate of a pixel position given in 1/64 pixel
+  function automatic logic signed [RoiCoordW-1:0] q16(int sixty_fourths);
+    return RoiCoordW'(sixty_fourths * 1024);
+  endfunction
+
+  // a little below one of the positions -1, 0, size - 1 and size pixels, in 1/64 pixel
+  function automatic int border_start(int size);
+    case ($urandom_range(3))
+      0: return -67;
+      1: return -3;
+      2: return 64 * (size - 1) - 3;
+      default: return 64 * size - 3;
+    endcase
+  endfunction
+
+  // P0, u and v of one ROI, a random box or one of the cases of the test plan
+  function automatic kb_roi_affine_t random_affine(int scenario, int width, int height,
+                                                   int cols, int samples);
+    kb_roi_affine_t a;
+    int span;
+    a.p0_x = RoiCoordW'($urandom_range(64 * (width + 8)) * 1024 - 4 * 65536 + $urandom_range(1023));
+    a.p0_y = RoiCoordW'($urandom_range(64 * (height + 8)) * 1024 - 4 * 65536 + $urandom_range(1023));
+    a.u_x = RoiCoordW'($urandom_range(65536 * 3) - 65536);
+    a.u_y = RoiCoordW'($urandom_range(65536) - 32768);
+    a.v_x = RoiCoordW'($urandom_range(65536) - 32768);
+    a.v_y = RoiCoordW'($urandom_range(65536 * 3) - 65536);
+    span = cols * samples;
+    case (scenario)
+      // whole pixels from the origin
+      1: begin
+        a.p0_x = q16(64 * $urandom_range(2));
+        a.p0_y = q16(64 * $urandom_range(2));
+        a.u_x = q16(64);
+        a.u_y = '0;
+        a.v_x = '0;
+        a.v_y = q16(64);
+      end
+      // every sample on a rounding tie
+      2: begin
+        a.p0_x = q16($urandom_range(64 * width)) + RoiCoordW'(512);
+        a.p0_y = q16($urandom_range(64 * height)) - RoiCoordW'(512);
+        a.u_x = q16($urandom_range(40) - 20);
+        a.u_y = q16($urandom_range(40) - 20);
+        a.v_x = q16($urandom_range(40) - 20);
+        a.v_y = q16($urandom_range(40) - 20);
+      end
+      // sweeps in 1/64 pixel across a border, upward from just below it
+      3: begin
+        a.p0_x = q16(border_start(width) + $urandom_range(3));
+        a.p0_y = q16(border_start(height) + $urandom_range(3));
+        a.u_x = q16(1);
+        a.u_y = q16(1);
+        a.v_x = q16(1);
+        a.v_y = q16(1);
+      end
+      // the same downward from just above it
+      4: begin
+        a.p0_x = q16(border_start(width) + 8 - $urandom_range(3));
+        a.p0_y = q16(border_start(height) + 8 - $urandom_range(3));
+        a.u_x = -q16(1);
+        a.u_y = -q16(1);
+        a.v_x = -q16(1);
+        a.v_y = -q16(1);
+      end
+      // far outside on every side, with the largest steps
+      5: begin
+        a.p0_x = RoiCoordW'($urandom());
+        a.p0_y = RoiCoordW'($urandom());
+        a.u_x = ($urandom_range(1) == 0) ? 32'sh7fff_ffff : 32'sh8000_0000;
+        a.u_y = RoiCoordW'($urandom());
+        a.v_x = RoiCoordW'($urandom());
+        a.v_y = ($urandom_range(1) == 0) ? 32'sh7fff_ffff : 32'sh8000_0000;
+      end
+      // a box turned by 180 degrees
+      6: begin
+        a.p0_x = q16(64 * width + $urandom_range(64));
+        a.p0_y = q16(64 * height + $urandom_range(64));
+        a.u_x = -RoiCoordW'($urandom_range(65536));
+        a.u_y = '0;
+        a.v_x = '0;
+        a.v_y = -RoiCoordW'($urandom_range(65536));
+      end
+      default: ;
+    endcase
+    if (span > 0 && scenario == 0 && $urandom_range(3) == 0) begin
+      a.u_x = -a.u_x;
+      a.v_y = -a.v_y;
+    end
+    return a;
+  endfunction
+
+  // one ROI layer: per ROI an entry, then for each channel group its tiles of bin rows
+  task automatic push_roi_layer();
+    job_t job;
+    int width;
+    int height;
+    int cols;
+    int rows_total;
+    int tile_rows;
+    int samples_log2;
+    int groups;
+    int rois;
+    bit a_flag;
+    width = ($urandom_range(3) == 0) ? $urandom_range(4095, 1) : $urandom_range(40, 1);
+    height = ($urandom_range(3) == 0) ? $urandom_range(4095, 1) : $urandom_range(40, 1);
+    samples_log2 = $urandom_range(2);
+    case ($urandom_range(5))
+      0: begin
+        cols = 128;
+        rows_total = $urandom_range(2, 1);
+        tile_rows = 1;
+      end
+      1: begin
+        cols = $urandom_range(4, 1);
+        rows_total = 32;
+        tile_rows = $urandom_range(32, 1);
+      end
+      default: begin
+        cols = $urandom_range(12, 1);
+        rows_total = $urandom_range(8, 1);
+        tile_rows = $urandom_range(TilePixels / cols, 1);
+      end
+    endcase
+    if (tile_rows > rows_total) tile_rows = rows_total;
+    groups = $urandom_range(3, 1);
+    rois = $urandom_range(3, 1);
+    a_flag = 1'b0;
+    for (int r = 0; r < rois; r++) begin
+      kb_roi_affine_t affine;
+      int scenario;
+      int width_bins;
+      int window_w;
+      int window_h;
+      int window_x;
+      int window_y;
+      scenario = $urandom_range(9);
+      affine = random_affine(scenario, width, height, cols, 1 << samples_log2);
+      case ($urandom_range(4))
+        0: width_bins = 0;
+        1: width_bins = 1;
+        2: width_bins = cols;
+        default: width_bins = $urandom_range(cols);
+      endcase
+      if (width_bins > cols) width_bins = cols;
+      window_w = ($urandom_range(4) == 0) ? 0 : $urandom_range(256, 1);
+      window_h = (window_w == 0) ? 0 : $urandom_range(256, 1);
+      window_x = ($urandom_range(1) == 0) ? 0 : $urandom_range(width - 1);
+      window_y = ($urandom_range(1) == 0) ? 0 : $urandom_range(height - 1);
+      job.cmd = kb_roi_entry(affine);
+      job.kind = KindRoiEntry;
+      job.one_pixel = 1'b0;
+      job.odd_groups = 1'b0;
+      jobs_q.push_back(job);
+      for (int g = 0; g < groups; g++) begin
+        for (int row = 0; row < rows_total; row += tile_rows) begin
+          kb_compute_t c;
+          c = '0;
+          c.op = OpRoi;
+          c.tile_w = 8'(cols);
+          c.tile_h = 8'((rows_total - row < tile_rows) ? rows_total - row : tile_rows);
+          c.roi_width_bins = 8'(width_bins);
+          c.roi_samples_log2 = 2'(samples_log2);
+          c.roi_restart = (row == 0);
+          c.in_w = DimW'(width);
+          c.in_h = DimW'(height);
+          c.window_x = PosW'(window_x);
+          c.window_y = PosW'(window_y);
+          c.window_w = HalfWidthW'(window_w);
+          c.window_h = HalfWidthW'(window_h);
+          c.half_width = HalfWidthW'((window_w + 1) / 2);
+          c.plane = PlaneW'(g * 64);
+          c.line_base = LineAddrW'(64'h1234_5670 + r);
+          c.line_row_stride = LineStrideW'(width);
+          c.line_group_stride = LineStrideW'(width * height);
+          c.first_group = GroupW'(g);
+          c.a_buffer = 1'(r);
+          c.w_buffer = 1'($urandom_range(1));
+          c.c_buffer = 1'(row / tile_rows);
+          c.c_first = 1'b1;
+          c.c_last = 1'b1;
+          c.a_last = (g == groups - 1) && (row + tile_rows >= rows_total);
+          c.a_unused = (window_w == 0);
+          c.blocks = 6'($urandom_range(3));
+          job.cmd = c;
+          job.kind = KindRoi;
+          job.one_pixel = (cols == 1) && (c.tile_h == 8'd1);
+          job.odd_groups = 1'b0;
+          jobs_q.push_back(job);
+        end
+      end
+    end
+  endtask
+
   // the address generator's side: requests, then reference points in request order
   task automatic drive_references();
     ref_req_ready = full_rate || ($urandom_range(3) != 0);
@@ -682,12 +1027,21 @@ module tb_kb_tile_seq;
     if (full_rate && attn_running && !step_valid) begin
       attn_bubbles++;
     end
-    if (step_valid && step_ready && step.tag.attn) begin
+    if (full_rate && roi_running && !step_valid) begin
+      roi_bubbles++;
+    end
+    if (step_valid && step_ready && step.tag.roi) begin
+      roi_running = !step.tag.instr_last;
+      roi_full_steps += int'(full_rate);
+    end
+    if (step_valid && step_ready && step.tag.attn && !step.tag.roi) begin
       attn_running = !step.tag.instr_last;
       attn_full_steps += int'(full_rate);
     end
     if (cmd_valid && cmd_ready) begin
-      if (jobs_q[0].cmd.op == OpAttn) begin
+      if (jobs_q[0].cmd.op == OpRoi) begin
+        expand_roi(jobs_q[0]);
+      end else if (jobs_q[0].cmd.op == OpAttn) begin
         expand_attention(jobs_q[0]);
       end else begin
         expand(jobs_q[0]);
@@ -724,8 +1078,10 @@ module tb_kb_tile_seq;
 
   task automatic run(int jobs);
     for (int j = 0; j < jobs; j++) begin
-      if ($urandom_range(5) == 0) begin
+      if ($urandom_range(6) == 0) begin
         push_attention_layer();
+      end else if ($urandom_range(5) == 0) begin
+        push_roi_layer();
       end else begin
         jobs_q.push_back(random_job());
       end
@@ -797,6 +1153,10 @@ module tb_kb_tile_seq;
     attn_bubbles = 0;
     attn_full_steps = 0;
     attn_ties = 0;
+    roi_pair_row = 0;
+    roi_running = 1'b0;
+    roi_bubbles = 0;
+    roi_full_steps = 0;
     accepted = 0;
     one_pixel_jobs = 0;
     odd_group_jobs = 0;
@@ -851,6 +1211,23 @@ module tb_kb_tile_seq;
     $display("seq: %0d attention steps at full rate, %0d bubbles inside computes", attn_full_steps,
              attn_bubbles);
     count("seq.attention.full_rate", (attn_bubbles == 0) && (attn_full_steps != 0));
+
+    // ROI layers alone, every port ready
+    full_rate = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      push_roi_layer();
+    end
+    run(0);
+    full_rate = 1'b0;
+    $display("seq: %0d ROI steps at full rate, %0d bubbles inside computes", roi_full_steps,
+             roi_bubbles);
+    count("seq.roi.full_rate", (roi_bubbles == 0) && (roi_full_steps != 0));
+    foreach (roi_case_order[k]) begin
+      $display("seq: ROI case %s seen %0d times", roi_case_order[k], roi_cases[roi_case_order[k]]);
+    end
+    foreach (RoiCases[k]) begin
+      count({"seq.roi.case.", RoiCases[k]}, roi_cases.exists(RoiCases[k]));
+    end
     count("seq.attention.requests", (ref_request_errors == 0) && (ref_requests_seen != 0));
     $display("seq: %0d attention base positions on a rounding tie", attn_ties);
     count("seq.attention.rounding_ties", attn_ties != 0);
