@@ -25,6 +25,7 @@ module kb_acc_hazard_chk
   logic                 head_bank;
   logic    [PixelW-1:0] previous_pixel;
   logic    [PixelW-1:0] second_pixel;
+  logic    [QueryPointW-1:0] popped_points_q;
 
   function automatic logic bank_of(logic [1:0] pixel_low, logic map_low);
     return map_low ? pixel_low[0] : pixel_low[1];
@@ -42,6 +43,16 @@ module kb_acc_hazard_chk
           map_low: head_tag_i.acc_map_low,
           pixel: head_tag_i.pixel
       };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_points_q <= '0;
+    end else if (cmd_all_clear_i) begin
+      popped_points_q <= '0;
+    end else if (head_issue_i && head_tag_i.attn) begin
+      popped_points_q <= head_tag_i.point_last ? '0 : popped_points_q + 1'b1;
+    end
+  end
 
   // accumulating steps issued one and two cycles earlier
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -113,6 +124,16 @@ module kb_acc_hazard_chk
 
   a_attn_never_waits :
   assert property (head_tag_i.attn && head_tag_i.first_pass |-> head_clear_o);
+
+  // Every point of a query or bin leaves the queue, and the last one, the only step that
+  // reaches the accumulator, closes it after exactly the step's point count.
+  a_query_points_popped :
+  assert property (head_issue_i && head_tag_i.attn
+      |-> (popped_points_q <= head_tag_i.query_last_point)
+      && (head_tag_i.point_last == (popped_points_q == head_tag_i.query_last_point)));
+
+  c_roi_bin_back_to_back :
+  cover property (head_issue_i && head_tag_i.roi && head_tag_i.point_last && issued_q1.valid);
 
   c_attn_back_to_back :
   cover property (head_issue_i && head_tag_i.attn && head_tag_i.point_last && issued_q1.valid);

@@ -401,8 +401,10 @@ module kb_gather_miss_chk
                      |-> key_q[p][alloc_match[p]] == alloc_key[p]);
   end
 
-  // attention points: every query of a COMPUTE walks the same levels in the same order, so
-  // point k of every query carries the level fields that point k of the first query carried
+  // Attention points: every query of a COMPUTE walks the same levels in the same order, so
+  // point k of every query carries the level fields that point k of the first query carried.
+  // An ROI COMPUTE has one map, and its bins past w_r are one point each, so the point count
+  // is that of the step's own query or bin.
   typedef struct packed {
     logic [LineAddrW-1:0] in_base;
     logic [StrideW-1:0]   row_stride;
@@ -423,6 +425,7 @@ module kb_gather_miss_chk
   logic                              attn_alloc;
   logic                              attn_miss_seen_q;
   level_fields_t                     attn_miss_fields_q;
+  logic          [  PointIndexW-1:0] attn_query_last_point_q;
 
   assign sample_fire = agen_gather_sample_valid_i && agen_gather_sample_ready_o && !cmd_all_clear_i;
   assign attn_fire = sample_fire && agen_gather_sample_i.tag.attn;
@@ -462,16 +465,30 @@ module kb_gather_miss_chk
     if (attn_fire && attn_first_query_q) begin
       attn_fields_q[attn_point_q] <= attn_fields;
     end
+    if (attn_fire) begin
+      attn_query_last_point_q <= agen_gather_sample_i.tag.query_last_point;
+    end
   end
 
   a_attn_fields_of_compute :
-  assert property (attn_fire && !attn_first_query_q |-> attn_fields == attn_fields_q[attn_point_q]);
+  assert property (attn_fire && !attn_first_query_q
+                   |-> attn_fields == attn_fields_q[agen_gather_sample_i.tag.roi ? '0 : attn_point_q]);
 
   a_attn_points_of_compute :
-  assert property (attn_fire && !attn_first_query_q
+  assert property (attn_fire && !attn_first_query_q && !agen_gather_sample_i.tag.roi
                    |-> ((PointIndexW + 1)'(attn_point_q) < attn_points_q)
                    && (agen_gather_sample_i.tag.point_last
                    == ((PointIndexW + 1)'(attn_point_q) + 1'b1 == attn_points_q)));
+
+  a_attn_points_of_query :
+  assert property (attn_fire
+                   |-> (attn_point_q <= agen_gather_sample_i.tag.query_last_point)
+                   && (agen_gather_sample_i.tag.point_last
+                   == (attn_point_q == agen_gather_sample_i.tag.query_last_point)));
+
+  a_attn_points_steady :
+  assert property (attn_fire && (attn_point_q != '0)
+                   |-> agen_gather_sample_i.tag.query_last_point == attn_query_last_point_q);
 
   a_attn_compute_ends_query :
   assert property (attn_fire && agen_gather_sample_i.tag.instr_last
@@ -514,6 +531,13 @@ module kb_gather_miss_chk
 
   c_attn_miss_last_point :
   cover property (attn_alloc && miss_queue_sample_o.tag.point_last);
+
+  c_roi_miss :
+  cover property (attn_alloc && miss_queue_sample_o.tag.roi);
+
+  c_roi_bins_of_two_sizes :
+  cover property (attn_fire && agen_gather_sample_i.tag.roi && !attn_first_query_q
+                  && (agen_gather_sample_i.tag.query_last_point != attn_query_last_point_q));
 
   c_attn_miss_merged :
   cover property (attn_alloc && |(alloc_need & ~new_line));

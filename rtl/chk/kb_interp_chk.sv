@@ -380,9 +380,11 @@ module kb_interp_chk
   assert property (in_valid_q1 && blend_q1 |-> 32'(blend_weight_q1[0]) + 32'(blend_weight_q1[1])
       + 32'(blend_weight_q1[2]) + 32'(blend_weight_q1[3]) <= 32'd4096);
 
-  // An attention point is always blended and scaled by its weight in the mask field.
+  // An attention point is always blended and scaled by its weight in the mask field, and so is
+  // an ROI sample, whose weight is 256 / s^2 or, for s = 1, none.
   a_attn_blended :
-  assert property (in_attn |-> gather_interp_i.mask_en && !gather_interp_i.pad
+  assert property (in_attn |-> (gather_interp_i.mask_en || gather_interp_i.tag.roi)
+      && !(gather_interp_i.integer_pos && !gather_interp_i.mask_en) && !gather_interp_i.pad
       && !gather_interp_i.int4 && !gather_interp_i.tag.stage_low && !gather_interp_i.tag.replay
       && !gather_interp_i.tag.replay_write);
 
@@ -396,6 +398,20 @@ module kb_interp_chk
 
   a_query_points_max :
   assert property (in_attn && in_open_q |-> in_points_q != '0);
+
+  // each query or bin has the point count that its steps carry
+  a_query_point_count :
+  assert property (in_attn |-> (in_points_q <= gather_interp_i.tag.query_last_point)
+      && (gather_interp_i.tag.point_last == (in_points_q == gather_interp_i.tag.query_last_point)));
+
+  c_roi_one_step_bin :
+  cover property (in_last && gather_interp_i.tag.roi && !in_open_q);
+
+  c_roi_full_bin :
+  cover property (in_last && gather_interp_i.tag.roi && (in_points_q == PointCountW'(15)));
+
+  c_roi_unweighted :
+  cover property (in_last && gather_interp_i.tag.roi && !gather_interp_i.mask_en);
 
   // exactly one reduced sample per query and channel group
   a_reduced_one_per_query :

@@ -24,6 +24,7 @@ module tb_kb_accum;
     bit                acc_map_low;
     bit                attn;
     bit                point_last;
+    int                points;
   } step_t;
 
   typedef struct {
@@ -150,6 +151,7 @@ module tb_kb_accum;
       head_tag.acc_map_low = queue[0].acc_map_low;
       head_tag.attn        = queue[0].attn;
       head_tag.point_last  = queue[0].point_last;
+      head_tag.query_last_point = QueryPointW'(queue[0].points - 1);
     end
     head_go = 1'b1;
     if (head_valid && (jobs[queue[0].job].stall_one_in != 0)) begin
@@ -275,6 +277,7 @@ module tb_kb_accum;
         step.first_pass = 1'b1;
         step.attn = 1'b1;
         step.point_last = (k == points - 1);
+        step.points = points;
         step.c_done = step.point_last && (q == queries - 1);
         queue.push_back(step);
       end

@@ -236,7 +236,7 @@ module tb_kb_interp;
 
   // An attention point: the weight a rides in the mask, and the reducer ignores the staging
   // meaning of acc_map_low. Points outside the level and at integer positions are common.
-  function automatic kb_blend_in_t attention_point(int pixel, bit last);
+  function automatic kb_blend_in_t attention_point(int pixel, bit last, int points);
     kb_blend_in_t sample;
     sample = random_sample();
     sample.tag.pixel = PixelW'(pixel);
@@ -244,6 +244,7 @@ module tb_kb_interp;
     sample.tag.first_pass = 1'b1;
     sample.tag.attn = 1'b1;
     sample.tag.point_last = last;
+    sample.tag.query_last_point = QueryPointW'(points - 1);
     sample.tag.stage_low = 1'b0;
     sample.tag.replay = 1'b0;
     sample.tag.replay_write = 1'b0;
@@ -348,7 +349,7 @@ module tb_kb_interp;
           int'(sample.corner_valid),
           int'(sample.frac_x),
           int'(sample.frac_y),
-          int'(sample.mask)
+          sample.mask_en ? int'(sample.mask) : 256
       ));
       query_ideal[ch] += kb_interp_model_point_real(
           int'(signed'(corner_byte[0])),
@@ -358,7 +359,7 @@ module tb_kb_interp;
           int'(sample.corner_valid),
           int'(sample.frac_x),
           int'(sample.frac_y),
-          int'(sample.mask)
+          sample.mask_en ? int'(sample.mask) : 256
       );
     end
     query_open = !sample.tag.point_last;
@@ -634,7 +635,28 @@ module tb_kb_interp;
   task automatic attention_query(int pixel, int points, int bubbles);
     query_c_buffer = 1'($urandom_range(1));
     for (int k = 0; k < points; k++) begin
-      drive_stream(attention_point(pixel, k == points - 1), bubble_of(bubbles));
+      drive_stream(attention_point(pixel, k == points - 1, points), bubble_of(bubbles));
+    end
+  endtask
+
+  // An ROI bin: s x s samples weighted 256 / s^2, no weight for s = 1, and never the exact
+  // pass-through, or one sample for a bin past w_r. Samples at integer positions are common.
+  task automatic roi_bin(int pixel, int samples_log2, bit full, int bubbles);
+    int points;
+    points = full ? 1 << (2 * samples_log2) : 1;
+    query_c_buffer = 1'($urandom_range(1));
+    for (int k = 0; k < points; k++) begin
+      kb_blend_in_t sample;
+      sample = attention_point(pixel, k == points - 1, points);
+      sample.tag.roi = 1'b1;
+      sample.tag.acc_map_low = (samples_log2 != 0);
+      sample.mask_en = (samples_log2 != 0);
+      sample.mask = (samples_log2 != 0) ? 8'(256 >> (2 * samples_log2)) : 8'($urandom);
+      sample.integer_pos = 1'b0;
+      if (!full) begin
+        sample.corner_valid = '0;
+      end
+      drive_stream(sample, bubble_of(bubbles));
     end
   endtask
 
@@ -662,7 +684,7 @@ module tb_kb_interp;
     for (int n = 0; n < DirectedRepeats; n++) begin
       value = ($urandom_range(1) != 0) ? 8'h7f : 8'h80;
       for (int k = 0; k < PointsMax; k++) begin
-        sample = attention_point(n % TilePixels, k == PointsMax - 1);
+        sample = attention_point(n % TilePixels, k == PointsMax - 1, PointsMax);
         sample.corner_valid = 4'hf;
         sample.mask = 8'd255;
         for (int i = 0; i < 4; i++) begin
@@ -852,7 +874,7 @@ module tb_kb_interp;
     start_group("interp.attention_clear");
     for (int n = 0; n < 20; n++) begin
       for (int k = 0; k < int'($urandom_range(PointsMax - 1, 1)); k++) begin
-        drive_stream(attention_point(n, 1'b0), bubble_of(1));
+        drive_stream(attention_point(n, 1'b0, PointsMax), bubble_of(1));
       end
       if (n % 2 == 0) begin
         idle(int'($urandom_range(3)));
@@ -860,9 +882,27 @@ module tb_kb_interp;
       pulse_clear();
       attention_query(n, random_points(), 1);
     end
-    drive_stream(attention_point(0, 1'b0), 1'b0);
+    drive_stream(attention_point(0, 1'b0, PointsMax), 1'b0);
     pulse_reset();
     attention_tile(8, random_points(), 1);
+    idle(4);
+
+    // ROI tiles of every s, bin_count past w_r among full bin_count, and deformable passes between them
+    start_group("interp.roi_bins");
+    for (int n = 0; n < 60; n++) begin
+      int samples_log2;
+      int bin_count;
+      int width_bins;
+      samples_log2 = n % 3;
+      bin_count = int'($urandom_range(16, 1));
+      width_bins = int'($urandom_range(bin_count));
+      for (int bin = 0; bin < bin_count; bin++) begin
+        roi_bin(bin, samples_log2, bin < width_bins, (n % 4 == 0) ? 0 : 1);
+      end
+      if (n % 10 == 9) begin
+        pass_pair(random_pass_length(), 1'b0, 1);
+      end
+    end
     idle(4);
 
     // attention tiles between deformable passes
