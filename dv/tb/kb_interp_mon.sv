@@ -34,7 +34,8 @@ module kb_interp_mon
   // tag fields the monitor decodes, pixel in the low bits
   function automatic bit [31:0] tag_word(kb_step_tag_t tag);
     return {
-      12'd0,
+      11'd0,
+      tag.roi,
       tag.point_last,
       tag.attn,
       tag.instr_last,
