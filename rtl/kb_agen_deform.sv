@@ -60,6 +60,7 @@ module kb_agen_deform
     logic [HalfWidthW-1:0]      half_width;
     logic [PlaneW-1:0]          plane;
     logic [1:0]                 samples_log2;
+    logic                       load_group_odd;
     kb_deform_step_t            deform;
   } read_t;
 
@@ -164,6 +165,7 @@ module kb_agen_deform
   kb_act_loc_t     [   Corners-1:0] corner_loc;
   logic            [    GroupW-1:0] map_group;
   logic            [  ActAddrW-1:0] map_base;
+  logic            [    PlaneW-1:0] map_plane;
 
   // Offset buffer writes: even words in one memory, odd words in the other, word 2 also as
   // word 3. An attention half is one memory, named by the write's bank.
@@ -327,6 +329,7 @@ module kb_agen_deform
     read_d1.plane = seq_agen_step_i.tag.attn ? PlaneW'(seq_agen_attn_i.spad_base)
         : seq_agen_step_i.plane;
     read_d1.samples_log2 = seq_agen_attn_i.samples_log2;
+    read_d1.load_group_odd = seq_agen_attn_i.load_group_odd;
     read_d1.deform = seq_agen_deform_i;
   end
 
@@ -500,9 +503,12 @@ module kb_agen_deform
     end
   end
 
-  // Bank stage: the four corners through the scratchpad mapping. An attention window holds
-  // one group at the level's base, which rides in the plane field.
-  assign map_group = corner_q3.step.tag.attn ? '0 : corner_q3.step.group;
+  // Bank stage: the four corners through the scratchpad mapping. An attention or ROI window
+  // holds one group at its own base, which rides in the plane field, with the banks of its
+  // load's group parity.
+  assign map_group = corner_q3.step.tag.attn ? GroupW'(corner_q3.step.load_group_odd)
+      : corner_q3.step.group;
+  assign map_plane = corner_q3.step.tag.attn ? '0 : corner_q3.step.plane;
   assign map_base  = corner_q3.step.tag.attn ? ActAddrW'(corner_q3.step.plane) : '0;
 
   always_comb begin
@@ -513,7 +519,7 @@ module kb_agen_deform
         corner_q3.window_row + HalfWidthW'(c / 2),
         map_group,
         corner_q3.step.half_width,
-        corner_q3.step.plane
+        map_plane
       );
     end
   end

@@ -547,6 +547,9 @@ package kb_pkg;
     logic signed [AttnPosW-1:0] base_x;
     // s = 1, 2 or 4 samples per bin side of an ROI step, whose weight is 256 / s^2
     logic [1:0]                 samples_log2;
+    // An ROI window loaded with all groups of its ROI has its banks mapped by its own group's
+    // parity, one loaded alone by group 0.
+    logic                       load_group_odd;
   } kb_attn_step_t;
 
   // tile sequencer to address generator: where a tile's reference points sit in its half

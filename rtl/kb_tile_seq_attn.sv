@@ -353,6 +353,7 @@ module kb_tile_seq_attn
     attn_point_o.base_y = base_head.base_y;
     attn_point_o.base_x = base_head.base_x;
     attn_point_o.samples_log2 = '0;
+    attn_point_o.load_group_odd = 1'b0;
   end
 
   // the other fields of a compute belong to the other modes

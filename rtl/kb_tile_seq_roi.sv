@@ -33,6 +33,7 @@ module kb_tile_seq_roi
     logic                c_last;
     logic                a_done;
     logic                restart;
+    logic                load_group_odd;
     logic [GroupW-1:0]   group;
     logic [ActAddrW-1:0] spad_base;
     logic [PixelW-1:0]   rows_last;
@@ -171,6 +172,7 @@ module kb_tile_seq_roi
     slot_d.c_last = cmd_roi_i.c_last;
     slot_d.a_done = cmd_roi_i.a_last && !cmd_roi_i.a_unused;
     slot_d.restart = cmd_roi_i.roi_restart;
+    slot_d.load_group_odd = cmd_roi_i.first_group[0] ^ cmd_roi_i.slice_first_group[0];
     slot_d.group = cmd_roi_i.first_group;
     slot_d.spad_base = ActAddrW'(cmd_roi_i.plane);
     slot_d.rows_last = PixelW'(cmd_roi_i.tile_h - 1'b1);
@@ -417,6 +419,7 @@ module kb_tile_seq_roi
     roi_point_o.base_y = out_head.pos_y;
     roi_point_o.base_x = out_head.pos_x;
     roi_point_o.samples_log2 = map_q.samples_log2;
+    roi_point_o.load_group_odd = step_cmd.load_group_odd;
   end
 
   // the other fields of a compute belong to the other modes

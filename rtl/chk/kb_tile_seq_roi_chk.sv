@@ -206,6 +206,8 @@ module kb_tile_seq_roi_chk
                    && roi_step_o.tag.acc_map_low == (walk_cmd.cmd.roi_samples_log2 != '0)
                    && roi_step_o.mask_en == (walk_cmd.cmd.roi_samples_log2 != '0)
                    && roi_point_o.samples_log2 == walk_cmd.cmd.roi_samples_log2
+                   && roi_point_o.load_group_odd
+                   == (walk_cmd.cmd.first_group[0] ^ walk_cmd.cmd.slice_first_group[0])
                    && roi_step_o.tag.c_buffer == walk_cmd.cmd.c_buffer
                    && roi_step_o.tag.a_buffer == walk_cmd.cmd.a_buffer
                    && roi_step_o.group == walk_cmd.cmd.first_group);

@@ -629,7 +629,7 @@ module tb_kb_agen;
                         && (wx < int'(d.window_w)))) begin
         hit = 1'b0;
       end
-      e.sample.lane[c] = window_lane(wy, wx, 0, int'(s.half_width), 0);
+      e.sample.lane[c] = window_lane(wy, wx, int'(a.load_group_odd), int'(s.half_width), 0);
       e.sample.lane[c].addr = e.sample.lane[c].addr + ActAddrW'(a.spad_base);
       e.sample.corner_valid[c] = valid[c];
       e.line.in_image[c] = in_image[c];
@@ -956,6 +956,7 @@ module tb_kb_agen;
       a.base_y = AttnPosW'(pos_y);
       a.base_x = AttnPosW'(pos_x);
       a.samples_log2 = 2'(samples_log2);
+      a.load_group_odd = 1'($urandom_range(1));
       e = attn_reference(s, d, a, 0, 0, (samples_log2 == 0) ? 0 : 256 >> (2 * samples_log2));
       e.sample.mask_en = (samples_log2 != 0);
       integer_samples += int'((pos_y % 64 == 0) && (pos_x % 64 == 0) && (e.line.in_image != '0));
