@@ -71,6 +71,7 @@ package kb_pkg;
   localparam int unsigned AttnLevelW = 2;
   localparam int unsigned AttnPointW = 2;
   localparam int unsigned AttnPointsMax = 16;
+  localparam int unsigned QueryPointW = $clog2(AttnPointsMax);
   localparam int unsigned AttnPosW = 20;
   localparam int unsigned RefW = 16;
   localparam int unsigned AttnWeightW = 8;
@@ -509,9 +510,11 @@ package kb_pkg;
     logic              replay;
     logic              replay_write;
     logic              acc_map_low;
-    // attention points, reduced per query and group
+    // attention points and ROI samples, reduced per query or bin and group
     logic              attn;
     logic              point_last;
+    logic              roi;
+    logic [QueryPointW-1:0] query_last_point;
   } kb_step_tag_t;
 
   // tile sequencer to address generator
@@ -546,6 +549,11 @@ package kb_pkg;
     logic [OfsHalfAddrW:0]      record;
     logic signed [AttnPosW-1:0] base_y;
     logic signed [AttnPosW-1:0] base_x;
+    // s = 1, 2 or 4 samples per bin side of an ROI step, whose weight is 256 / s^2
+    logic [1:0]                 samples_log2;
+    // An ROI window loaded with all groups of its ROI has its banks mapped by its own group's
+    // parity, one loaded alone by group 0.
+    logic                       load_group_odd;
   } kb_attn_step_t;
 
   // tile sequencer to address generator: where a tile's reference points sit in its half
