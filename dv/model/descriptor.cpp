@@ -26,6 +26,9 @@ unsigned half_up(unsigned value) { return (value + 1) / 2; }
 // word 7 of an attention layer: levels, points, head size and heads
 constexpr uint32_t kAttentionShapeBits = 0x001f7f77;
 
+// word 7 of an ROI-alignment layer: samples_log2 and R
+constexpr uint32_t kRoiShapeBits = 0x07ff0003;
+
 // level-table words that name no field: base high bits, the nibbles above each 12-bit size
 // and origin, and the last word
 constexpr uint32_t kLevelReserved[kLevelEntryWords] = {0,          0xffffff00, 0,          0,
@@ -33,6 +36,7 @@ constexpr uint32_t kLevelReserved[kLevelEntryWords] = {0,          0xffffff00, 0
 
 ErrorCode validate_words(const DescriptorWords& words);
 ErrorCode validate_attention(const Descriptor& d, const DescriptorWords& words);
+ErrorCode validate_roi(const Descriptor& d, const DescriptorWords& words);
 ErrorCode validate_levels(const Descriptor& d, const LevelTableWords& table);
 
 }  // namespace
@@ -54,8 +58,10 @@ DescriptorWords encode(const Descriptor& d) {
              ((static_cast<uint32_t>(d.out_zero_point) & 0xff) << 16);
   words[6] = (static_cast<uint32_t>(d.clip_min) & 0xff) |
              ((static_cast<uint32_t>(d.clip_max) & 0xff) << 8);
-  words[7] = (d.levels & 7) | ((d.points & 7) << 4) | ((d.head_size & 0x7f) << 8) |
-             ((d.heads & 0x1f) << 16);
+  if (d.roi())
+    words[7] = (d.samples_log2 & 3) | ((d.rois & 0x7ff) << 16);
+  else
+    words[7] = (d.levels & 7) | ((d.points & 7) << 4) | ((d.head_size & 0x7f) << 8) | ((d.heads & 0x1f) << 16);
   put_address(words, 8, d.in_base);
   words[10] = d.in_pixel_stride;
   words[11] = d.in_row_stride;
@@ -115,6 +121,8 @@ Descriptor decode(const DescriptorWords& words) {
   d.points = field(words[7], 4, 3);
   d.head_size = field(words[7], 8, 7);
   d.heads = field(words[7], 16, 5);
+  d.samples_log2 = field(words[7], 0, 2);
+  d.rois = field(words[7], 16, 11);
 
   d.in_base = address(words, 8);
   d.in_pixel_stride = words[10];
@@ -151,7 +159,7 @@ ErrorCode validate_words(const DescriptorWords& words) {
   const bool matmul = mode == Opcode::kMatmul;
   const unsigned groups = d.groups();
 
-  if (d.opcode > 4) return kErrOpcode;
+  if (d.opcode > 5) return kErrOpcode;
 
   // word 5 bits 31:24 and word 6 bits 31:16 name no field, so they count as reserved
   static const uint32_t kReserved[kDescriptorWords] = {
@@ -161,10 +169,13 @@ ErrorCode validate_words(const DescriptorWords& words) {
       0xffffff00, 0,          0xffffff00, 0,          0,          0,          0xffffff00,
       0,          0xffffff00, 0xffffffff, 0xffffffff};
   for (unsigned index = 0; index < kDescriptorWords; ++index) {
-    const uint32_t reserved = index == 7 && d.attention() ? ~kAttentionShapeBits : kReserved[index];
+    uint32_t reserved = kReserved[index];
+    if (index == 7 && d.attention()) reserved = ~kAttentionShapeBits;
+    if (index == 7 && d.roi()) reserved = ~kRoiShapeBits;
     if (words[index] & reserved) return kErrReserved;
   }
   if (d.attention()) return validate_attention(d, words);
+  if (d.roi()) return validate_roi(d, words);
 
   if (d.kernel_h == 0 || d.kernel_w == 0) return kErrKernel;
   if (depthwise && !((d.kernel_h == 3 && d.kernel_w == 3) || (d.kernel_h == 5 && d.kernel_w == 5)))
@@ -246,6 +257,30 @@ ErrorCode validate_attention(const Descriptor& d, const DescriptorWords& words) 
   return kErrNone;
 }
 
+// the rules in the order of the table, each read for opcode 5; the rules of other modes that
+// opcode 5 cannot reach once ErrRoiField has passed are left out
+ErrorCode validate_roi(const Descriptor& d, const DescriptorWords& words) {
+  if (d.wgt_int4 || d.mask_en || d.offset_src_mem || d.offset_groups_log2 != 0 || d.pool != kPoolNone ||
+      d.out_offsets || d.pad_value != 0 || d.tile_w != 0)
+    return kErrRoiField;
+  for (unsigned index : {1u, 18u, 25u, 26u, 28u})
+    if (words[index] != 0) return kErrRoiField;
+  for (unsigned index : {19u, 27u, 29u})
+    if (words[index] & 0xff) return kErrRoiField;
+
+  if (d.samples_log2 == 3 || d.rois < 1 || d.rois > kMaxRois || d.out_w > kRoiOutWMax || d.out_h > kRoiOutHMax ||
+      d.in_c % 16 != 0 || d.in_c > kRoiChannelsMax || d.out_c != d.in_c)
+    return kErrRoiShape;
+
+  if (d.in_c == 0 || d.out_c == 0 || d.out_w == 0 || d.out_h == 0 || d.in_w == 0 || d.in_h == 0) return kErrSize;
+  if (d.tile_h == 0 || d.tile_h * d.out_w > 128) return kErrTileShape;
+  if (d.clip_min > d.clip_max) return kErrClip;
+  if (d.par_base % 16 || d.roi_table_base() % kRoiRecordBytes) return kErrAlign;
+  if (d.in_pixel_stride != 16 || d.in_base % 16 || d.in_row_stride % 16 || d.in_group_stride % 16)
+    return kErrRoiLayout;
+  return kErrNone;
+}
+
 ErrorCode validate_levels(const Descriptor& d, const LevelTableWords& table) {
   const LevelTable levels = decode_levels(table);
   for (unsigned l = 0; l < d.levels; ++l) {
@@ -284,6 +319,49 @@ ErrorCode validate(const DescriptorWords& words, const LevelTableWords& table) {
   const ErrorCode code = validate_words(words);
   if (code != kErrNone || !decode(words).attention()) return code;
   return validate_levels(decode(words), table);
+}
+
+RoiRecordWords encode_record(const RoiRecord& record) {
+  RoiRecordWords words{};
+  words[0] = static_cast<uint32_t>(record.p0_x);
+  words[1] = static_cast<uint32_t>(record.p0_y);
+  words[2] = static_cast<uint32_t>(record.u_x);
+  words[3] = static_cast<uint32_t>(record.u_y);
+  words[4] = static_cast<uint32_t>(record.v_x);
+  words[5] = static_cast<uint32_t>(record.v_y);
+  words[6] = (record.window_x & 0xfff) | ((record.window_y & 0xfff) << 12) | ((record.width_bins & 0xff) << 24);
+  words[7] = (record.window_w & 0xfff) | ((record.window_h & 0xfff) << 12) | ((record.reserved & 0xff) << 24);
+  return words;
+}
+
+RoiRecord decode_record(const RoiRecordWords& words) {
+  RoiRecord record;
+  record.p0_x = static_cast<int32_t>(words[0]);
+  record.p0_y = static_cast<int32_t>(words[1]);
+  record.u_x = static_cast<int32_t>(words[2]);
+  record.u_y = static_cast<int32_t>(words[3]);
+  record.v_x = static_cast<int32_t>(words[4]);
+  record.v_y = static_cast<int32_t>(words[5]);
+  record.window_x = field(words[6], 0, 12);
+  record.window_y = field(words[6], 12, 12);
+  record.width_bins = field(words[6], 24, 8);
+  record.window_w = field(words[7], 0, 12);
+  record.window_h = field(words[7], 12, 12);
+  record.reserved = field(words[7], 24, 8);
+  return record;
+}
+
+bool record_valid(const Descriptor& d, const RoiRecord& record) {
+  if (record.reserved != 0) return false;
+  if (record.width_bins > d.out_w) return false;
+  if (!record.window_empty()) {
+    if (record.window_x + record.window_w > d.in_w || record.window_y + record.window_h > d.in_h ||
+        record.window_w > kMaxWindow || record.window_h > kMaxWindow)
+      return false;
+  } else if (record.window_x || record.window_y || record.window_w || record.window_h) {
+    return false;
+  }
+  return half_up(record.window_h) * half_up(record.window_w) <= kBufferWords;
 }
 
 LevelTableWords encode_levels(const LevelTable& table) {
@@ -347,6 +425,10 @@ const char* error_name(unsigned code) {
     case kErrAttnWindow: return "ErrAttnWindow";
     case kErrAttnWindowFit: return "ErrAttnWindowFit";
     case kErrAttnRecords: return "ErrAttnRecords";
+    case kErrRoiField: return "ErrRoiField";
+    case kErrRoiShape: return "ErrRoiShape";
+    case kErrRoiLayout: return "ErrRoiLayout";
+    case kErrRoiRecord: return "ErrRoiRecord";
     case kErrAxiRead: return "ErrAxiRead";
     case kErrAxiWrite: return "ErrAxiWrite";
     case kErrTailRange: return "ErrTailRange";

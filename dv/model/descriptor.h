@@ -5,7 +5,7 @@
 
 namespace kb {
 
-enum class Opcode : uint8_t { kConv = 0, kDepthwise = 1, kDeformable = 2, kMatmul = 3, kAttention = 4 };
+enum class Opcode : uint8_t { kConv = 0, kDepthwise = 1, kDeformable = 2, kMatmul = 3, kAttention = 4, kRoi = 5 };
 
 enum Pool : uint8_t { kPoolNone = 0, kPool1x2 = 1, kPool2x1 = 2, kPool2x2 = 3 };
 
@@ -35,6 +35,10 @@ enum ErrorCode : uint8_t {
   kErrAttnWindow = 0x16,
   kErrAttnWindowFit = 0x17,
   kErrAttnRecords = 0x18,
+  kErrRoiField = 0x19,
+  kErrRoiShape = 0x1a,
+  kErrRoiLayout = 0x1b,
+  kErrRoiRecord = 0x1c,
   kErrAxiRead = 0x20,
   kErrAxiWrite = 0x21,
   kErrTailRange = 0x30,
@@ -56,6 +60,16 @@ constexpr unsigned kLevelEntryWords = 8;
 constexpr unsigned kAttentionPointBytes = 8;
 constexpr unsigned kReferenceBytes = 4;
 constexpr unsigned kMaxWindow = 256;
+
+// ROI alignment
+constexpr unsigned kMaxRois = 1024;
+constexpr unsigned kRoiOutWMax = 128;
+constexpr unsigned kRoiOutHMax = 32;
+constexpr unsigned kRoiChannelsMax = 256;
+constexpr unsigned kRoiRecordBytes = 32;
+constexpr unsigned kRoiRecordWords = 8;
+// scratchpad words of one activation buffer
+constexpr unsigned kBufferWords = 1024;
 
 // every field of one layer descriptor, decoded
 struct Descriptor {
@@ -114,6 +128,9 @@ struct Descriptor {
   unsigned points = 0;
   unsigned head_size = 0;
   unsigned heads = 0;
+  // word 7 of an ROI-alignment layer
+  unsigned samples_log2 = 0;
+  unsigned rois = 0;
 
   Opcode mode() const { return static_cast<Opcode>(opcode); }
   unsigned groups() const { return 1u << offset_groups_log2; }
@@ -138,7 +155,52 @@ struct Descriptor {
   uint64_t reference_address(unsigned query) const {
     return reference_base() + uint64_t{kReferenceBytes} * query;
   }
+
+  // ROI-alignment layers read these words under other names
+  bool roi() const { return opcode == static_cast<unsigned>(Opcode::kRoi); }
+  unsigned samples() const { return 1u << samples_log2; }
+  uint64_t roi_table_base() const { return ofs_base; }
+  uint32_t roi_stride() const { return ofs_pixel_stride; }
+  uint64_t record_address(unsigned roi) const { return roi_table_base() + uint64_t{kRoiRecordBytes} * roi; }
+  // the 16 bytes of bin (j, i) of ROI r in channel group g
+  uint64_t roi_output_address(unsigned roi, unsigned column, unsigned row, unsigned group) const {
+    return out_base + uint64_t{roi} * roi_stride() + uint64_t{column} * out_pixel_stride +
+           uint64_t{row} * out_row_stride + uint64_t{group} * out_group_stride;
+  }
 };
+
+// one ROI record as it sits in memory
+struct RoiRecord {
+  int32_t p0_x = 0;
+  int32_t p0_y = 0;
+  int32_t u_x = 0;
+  int32_t u_y = 0;
+  int32_t v_x = 0;
+  int32_t v_y = 0;
+  unsigned window_x = 0;
+  unsigned window_y = 0;
+  unsigned width_bins = 0;
+  unsigned window_w = 0;
+  unsigned window_h = 0;
+  // bits 31:24 of the last word
+  unsigned reserved = 0;
+
+  bool window_empty() const { return window_w == 0 || window_h == 0; }
+  unsigned half_width() const { return (window_w + 1) / 2; }
+  // scratchpad words of one channel group's window
+  unsigned window_words() const { return (window_w + 1) / 2 * ((window_h + 1) / 2); }
+  bool in_window(int64_t x, int64_t y) const {
+    return !window_empty() && x >= window_x && y >= window_y && x < int64_t{window_x} + window_w &&
+           y < int64_t{window_y} + window_h;
+  }
+};
+
+using RoiRecordWords = std::array<uint32_t, kRoiRecordWords>;
+
+RoiRecordWords encode_record(const RoiRecord& record);
+RoiRecord decode_record(const RoiRecordWords& words);
+// the record rules of an ROI-alignment layer, in the order of the specification
+bool record_valid(const Descriptor& descriptor, const RoiRecord& record);
 
 // one level of an attention layer's level table
 struct LevelEntry {

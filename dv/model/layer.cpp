@@ -22,6 +22,10 @@ Layer::Layer(const Descriptor& descriptor, const Memory& memory) : d_(descriptor
     load_attention(memory);
     return;
   }
+  if (d_.roi()) {
+    load_roi(memory);
+    return;
+  }
   load_input(memory);
   if (d_.mode() == Opcode::kDepthwise) {
     const unsigned taps = d_.taps();
@@ -283,6 +287,7 @@ std::vector<OffsetRecord> Layer::load_offsets(const Memory& memory) const {
 void Layer::execute(Memory& memory) {
   switch (d_.mode()) {
     case Opcode::kAttention: data_.accumulators = sample_attention(memory); break;
+    case Opcode::kRoi: data_.accumulators = sample_roi(memory); break;
     case Opcode::kDepthwise: data_.accumulators = convolve_depthwise(); break;
     case Opcode::kDeformable: data_.accumulators = convolve_deformable(); break;
     default:
@@ -316,6 +321,10 @@ void Layer::execute(Memory& memory) {
   data_.output.assign(data_.accumulators.size(), 0);
   for (size_t index = 0; index < data_.accumulators.size(); ++index)
     data_.output[index] = requantize(data_.accumulators[index], data_.parameters[index % d_.out_c], stage);
+  if (d_.roi()) {
+    write_roi(memory);
+    return;
+  }
 
   const bool pool_x = d_.pool == kPool1x2 || d_.pool == kPool2x2;
   const bool pool_y = d_.pool == kPool2x1 || d_.pool == kPool2x2;
@@ -351,17 +360,24 @@ uint64_t Layer::needed_macs() const {
       if (!d_.offset_src_mem) macs += pixels * 27 * d_.groups() * d_.in_c * 9;
       return macs;
     }
-    case Opcode::kAttention: return 0;
+    case Opcode::kAttention:
+    case Opcode::kRoi: return 0;
     default: return pixels * d_.out_c * d_.in_c * d_.taps();
   }
 }
 
 uint64_t Layer::point_samples() const {
+  if (d_.roi()) {
+    uint64_t steps = 0;
+    for (unsigned r = 0; r < data_.roi.failing; ++r) steps += roi_pair_steps(d_, data_.roi.records[r]);
+    return steps * d_.channel_groups();
+  }
   if (!d_.attention()) return 0;
   return uint64_t{d_.queries()} * d_.channel_groups() * d_.level_points();
 }
 
 std::vector<ByteRange> Layer::output_ranges() const {
+  if (d_.roi()) return roi_output_ranges();
   std::vector<ByteRange> ranges;
   if (d_.out_offsets) {
     for (unsigned y = 0; y < d_.out_h; ++y)
@@ -426,6 +442,7 @@ void Layer::mark_input_reads(std::vector<uint8_t>& marks) const {
 
 bool Layer::reads(uint64_t low, uint64_t high) const {
   if (d_.attention()) return attention_reads(low, high);
+  if (d_.roi()) return roi_reads(low, high);
   const unsigned taps = d_.taps();
   if (d_.mode() == Opcode::kDepthwise) {
     if (overlaps(low, high, d_.wgt_base, uint64_t{16} * ((d_.in_c + 15) / 16) * taps)) return true;
@@ -471,6 +488,7 @@ bool Layer::writes(uint64_t low, uint64_t high) const {
 
 bool Layer::dump(const std::string& prefix) const {
   if (d_.attention()) return dump_attention(prefix);
+  if (d_.roi()) return dump_roi(prefix);
   const unsigned taps = d_.taps();
   bool good = true;
   good &= write_npy(prefix + "input.npy", data_.input, {d_.in_h, d_.in_w, d_.in_c});

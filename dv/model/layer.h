@@ -42,6 +42,32 @@ struct AttentionData {
   std::vector<int8_t> reduced;              // queries x C, the sampled value before requantization
 };
 
+// an ROI-alignment layer: its records up to the first failing one, and the map values
+struct RoiData {
+  std::vector<RoiRecord> records;
+  // index of the first record that fails its rules, or R
+  unsigned failing = 0;
+  std::vector<int8_t> map;      // H x W x C, read when the layer runs
+  std::vector<int8_t> reduced;  // R x out_h x out_w x C, the bin value before requantization
+};
+
+// one sample of an ROI: the exact position in Q16.16 pixels and the position in 1/64 pixel
+// after rounding and the border rule
+struct RoiPosition {
+  int64_t x_exact = 0;
+  int64_t y_exact = 0;
+  int64_t px = 0;
+  int64_t py = 0;
+};
+
+// sample (a, b) of bin (column, row)
+RoiPosition roi_position(const Descriptor& d, const RoiRecord& record, unsigned column, unsigned row, unsigned a,
+                         unsigned b);
+// its corners and weights, scaled by 256 / s^2
+BilinearCorners roi_corners(const Descriptor& d, const RoiPosition& position);
+// point steps of one ROI and channel group: s^2 per sampled bin, one per bin past w_r
+uint64_t roi_pair_steps(const Descriptor& d, const RoiRecord& record);
+
 struct ByteRange {
   uint64_t low;
   uint64_t high;
@@ -56,6 +82,7 @@ struct LayerData {
   std::vector<int8_t> output;          // out_h x out_w x out_c, before pooling
   std::vector<OffsetRecord> offsets;   // out_h x out_w x groups, deformable layers
   AttentionData attention;             // attention layers
+  RoiData roi;                         // ROI-alignment layers
 };
 
 // the 128 bytes of a level table as the block fetches them
@@ -72,8 +99,13 @@ class Layer {
 
   // multiply-accumulates on real channels, as counted for utilization; none for attention
   uint64_t needed_macs() const;
-  // point samples of an attention layer, queries x H x D / 16 x L x P
+  // point samples of an attention layer, queries x H x D / 16 x L x P, or the point steps of the
+  // ROIs of an ROI-alignment layer that come before a failing record
   uint64_t point_samples() const;
+
+  // the ROI whose record fails, where the layer stops, or R; 0 for other modes
+  unsigned roi_failing() const { return d_.roi() ? data_.roi.failing : 0; }
+  bool roi_record_error() const { return d_.roi() && data_.roi.failing < d_.rois; }
 
   // output bytes the layer writes, element by element
   std::vector<ByteRange> output_ranges() const;
@@ -115,6 +147,13 @@ class Layer {
   bool attention_reads(uint64_t low, uint64_t high) const;
   bool dump_attention(const std::string& prefix) const;
   BilinearCorners attention_corners(unsigned query, unsigned head, unsigned level, unsigned point) const;
+
+  void load_roi(const Memory& memory);
+  std::vector<int32_t> sample_roi(const Memory& memory);
+  void write_roi(Memory& memory) const;
+  std::vector<ByteRange> roi_output_ranges() const;
+  bool roi_reads(uint64_t low, uint64_t high) const;
+  bool dump_roi(const std::string& prefix) const;
 
   uint64_t input_address(unsigned x, unsigned y, unsigned group) const;
   uint64_t output_address(unsigned x, unsigned y, unsigned group) const;

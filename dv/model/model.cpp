@@ -24,6 +24,7 @@ void Model::reset() {
   tail_ = 0;
   err_code_ = 0;
   err_index_ = 0;
+  err_roi_ = 0;
 }
 
 uint32_t Model::read(uint16_t address, bool* slverr) const {
@@ -42,6 +43,7 @@ uint32_t Model::read(uint16_t address, bool* slverr) const {
     case reg::kRingTail: value = tail_; break;
     case reg::kErrCode: value = err_code_; break;
     case reg::kErrIndex: value = err_index_; break;
+    case reg::kErrRoi: value = err_roi_; break;
     // the counters depend on timing, so tests read them without comparing
     case reg::kPerfCycles:
     case reg::kPerfMac:
@@ -70,6 +72,7 @@ void Model::write(uint16_t address, uint32_t data, uint8_t strobe, bool* slverr)
           halted_ = false;
           err_code_ = 0;
           err_index_ = 0;
+          err_roi_ = 0;
         }
         if (data & reg::kCtrlAbort) {
           // descriptors not completed may have started, so their outputs are void
@@ -140,10 +143,11 @@ bool Model::write_error(const Layer& layer) const {
   return false;
 }
 
-void Model::record_error(unsigned code, unsigned index) {
+void Model::record_error(unsigned code, unsigned index, unsigned roi) {
   if (err_code_ == 0) {
     err_code_ = code;
     err_index_ = index;
+    err_roi_ = code == kErrRoiRecord ? roi : 0;
   }
   int_status_ |= reg::kIntError;
 }
@@ -213,6 +217,14 @@ void Model::run(unsigned limit) {
     layer.execute(memory_);
     needed_macs_ += layer.needed_macs();
     point_samples_ += layer.point_samples();
+    if (executed_hook_) executed_hook_(head_, descriptor, layer);
+
+    // a failing record stops the layer before its ROI, once the earlier ROIs are in memory
+    if (layer.roi_record_error()) {
+      record_error(kErrRoiRecord, head_, layer.roi_failing());
+      halted_ = true;
+      return;
+    }
     ++completed_;
     if (complete_hook_) complete_hook_(head_, descriptor);
     head_ = (head_ + 1) % entries();

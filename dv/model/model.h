@@ -32,6 +32,7 @@ constexpr uint16_t kPerfStallWeight = 0x044;
 constexpr uint16_t kPerfStallHazard = 0x048;
 constexpr uint16_t kPerfReadsPeak = 0x04c;
 constexpr uint16_t kPerfReadsSum = 0x050;
+constexpr uint16_t kErrRoi = 0x054;
 
 constexpr uint32_t kIdValue = 0x4b420100;
 constexpr uint32_t kCtrlEnable = 1u << 0;
@@ -86,6 +87,10 @@ class Model {
   }
   // called with each layer once it has completed
   void on_complete(std::function<void(unsigned, const Descriptor&)> hook) { complete_hook_ = std::move(hook); }
+  // called with each layer once it has written its output, also when a record error stopped it
+  void on_executed(std::function<void(unsigned, const Descriptor&, const Layer&)> hook) {
+    executed_hook_ = std::move(hook);
+  }
 
   // read and write ranges that answer with an error, as added
   std::vector<ByteRange> error_ranges(bool writes) const {
@@ -106,7 +111,7 @@ class Model {
   bool busy() const { return head_ != tail_ && enable_ && !halted_; }
   bool read_error(uint64_t low, uint64_t high) const;
   bool write_error(const Layer& layer) const;
-  void record_error(unsigned code, unsigned index);
+  void record_error(unsigned code, unsigned index, unsigned roi = 0);
   void mark_pending_undefined(unsigned from);
   DescriptorWords fetch(unsigned index) const;
 
@@ -122,6 +127,7 @@ class Model {
   unsigned tail_ = 0;
   unsigned err_code_ = 0;
   unsigned err_index_ = 0;
+  unsigned err_roi_ = 0;
   std::vector<ErrorRange> error_ranges_;
   std::vector<ByteRange> undefined_;
   uint64_t needed_macs_ = 0;
@@ -129,6 +135,7 @@ class Model {
   unsigned completed_ = 0;
   std::function<void(unsigned, const Descriptor&, Layer&)> layer_hook_;
   std::function<void(unsigned, const Descriptor&)> complete_hook_;
+  std::function<void(unsigned, const Descriptor&, const Layer&)> executed_hook_;
 };
 
 }  // namespace kb

@@ -4,6 +4,7 @@
 #include <cstdarg>
 #include <cstdio>
 
+#include "layer.h"
 #include "npy.h"
 #include "svdpi.h"
 
@@ -19,6 +20,8 @@ constexpr uint32_t kTagReplayWrite = 1u << 12;
 constexpr uint32_t kTagAccMapLow = 1u << 13;
 constexpr uint32_t kTagAttention = 1u << 18;
 constexpr uint32_t kTagPointLast = 1u << 19;
+constexpr uint32_t kTagRoi = 1u << 20;
+constexpr uint32_t kTagReduced = kTagAttention | kTagRoi;
 
 unsigned pixel_of(uint32_t tag) { return tag & kTagPixel; }
 
@@ -30,6 +33,11 @@ uint8_t byte_of(const svBitVecVal* words, unsigned index) {
 // the pad value
 bool blended(const SamplerMonitor::Input& input) {
   return !input.pad && (input.frac_y != 0 || input.frac_x != 0 || input.mask_en);
+}
+
+// the weight of a reduced point: a, or 256 / s^2; an ROI step with s = 1 carries no weight
+unsigned point_scale(const SamplerMonitor::Input& input) {
+  return (input.tag & kTagRoi) && !input.mask_en ? 256 : input.mask;
 }
 
 }  // namespace
@@ -48,6 +56,11 @@ void SamplerMonitor::begin(Log* log) {
 }
 
 void SamplerMonitor::end() {
+  if (!roi_expected_.empty() && log_ != nullptr) {
+    const RoiBin& bin = roi_expected_.front();
+    error("%zu bins of ROI layers never left the interpolator, the first descriptor %u ROI %u group %u bin (%u, %u)",
+          roi_expected_.size(), bin.descriptor, bin.roi, bin.group, bin.column, bin.row);
+  }
   drop();
   log_ = nullptr;
 }
@@ -55,6 +68,7 @@ void SamplerMonitor::end() {
 void SamplerMonitor::drop() {
   pending_.clear();
   points_.clear();
+  roi_expected_.clear();
   staged_valid_ = false;
   std::fill(std::begin(replay_valid_), std::end(replay_valid_), false);
 }
@@ -163,8 +177,49 @@ void SamplerMonitor::complete(const Input& input, const Output& output) {
   }
 }
 
+void SamplerMonitor::expect_roi(const Descriptor& d, const Layer& layer) {
+  const RoiData& roi = layer.data().roi;
+  const unsigned s = d.samples();
+  for (unsigned r = 0; r < roi.failing; ++r)
+    for (unsigned g = 0; g < d.channel_groups(); ++g)
+      for (unsigned i = 0; i < d.out_h; ++i)
+        for (unsigned j = 0; j < d.out_w; ++j) {
+          RoiBin bin;
+          bin.roi = r;
+          bin.group = g;
+          bin.row = i;
+          bin.column = j;
+          bin.points = j < roi.records[r].width_bins ? s * s : 1;
+          const size_t at = ((size_t{r} * d.out_h + i) * d.out_w + j) * d.out_c + 16 * g;
+          for (unsigned channel = 0; channel < kChannels; ++channel) bin.value[channel] = roi.reduced[at + channel];
+          roi_expected_.push_back(bin);
+        }
+}
+
+// a bin that no model run announced, as in a layer cut short by an AXI error, is checked by the
+// arithmetic alone
+void SamplerMonitor::match_roi(const Input& last, const Output& output) {
+  if (roi_expected_.empty()) return;
+  const RoiBin bin = roi_expected_.front();
+  roi_expected_.pop_front();
+  ++roi_checked_;
+  if (points_.size() != bin.points) {
+    error("ROI %u group %u bin (%u, %u) took %zu points, expected %u (tag 0x%05x)", bin.roi, bin.group, bin.column,
+          bin.row, points_.size(), bin.points, last.tag);
+    return;
+  }
+  for (unsigned channel = 0; channel < kChannels; ++channel) {
+    const int8_t got = static_cast<int8_t>(output.data[channel]);
+    if (got == bin.value[channel]) continue;
+    error("ROI %u group %u bin (%u, %u) channel %u gave %d, the model gives %d", bin.roi, bin.group, bin.column,
+          bin.row, 16 * bin.group + channel, got, bin.value[channel]);
+    return;
+  }
+}
+
 // An attention point is blended with its weight a in place of the mask and leaves no output,
 // except the last point of a query and channel group, which carries the rounded sum of them all.
+// The samples of an ROI bin take the same path with the weight 256 / s^2.
 void SamplerMonitor::reduce(const Input& input, bool out_valid, const Output& output) {
   const unsigned pixel = pixel_of(input.tag);
   points_.push_back(input);
@@ -198,7 +253,7 @@ void SamplerMonitor::reduce(const Input& input, bool out_valid, const Output& ou
     const unsigned fx = point.frac_x;
     const unsigned raw[4] = {(64 - fx) * (64 - fy), fx * (64 - fy), (64 - fx) * fy, fx * fy};
     for (unsigned corner = 0; corner < 4; ++corner) {
-      const unsigned weight = (((point.corner_valid >> corner) & 1 ? raw[corner] : 0) * point.mask + 128) >> 8;
+      const unsigned weight = (((point.corner_valid >> corner) & 1 ? raw[corner] : 0) * point_scale(point) + 128) >> 8;
       for (unsigned channel = 0; channel < kChannels; ++channel)
         sums[channel] += int64_t{static_cast<int8_t>(point.corner[corner][channel])} * weight;
     }
@@ -207,11 +262,14 @@ void SamplerMonitor::reduce(const Input& input, bool out_valid, const Output& ou
     const int8_t expected = static_cast<int8_t>(std::clamp<int64_t>((sums[channel] + 2048) >> 12, -128, 127));
     const int8_t got = static_cast<int8_t>(output.data[channel]);
     if (got == expected) continue;
-    error("attention query %u channel %u gave %d, expected %d (%zu points, sum %lld)", pixel, channel, got, expected,
-          points_.size(), static_cast<long long>(sums[channel]));
+    error("%s %u channel %u gave %d, expected %d (%zu points, sum %lld)",
+          input.tag & kTagRoi ? "ROI bin of pixel" : "attention query", pixel, channel, got, expected, points_.size(),
+          static_cast<long long>(sums[channel]));
+    if (input.tag & kTagRoi) match_roi(input, output);
     points_.clear();
     return;
   }
+  if (input.tag & kTagRoi) match_roi(input, output);
 
   for (unsigned channel = 0; channel < kChannels; ++channel) {
     attention_table_.push_back(static_cast<int32_t>(points_.size()));
@@ -223,7 +281,7 @@ void SamplerMonitor::reduce(const Input& input, bool out_valid, const Output& ou
       const Input& point = points_[index];
       attention_table_.push_back(static_cast<int32_t>(point.frac_y));
       attention_table_.push_back(static_cast<int32_t>(point.frac_x));
-      attention_table_.push_back(static_cast<int32_t>(point.mask));
+      attention_table_.push_back(static_cast<int32_t>(point_scale(point)));
       for (unsigned corner = 0; corner < 4; ++corner) {
         const bool inside = (point.corner_valid >> corner) & 1;
         attention_table_.push_back(inside ? static_cast<int8_t>(point.corner[corner][channel]) : 0);
@@ -265,11 +323,11 @@ void SamplerMonitor::edge(bool reset, bool clear, bool in_valid, const Input& in
       error("output for pixel %u with no input %u cycles earlier", pixel_of(output.tag), kLatency);
     return;
   }
-  if (!points_.empty() && !(entered.tag & kTagAttention)) {
+  if (!points_.empty() && !(entered.tag & kTagReduced)) {
     error("attention query %u ended without a point tagged last", pixel_of(points_.back().tag));
     points_.clear();
   }
-  if (entered.tag & kTagAttention) {
+  if (entered.tag & kTagReduced) {
     reduce(entered, out_valid, output);
     return;
   }

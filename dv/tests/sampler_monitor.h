@@ -1,16 +1,21 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <string>
 #include <vector>
 
+#include "descriptor.h"
 #include "log.h"
 
 namespace kb {
 
+class Layer;
+
 // checks every sample that leaves the interpolator against the integer arithmetic of the
 // specification and keeps the blended ones for the double-precision check; the points of an
-// attention query are summed and checked once, as the reduced value of their last point
+// attention query are summed and checked once, as the reduced value of their last point, and
+// every bin of an ROI-alignment layer is also held to the model's value for that bin
 class SamplerMonitor {
  public:
   static SamplerMonitor& instance();
@@ -24,6 +29,12 @@ class SamplerMonitor {
   uint64_t recorded() const { return table_.size() / kColumns; }
   uint64_t reduced() const { return reduced_; }
   uint64_t attention_recorded() const { return attention_table_.size() / kAttentionColumns; }
+  uint64_t roi_checked() const { return roi_checked_; }
+  size_t roi_pending() const { return roi_expected_.size(); }
+
+  // the bins of an ROI-alignment layer that the model ran, in the order the block walks them:
+  // ROI, channel group, bin row, bin
+  void expect_roi(const Descriptor& d, const Layer& layer);
   // rows of py, px, scale, four corner values, four inside flags and the result, one a channel;
   // the reduced attention values go beside it, to attention_NAME in the same folder
   bool write_table(const std::string& path, uint64_t first_row = 0, uint64_t first_attention_row = 0) const;
@@ -74,6 +85,7 @@ class SamplerMonitor {
   void complete(const Input& input, const Output& output);
   void reduce(const Input& input, bool out_valid, const Output& output);
   void drop();
+  void match_roi(const Input& last, const Output& output);
 
   Log* log_ = nullptr;
   uint64_t cycle_ = 0;
@@ -92,6 +104,18 @@ class SamplerMonitor {
   std::vector<Input> points_;
   uint64_t reduced_ = 0;
   std::vector<int32_t> attention_table_;
+
+  struct RoiBin {
+    unsigned descriptor = 0;
+    unsigned roi = 0;
+    unsigned group = 0;
+    unsigned row = 0;
+    unsigned column = 0;
+    unsigned points = 0;
+    int8_t value[kChannels] = {};
+  };
+  std::deque<RoiBin> roi_expected_;
+  uint64_t roi_checked_ = 0;
 };
 
 }  // namespace kb

@@ -6,6 +6,8 @@
 #include <cstdio>
 #include <filesystem>
 
+#include "sampler_monitor.h"
+
 namespace kb {
 
 namespace {
@@ -32,6 +34,9 @@ Session::Session(TestContext& context, const AxiMemoryConfig* config)
   tb.on_apb_done = [this](const ApbTransfer& transfer) { cover.apb_done(transfer); };
   tb.on_reset = [this] { cover.reset_asserted(); };
   model.on_complete([this](unsigned, const Descriptor& descriptor) { cover.layer_completed(descriptor); });
+  model.on_executed([](unsigned, const Descriptor& descriptor, const Layer& layer) {
+    if (descriptor.roi()) SamplerMonitor::instance().expect_roi(descriptor, layer);
+  });
   tb.watchdog.set_limit(context.plusarg_number("watchdog", 200000));
 }
 
@@ -148,6 +153,10 @@ bool Session::check(const char* label) {
                                         reg::kRingSize,   reg::kRingHead,   reg::kRingTail,
                                         reg::kErrCode,    reg::kErrIndex};
   for (uint16_t address : kRegisters) read(address);
+  // ERR_ROI came with ROI alignment and is compared where a test has used that mode
+  bool roi = false;
+  for (const auto& words : submitted_) roi = roi || decode(words).roi();
+  if (roi) read(reg::kErrRoi);
   tb.step(2);
   if (tb.irq() != model.irq()) log.error("%s: irq_o %d, expected %d", label, tb.irq(), model.irq());
 
@@ -194,7 +203,13 @@ std::string Session::locate(uint64_t address) const {
         if (address < ranges[element].low || address >= ranges[element].high) continue;
         const unsigned lane = static_cast<unsigned>(address - ranges[element].low);
         char text[200];
-        if (d.out_offsets) {
+        if (d.roi()) {
+          const unsigned groups = d.channel_groups();
+          const size_t bin = element / groups;
+          std::snprintf(text, sizeof text, "descriptor %u, ROI %zu bin (%zu, %zu) channel %zu", index,
+                        bin / (size_t{d.out_w} * d.out_h), bin % d.out_w, bin / d.out_w % d.out_h,
+                        16 * (element % groups) + lane);
+        } else if (d.out_offsets) {
           const unsigned groups = d.groups();
           std::snprintf(text, sizeof text,
                         "descriptor %u, offset record of pixel (%zu, %zu) group %zu, byte %u", index,

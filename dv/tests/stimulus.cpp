@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cmath>
 
+#include "layer.h"
+
 namespace kb {
 
 namespace {
@@ -458,6 +460,197 @@ void Stimulus::set_level_pixel(const Descriptor& d, const LevelEntry& level, uns
   uint8_t element[16];
   std::fill(std::begin(element), std::end(element), static_cast<uint8_t>(value));
   for (unsigned g = 0; g < d.channel_groups(); ++g) poke(level.pixel_address(x, y, g), element, 16);
+}
+
+}  // namespace kb
+
+namespace kb {
+
+RoiShape text_line_layer() {
+  RoiShape shape;
+  shape.map_w = 160;
+  shape.map_h = 96;
+  shape.channels = 64;
+  shape.out_w = 32;
+  shape.out_h = 8;
+  shape.tile_h = 4;
+  shape.samples_log2 = 1;
+  shape.rois = 48;
+  shape.length_min = 24;
+  shape.length_max = 64;
+  shape.height_min = 6;
+  shape.height_max = 10;
+  shape.angle_max = 20;
+  shape.windows = RoiWindows::kBounding;
+  shape.window_margin = 1;
+  shape.widths = RoiWidths::kHalfLength;
+  return shape;
+}
+
+namespace {
+
+int32_t q16(double value) {
+  return static_cast<int32_t>(std::clamp<double>(std::llround(value * 65536.0), INT32_MIN, INT32_MAX));
+}
+
+}  // namespace
+
+RoiRecord box_record(const Descriptor& d, const RoiBox& box, unsigned width_bins) {
+  const double angle = box.angle * M_PI / 180.0;
+  const double along_x = std::cos(angle);
+  const double along_y = std::sin(angle);
+  const double s = d.samples();
+  // the sampled bins cover the box's length, and the rows its height
+  const double bin_w = box.length / (width_bins ? width_bins : d.out_w);
+  const double bin_h = box.height / d.out_h;
+  const double first_along = -box.length / 2 + bin_w / (2 * s);
+  const double first_down = -box.height / 2 + bin_h / (2 * s);
+  RoiRecord record;
+  record.p0_x = q16(box.centre_x + first_along * along_x - first_down * along_y);
+  record.p0_y = q16(box.centre_y + first_along * along_y + first_down * along_x);
+  record.u_x = q16(along_x * bin_w / s);
+  record.u_y = q16(along_y * bin_w / s);
+  record.v_x = q16(-along_y * bin_h / s);
+  record.v_y = q16(along_x * bin_h / s);
+  record.width_bins = width_bins;
+  return record;
+}
+
+void bounding_window(const Descriptor& d, RoiRecord& record, unsigned margin) {
+  record.window_x = record.window_y = record.window_w = record.window_h = 0;
+  int64_t low_x = INT64_MAX;
+  int64_t low_y = INT64_MAX;
+  int64_t high_x = INT64_MIN;
+  int64_t high_y = INT64_MIN;
+  for (unsigned i = 0; i < d.out_h; ++i)
+    for (unsigned j = 0; j < record.width_bins && j < d.out_w; ++j)
+      for (unsigned a = 0; a < d.samples(); ++a)
+        for (unsigned b = 0; b < d.samples(); ++b) {
+          const RoiPosition position = roi_position(d, record, j, i, a, b);
+          low_x = std::min(low_x, position.px >> 6);
+          low_y = std::min(low_y, position.py >> 6);
+          high_x = std::max(high_x, (position.px >> 6) + 1);
+          high_y = std::max(high_y, (position.py >> 6) + 1);
+        }
+  low_x = std::max<int64_t>(low_x - margin, 0);
+  low_y = std::max<int64_t>(low_y - margin, 0);
+  high_x = std::min<int64_t>(high_x + margin, int64_t{d.in_w} - 1);
+  high_y = std::min<int64_t>(high_y + margin, int64_t{d.in_h} - 1);
+  if (high_x < low_x || high_y < low_y) return;
+  unsigned width = static_cast<unsigned>(std::min<int64_t>(high_x - low_x + 1, kMaxWindow));
+  unsigned height = static_cast<unsigned>(std::min<int64_t>(high_y - low_y + 1, kMaxWindow));
+  while ((width + 1) / 2 * ((height + 1) / 2) > kBufferWords) {
+    if (height > width) --height; else --width;
+  }
+  record.window_x = static_cast<unsigned>(low_x);
+  record.window_y = static_cast<unsigned>(low_y);
+  record.window_w = width;
+  record.window_h = height;
+}
+
+RoiBox Stimulus::draw_box(const RoiShape& shape) {
+  RoiBox box;
+  box.centre_x = -shape.centre_outside + (shape.map_w - 1 + 2 * shape.centre_outside) * uniform(random_);
+  box.centre_y = -shape.centre_outside + (shape.map_h - 1 + 2 * shape.centre_outside) * uniform(random_);
+  box.length = shape.length_min + (shape.length_max - shape.length_min) * uniform(random_);
+  box.height = shape.height_min + (shape.height_max - shape.height_min) * uniform(random_);
+  box.angle = shape.angle_max * (2 * uniform(random_) - 1);
+  return box;
+}
+
+Descriptor Stimulus::build_roi(const RoiShape& shape) {
+  Descriptor d;
+  d.opcode = static_cast<unsigned>(Opcode::kRoi);
+  d.irq_en = shape.irq_en;
+  d.fence = shape.fence;
+  d.relu = shape.relu;
+  d.kernel_h = d.kernel_w = 0;
+  d.stride_h = d.stride_w = 0;
+  d.dil_h = d.dil_w = 0;
+  d.in_w = shape.map_w;
+  d.in_h = shape.map_h;
+  d.in_c = d.out_c = shape.channels;
+  d.out_w = shape.out_w;
+  d.out_h = shape.out_h;
+  d.tile_w = 0;
+  d.tile_h = shape.tile_h ? shape.tile_h : std::max(1u, std::min(shape.out_h, 128 / std::max(1u, shape.out_w)));
+  d.out_zero_point = shape.zero_point;
+  d.clip_min = shape.clip_min;
+  d.clip_max = shape.clip_max;
+  d.samples_log2 = shape.samples_log2;
+  d.rois = shape.rois;
+  const unsigned groups = d.channel_groups();
+
+  // map, channel-group planar
+  d.in_pixel_stride = 16;
+  d.in_row_stride = 16 * d.in_w + (shape.unaligned ? 16 * random_.below(3) : 0);
+  d.in_group_stride = d.in_row_stride * d.in_h + (shape.unaligned ? 16 * random_.below(3) : 0);
+  const uint64_t map_bytes = 16ull * (d.in_w - 1) + uint64_t{d.in_row_stride} * (d.in_h - 1) +
+                             uint64_t{d.in_group_stride} * (groups - 1) + 16;
+  d.in_base = allocate(map_bytes, 16, 0, "ROI map");
+  uint8_t element[16];
+  for (unsigned y = 0; y < d.in_h; ++y)
+    for (unsigned x = 0; x < d.in_w; ++x)
+      for (unsigned g = 0; g < groups; ++g) {
+        for (unsigned lane = 0; lane < 16; ++lane)
+          element[lane] = shape.values == AttentionValues::kExtremes ? (lane % 2 ? 0x80 : 0x7f) : random_.byte();
+        poke(d.in_base + 16ull * x + uint64_t{y} * d.in_row_stride + uint64_t{g} * d.in_group_stride, element, 16);
+      }
+
+  // records
+  d.ofs_base = allocate(uint64_t{kRoiRecordBytes} * d.rois, kRoiRecordBytes, 0, "ROI table");
+  for (unsigned r = 0; r < d.rois; ++r) {
+    const RoiBox box = draw_box(shape);
+    unsigned width_bins = d.out_w;
+    if (shape.widths == RoiWidths::kHalfLength)
+      width_bins = std::clamp(static_cast<unsigned>(std::lround(box.length / 2)), 1u, d.out_w);
+    else if (shape.widths == RoiWidths::kRandom)
+      width_bins = random_.below(d.out_w + 1);
+    RoiRecord record = box_record(d, box, width_bins);
+    switch (shape.windows) {
+      case RoiWindows::kBounding: bounding_window(d, record, shape.window_margin); break;
+      case RoiWindows::kHalf:
+        bounding_window(d, record, shape.window_margin);
+        record.window_w = (record.window_w + 1) / 2;
+        record.window_h = (record.window_h + 1) / 2;
+        break;
+      case RoiWindows::kEmpty: break;
+      case RoiWindows::kWholeMap:
+        record.window_w = std::min(d.in_w, kMaxWindow);
+        record.window_h = std::min(d.in_h, kMaxWindow);
+        break;
+    }
+    set_roi_record(d, r, record);
+  }
+
+  // parameters for bins of a few tens of LSB, and the outputs of the ROIs one after the other
+  d.par_base = allocate(uint64_t{kParameterBytes} * 32 * d.output_groups(), 16, 16 * random_.below(4), "parameters");
+  write_parameters(d.par_base, d.out_c, 40.0, shape.output_spread, false);
+  uint64_t bytes = 0;
+  strides(shape.out_layout, d.out_w, d.out_h, d.out_c, shape.unaligned, &d.out_pixel_stride, &d.out_row_stride,
+          &d.out_group_stride, &bytes);
+  d.ofs_pixel_stride = static_cast<uint32_t>(bytes + shape.roi_gap);
+  d.out_base = allocate(uint64_t{d.ofs_pixel_stride} * (d.rois - 1) + bytes, 16,
+                        shape.unaligned ? 1 + random_.below(15) : 0, "ROI outputs");
+  return d;
+}
+
+void Stimulus::set_roi_record(const Descriptor& d, unsigned roi, const RoiRecord& record) {
+  set_roi_words(d, roi, encode_record(record));
+}
+
+void Stimulus::set_roi_words(const Descriptor& d, unsigned roi, const RoiRecordWords& words) {
+  uint8_t bytes[kRoiRecordBytes];
+  for (unsigned word = 0; word < kRoiRecordWords; ++word)
+    for (unsigned byte = 0; byte < 4; ++byte) bytes[4 * word + byte] = static_cast<uint8_t>(words[word] >> (8 * byte));
+  poke(d.record_address(roi), bytes, kRoiRecordBytes);
+}
+
+void Stimulus::set_map_pixel(const Descriptor& d, unsigned x, unsigned y, int8_t value) {
+  uint8_t element[16];
+  std::fill(std::begin(element), std::end(element), static_cast<uint8_t>(value));
+  for (unsigned g = 0; g < d.channel_groups(); ++g)
+    poke(d.in_base + 16ull * x + uint64_t{y} * d.in_row_stride + uint64_t{g} * d.in_group_stride, element, 16);
 }
 
 }  // namespace kb

@@ -110,6 +110,69 @@ struct AttentionShape {
 // of 32 channels, 4 points a level, a query at the centre of every pixel of every level
 AttentionShape encoder_layer();
 
+// ROI alignment: boxes on one map, each a rectangle of length x height pixels rotated by angle
+// degrees about its centre, resampled onto out_w x out_h bins
+struct RoiBox {
+  double centre_x = 0;
+  double centre_y = 0;
+  double length = 8;
+  double height = 4;
+  double angle = 0;
+};
+
+// kBounding: the box's bounding rectangle widened by window_margin pixels and clipped to the map,
+// cut down to one activation buffer where it is larger; kHalf: the top-left quarter of that;
+// kEmpty: no window, every sample from memory; kWholeMap: the whole map, which must fit
+enum class RoiWindows { kBounding, kHalf, kEmpty, kWholeMap };
+// w_r of each ROI: kFull out_w, kHalfLength the box length in pixels over two (at most out_w),
+// kRandom 0 to out_w
+enum class RoiWidths { kFull, kHalfLength, kRandom };
+
+struct RoiShape {
+  unsigned map_w = 20;
+  unsigned map_h = 12;
+  unsigned channels = 16;
+  unsigned out_w = 8;
+  unsigned out_h = 2;
+  // 0 takes the most bin rows that fit 128 bins, at most out_h
+  unsigned tile_h = 0;
+  unsigned samples_log2 = 1;
+  unsigned rois = 3;
+  // boxes drawn with their centres inside the map, or this many pixels beyond it
+  double length_min = 6;
+  double length_max = 16;
+  double height_min = 3;
+  double height_max = 6;
+  double angle_max = 20;
+  double centre_outside = 0;
+  RoiWindows windows = RoiWindows::kBounding;
+  unsigned window_margin = 1;
+  RoiWidths widths = RoiWidths::kFull;
+  // bytes between the outputs of consecutive ROIs beyond the output tensor
+  unsigned roi_gap = 0;
+  AttentionValues values = AttentionValues::kRandom;
+  bool relu = false;
+  int zero_point = 0;
+  int clip_min = -128;
+  int clip_max = 127;
+  bool irq_en = true;
+  bool fence = false;
+  Layout out_layout = Layout::kPlanar;
+  // map strides with gaps and the output off 16-byte alignment
+  bool unaligned = false;
+  double output_spread = 40.0;
+};
+
+// the records of the ROI throughput target: 48 text lines on a 160 x 96 map of 64 channels
+RoiShape text_line_layer();
+
+// P0, u and v of a box in Q16.16 pixels, samples at the centres of the s x s sub-bins as the
+// common frameworks place them; the window is left empty
+RoiRecord box_record(const Descriptor& d, const RoiBox& box, unsigned width_bins);
+// the bounding rectangle of every sample of the record widened by margin pixels and clipped to the
+// map, cut down to one activation buffer for one channel group
+void bounding_window(const Descriptor& d, RoiRecord& record, unsigned margin);
+
 // random tensors, weights and parameters for a layer, written into every image
 class Stimulus {
  public:
@@ -140,6 +203,14 @@ class Stimulus {
   // every channel group of one level pixel
   void set_level_pixel(const Descriptor& d, const LevelEntry& level, unsigned x, unsigned y, int8_t value);
 
+  // an ROI-alignment layer: map, ROI table, parameters and the output of every ROI
+  Descriptor build_roi(const RoiShape& shape);
+  // rewrites the record of one ROI, or its raw words
+  void set_roi_record(const Descriptor& d, unsigned roi, const RoiRecord& record);
+  void set_roi_words(const Descriptor& d, unsigned roi, const RoiRecordWords& words);
+  // every channel group of one map pixel
+  void set_map_pixel(const Descriptor& d, unsigned x, unsigned y, int8_t value);
+
  private:
   void fill_tensor(uint64_t base, unsigned width, unsigned height, unsigned channels,
                    uint32_t pixel_stride, uint32_t row_stride, uint32_t group_stride);
@@ -149,6 +220,7 @@ class Stimulus {
   void strides(Layout layout, unsigned width, unsigned height, unsigned channels, bool unaligned,
                uint32_t* pixel, uint32_t* row, uint32_t* group, uint64_t* bytes);
   uint64_t place(bool tail, uint64_t bytes, uint64_t align, uint64_t offset, const std::string& name);
+  RoiBox draw_box(const RoiShape& shape);
 
   Random& random_;
   Random placement_random_;
