@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the onnxruntime, sampler and attention checks on one folder of model vectors."""
+"""Runs the onnxruntime, sampler, attention and ROI checks on one folder of model vectors."""
 
 import argparse
 import os
@@ -10,6 +10,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import check_attention  # noqa: E402
+import check_roi  # noqa: E402
 import check_sampler  # noqa: E402
 
 
@@ -36,6 +37,9 @@ def main():
     attention_passed, attention_failed = check_attention.check_folder(arguments.folder)
     passed += attention_passed
     failed += attention_failed
+    roi_passed, roi_failed = check_roi.check_folder(arguments.folder)
+    passed += roi_passed
+    failed += roi_failed
     print("refmodel: %d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 

@@ -224,7 +224,57 @@ int main(int argc, char** argv) {
     good &= layer.dump(folder + "/attention_" + name + "_");
   }
 
-  std::printf("vectors written to %s: %zu convolutions, %zu matrix multiplies, %u samples, %zu attention layers\n",
-              folder.c_str(), layers.size(), sizeof(shapes) / sizeof(shapes[0]), count, attention_layers.size());
+  // ROI-alignment layers: the text-line layer, one with misses and every border case, and small
+  // layers of each sample count
+  std::vector<std::pair<std::string, RoiShape>> roi_layers = {{"target_text_lines", text_line_layer()}};
+  RoiShape borders;
+  borders.map_w = 23;
+  borders.map_h = 14;
+  borders.channels = 32;
+  borders.out_w = 8;
+  borders.out_h = 3;
+  borders.rois = kBorderRecords;
+  roi_layers.push_back({"target_borders", borders});
+  for (unsigned samples_log2 = 0; samples_log2 < 3; ++samples_log2) {
+    RoiShape shape;
+    shape.samples_log2 = samples_log2;
+    shape.map_w = 5 + random.below(30);
+    shape.map_h = 3 + random.below(20);
+    shape.channels = 16 * (1 + random.below(3));
+    shape.out_w = 1 + random.below(16);
+    shape.out_h = 1 + random.below(6);
+    shape.rois = 1 + random.below(6);
+    shape.angle_max = 180;
+    shape.centre_outside = 3;
+    shape.widths = RoiWidths::kRandom;
+    shape.windows = RoiWindows::kHalf;
+    roi_layers.push_back({"s" + std::to_string(1u << samples_log2), shape});
+  }
+  for (const auto& [name, shape] : roi_layers) {
+    const Descriptor roi = stimulus.build_roi(shape);
+    if (name == "target_borders") {
+      const std::vector<RoiRecord> records = border_records(roi, 0x55555);
+      for (unsigned r = 0; r < roi.rois; ++r) stimulus.set_roi_record(roi, r, records[r]);
+    }
+    const ErrorCode code = validate(encode(roi));
+    if (code != kErrNone) {
+      std::printf("FAIL ROI layer %s: invalid descriptor (%s)\n", name.c_str(), error_name(code));
+      good = false;
+      continue;
+    }
+    Layer layer(roi, memory);
+    layer.execute(memory);
+    if (layer.roi_record_error()) {
+      std::printf("FAIL ROI layer %s: record %u fails its rules\n", name.c_str(), layer.roi_failing());
+      good = false;
+      continue;
+    }
+    good &= layer.dump(folder + "/roi_" + name + "_");
+  }
+
+  std::printf("vectors written to %s: %zu convolutions, %zu matrix multiplies, %u samples, %zu attention layers, "
+              "%zu ROI layers\n",
+              folder.c_str(), layers.size(), sizeof(shapes) / sizeof(shapes[0]), count, attention_layers.size(),
+              roi_layers.size());
   return good ? 0 : 1;
 }

@@ -548,6 +548,83 @@ void bounding_window(const Descriptor& d, RoiRecord& record, unsigned margin) {
   record.window_h = height;
 }
 
+std::vector<RoiRecord> border_records(const Descriptor& d, uint32_t empty_windows) {
+  constexpr int32_t kPixel = 65536;
+  constexpr int32_t kFine = kPixel / 64;
+  constexpr int32_t kCoarse = kPixel / 8;
+  const int32_t width = static_cast<int32_t>(d.in_w) * kPixel;
+  const int32_t height = static_cast<int32_t>(d.in_h) * kPixel;
+  std::vector<RoiRecord> records;
+
+  // one record per sweep: x runs along the bin rows from start, y down the columns from one
+  // pixel in, or the same with the axes swapped
+  auto sweep = [&](bool along_x, int32_t start, int32_t step) {
+    RoiRecord record;
+    if (along_x) {
+      record.p0_x = start;
+      record.p0_y = kPixel;
+      record.u_x = step;
+      record.v_y = kPixel;
+    } else {
+      record.p0_y = start;
+      record.p0_x = kPixel;
+      record.u_y = step;
+      record.v_x = kPixel;
+    }
+    record.width_bins = d.out_w;
+    records.push_back(record);
+  };
+  for (bool along_x : {true, false}) {
+    const int32_t size = along_x ? width : height;
+    sweep(along_x, -kPixel - 2 * kFine, kFine);
+    sweep(along_x, -3 * kPixel / 2, kCoarse);
+    sweep(along_x, size - kPixel - 2 * kFine, kFine);
+    sweep(along_x, size - 2 * kFine, kFine);
+    sweep(along_x, size - 3 * kPixel / 2, kCoarse);
+  }
+
+  // far outside each side, with steps that lead further out and back across the map
+  const int32_t far = 16300 * kPixel / 64 * 64;
+  auto far_record = [&](int32_t x, int32_t y, int32_t u_x, int32_t u_y) {
+    RoiRecord record;
+    record.p0_x = x;
+    record.p0_y = y;
+    record.u_x = u_x;
+    record.u_y = u_y;
+    record.v_x = -u_y / 2;
+    record.v_y = u_x / 2;
+    record.width_bins = d.out_w;
+    records.push_back(record);
+  };
+  far_record(-far, 40 * kPixel, 3 * kPixel, kPixel);
+  far_record(width + far, 5 * kPixel / 2, -kPixel, kPixel / 3);
+  far_record(3 * kPixel / 2, -far, kPixel / 5, 2 * kPixel);
+  far_record(kPixel, height + far, -kPixel / 7, -3 * kPixel);
+
+  // 90 and 180 degrees about the map centre, with negative steps
+  const int32_t centre_x = width / 2;
+  const int32_t centre_y = height / 2;
+  far_record(centre_x, centre_y, 0, 45875);
+  far_record(centre_x, centre_y, -45875, 0);
+  far_record(centre_x, centre_y, -kCoarse - 77, -kFine + 5);
+
+  // integer positions from the last pixel back, so every fraction is zero at x = W - 1
+  far_record(width - kPixel, height - kPixel, -kPixel, 0);
+
+  // steps at the ends of their range: the first sample is inside, the rest sum far beyond any
+  // 32-bit coordinate
+  far_record(kPixel / 3, kPixel / 2, INT32_MAX, INT32_MIN);
+  far_record(width - kPixel / 3, height - kPixel / 2, INT32_MIN, INT32_MAX);
+  records.back().v_x = INT32_MIN;
+  records.back().v_y = INT32_MIN;
+
+  for (size_t index = 0; index < records.size(); ++index) {
+    if (empty_windows >> index & 1) continue;
+    bounding_window(d, records[index], 1);
+  }
+  return records;
+}
+
 RoiBox Stimulus::draw_box(const RoiShape& shape) {
   RoiBox box;
   box.centre_x = -shape.centre_outside + (shape.map_w - 1 + 2 * shape.centre_outside) * uniform(random_);

@@ -106,6 +106,13 @@ struct AttentionShape {
   double output_spread = 40.0;
 };
 
+// records whose samples sweep each edge of the map: through -1 and size - 1 to size in steps of
+// 1/64 pixel from two steps before, across [-1, 0] and [size - 1, size] in steps of 1/8 pixel, and
+// far outside each side; then boxes at 90 and 180 degrees and steps near the ends of their range.
+// Every window is the bounding one, or empty when the flag of its index is set in empty_windows.
+constexpr unsigned kBorderRecords = 20;
+std::vector<RoiRecord> border_records(const Descriptor& d, uint32_t empty_windows = 0);
+
 // the encoder layer of the attention throughput target: levels of 32 x 32 down to 4 x 4, 8 heads
 // of 32 channels, 4 points a level, a query at the centre of every pixel of every level
 AttentionShape encoder_layer();
