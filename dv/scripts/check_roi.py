@@ -12,6 +12,7 @@ beside it and is not held to the target.
 import argparse
 import glob
 import os
+import re
 import sys
 
 import numpy as np
@@ -19,6 +20,9 @@ import numpy as np
 # at least this share within one LSB of the rounded ideal value, and none beyond two
 SHARE_WITHIN_ONE = 0.99
 LARGEST = 2
+
+# a test whose pass means that it left an ROI layer for this check
+DUMPING_PASS = re.compile(r"^PASS (roi_accuracy|perf_roi_align)\b")
 
 # record columns of the model's dump
 P0_X, P0_Y, U_X, U_Y, V_X, V_Y, WINDOW_X, WINDOW_Y, WIDTH_BINS, WINDOW_W, WINDOW_H = range(11)
@@ -123,9 +127,19 @@ def check_layer(prefix):
     return good
 
 
-def check_folder(folder):
-    """Passed and failed counts over the ROI layers of a folder."""
+def dumping_tests(path):
+    """Whether the log of a run shows a passed test that dumps ROI layers."""
+    with open(path, errors="replace") as log:
+        return any(DUMPING_PASS.match(line) for line in log)
+
+
+def check_folder(folder, required=True):
+    """Passed and failed counts over the ROI layers of a folder. A folder without ROI layers fails
+    unless none is required, which is reported."""
     prefixes = sorted(glob.glob(os.path.join(folder, "roi*_shape.npy")))
+    if not prefixes and not required:
+        print("NOTE roi %s: no ROI-alignment layers, and no test of this run that dumps one passed" % folder)
+        return 0, 0
     if not prefixes:
         print("FAIL roi %s: no ROI-alignment layers" % folder)
         return 0, 1
@@ -144,10 +158,19 @@ def check_folder(folder):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folders", nargs="+", help="folders of ROI layers dumped by the model or a test")
+    parser.add_argument("--tests", help="log of the run that wrote the folders; layers are then required only "
+                        "when a test that dumps them passed")
     arguments = parser.parse_args()
+    required = True
+    if arguments.tests:
+        try:
+            required = dumping_tests(arguments.tests)
+        except OSError as error:
+            print("FAIL roi %s: %s" % (arguments.tests, error))
+            return 1
     passed = failed = 0
     for folder in arguments.folders:
-        folder_passed, folder_failed = check_folder(folder)
+        folder_passed, folder_failed = check_folder(folder, required)
         passed += folder_passed
         failed += folder_failed
     print("roi: %d passed, %d failed" % (passed, failed))

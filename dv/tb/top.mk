@@ -10,10 +10,12 @@ TOP_SHARDS ?= 4
 $(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
 $(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
 
-# $(call kb_check_accuracy,DIR,STATUS): the blended samples and the attention layers that a run
-# wrote, against double precision. A failed attention check turns the run's status into a failure.
+# $(call kb_check_accuracy,DIR,STATUS): the blended samples and the attention and ROI layers that
+# a run wrote, against double precision. A failed attention or ROI check turns the run's status
+# into a failure.
 define kb_check_accuracy
 astatus=0; python3 dv/scripts/check_attention.py $(1)/attention > $(1)/attention.log 2>&1 || astatus=$$?; \
+  python3 dv/scripts/check_roi.py --tests $(1)/tests.log $(1)/attention >> $(1)/attention.log 2>&1 || astatus=$$?; \
   cat $(1)/attention.log; python3 dv/scripts/check_sampler.py --tests $(1)/tests.log \
   --status $$(( $(2) != 0 || astatus != 0 ))
 endef
