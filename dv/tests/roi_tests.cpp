@@ -436,7 +436,7 @@ const RoiRuleCase kRoiRuleCases[] = {
     {"out_h 33", kErrRoiShape, [](Descriptor& d) { d.out_h = 33; }, no_words},
     {"C 24", kErrRoiShape, [](Descriptor& d) { d.in_c = d.out_c = 24; }, no_words},
     {"C 272", kErrRoiShape, [](Descriptor& d) { d.in_c = d.out_c = 272; }, no_words},
-    {"out_c", kErrRoiShape, [](Descriptor& d) { d.out_c = 32; }, no_words},
+    {"out_c", kErrRoiShape, [](Descriptor& d) { d.out_c = 48; }, no_words},
     {"out_c 0", kErrRoiShape, [](Descriptor& d) { d.out_c = 0; }, no_words},
     {"in_c 0", kErrRoiShape, [](Descriptor& d) { d.in_c = 0; }, no_words},
     {"shape before size", kErrRoiShape, [](Descriptor& d) { d.rois = 2000; d.out_w = 0; }, no_words},
