@@ -472,7 +472,7 @@ void no_table(LevelTable&, LevelTableWords&) {}
 
 // a legal layer of two levels, then one broken field per case
 const RuleCase kRuleCases[] = {
-    {"opcode 5", kErrOpcode, [](Descriptor& d) { d.opcode = 5; }, no_words, no_table},
+    {"opcode 6", kErrOpcode, [](Descriptor& d) { d.opcode = 6; }, no_words, no_table},
     {"word 7 bit 3", kErrReserved, no_descriptor, [](DescriptorWords& w) { w[7] |= 1u << 3; }, no_table},
     {"word 7 bit 21", kErrReserved, no_descriptor, [](DescriptorWords& w) { w[7] |= 1u << 21; }, no_table},
     {"word 29 bit 8", kErrReserved, no_descriptor, [](DescriptorWords& w) { w[29] |= 1u << 8; }, no_table},

@@ -269,7 +269,7 @@ KB_TEST(abort_halted, "ci") {
   Session session(context);
   session.start(3);
   Descriptor bad = session.build(small_layer(6, 5));
-  bad.opcode = 5;
+  bad.opcode = 6;
   session.submit({encode(session.build(small_layer(5, 4))), encode(bad)});
   if (!session.wait_idle()) return;
   session.check("halted");

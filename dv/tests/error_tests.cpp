@@ -49,7 +49,7 @@ std::vector<BadDescriptor> bad_descriptors() {
   auto none_fields = [](Descriptor&) {};
   auto none_words = [](DescriptorWords&) {};
   return {
-      {"opcode 5", kErrOpcode, none_shape, [](Descriptor& d) { d.opcode = 5; }, none_words},
+      {"opcode 6", kErrOpcode, none_shape, [](Descriptor& d) { d.opcode = 6; }, none_words},
       {"opcode 15", kErrOpcode, none_shape, [](Descriptor& d) { d.opcode = 15; }, none_words},
       {"ctrl bit 7", kErrReserved, none_shape, none_fields, [](DescriptorWords& w) { w[0] |= 1u << 7; }},
       {"ctrl bit 24", kErrReserved, none_shape, none_fields, [](DescriptorWords& w) { w[0] |= 1u << 24; }},
@@ -354,7 +354,7 @@ KB_TEST(error_clear_in_abort_drain, "ci") {
   Session session(context);
   session.start(3);
   Descriptor bad = session.build(tiny());
-  bad.opcode = 5;
+  bad.opcode = 6;
   session.submit({encode(session.build(tiny())), encode(bad)});
   if (!session.wait_idle()) return;
   session.check("halted");
