@@ -250,6 +250,16 @@ void Session::write_case(const std::string& first_wrong) {
     for (unsigned word = 0; word < kDescriptorWords; ++word)
       std::fprintf(file, "%s%08x", word % 8 == 0 ? "\n  " : " ", words[word]);
     std::fprintf(file, "\n");
+
+    // the records of an ROI layer are inputs in memory, so the first few go with the case
+    const Descriptor d = decode(words);
+    if (!d.roi()) continue;
+    for (unsigned roi = 0; roi < d.rois && roi < 8; ++roi) {
+      std::fprintf(file, "  record %u", roi);
+      for (unsigned word = 0; word < kRoiRecordWords; ++word)
+        std::fprintf(file, " %08x", expected.read32(d.record_address(roi) + 4 * word));
+      std::fprintf(file, "\n");
+    }
   }
   std::fclose(file);
   log.note("case written to %s", path.c_str());
