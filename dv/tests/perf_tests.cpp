@@ -7,6 +7,7 @@
 
 #include "attention_layers.h"
 #include "common.h"
+#include "roi_geometry.h"
 #include "sampler_monitor.h"
 
 using namespace kb;
@@ -915,3 +916,203 @@ KB_TEST(attention_accuracy, "ci attention sampler") {
 }
 
 KB_TEST(perf_attention_misses, "perf long") { attention_over_seeds(context, true); }
+
+namespace {
+
+// PERF_MAC read back to back over APB until irq_o rises, with the cycle of each read's completion
+struct MacTrace {
+  std::vector<std::pair<uint64_t, uint32_t>> samples;
+
+  // midpoint of the reads between which PERF_MAC reached value
+  double reached(uint32_t value) const {
+    uint64_t before = samples.empty() ? 0 : samples.front().first;
+    for (const auto& [cycle, mac] : samples) {
+      if (mac >= value) return 0.5 * double(before + cycle);
+      before = cycle;
+    }
+    return double(before);
+  }
+  double interval() const {
+    return samples.size() > 1 ? double(samples.back().first - samples.front().first) / double(samples.size() - 1) : 0;
+  }
+};
+
+// idle cycles of the array at the changes from one pair to the next: the time between the last
+// bin of a pair and the first bin of the next, less the steps of that first bin
+struct ChangeIdle {
+  unsigned count = 0;
+  double total = 0;
+  double largest = 0;
+
+  void add(double idle) {
+    ++count;
+    total += idle;
+    largest = std::max(largest, idle);
+  }
+  double mean() const { return count ? total / count : 0; }
+};
+
+struct RoiResult {
+  uint64_t seed = 0;
+  bool valid = false;
+  bool passed = false;
+  uint64_t cycles = 0;
+  uint64_t bound = 0;
+  double ratio = 0;
+  ChangeIdle roi_changes;
+  ChangeIdle group_changes;
+  double stepping_idle = 0;
+  Counters counters;
+  double mean_reads = 0;
+  unsigned peak_reads = 0;
+};
+
+RoiResult roi_align_seed(TestContext& context) {
+  RoiResult result;
+  const AxiMemoryConfig config = fixed_latency();
+  Session session(context, &config);
+  session.start();
+  const TextLineLayer target;
+  const RoiLayer layer = build_roi_layer(session, text_line_shape(session.random, target));
+  const char* label = "roi text lines";
+  context.log.note("%s: %s", label, describe_roi(layer).c_str());
+
+  // every sample must hit its window, as the bound assumes
+  const RoiCensus census = roi_census(layer);
+  unsigned one_load = 0;
+  for (const RoiRecordFields& record : layer.records) one_load += roi_groups_fit(layer, record);
+  context.log.note("%s: %" PRIu64 " samples, %" PRIu64 " hit, %" PRIu64 " miss, %" PRIu64 " outside, %" PRIu64
+                   " bins past w_r; %u of %u rois load every group at once",
+                   label, census.samples, census.hits, census.misses, census.outside, census.empty_bins, one_load,
+                   layer.rois);
+  if (census.misses != 0 || census.outside != 0)
+    context.log.error("%s: the stimulus places samples outside their windows", label);
+
+  const std::vector<RoiPair> pairs = roi_pairs(layer);
+  uint64_t steps = 0;
+  uint64_t beats = 0;
+  unsigned beat_bound = 0;
+  for (const RoiPair& pair : pairs) {
+    steps += pair.steps;
+    beats += pair.beats;
+    beat_bound += pair.beats > pair.steps;
+  }
+  result.bound = roi_bound(pairs);
+  context.log.note("%s: %zu pairs, %" PRIu64 " point steps, %" PRIu64 " read beats, %u pairs bound by their beats, "
+                   "bound %" PRIu64 " cycles",
+                   label, pairs.size(), steps, beats, beat_bound, result.bound);
+
+  // the run, with PERF_MAC read back to back
+  session.tb.axi.clear_statistics();
+  session.tb.trace_bus(true);
+  session.write(reg::kPerfCtrl, 1);
+  session.submit(std::vector<DescriptorWords>{layer.words()});
+  MacTrace trace;
+  const uint64_t start = session.tb.cycle();
+  while (!session.tb.halted() && !session.tb.irq() && session.tb.cycle() - start < 4000000)
+    trace.samples.push_back({session.tb.cycle(), session.tb.read(reg::kPerfMac)});
+  if (!session.wait_idle() || !session.check(label)) return result;
+  result.counters = read_counters(session);
+  const uint64_t first_fetch = session.tb.axi.statistics().first_ar_cycle;
+  result.cycles = session.tb.irq_rise_cycle() - first_fetch;
+  result.ratio = result.bound ? double(result.cycles) / double(result.bound) : 0;
+  reads_in_flight(session.tb.bus_trace(), first_fetch, session.tb.irq_rise_cycle(), &result.mean_reads,
+                  &result.peak_reads);
+
+  // beats read at the ports by region
+  std::vector<std::pair<std::string, uint64_t>> regions;
+  for (const BusEvent& event : session.tb.bus_trace()) {
+    if (event.kind != BusEvent::kReadAddress) continue;
+    const int region = session.tb.memory.region_of(event.address);
+    const std::string name = region < 0 ? "unknown" : session.tb.memory.regions()[region].name;
+    auto found = std::find_if(regions.begin(), regions.end(), [&](const auto& item) { return item.first == name; });
+    if (found == regions.end()) found = regions.insert(regions.end(), {name, 0});
+    found->second += event.beats;
+  }
+  session.tb.trace_bus(false);
+  std::string read_text;
+  for (const auto& [name, count] : regions) read_text += " " + name + " " + std::to_string(count);
+  context.log.note("%s: read beats at the ports:%s", label, read_text.c_str());
+
+  // idle cycles at each change of pair, from the bins counted by PERF_MAC
+  const uint32_t bins = layer.d.out_w * layer.d.out_h;
+  const unsigned samples = layer.samples() * layer.samples();
+  for (size_t index = 1; index < pairs.size(); ++index) {
+    const uint32_t last = static_cast<uint32_t>(index) * bins;
+    const double first_bin_steps = layer.records[pairs[index].roi].width_bins ? samples : 1;
+    const double idle = std::max(0.0, trace.reached(last + 1) - trace.reached(last) - first_bin_steps);
+    (pairs[index].group == 0 ? result.roi_changes : result.group_changes).add(idle);
+  }
+  const double stepping = trace.reached(static_cast<uint32_t>(pairs.size()) * bins) - trace.reached(1);
+  const double first_steps = layer.records[0].width_bins ? samples : 1;
+  result.stepping_idle = std::max(0.0, stepping - double(steps - static_cast<uint64_t>(first_steps)));
+  context.log.note("%s: PERF_MAC read every %.1f cycles; idle array cycles at %u roi changes %.1f mean, %.0f largest, "
+                   "%.0f in all; at %u group changes %.1f mean, %.0f largest, %.0f in all; %.0f idle between the "
+                   "first and the last bin",
+                   label, trace.interval(), result.roi_changes.count, result.roi_changes.mean(),
+                   result.roi_changes.largest, result.roi_changes.total, result.group_changes.count,
+                   result.group_changes.mean(), result.group_changes.largest, result.group_changes.total,
+                   result.stepping_idle);
+  if (result.counters.mac != pairs.size() * bins)
+    context.log.error("%s: PERF_MAC %u, the layer has %zu bins over its groups", label, result.counters.mac,
+                      pairs.size() * bins);
+  context.log.note("%s: %" PRIu64 " cycles from the first fetch to irq_o, bound %" PRIu64 ", ratio %.3f (target at "
+                   "most 1.25)",
+                   label, result.cycles, result.bound, result.ratio);
+  if (result.ratio > 1.25)
+    context.log.error("%s: %" PRIu64 " cycles are %.3f times the bound, above 1.25", label, result.cycles, result.ratio);
+  result.valid = true;
+  return result;
+}
+
+// the throughput layer of ROI alignment on +seeds seeds (five unless given) from the test's own seed on
+void roi_over_seeds(TestContext& context) {
+  const uint64_t count = context.plusarg_number("seeds", 5);
+  std::vector<RoiResult> results;
+  for (uint64_t index = 0; index < count; ++index) {
+    TestContext one;
+    one.options = context.options;
+    one.options.seed = context.options.seed + index;
+    SamplerMonitor::instance().begin(&one.log);
+    RoiResult result = roi_align_seed(one);
+    SamplerMonitor::instance().begin(&context.log);
+    result.seed = one.options.seed;
+    result.passed = result.valid && !one.log.failed();
+    if (!result.passed)
+      context.log.error("%s seed %" PRIu64 ": %s", context.options.name.c_str(), result.seed,
+                        one.log.failed() ? one.log.first_error().c_str() : "no result");
+    results.push_back(result);
+  }
+
+  std::vector<double> ratios;
+  const RoiResult* lowest = nullptr;
+  for (const RoiResult& result : results) {
+    context.log.note("%s seed %" PRIu64 ": %" PRIu64 " cycles, bound %" PRIu64 ", ratio %.3f, idle at roi changes "
+                     "%.1f mean, at group changes %.1f mean, reads in flight %.2f mean, %u peak%s",
+                     context.options.name.c_str(), result.seed, result.cycles, result.bound, result.ratio,
+                     result.roi_changes.mean(), result.group_changes.mean(), result.mean_reads, result.peak_reads,
+                     result.passed ? "" : ", failed");
+    if (!result.valid) continue;
+    ratios.push_back(result.ratio);
+    if (lowest == nullptr || result.ratio < lowest->ratio) lowest = &result;
+  }
+  if (lowest == nullptr) return;
+  std::sort(ratios.begin(), ratios.end());
+  const size_t middle = ratios.size() / 2;
+  const double median = ratios.size() % 2 ? ratios[middle] : (ratios[middle - 1] + ratios[middle]) / 2;
+  context.log.note("%s: ratio of cycles to the bound over %zu seeds minimum %.3f, median %.3f, maximum %.3f (target "
+                   "at most 1.25 on every seed)",
+                   context.options.name.c_str(), ratios.size(), ratios.front(), median, ratios.back());
+  const Counters& counters = lowest->counters;
+  context.log.note("%s, lowest seed %" PRIu64 ": ratio %.3f, PERF_CYCLES %u, PERF_MAC %u, PERF_STALL_EMPTY %u, "
+                   "PERF_STALL_MISS %u, PERF_STALL_WEIGHT %u, PERF_STALL_HAZARD %u, PERF_READS_PEAK %u, "
+                   "PERF_READS_SUM %u (%.2f reads in flight on average)",
+                   context.options.name.c_str(), lowest->seed, lowest->ratio, counters.cycles, counters.mac,
+                   counters.stall_empty, counters.stall_miss, counters.stall_weight, counters.stall_hazard,
+                   counters.reads_peak, counters.reads_sum,
+                   counters.cycles ? double(counters.reads_sum) / counters.cycles : 0.0);
+}
+
+}  // namespace
+
+KB_TEST(perf_roi_align, "perf long") { roi_over_seeds(context); }
