@@ -7,7 +7,7 @@
 
 #include "attention_layers.h"
 #include "common.h"
-#include "roi_geometry.h"
+#include "roi_layers.h"
 #include "sampler_monitor.h"
 
 using namespace kb;
@@ -967,28 +967,58 @@ struct RoiResult {
   unsigned peak_reads = 0;
 };
 
+// the layer's inputs and the block's output for the double-precision check of rotated RoIAlign
+void dump_roi_for_accuracy(TestContext& context, Session& session, const Descriptor& d, const char* tag) {
+  const std::string directory = context.plusarg("roi_out");
+  if (directory.empty()) return;
+  std::error_code ignored;
+  std::filesystem::create_directories(directory, ignored);
+  const std::string prefix = directory + "/roi_target_" + tag + "_" + std::to_string(context.options.seed) + "_";
+  if (!dump_block_roi(prefix, session, d)) context.log.error("%s: cannot write the layer under %s", tag, prefix.c_str());
+}
+
+// The bound of an ROI layer's rate is taken pair by pair: for each (ROI, channel group) pair, the
+// larger of its point steps, out_h x (w_r x s^2 + out_w - w_r), and its read beats. The beats of a
+// pair are its window (width x height, one beat per pixel of one group, whether the window comes
+// with every group in one load or alone), the 2 beats of the ROI's record on the ROI's first pair,
+// and the layer's parameter array, 16 x ceil(C / 32) beats, on every pair.
+struct RoiPair {
+  unsigned roi = 0;
+  unsigned group = 0;
+  uint64_t steps = 0;
+  uint64_t beats = 0;
+};
+
+std::vector<RoiPair> roi_pairs(const Memory& memory, const Descriptor& d) {
+  std::vector<RoiPair> pairs;
+  const uint64_t parameter_beats = 16ull * d.output_groups();
+  for (unsigned roi = 0; roi < d.rois; ++roi) {
+    const RoiRecord record = read_roi_record(memory, d, roi);
+    const uint64_t window = record.window_empty() ? 0 : uint64_t{record.window_w} * record.window_h;
+    for (unsigned group = 0; group < d.channel_groups(); ++group)
+      pairs.push_back({roi, group, roi_pair_steps(d, record),
+                       window + (group == 0 ? kRoiRecordBytes / 16 : 0) + parameter_beats});
+  }
+  return pairs;
+}
+
 RoiResult roi_align_seed(TestContext& context) {
   RoiResult result;
   const AxiMemoryConfig config = fixed_latency();
   Session session(context, &config);
   session.start();
-  const TextLineLayer target;
-  const RoiLayer layer = build_roi_layer(session, text_line_shape(session.random, target));
+  const Descriptor d = session.stimulus.build_roi(text_line_layer());
+  session.stimulus.uniform_parameters(d.par_base, d.out_c, 0, 1, 0);
   const char* label = "roi text lines";
-  context.log.note("%s: %s", label, describe_roi(layer).c_str());
+  context.log.note("%s: %s", label, describe_roi(session.expected, d).c_str());
 
   // every sample must hit its window, as the bound assumes
-  const RoiCensus census = roi_census(layer);
-  unsigned one_load = 0;
-  for (const RoiRecordFields& record : layer.records) one_load += roi_groups_fit(layer, record);
-  context.log.note("%s: %" PRIu64 " samples, %" PRIu64 " hit, %" PRIu64 " miss, %" PRIu64 " outside, %" PRIu64
-                   " bins past w_r; %u of %u rois load every group at once",
-                   label, census.samples, census.hits, census.misses, census.outside, census.empty_bins, one_load,
-                   layer.rois);
+  const RoiCensus census = roi_census(session.expected, d);
+  context.log.note("%s: %s", label, describe_census(census).c_str());
   if (census.misses != 0 || census.outside != 0)
     context.log.error("%s: the stimulus places samples outside their windows", label);
 
-  const std::vector<RoiPair> pairs = roi_pairs(layer);
+  const std::vector<RoiPair> pairs = roi_pairs(session.expected, d);
   uint64_t steps = 0;
   uint64_t beats = 0;
   unsigned beat_bound = 0;
@@ -996,8 +1026,8 @@ RoiResult roi_align_seed(TestContext& context) {
     steps += pair.steps;
     beats += pair.beats;
     beat_bound += pair.beats > pair.steps;
+    result.bound += std::max(pair.steps, pair.beats);
   }
-  result.bound = roi_bound(pairs);
   context.log.note("%s: %zu pairs, %" PRIu64 " point steps, %" PRIu64 " read beats, %u pairs bound by their beats, "
                    "bound %" PRIu64 " cycles",
                    label, pairs.size(), steps, beats, beat_bound, result.bound);
@@ -1006,7 +1036,7 @@ RoiResult roi_align_seed(TestContext& context) {
   session.tb.axi.clear_statistics();
   session.tb.trace_bus(true);
   session.write(reg::kPerfCtrl, 1);
-  session.submit(std::vector<DescriptorWords>{layer.words()});
+  session.submit(d);
   MacTrace trace;
   const uint64_t start = session.tb.cycle();
   while (!session.tb.halted() && !session.tb.irq() && session.tb.cycle() - start < 4000000)
@@ -1031,21 +1061,23 @@ RoiResult roi_align_seed(TestContext& context) {
   }
   session.tb.trace_bus(false);
   std::string read_text;
-  for (const auto& [name, count] : regions) read_text += " " + name + " " + std::to_string(count);
-  context.log.note("%s: read beats at the ports:%s", label, read_text.c_str());
+  for (const auto& [name, count] : regions) read_text += ", " + name + " " + std::to_string(count);
+  context.log.note("%s: read beats at the ports%s", label, read_text.c_str());
 
   // idle cycles at each change of pair, from the bins counted by PERF_MAC
-  const uint32_t bins = layer.d.out_w * layer.d.out_h;
-  const unsigned samples = layer.samples() * layer.samples();
+  const uint32_t bins = d.out_w * d.out_h;
+  const double samples = double(d.samples()) * d.samples();
+  std::vector<RoiRecord> records;
+  for (unsigned roi = 0; roi < d.rois; ++roi) records.push_back(read_roi_record(session.expected, d, roi));
   for (size_t index = 1; index < pairs.size(); ++index) {
     const uint32_t last = static_cast<uint32_t>(index) * bins;
-    const double first_bin_steps = layer.records[pairs[index].roi].width_bins ? samples : 1;
+    const double first_bin_steps = records[pairs[index].roi].width_bins ? samples : 1.0;
     const double idle = std::max(0.0, trace.reached(last + 1) - trace.reached(last) - first_bin_steps);
     (pairs[index].group == 0 ? result.roi_changes : result.group_changes).add(idle);
   }
   const double stepping = trace.reached(static_cast<uint32_t>(pairs.size()) * bins) - trace.reached(1);
-  const double first_steps = layer.records[0].width_bins ? samples : 1;
-  result.stepping_idle = std::max(0.0, stepping - double(steps - static_cast<uint64_t>(first_steps)));
+  const double first_steps = records[0].width_bins ? samples : 1.0;
+  result.stepping_idle = std::max(0.0, stepping - (double(steps) - first_steps));
   context.log.note("%s: PERF_MAC read every %.1f cycles; idle array cycles at %u roi changes %.1f mean, %.0f largest, "
                    "%.0f in all; at %u group changes %.1f mean, %.0f largest, %.0f in all; %.0f idle between the "
                    "first and the last bin",
@@ -1061,6 +1093,7 @@ RoiResult roi_align_seed(TestContext& context) {
                    label, result.cycles, result.bound, result.ratio);
   if (result.ratio > 1.25)
     context.log.error("%s: %" PRIu64 " cycles are %.3f times the bound, above 1.25", label, result.cycles, result.ratio);
+  dump_roi_for_accuracy(context, session, d, "text_lines");
   result.valid = true;
   return result;
 }

@@ -2,33 +2,13 @@
 #include <functional>
 
 #include "common.h"
-#include "roi_geometry.h"
+#include "roi_layers.h"
 
 using namespace kb;
 
 namespace {
 
-constexpr uint16_t kRegErrRoi = 0x054;
-constexpr unsigned kErrRoiField = 0x19;
-constexpr unsigned kErrRoiShape = 0x1a;
-constexpr unsigned kErrRoiLayout = 0x1b;
-constexpr unsigned kErrRoiRecord = 0x1c;
-
-// boxes wholly inside a part of the map, each window its bounding rectangle and w_r at random
-std::vector<RoiRecordFields> boxes_in(Random& random, const RoiShape& shape, unsigned count, double left, double top,
-                                      double right, double bottom) {
-  std::vector<RoiRecordFields> records;
-  const double longest = std::max(2.0, (right - left) * 0.6);
-  for (unsigned roi = 0; roi < count; ++roi) {
-    const RotatedBox box = random_box(random, 2.0, longest, 1.5, std::max(1.6, (bottom - top) * 0.5), 30, left, top,
-                                      right, bottom);
-    const unsigned width_bins = 1 + random.below(shape.out_w);
-    records.push_back(box_record(box, width_bins, shape.out_h, 1u << shape.samples_log2, shape.map_w, shape.map_h));
-  }
-  return records;
-}
-
-RoiShape small_shape(Random& random, unsigned rois) {
+RoiShape small_shape(unsigned rois) {
   RoiShape shape;
   shape.map_w = 12;
   shape.map_h = 8;
@@ -37,28 +17,49 @@ RoiShape small_shape(Random& random, unsigned rois) {
   shape.out_h = 3;
   shape.samples_log2 = 1;
   shape.tile_h = 2;
+  shape.rois = rois;
+  shape.length_min = 3;
+  shape.length_max = 8;
+  shape.height_min = 2;
+  shape.height_max = 4;
+  shape.angle_max = 30;
+  shape.widths = RoiWidths::kRandom;
   shape.irq_en = false;
-  shape.records = boxes_in(random, shape, rois, 0, 0, shape.map_w - 1, shape.map_h - 1);
   return shape;
 }
 
 // one ROI of one bin with nothing sampled: a record, the parameters and one store
-RoiShape cheap_shape() {
+Descriptor cheap_layer(Session& session) {
   RoiShape shape;
   shape.map_w = 2;
   shape.map_h = 2;
-  shape.channels = 16;
   shape.out_w = 1;
   shape.out_h = 1;
   shape.samples_log2 = 0;
-  shape.tile_h = 1;
+  shape.rois = 1;
+  shape.windows = RoiWindows::kEmpty;
   shape.irq_en = false;
-  shape.records.resize(1);
-  return shape;
+  const Descriptor d = session.stimulus.build_roi(shape);
+  session.stimulus.set_roi_record(d, 0, RoiRecord{});
+  return d;
+}
+
+// a box placed by hand, its window the bounding rectangle of its samples widened by a pixel
+RoiRecord placed_record(Session& session, const Descriptor& d, double left, double top, double right, double bottom) {
+  Random& random = session.random;
+  RoiBox box;
+  box.length = 6 + random.below(15);
+  box.height = 2 + random.below(4);
+  box.angle = static_cast<double>(random.range(-30, 30));
+  box.centre_x = left + box.length / 2 + random.below(static_cast<uint32_t>(std::max(1.0, right - left - box.length)));
+  box.centre_y = top + box.length / 2 + random.below(static_cast<uint32_t>(std::max(1.0, bottom - top - box.length)));
+  RoiRecord record = box_record(d, box, 1 + random.below(d.out_w));
+  bounding_window(d, record, 1);
+  return record;
 }
 
 uint32_t roi_read(Session& session, const char* label, unsigned wanted) {
-  const uint32_t value = session.read(kRegErrRoi);
+  const uint32_t value = session.read(reg::kErrRoi);
   if (value != wanted) session.log.error("%s: ERR_ROI %u, expected %u", label, value, wanted);
   return value;
 }
@@ -66,6 +67,10 @@ uint32_t roi_read(Session& session, const char* label, unsigned wanted) {
 void clear_error(Session& session) {
   session.write(reg::kIntStatus, reg::kIntError);
   session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+}
+
+uint64_t map_address(const Descriptor& d, unsigned x, unsigned y, unsigned group) {
+  return d.in_base + 16ull * x + uint64_t{y} * d.in_row_stride + uint64_t{group} * d.in_group_stride;
 }
 
 struct BadRoi {
@@ -226,17 +231,17 @@ std::vector<BadRoi> bad_rois() {
 KB_TEST(roi_decode_errors, "ci roi") {
   Session session(context);
   session.start(3);
-  const RoiLayer base = build_roi_layer(session, small_shape(session.random, 2));
-  const RoiLayer cheap = build_roi_layer(session, cheap_shape());
-  if (validate(base.words()) != kErrNone || validate(cheap.words()) != kErrNone) {
-    context.log.error("model refuses the legal ROI layers with %s", error_name(validate(base.words())));
+  const DescriptorWords base = encode(session.stimulus.build_roi(small_shape(2)));
+  const DescriptorWords cheap = encode(cheap_layer(session));
+  if (validate(base) != kErrNone || validate(cheap) != kErrNone) {
+    context.log.error("model refuses the legal ROI layers with %s", error_name(validate(base)));
     return;
   }
 
   const std::vector<BadRoi> cases = bad_rois();
   for (size_t index = 0; index < cases.size() && !session.tb.halted(); ++index) {
     const BadRoi& bad = cases[index];
-    DescriptorWords words = base.words();
+    DescriptorWords words = base;
     bad.edit(words);
     const ErrorCode wanted = validate(words);
     if (wanted != bad.code) {
@@ -247,7 +252,7 @@ KB_TEST(roi_decode_errors, "ci roi") {
     // every fourth case waits behind a layer, so the error is recorded only once it completes
     const bool behind = index % 4 == 0;
     const unsigned bad_index = (session.model.tail() + (behind ? 1 : 0)) % session.model.entries();
-    if (behind) session.submit({cheap.words(), words});
+    if (behind) session.submit({cheap, words});
     else session.submit(std::vector<DescriptorWords>{words});
     if (!session.wait_idle()) break;
     const unsigned errors = context.log.errors();
@@ -262,7 +267,7 @@ KB_TEST(roi_decode_errors, "ci roi") {
       session.check("cleared without repair");
     }
 
-    session.place(bad_index, cheap.words());
+    session.place(bad_index, cheap);
     clear_error(session);
     if (!session.wait_idle()) break;
     session.check("repaired");
@@ -270,20 +275,19 @@ KB_TEST(roi_decode_errors, "ci roi") {
 
   // legal layers: the base layer, whose kernel, stride, dilation and tile_w are 0, and tile_h x
   // out_w of exactly 128 both ways
-  RoiShape wide = small_shape(session.random, 2);
+  RoiShape wide = small_shape(2);
   wide.channels = 16;
   wide.samples_log2 = 0;
   wide.out_w = 64;
   wide.tile_h = 2;
-  wide.records = boxes_in(session.random, wide, 2, 0, 0, wide.map_w - 1, wide.map_h - 1);
   RoiShape widest = wide;
   widest.out_w = 128;
   widest.out_h = 2;
   widest.tile_h = 1;
-  widest.records = boxes_in(session.random, widest, 1, 0, 0, widest.map_w - 1, widest.map_h - 1);
+  widest.rois = 1;
   widest.irq_en = true;
-  std::vector<DescriptorWords> ring = {base.words(), build_roi_layer(session, wide).words(),
-                                       build_roi_layer(session, widest).words()};
+  const std::vector<DescriptorWords> ring = {base, encode(session.stimulus.build_roi(wide)),
+                                             encode(session.stimulus.build_roi(widest))};
   for (const DescriptorWords& words : ring)
     if (validate(words) != kErrNone) context.log.error("model refuses a legal ROI layer with %s", error_name(validate(words)));
   session.submit(ring);
@@ -301,15 +305,22 @@ KB_TEST(roi_decode_rois_1024, "ci roi") {
   fast.write_latency_max = 40;
   Session session(context, &fast);
   session.start(2);
-  RoiShape shape = cheap_shape();
+  RoiShape shape = small_shape(kMaxRois);
   shape.map_w = 6;
   shape.map_h = 5;
+  shape.channels = 16;
+  shape.out_w = 1;
+  shape.out_h = 1;
+  shape.samples_log2 = 0;
+  shape.length_min = 1;
+  shape.length_max = 3;
+  shape.height_min = 1;
+  shape.height_max = 2;
   shape.irq_en = true;
-  shape.records = boxes_in(session.random, shape, kRoiMaxRois, 0, 0, shape.map_w - 1, shape.map_h - 1);
-  const RoiLayer layer = build_roi_layer(session, shape);
-  if (validate(layer.words()) != kErrNone)
-    context.log.error("model refuses R = 1,024 with %s", error_name(validate(layer.words())));
-  session.submit(std::vector<DescriptorWords>{layer.words()});
+  const Descriptor d = session.stimulus.build_roi(shape);
+  if (validate(encode(d)) != kErrNone)
+    context.log.error("model refuses R = 1,024 with %s", error_name(validate(encode(d))));
+  session.submit(d);
   if (session.wait_idle()) session.check("1,024 rois");
 }
 
@@ -317,44 +328,44 @@ namespace {
 
 struct RecordFault {
   const char* name;
-  std::function<void(RoiRecordFields&, const RoiShape&)> edit;
+  std::function<void(RoiRecord&, const Descriptor&)> edit;
 };
 
 std::vector<RecordFault> record_faults() {
   return {
-      {"reserved bit 24", [](RoiRecordFields& r, const RoiShape&) { r.reserved = 0x01; }},
-      {"reserved bit 31", [](RoiRecordFields& r, const RoiShape&) { r.reserved = 0x80; }},
-      {"w_r above out_w", [](RoiRecordFields& r, const RoiShape& s) { r.width_bins = s.out_w + 1; }},
+      {"reserved bit 24", [](RoiRecord& r, const Descriptor&) { r.reserved = 0x01; }},
+      {"reserved bit 31", [](RoiRecord& r, const Descriptor&) { r.reserved = 0x80; }},
+      {"w_r above out_w", [](RoiRecord& r, const Descriptor& d) { r.width_bins = d.out_w + 1; }},
       {"window past the right edge",
-       [](RoiRecordFields& r, const RoiShape& s) {
+       [](RoiRecord& r, const Descriptor& d) {
          r.window_w = std::max(r.window_w, 2u);
-         r.window_x = s.map_w - r.window_w + 1;
+         r.window_x = d.in_w - r.window_w + 1;
        }},
       {"window past the bottom",
-       [](RoiRecordFields& r, const RoiShape& s) {
+       [](RoiRecord& r, const Descriptor& d) {
          r.window_h = std::max(r.window_h, 2u);
-         r.window_y = s.map_h - r.window_h + 1;
+         r.window_y = d.in_h - r.window_h + 1;
        }},
       {"window of 257 columns",
-       [](RoiRecordFields& r, const RoiShape&) {
+       [](RoiRecord& r, const Descriptor&) {
          r.window_x = 0;
          r.window_w = 257;
          r.window_h = 2;
        }},
       {"empty window with a height",
-       [](RoiRecordFields& r, const RoiShape&) {
+       [](RoiRecord& r, const Descriptor&) {
          r.window_w = 0;
          r.window_h = 3;
          r.window_x = r.window_y = 0;
        }},
       {"empty window with an origin",
-       [](RoiRecordFields& r, const RoiShape&) {
+       [](RoiRecord& r, const Descriptor&) {
          r.window_w = r.window_h = 0;
          r.window_x = 5;
          r.window_y = 0;
        }},
       {"window of 1,025 words",
-       [](RoiRecordFields& r, const RoiShape&) {
+       [](RoiRecord& r, const Descriptor&) {
          r.window_x = r.window_y = 0;
          r.window_w = 50;
          r.window_h = 82;
@@ -367,7 +378,8 @@ constexpr unsigned kRecordMapW = 300;
 constexpr unsigned kRecordMapH = 90;
 constexpr unsigned kRecordSplit = 150;
 
-RoiShape record_shape(Random& random, unsigned failing, unsigned rois) {
+// the layer of a record test, its records placed by failing
+Descriptor record_layer(Session& session, unsigned failing, unsigned rois, std::vector<RoiRecord>* records) {
   RoiShape shape;
   shape.map_w = kRecordMapW;
   shape.map_h = kRecordMapH;
@@ -376,42 +388,44 @@ RoiShape record_shape(Random& random, unsigned failing, unsigned rois) {
   shape.out_h = 2;
   shape.samples_log2 = 1;
   shape.tile_h = 1;
+  shape.rois = rois;
   shape.roi_gap = 48;
   shape.fence = true;
+  const Descriptor d = session.stimulus.build_roi(shape);
+  records->clear();
   for (unsigned roi = 0; roi < rois; ++roi) {
     const bool left = roi < failing;
-    const std::vector<RoiRecordFields> one =
-        boxes_in(random, shape, 1, left ? 2 : kRecordSplit + 10, 2, left ? 60 : kRecordSplit + 70, 30);
-    shape.records.push_back(one.front());
+    records->push_back(placed_record(session, d, left ? 2 : kRecordSplit + 10, 2, left ? 60 : kRecordSplit + 70, 30));
+    session.stimulus.set_roi_record(d, roi, records->back());
   }
-  return shape;
+  return d;
 }
 
 // the map column of a byte of the map, or -1 outside it
-int map_column(const RoiLayer& layer, uint64_t address) {
-  if (address < layer.d.in_base) return -1;
-  const uint64_t offset = address - layer.d.in_base;
-  if (offset >= uint64_t{layer.d.in_group_stride} * layer.groups()) return -1;
-  const uint64_t within = offset % layer.d.in_group_stride % layer.d.in_row_stride;
-  return within < 16ull * layer.d.in_w ? static_cast<int>(within / 16) : -1;
+int map_column(const Descriptor& d, uint64_t address) {
+  if (address < d.in_base) return -1;
+  const uint64_t offset = address - d.in_base;
+  if (offset >= uint64_t{d.in_group_stride} * d.channel_groups()) return -1;
+  const uint64_t within = offset % d.in_group_stride % d.in_row_stride;
+  return within < 16ull * d.in_w ? static_cast<int>(within / 16) : -1;
 }
 
 // nothing of ROI failing or later is read beyond the next two records, and nothing of it written
-void check_stopped(Session& session, const RoiLayer& layer, unsigned failing, const char* label) {
-  const uint64_t table_end = layer.record_address(layer.rois);
-  const uint64_t record_limit = layer.record_address(std::min(failing + 3, layer.rois));
-  const uint64_t output_low = layer.output_address(failing, 0, 0, 0);
-  const uint64_t output_high = layer.output_address(layer.rois, 0, 0, 0);
+void check_stopped(Session& session, const Descriptor& d, unsigned failing, const char* label) {
+  const uint64_t table_end = d.record_address(d.rois);
+  const uint64_t record_limit = d.record_address(std::min(failing + 3, d.rois));
+  const uint64_t output_low = d.roi_output_address(failing, 0, 0, 0);
+  const uint64_t output_high = d.roi_output_address(d.rois, 0, 0, 0);
   for (const BusEvent& event : session.tb.bus_trace()) {
     const uint64_t high = event.address + 16ull * event.beats;
     if (event.kind == BusEvent::kReadAddress) {
       if (event.address < table_end && high > record_limit)
         session.log.error("%s: read of the records at 0x%010" PRIx64 ", past the record of ROI %u", label,
-                          event.address, std::min(failing + 2, layer.rois - 1));
+                          event.address, std::min(failing + 2, d.rois - 1));
       for (uint64_t beat = event.address & ~uint64_t{15}; beat < high; beat += 16)
-        if (map_column(layer, beat) >= static_cast<int>(kRecordSplit)) {
+        if (map_column(d, beat) >= static_cast<int>(kRecordSplit)) {
           session.log.error("%s: read of map column %d at 0x%010" PRIx64 ", which only ROIs from %u use", label,
-                            map_column(layer, beat), beat, failing);
+                            map_column(d, beat), beat, failing);
           break;
         }
     }
@@ -425,22 +439,23 @@ void record_error_case(Session& session, const RecordFault& fault, unsigned fail
   constexpr unsigned kRois = 5;
   char label[120];
   std::snprintf(label, sizeof label, "%s at ROI %u", fault.name, failing);
-  const RoiShape shape = record_shape(session.random, failing, kRois);
-  const RoiLayer layer = build_roi_layer(session, shape);
-  RoiRecordFields broken = layer.records[failing];
-  fault.edit(broken, shape);
-  write_roi_record(session, layer, failing, broken);
+  std::vector<RoiRecord> records;
+  const Descriptor d = record_layer(session, failing, kRois, &records);
+  RoiRecord broken = records[failing];
+  fault.edit(broken, d);
+  session.stimulus.set_roi_record(d, failing, broken);
+  if (record_valid(d, broken)) session.log.error("%s: the model accepts the broken record", label);
 
   // the outputs from the failing ROI on as they stand before the run
-  const uint64_t untouched_low = layer.output_address(failing, 0, 0, 0);
-  const uint64_t untouched_high = layer.output_address(kRois - 1, shape.out_h - 1, shape.out_w - 1, layer.groups() - 1) + 16;
+  const uint64_t untouched_low = d.roi_output_address(failing, 0, 0, 0);
+  const uint64_t untouched_high = d.roi_output_address(kRois - 1, d.out_w - 1, d.out_h - 1, d.channel_groups() - 1) + 16;
   std::vector<uint8_t> before(untouched_high - untouched_low);
   session.tb.memory.read(untouched_low, before.data(), before.size());
 
-  const RoiLayer first = build_roi_layer(session, cheap_shape());
+  const Descriptor first = cheap_layer(session);
   const unsigned index = (session.model.tail() + 1) % session.model.entries();
   session.tb.trace_bus(true);
-  session.submit({first.words(), layer.words()});
+  session.submit({encode(first), encode(d)});
   if (!session.wait_idle()) return;
   const unsigned errors = session.log.errors();
   session.check(label);
@@ -452,7 +467,7 @@ void record_error_case(Session& session, const RecordFault& fault, unsigned fail
   if (session.tb.read(reg::kRingHead) != index)
     session.log.error("%s: RING_HEAD %u, expected the failing descriptor %u", label, session.tb.read(reg::kRingHead),
                       index);
-  check_stopped(session, layer, failing, label);
+  check_stopped(session, d, failing, label);
   session.tb.trace_bus(false);
   for (uint64_t address = untouched_low; address < untouched_high; ++address)
     if (session.tb.memory.read8(address) != before[address - untouched_low]) {
@@ -462,7 +477,7 @@ void record_error_case(Session& session, const RecordFault& fault, unsigned fail
   if (session.log.errors() != errors) session.log.note("case %s", label);
 
   // repaired, the layer runs again from ROI 0
-  write_roi_record(session, layer, failing, layer.records[failing]);
+  session.stimulus.set_roi_record(d, failing, records[failing]);
   clear_error(session);
   if (!session.wait_idle()) return;
   session.check("repaired");
@@ -487,7 +502,7 @@ namespace {
 
 enum class RoiFault { kRecordLoad, kWindowLoad, kMissLine };
 
-RoiShape axi_error_shape(Random& random, bool empty_window) {
+RoiShape axi_error_shape() {
   RoiShape shape;
   shape.map_w = 24;
   shape.map_h = 16;
@@ -496,34 +511,56 @@ RoiShape axi_error_shape(Random& random, bool empty_window) {
   shape.out_h = 3;
   shape.samples_log2 = 1;
   shape.tile_h = 2;
-  shape.records = boxes_in(random, shape, 4, 1, 1, shape.map_w - 2, shape.map_h - 2);
-  // ROI 2 leaves every sample to the lines
-  if (empty_window) shape.records[2].window_x = shape.records[2].window_y = shape.records[2].window_w =
-      shape.records[2].window_h = 0;
+  shape.rois = 4;
+  shape.length_min = 4;
+  shape.length_max = 12;
   return shape;
+}
+
+// a byte of the map that a sample of the ROI certainly reads: the top-left corner of a sample
+// inside the map always carries weight
+bool sampled_pixel(const Descriptor& d, const RoiRecord& record, uint64_t* address) {
+  for (unsigned i = 0; i < d.out_h; ++i)
+    for (unsigned j = 0; j < record.width_bins; ++j) {
+      const RoiPosition position = roi_position(d, record, j, i, 0, 0);
+      const int64_t x = position.px >> 6;
+      const int64_t y = position.py >> 6;
+      if (x < 0 || y < 0 || x >= d.in_w || y >= d.in_h) continue;
+      *address = map_address(d, static_cast<unsigned>(x), static_cast<unsigned>(y), 0);
+      return true;
+    }
+  return false;
 }
 
 void roi_axi_error(TestContext& context, RoiFault fault, AxiResponse response) {
   Session session(context);
   session.start(2);
-  const RoiLayer first = build_roi_layer(session, small_shape(session.random, 2));
-  RoiShape shape = axi_error_shape(session.random, fault == RoiFault::kMissLine);
+  const Descriptor first = session.stimulus.build_roi(small_shape(2));
+  RoiShape shape = axi_error_shape();
   shape.fence = true;
-  const RoiLayer layer = build_roi_layer(session, shape);
+  const Descriptor d = session.stimulus.build_roi(shape);
   uint64_t low = 0;
   switch (fault) {
-    case RoiFault::kRecordLoad: low = layer.record_address(2) + 8; break;
+    case RoiFault::kRecordLoad: low = d.record_address(2) + 8; break;
     case RoiFault::kWindowLoad: {
-      const RoiRecordFields& record = layer.records[1];
-      low = layer.map_address(record.window_x + record.window_w / 2, record.window_y + record.window_h / 2, 1);
+      RoiRecord record = read_roi_record(session.expected, d, 1);
+      if (record.window_empty()) {
+        record.window_w = record.window_h = 4;
+        session.stimulus.set_roi_record(d, 1, record);
+      }
+      low = map_address(d, record.window_x + record.window_w / 2, record.window_y + record.window_h / 2, 1);
       break;
     }
     case RoiFault::kMissLine: {
-      // the top-left corner of a sample always carries weight
-      int64_t px = 0;
-      int64_t py = 0;
-      roi_position(layer.records[2], shape.map_w, shape.map_h, 2, 0, 0, 0, 0, &px, &py);
-      low = layer.map_address(static_cast<unsigned>(px >> 6), static_cast<unsigned>(py >> 6), 0);
+      // ROI 2 leaves every sample to the lines
+      RoiRecord record = read_roi_record(session.expected, d, 2);
+      record.window_x = record.window_y = record.window_w = record.window_h = 0;
+      record.width_bins = d.out_w;
+      session.stimulus.set_roi_record(d, 2, record);
+      if (!sampled_pixel(d, record, &low)) {
+        context.log.error("no sample of ROI 2 inside the map, the stimulus is wrong");
+        return;
+      }
       break;
     }
   }
@@ -531,7 +568,7 @@ void roi_axi_error(TestContext& context, RoiFault fault, AxiResponse response) {
   session.tb.axi.add_error_range(low, high, true, false, response);
   session.model.add_error_range(low, high, true, false);
 
-  session.submit({first.words(), layer.words()});
+  session.submit({encode(first), encode(d)});
   if (!session.wait_idle()) return;
   session.check("after the error");
   roi_read(session, "after the error", 0);
@@ -556,9 +593,10 @@ void roi_axi_error(TestContext& context, RoiFault fault, AxiResponse response) {
   LayerShape convolution;
   convolution.in_w = 6;
   convolution.in_h = 5;
-  RoiShape next = axi_error_shape(session.random, true);
+  RoiShape next = axi_error_shape();
   next.samples_log2 = 2;
-  session.submit({build_roi_layer(session, next).words(), encode(session.build(convolution))});
+  next.windows = RoiWindows::kEmpty;
+  session.submit({encode(session.stimulus.build_roi(next)), encode(session.build(convolution))});
   if (session.wait_idle()) session.check("new ring");
 }
 
@@ -583,33 +621,33 @@ KB_TEST(roi_abort_reads_outstanding, "ci roi") {
   shape.out_h = 3;
   shape.samples_log2 = 1;
   shape.tile_h = 2;
-  for (unsigned roi = 0; roi < 3; ++roi) {
-    const RotatedBox box = random_box(session.random, 30, 40, 6, 10, 20, 0, 0, shape.map_w - 1, shape.map_h - 1);
-    RoiRecordFields record = box_record(box, shape.out_w, shape.out_h, 2, shape.map_w, shape.map_h);
-    record.window_w = record.window_h = 2;
-    shape.records.push_back(record);
-  }
-  const RoiLayer layer = build_roi_layer(session, shape);
-  const RoiCensus census = roi_census(layer);
-  context.log.note("%s: %" PRIu64 " samples, %" PRIu64 " miss", describe_roi(layer).c_str(), census.samples,
-                   census.misses);
+  shape.rois = 3;
+  shape.length_min = 30;
+  shape.length_max = 40;
+  shape.height_min = 6;
+  shape.height_max = 10;
+  shape.windows = RoiWindows::kHalf;
+  const Descriptor d = session.stimulus.build_roi(shape);
+  const RoiCensus census = roi_census(session.expected, d);
+  context.log.note("%s: %s", describe_roi(session.expected, d).c_str(), describe_census(census).c_str());
   if (census.misses * 2 < census.samples) context.log.error("fewer than half the samples miss, the stimulus is wrong");
-  const uint64_t map_low = layer.d.in_base;
-  const uint64_t map_high = layer.map_address(shape.map_w - 1, shape.map_h - 1, layer.groups() - 1) + 16;
+  std::vector<RoiRecord> records;
+  for (unsigned roi = 0; roi < d.rois; ++roi) records.push_back(read_roi_record(session.expected, d, roi));
+  const uint64_t map_low = d.in_base;
+  const uint64_t map_high = map_address(d, d.in_w - 1, d.in_h - 1, d.channel_groups() - 1) + 16;
 
   session.tb.axi.clear_read_requests();
-  session.submit(std::vector<DescriptorWords>{layer.words()});
+  session.submit(d);
   // a map read that starts at no row of a window is a line read
   const auto line_reads = [&] {
     unsigned count = 0;
     for (const AxiReadRequest& request : session.tb.axi.read_requests()) {
       if (request.address < map_low || request.address >= map_high) continue;
       bool window_row = false;
-      for (const RoiRecordFields& record : layer.records)
-        for (unsigned group = 0; group < layer.groups(); ++group)
+      for (const RoiRecord& record : records)
+        for (unsigned group = 0; group < d.channel_groups(); ++group)
           for (unsigned row = 0; row < record.window_h; ++row)
-            window_row = window_row ||
-                         request.address == layer.map_address(record.window_x, record.window_y + row, group);
+            window_row = window_row || request.address == map_address(d, record.window_x, record.window_y + row, group);
       count += !window_row;
     }
     return count;
@@ -663,8 +701,8 @@ KB_TEST(roi_abort_reads_outstanding, "ci roi") {
   const uint64_t base = session.allocate(kDescriptorBytes * 4, 128);
   session.setup_ring(base, 2);
   session.write(reg::kCtrl, reg::kCtrlEnable);
-  RoiShape after = small_shape(session.random, 3);
+  RoiShape after = small_shape(3);
   after.irq_en = true;
-  session.submit({layer.words(), build_roi_layer(session, after).words()});
+  session.submit({encode(d), encode(session.stimulus.build_roi(after))});
   if (session.wait_idle()) session.check("new ring after the abort");
 }
