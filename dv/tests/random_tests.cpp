@@ -4,6 +4,7 @@
 
 #include "attention_layers.h"
 #include "common.h"
+#include "roi_layers.h"
 #include "sampler_monitor.h"
 
 using namespace kb;
@@ -178,17 +179,65 @@ AttentionShape random_attention(Random& random) {
   return shape;
 }
 
-// one item of a ring: a layer of the other modes, or an attention layer
+// an ROI layer: boxes inside the map or with their centres beyond it, windows that cover the
+// box, a part of it, the whole map or nothing, and any w_r
+RoiShape random_roi(Random& random) {
+  RoiShape shape;
+  shape.map_w = 2 + random.below(30);
+  shape.map_h = 2 + random.below(20);
+  shape.channels = 16 * (1 + random.below(4));
+  shape.samples_log2 = random.below(3);
+  shape.out_w = 1 + random.below(16);
+  shape.out_h = 1 + random.below(6);
+  shape.tile_h = random.chance(30) ? 0 : 1 + random.below(std::min(shape.out_h + 1, 128 / shape.out_w));
+  shape.rois = 1 + random.below(5);
+  shape.length_min = 1;
+  shape.length_max = 1 + random.below(std::max(2u, shape.map_w));
+  shape.height_min = 1;
+  shape.height_max = 1 + random.below(std::max(2u, shape.map_h / 2));
+  shape.angle_max = random.chance(50) ? 20 : 180;
+  const double outside[] = {0, 0, 2, 20};
+  shape.centre_outside = outside[random.below(4)];
+  const RoiWindows windows[] = {RoiWindows::kBounding, RoiWindows::kHalf, RoiWindows::kEmpty, RoiWindows::kWholeMap};
+  shape.windows = windows[random.below(4)];
+  const RoiWidths widths[] = {RoiWidths::kFull, RoiWidths::kHalfLength, RoiWidths::kRandom};
+  shape.widths = widths[random.below(3)];
+  shape.roi_gap = random.chance(50) ? random.below(40) : 0;
+  shape.relu = random.chance(30);
+  shape.zero_point = static_cast<int>(random.range(-20, 20));
+  shape.out_layout = static_cast<Layout>(random.below(3));
+  shape.unaligned = random.chance(50);
+  return shape;
+}
+
+// one ROI of the layer far outside the map, with large steps, so nothing of it may wrap back in
+void far_roi(Session& session, const Descriptor& d) {
+  Random& random = session.random;
+  RoiRecord record;
+  const int64_t far = (random.chance(50) ? -16300 : 16300 + static_cast<int64_t>(d.in_w)) * 65536;
+  record.p0_x = static_cast<int32_t>(random.chance(50) ? far : random.range(-16300 * 65536ll, 16300 * 65536ll));
+  record.p0_y = static_cast<int32_t>(record.p0_x == far ? random.range(-16300 * 65536ll, 16300 * 65536ll) : far);
+  record.u_x = static_cast<int32_t>(random.range(-2000000, 2000000));
+  record.u_y = static_cast<int32_t>(random.range(-2000000, 2000000));
+  record.v_x = static_cast<int32_t>(random.range(-2000000, 2000000));
+  record.v_y = static_cast<int32_t>(random.range(-2000000, 2000000));
+  record.width_bins = random.below(d.out_w + 1);
+  session.stimulus.set_roi_record(d, random.below(d.rois), record);
+}
+
+// one item of a ring: a layer of the other modes, an attention layer or an ROI layer
 struct Item {
   bool attention = false;
+  bool roi = false;
   LayerShape shape;
   AttentionShape attention_shape;
+  RoiShape roi_shape;
 };
 
 // one to three layers of a mode drawn at random
 std::vector<Item> random_item(Random& random, bool record_limit) {
   std::vector<LayerShape> shapes;
-  switch (random.below(8)) {
+  switch (random.below(9)) {
     case 0:
     case 1: shapes = {random_convolution(random, true)}; break;
     case 2: shapes = {random_depthwise(random)}; break;
@@ -196,6 +245,12 @@ std::vector<Item> random_item(Random& random, bool record_limit) {
     case 4: shapes = {random_matmul(random)}; break;
     case 5: shapes = {random_pooled(random)}; break;
     case 6: shapes = offset_chain(random, record_limit); break;
+    case 7: {
+      Item item;
+      item.roi = true;
+      item.roi_shape = random_roi(random);
+      return {item};
+    }
     default: {
       Item item;
       item.attention = true;
@@ -250,14 +305,29 @@ struct RingLayer {
 };
 
 // builds a ring of up to limit layers; a chained deformable layer takes its offsets from the
-// record tensor of the layer before it
-std::vector<RingLayer> build_ring(Session& session, unsigned items, unsigned limit, bool record_limit) {
+// record tensor of the layer before it. With with_roi set, the ring holds at least one ROI layer.
+std::vector<RingLayer> build_ring(Session& session, unsigned items, unsigned limit, bool record_limit, bool with_roi) {
   std::vector<RingLayer> ring;
+  const unsigned roi_item = with_roi ? session.random.below(items) : items;
   for (unsigned item = 0; item < items; ++item) {
     std::vector<Item> drawn = random_item(session.random, record_limit);
+    if (item == roi_item && !(drawn.size() == 1 && drawn.front().roi)) {
+      Item roi;
+      roi.roi = true;
+      roi.roi_shape = random_roi(session.random);
+      drawn = {roi};
+    }
     if (ring.size() + drawn.size() > limit) break;
     for (Item& entry : drawn) {
       RingLayer next;
+      if (entry.roi) {
+        entry.roi_shape.irq_en = session.random.chance(50);
+        entry.roi_shape.fence = session.random.chance(20);
+        next.d = session.stimulus.build_roi(entry.roi_shape);
+        if (session.random.chance(10)) far_roi(session, next.d);
+        ring.push_back(next);
+        continue;
+      }
       if (entry.attention) {
         entry.attention_shape.irq_en = session.random.chance(50);
         entry.attention_shape.fence = session.random.chance(20);
@@ -288,12 +358,23 @@ bool submit_ring(Session& session, const std::vector<RingLayer>& ring, const cha
   std::vector<DescriptorWords> words;
   for (const RingLayer& entry : ring) {
     words.push_back(encode(entry.d));
-    if (entry.attention) {
+    if (entry.d.roi()) {
+      session.log.note("%s, layer %zu: %s, %s", label, words.size() - 1,
+                       describe_roi(session.expected, entry.d).c_str(),
+                       describe_census(roi_census(session.expected, entry.d)).c_str());
+    } else if (entry.attention) {
       session.log.note("%s, layer %zu: %s", label, words.size() - 1,
                        describe_attention(session.expected, entry.d).c_str());
       continue;
     }
     const ErrorCode code = validate(words.back());
+    if (entry.d.roi()) {
+      if (code != kErrNone) {
+        session.log.error("%s: test built an invalid ROI descriptor (%s)", label, error_name(code));
+        return false;
+      }
+      continue;
+    }
     session.log.note("%s, layer %zu: %s", label, words.size() - 1, describe(entry.d).c_str());
     if (code != kErrNone) {
       session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
@@ -367,6 +448,28 @@ void pick_attention_fault(Session& session, Random& random, const Descriptor& d,
   *writes = write;
 }
 
+// a byte that an ROI layer certainly reads or writes: of a record, a window, its parameters or an
+// output element
+void pick_roi_fault(Session& session, Random& random, const Descriptor& d, uint64_t* low, bool* writes) {
+  std::vector<std::pair<uint64_t, bool>> candidates;
+  const unsigned roi = random.below(d.rois);
+  candidates.push_back({d.record_address(roi) + random.below(kRoiRecordBytes), false});
+  const RoiRecord record = read_roi_record(session.expected, d, roi);
+  if (!record.window_empty())
+    candidates.push_back({d.in_base + 16ull * (record.window_x + random.below(record.window_w)) +
+                              uint64_t{record.window_y + random.below(record.window_h)} * d.in_row_stride +
+                              uint64_t{random.below(d.channel_groups())} * d.in_group_stride + random.below(16),
+                          false});
+  candidates.push_back({d.par_base + kParameterBytes * random.below(d.out_c), false});
+  candidates.push_back({d.roi_output_address(roi, random.below(d.out_w), random.below(d.out_h),
+                                             random.below(d.channel_groups())) +
+                            random.below(16),
+                        true});
+  const auto& [address, write] = candidates[random.below(static_cast<uint32_t>(candidates.size()))];
+  *low = address;
+  *writes = write;
+}
+
 // a byte range of the layer that the model says the layer certainly reads (or writes)
 bool pick_fault(Session& session, Random& random, const Descriptor& d, bool chained, uint64_t* low, bool* writes) {
   const Layer layer(d, session.expected);
@@ -403,7 +506,9 @@ bool run_with_error(Session& session, Random& random, std::vector<RingLayer>& ri
   d.fence = true;
   uint64_t low = 0;
   bool writes = false;
-  if (ring[faulty].attention) {
+  if (d.roi()) {
+    pick_roi_fault(session, random, d, &low, &writes);
+  } else if (ring[faulty].attention) {
     pick_attention_fault(session, random, d, faulty == 0, &low, &writes);
   } else if (!pick_fault(session, random, d, chained, &low, &writes)) {
     session.log.note("%s: no byte of layer %u is certainly read, the ring runs without a fault", label, faulty);
@@ -486,7 +591,7 @@ void random_regression(TestContext& context, unsigned rings) {
                    memory.w_ready_percent, memory.r_gap_percent, memory.b_gap_percent);
   session.start(4);
   for (unsigned index = 0; index < rings && !context.log.failed(); ++index) {
-    std::vector<RingLayer> ring = build_ring(session, 2 + session.random.below(3), 8, record_limit);
+    std::vector<RingLayer> ring = build_ring(session, 2 + session.random.below(3), 8, record_limit, index == 0);
     char label[64];
     std::snprintf(label, sizeof label, "ring %u", index);
     bool good = false;
