@@ -18,6 +18,9 @@ const char* const kStallNames[] = {"empty", "miss", "weight", "hazard"};
 
 const char* const kPointKinds[] = {"hit", "miss", "integer_position", "outside"};
 
+// samples moved onto each edge by the border rule, in the census's order, and exactly one pixel out
+const char* const kRoiBorders[] = {"left", "right", "top", "bottom", "at_limit", "just_beyond"};
+
 bool overlaps(const ByteRange& range, uint64_t low, uint64_t high) { return range.low < high && low < range.high; }
 
 uint64_t ceil_div(uint64_t value, uint64_t divisor) { return (value + divisor - 1) / divisor; }
@@ -41,6 +44,16 @@ ReadRegions attention_regions(const Descriptor& d, const LevelTable& table) {
   regions.attention = {{d.level_table_base(), d.level_table_base() + kLevelTableBytes}, record_range(d),
                        reference_range(d)};
   for (unsigned level = 0; level < d.levels; ++level) regions.attention.push_back(level_range(d, table[level]));
+  return regions;
+}
+
+// the ROI table and the map of an ROI layer, in that order
+ReadRegions roi_regions(const Descriptor& d) {
+  ReadRegions regions;
+  regions.parameters = {d.par_base, d.par_base + uint64_t{kParameterBytes} * 32 * d.output_groups()};
+  regions.attention = {{d.roi_table_base(), d.record_address(d.rois)},
+                       {d.in_base, d.in_base + 16ull * (d.in_w - 1) + uint64_t{d.in_row_stride} * (d.in_h - 1) +
+                                       uint64_t{d.in_group_stride} * (d.channel_groups() - 1) + 16}};
   return regions;
 }
 
@@ -91,7 +104,7 @@ void CoverPoints::define(const std::string& bin) {
 
 CoverPoints::CoverPoints() {
   // layer modes and their parameters
-  for (const char* mode : {"convolution", "depthwise", "deformable", "matmul", "attention"})
+  for (const char* mode : {"convolution", "depthwise", "deformable", "matmul", "attention", "roi"})
     define(std::string("layer.mode.") + mode);
   for (const char* field : {"kernel_h", "kernel_w"})
     for (unsigned value = 1; value <= 7; ++value) define(std::string("layer.") + field + "." + std::to_string(value));
@@ -122,14 +135,24 @@ CoverPoints::CoverPoints() {
   for (unsigned size = 16; size <= 64; size += 16) define("layer.attention.head_size." + std::to_string(size));
   for (const char* kind : kPointKinds) define(std::string("layer.attention.point.") + kind);
   define("layer.attention.window.empty");
+  for (unsigned samples : {1u, 2u, 4u}) define("layer.roi.samples." + std::to_string(samples));
+  for (const char* width : {"zero", "below_out_w", "out_w"}) define(std::string("layer.roi.width.") + width);
+  for (const char* side : kRoiBorders) define(std::string("layer.roi.border.") + side);
+  for (const char* kind : {"hit", "miss", "outside", "far"}) define(std::string("layer.roi.sample.") + kind);
+  define("layer.roi.window.empty");
+  define("layer.roi.load.all_groups");
+  define("layer.roi.load.group_by_group");
 
   // validity rules, the refused tail and AXI errors by request class
-  for (unsigned code = kErrOpcode; code <= kErrAttnRecords; ++code)
+  for (unsigned code = kErrOpcode; code <= kErrRoiRecord; ++code)
     define(std::string("error.code.") + error_name(code));
+  define("error.roi_record.first");
+  define("error.roi_record.later");
 
   define("error.tail_range");
   for (const char* request : {"descriptor_fetch", "activation_load", "weight_load", "parameter_load", "offset_load",
-                              "gather_line", "level_table", "attention_window", "attention_record", "attention_line"})
+                              "gather_line", "level_table", "attention_window", "attention_record", "attention_line",
+                              "roi_record", "roi_window", "roi_line"})
     define(std::string("axi_read_error.") + request);
   define("axi_write_error.store");
 
@@ -238,6 +261,38 @@ DescriptorWords ring_entry(const Memory& memory, uint64_t address) {
 void CoverTracker::layer_completed(const Descriptor& descriptor) {
   completed_.push_back(descriptor);
   if (descriptor.attention()) completed_attention_.push_back({descriptor, census(session_.expected, descriptor)});
+  if (descriptor.roi()) {
+    RoiCompleted roi{descriptor, roi_census(session_.expected, descriptor), 0, 0};
+    for (unsigned index = 0; index < descriptor.rois && descriptor.channel_groups() > 1; ++index) {
+      const RoiRecord record = read_roi_record(session_.expected, descriptor, index);
+      if (!record_valid(descriptor, record)) break;
+      if (record.window_empty()) continue;
+      if (descriptor.channel_groups() * record.window_words() <= kBufferWords) ++roi.all_groups;
+      else ++roi.group_by_group;
+    }
+    completed_roi_.push_back(roi);
+  }
+}
+
+void CoverTracker::count_roi(const Descriptor& d, const RoiCensus& samples, unsigned all_groups,
+                             unsigned group_by_group) {
+  CoverPoints& cover = CoverPoints::instance();
+  cover.hit("layer.mode.roi");
+  cover.hit("layer.roi.samples." + std::to_string(d.samples()));
+  if (samples.width_zero) cover.hit("layer.roi.width.zero");
+  if (samples.width_full) cover.hit("layer.roi.width.out_w");
+  if (samples.bins_past_width > uint64_t{d.out_h} * d.out_w * samples.width_zero) cover.hit("layer.roi.width.below_out_w");
+  for (unsigned side = 0; side < 4; ++side)
+    if (samples.border[side]) cover.hit(std::string("layer.roi.border.") + kRoiBorders[side]);
+  if (samples.border_limit) cover.hit("layer.roi.border.at_limit");
+  if (samples.just_beyond) cover.hit("layer.roi.border.just_beyond");
+  if (samples.hits) cover.hit("layer.roi.sample.hit");
+  if (samples.misses) cover.hit("layer.roi.sample.miss");
+  if (samples.outside) cover.hit("layer.roi.sample.outside");
+  if (samples.far) cover.hit("layer.roi.sample.far");
+  if (samples.empty_windows) cover.hit("layer.roi.window.empty");
+  if (all_groups) cover.hit("layer.roi.load.all_groups");
+  if (group_by_group) cover.hit("layer.roi.load.group_by_group");
 }
 
 void CoverTracker::count_attention(const Descriptor& d, const PointCensus& points) {
@@ -271,7 +326,9 @@ void CoverTracker::read_issued(uint64_t address, unsigned length, unsigned id) {
     fetched_ = true;
     newest_fenced_ = d.fence && validate(words) == kErrNone;
     if (newest_fenced_)
-      newest_regions_ = d.attention() ? attention_regions(d, level_table(session_.tb.memory, d)) : read_regions(d);
+      newest_regions_ = d.attention() ? attention_regions(d, level_table(session_.tb.memory, d))
+                        : d.roi()     ? roi_regions(d)
+                                      : read_regions(d);
     newest_started_ = false;
     tensor_read_since_fetch_ = false;
     return;
@@ -436,6 +493,28 @@ std::string CoverTracker::classify_attention_error(const Descriptor& d, unsigned
   return "";
 }
 
+// a map byte inside the window of a valid ROI comes with a window load, any other only as a line
+std::string CoverTracker::classify_roi_error(const Descriptor& d, unsigned index) const {
+  const uint64_t entry = session_.model.ring_base() + uint64_t{kDescriptorBytes} * index;
+  const ReadRegions regions = roi_regions(d);
+  for (const ByteRange& range : session_.model.error_ranges(false)) {
+    if (range.low < entry + kDescriptorBytes && entry < range.high) return "descriptor_fetch";
+    if (overlaps(regions.attention[0], range.low, range.high)) return "roi_record";
+    if (overlaps(regions.parameters, range.low, range.high)) return "parameter_load";
+    if (!overlaps(regions.attention[1], range.low, range.high)) continue;
+    const uint64_t within_group = (range.low - d.in_base) % d.in_group_stride;
+    const int64_t x = static_cast<int64_t>(within_group % d.in_row_stride / 16);
+    const int64_t y = static_cast<int64_t>(within_group / d.in_row_stride);
+    for (unsigned roi = 0; roi < d.rois; ++roi) {
+      const RoiRecord record = read_roi_record(session_.expected, d, roi);
+      if (!record_valid(d, record)) break;
+      if (record.in_window(x, y)) return "roi_window";
+    }
+    return "roi_line";
+  }
+  return "";
+}
+
 // the recorded error, once registers and memory agree with the model
 void CoverTracker::record_error() {
   const Model& model = session_.model;
@@ -456,10 +535,14 @@ void CoverTracker::record_error() {
     const uint64_t address = model.ring_base() + uint64_t{kDescriptorBytes} * index;
     const DescriptorWords words = ring_entry(session_.expected, address);
     const Descriptor d = decode(words);
-    const std::string request = d.attention() ? classify_attention_error(d, index) : classify_read_error(d, index);
+    const std::string request = d.attention() ? classify_attention_error(d, index)
+                                : d.roi()     ? classify_roi_error(d, index)
+                                              : classify_read_error(d, index);
     if (!request.empty()) bin = "axi_read_error." + request;
   } else {
     bin = std::string("error.code.") + error_name(code);
+    if (code == kErrRoiRecord)
+      add_pending(model.read(reg::kErrRoi) == 0 ? "error.roi_record.first" : "error.roi_record.later", true);
   }
   if (bin.empty()) {
     session_.log.note("cover: read error at descriptor %u in no request class", index);
@@ -471,11 +554,14 @@ void CoverTracker::record_error() {
 void CoverTracker::checked(bool passed) {
   const std::vector<Descriptor> completed = std::move(completed_);
   const std::vector<std::pair<Descriptor, PointCensus>> attention = std::move(completed_attention_);
+  const std::vector<RoiCompleted> roi = std::move(completed_roi_);
   completed_.clear();
   completed_attention_.clear();
+  completed_roi_.clear();
   if (!passed || session_.log.failed()) return;
   for (const Descriptor& d : completed) count_layer(d);
   for (const auto& [d, points] : attention) count_attention(d, points);
+  for (const RoiCompleted& layer : roi) count_roi(layer.d, layer.census, layer.all_groups, layer.group_by_group);
   record_error();
 
   // an event counts once a layer after it has completed and matched, with the block not halted

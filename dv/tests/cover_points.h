@@ -9,6 +9,7 @@
 #include "attention_layers.h"
 #include "descriptor.h"
 #include "layer.h"
+#include "roi_layers.h"
 
 namespace kb {
 
@@ -78,9 +79,11 @@ class CoverTracker {
 
   void count_layer(const Descriptor& d);
   void count_attention(const Descriptor& d, const PointCensus& points);
+  void count_roi(const Descriptor& d, const RoiCensus& samples, unsigned all_groups, unsigned group_by_group);
   void record_error();
   std::string classify_read_error(const Descriptor& d, unsigned index) const;
   std::string classify_attention_error(const Descriptor& d, unsigned index) const;
+  std::string classify_roi_error(const Descriptor& d, unsigned index) const;
   std::string classify_abort() const;
   bool ring_address(uint64_t address) const;
   void add_pending(const std::string& bin, bool baseline_now);
@@ -88,6 +91,14 @@ class CoverTracker {
   Session& session_;
   std::vector<Descriptor> completed_;
   std::vector<std::pair<Descriptor, PointCensus>> completed_attention_;
+  // an ROI layer with its census and its ROIs of two or more groups whose windows load at once or not
+  struct RoiCompleted {
+    Descriptor d;
+    RoiCensus census;
+    unsigned all_groups;
+    unsigned group_by_group;
+  };
+  std::vector<RoiCompleted> completed_roi_;
   std::vector<Pending> pending_;
 
   // port history for the abort states
