@@ -969,7 +969,7 @@ struct RoiResult {
 
 // the layer's inputs and the block's output for the double-precision check of rotated RoIAlign
 void dump_roi_for_accuracy(TestContext& context, Session& session, const Descriptor& d, const char* tag) {
-  const std::string directory = context.plusarg("roi_out");
+  const std::string directory = context.plusarg("attention_out");
   if (directory.empty()) return;
   std::error_code ignored;
   std::filesystem::create_directories(directory, ignored);
