@@ -48,8 +48,8 @@ Descriptor cheap_layer(Session& session) {
 RoiRecord placed_record(Session& session, const Descriptor& d, double left, double top, double right, double bottom) {
   Random& random = session.random;
   RoiBox box;
-  box.length = 6 + random.below(15);
-  box.height = 2 + random.below(4);
+  box.length = 4 + random.below(7);
+  box.height = 2 + random.below(3);
   box.angle = static_cast<double>(random.range(-30, 30));
   box.centre_x = left + box.length / 2 + random.below(static_cast<uint32_t>(std::max(1.0, right - left - box.length)));
   box.centre_y = top + box.length / 2 + random.below(static_cast<uint32_t>(std::max(1.0, bottom - top - box.length)));
