@@ -552,9 +552,13 @@ void roi_axi_error(TestContext& context, RoiFault fault, AxiResponse response) {
       break;
     }
     case RoiFault::kMissLine: {
-      // ROI 2 leaves every sample to the lines
+      // no ROI has a window, so every sample is read as lines and no load brings the pixel
+      for (unsigned roi = 0; roi < d.rois; ++roi) {
+        RoiRecord record = read_roi_record(session.expected, d, roi);
+        record.window_x = record.window_y = record.window_w = record.window_h = 0;
+        session.stimulus.set_roi_record(d, roi, record);
+      }
       RoiRecord record = read_roi_record(session.expected, d, 2);
-      record.window_x = record.window_y = record.window_w = record.window_h = 0;
       record.width_bins = d.out_w;
       session.stimulus.set_roi_record(d, 2, record);
       if (!sampled_pixel(d, record, &low)) {
