@@ -34,7 +34,8 @@ module kb_interp_mon
   // tag fields the monitor decodes, pixel in the low bits
   function automatic bit [31:0] tag_word(kb_step_tag_t tag);
     return {
-      11'd0,
+      (11 - QueryPointW)'(0),
+      tag.query_last_point,
       tag.roi,
       tag.point_last,
       tag.attn,
