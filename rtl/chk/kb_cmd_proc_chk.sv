@@ -78,13 +78,15 @@ module kb_cmd_proc_chk
   a_no_new_fetch_in_abort :
   assert property (cmd_all_abort_o && !$past(cmd_dma_desc_valid_o) |-> !cmd_dma_desc_valid_o);
 
-  // instruction fields within their ranges, a level entry carrying only its level
+  // instruction fields within their ranges, a level or ROI entry carrying only its table
   a_compute_blocks :
   assert property (cmd_seq_compute_valid_o && !cmd_seq_compute_o.level_entry
+      && !cmd_seq_compute_o.roi_entry
       |-> cmd_seq_compute_o.blocks inside {[1 : ChunkBlocksMax]});
 
   a_compute_tile :
   assert property (cmd_seq_compute_valid_o && !cmd_seq_compute_o.level_entry
+      && !cmd_seq_compute_o.roi_entry
       |-> cmd_seq_compute_o.tile_w != '0
       && cmd_seq_compute_o.tile_h != '0
       && (cmd_seq_compute_o.tile_w * cmd_seq_compute_o.tile_h) <= 16'(TilePixels));
