@@ -90,6 +90,8 @@ module kb_cmd_decode
   logic         [  AttnLevels-1:0] level_used_q;
   logic         [             2:0] table_beat_q;
   logic                            lower_bad_q;
+  logic                            window_add_q;
+  logic         [  AttnLevelW-1:0] window_level_q;
 
   // descriptor fields
   kb_desc_t                        desc;
@@ -742,12 +744,10 @@ module kb_cmd_decode
       layer_q.levels[0].window_h <= '0;
       layer_q.levels[0].half_width <= '0;
       layer_q.levels[0].spad_base <= '0;
-      layer_q.level_window_base[0] <= kb_desc_addr(desc.in_base_lo, desc.in_base_hi.hi);
     end else if (table_beat && !table_upper) begin
       layer_q.levels[table_level].line_base <= level_decoded.line_base;
       layer_q.levels[table_level].line_row_stride <= level_decoded.line_row_stride;
       layer_q.levels[table_level].line_group_stride <= level_decoded.line_group_stride;
-      layer_q.level_window_base[table_level] <= {level_decoded.line_base, LineShift'(0)};
     end else if (table_beat) begin
       layer_q.levels[table_level].width <= level_decoded.width;
       layer_q.levels[table_level].height <= level_decoded.height;
@@ -757,19 +757,41 @@ module kb_cmd_decode
       layer_q.levels[table_level].window_h <= level_decoded.window_h;
       layer_q.levels[table_level].half_width <= level_decoded.half_width;
       layer_q.levels[table_level].spad_base <= level_decoded.spad_base;
-      layer_q.level_window_base[table_level] <= layer_q.level_window_base[table_level]
-          + (AxiAddrW'(level_decoded.window_x) << LineShift);
-    end else if (arith_done) begin
-      unique case (state_q)
-        StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3: begin
-          layer_q.levels[arith_level].spad_base <= ActAddrW'(area_sum_q);
-        end
-        StAttnWin0, StAttnWin1, StAttnWin2, StAttnWin3: begin
-          layer_q.level_window_base[arith_level] <= layer_q.level_window_base[arith_level]
-              + (arith_product << LineShift);
-        end
-        default: ;
-      endcase
+    end else if (arith_done && (state_q inside {StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3}))
+    begin
+      layer_q.levels[arith_level].spad_base <= ActAddrW'(area_sum_q);
+    end
+  end
+
+  // A window's memory address is summed from the registered level one cycle after its second
+  // beat, so that no carry chain hangs off the beat's arrival.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_add_q <= 1'b0;
+    end else begin
+      window_add_q <= table_beat && table_upper;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_beat && table_upper) begin
+      window_level_q <= table_level;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < AttnLevels; l++) begin
+      if ((state_q == StCheck) && is_roi && (l == 0)) begin
+        layer_q.level_window_base[l] <= kb_desc_addr(desc.in_base_lo, desc.in_base_hi.hi);
+      end else if (table_beat && !table_upper && (table_level == AttnLevelW'(l))) begin
+        layer_q.level_window_base[l] <= {level_decoded.line_base, LineShift'(0)};
+      end else if (window_add_q && (window_level_q == AttnLevelW'(l))) begin
+        layer_q.level_window_base[l] <= layer_q.level_window_base[l]
+            + (AxiAddrW'(layer_q.levels[l].window_x) << LineShift);
+      end else if (arith_done && (state_q inside {StAttnWin0, StAttnWin1, StAttnWin2, StAttnWin3})
+          && (arith_level == AttnLevelW'(l))) begin
+        layer_q.level_window_base[l] <= layer_q.level_window_base[l] + (arith_product << LineShift);
+      end
     end
   end
 
