@@ -41,6 +41,7 @@ bind kb_cmd_sched kb_cmd_sched_chk u_kb_cmd_sched_chk (
     .error_seen          (error_seen),
     .error_seen_code     (error_seen_code),
     .issued_complete     (issued_complete),
+    .roi_wait_q          (roi_wait_q),
     .dma_cmd_idle_i      (dma_cmd_idle_i),
     .cmd_all_abort_o     (cmd_all_abort_o),
     .cmd_all_clear_o     (cmd_all_clear_o)

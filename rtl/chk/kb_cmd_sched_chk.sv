@@ -46,6 +46,7 @@ module kb_cmd_sched_chk
     input logic                              error_seen,
     input kb_err_e                           error_seen_code,
     input logic                              issued_complete,
+    input logic                              roi_wait_q,
     input logic                              dma_cmd_idle_i,
     input logic                              cmd_all_abort_o,
     input logic                              cmd_all_clear_o
@@ -412,6 +413,9 @@ module kb_cmd_sched_chk
   assert property (desc_complete |-> desc_valid);
 
   // recovery
+  c_record_error_wait :
+  cover property (roi_wait_q && !issued_complete && store_expect_valid);
+
   a_roi_error_after_complete :
   assert property (error_seen && (error_seen_code == ErrRoiRecord)
       |-> issued_complete && !store_expect_valid);

@@ -1,0 +1,23 @@
+bind kb_cmd_roi kb_cmd_roi_chk u_kb_cmd_roi_chk (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .cmd_all_clear_i          (cmd_all_clear_i),
+    .walk_roi_start_i         (walk_roi_start_i),
+    .walk_roi_layer_i         (walk_roi_layer_i),
+    .sched_roi_load_ready_i   (sched_roi_load_ready_i),
+    .record_roi_valid_i       (record_roi_valid_i),
+    .record_roi_i             (record_roi_i),
+    .roi_record_ready_o       (roi_record_ready_o),
+    .roi_sched_load_valid_o   (roi_sched_load_valid_o),
+    .roi_sched_load_o         (roi_sched_load_o),
+    .roi_sched_compute_valid_o(roi_sched_compute_valid_o),
+    .roi_sched_compute_o      (roi_sched_compute_o),
+    .sched_roi_compute_ready_i(sched_roi_compute_ready_i),
+    .roi_sched_error_o        (roi_sched_error_o),
+    .roi_sched_error_index_o  (roi_sched_error_index_o),
+    .roi_walk_busy_o          (roi_walk_busy_o),
+    .roi_q                    (roi_q),
+    .group_q                  (group_q),
+    .cur_empty_q              (cur_empty_q),
+    .cur_whole_q              (cur_whole_q)
+);
