@@ -60,6 +60,12 @@ module kb_cmd_proc
   logic                            fetch_roi_beat_slot;
   logic          [   AxiDataW-1:0] fetch_roi_beat_data;
 
+  // record stream to the walker
+  logic                            walk_roi_start;
+  logic                            roi_walk_valid;
+  kb_roi_rec_t                     roi_walk_rec;
+  logic                            walk_roi_ready;
+
   // walker to scheduler
   logic                            walk_sched_start;
   logic                            walk_sched_irq_en;
@@ -87,12 +93,6 @@ module kb_cmd_proc
   logic          [   RingIdxW-1:0] sched_fetch_head;
   logic                            walk_sched_roi_error;
   logic          [    RoiIdxW-1:0] walk_sched_roi_index;
-
-  // ROI records, fetch to walker
-  logic                            walk_roi_start;
-  logic                            roi_walk_valid;
-  kb_roi_rec_t                     roi_walk_rec;
-  logic                            walk_roi_ready;
 
   assign cmd_all_clear_o = clear;
 
@@ -143,7 +143,6 @@ module kb_cmd_proc
       .walk_decode_ready_i       (walk_decode_ready)
   );
 
-  // the records of an ROI layer are read from the walker's start of the layer on
   kb_cmd_roi_fetch u_roi_fetch (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
