@@ -943,11 +943,13 @@ struct ChangeIdle {
   unsigned count = 0;
   double total = 0;
   double largest = 0;
+  std::string each;
 
   void add(double idle) {
     ++count;
     total += idle;
     largest = std::max(largest, idle);
+    each += " " + std::to_string(std::lround(idle));
   }
   double mean() const { return count ? total / count : 0; }
 };
@@ -1084,6 +1086,8 @@ RoiResult roi_align_seed(TestContext& context) {
                    result.roi_changes.largest, result.roi_changes.total, result.group_changes.count,
                    result.group_changes.mean(), result.group_changes.largest, result.group_changes.total,
                    result.stepping_idle);
+  context.log.note("%s: idle cycles at each roi change:%s", label, result.roi_changes.each.c_str());
+  context.log.note("%s: idle cycles at each group change:%s", label, result.group_changes.each.c_str());
   if (result.counters.mac != pairs.size() * bins)
     context.log.error("%s: PERF_MAC %u, the layer has %zu bins over its groups", label, result.counters.mac,
                       pairs.size() * bins);
