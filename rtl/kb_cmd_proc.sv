@@ -9,10 +9,13 @@ module kb_cmd_proc
     output kb_cmd_status_t                   cmd_host_status_o,
     output logic                             cmd_dma_desc_valid_o,
     output logic           [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    output logic           [CmdReadLenW-1:0] cmd_dma_desc_len_o,
+    output logic           [CmdReadTagW-1:0] cmd_dma_desc_tag_o,
     input  logic                             cmd_dma_desc_ready_i,
     input  logic                             dma_cmd_desc_valid_i,
     input  logic           [   AxiDataW-1:0] dma_cmd_desc_data_i,
     input  logic                             dma_cmd_desc_last_i,
+    input  logic           [CmdReadTagW-1:0] dma_cmd_desc_tag_i,
     output logic           [LoadClasses-1:0] cmd_dma_load_valid_o,
     output kb_load_t       [LoadClasses-1:0] cmd_dma_load_o,
     input  logic           [LoadClasses-1:0] cmd_dma_load_ready_i,
@@ -33,81 +36,130 @@ module kb_cmd_proc
     output logic                             cmd_all_clear_o
 );
 
-  logic                              clear;
+  logic                            clear;
 
   // fetch to decode to walker
-  logic                              fetch_decode_valid;
-  kb_desc_t                          fetch_decode_desc;
-  logic                              decode_fetch_ready;
-  logic                              fetch_busy;
-  logic                              decode_walk_valid;
-  kb_layer_t                         decode_walk_layer;
-  logic                              walk_decode_ready;
+  logic                            fetch_decode_valid;
+  kb_desc_t                        fetch_decode_desc;
+  logic                            decode_fetch_ready;
+  logic                            fetch_busy;
+  logic                            decode_walk_valid;
+  kb_layer_t                       decode_walk_layer;
+  logic                            walk_decode_ready;
 
-  // level table of an attention descriptor
-  kb_level_table_t                   fetch_decode_levels;
+  // level table of an attention descriptor, beat by beat
+  logic                            fetch_decode_table_valid;
+  logic          [   AxiDataW-1:0] fetch_decode_table_data;
+
+  // ROI records, read through the fetch unit's port
+  logic                            roi_fetch_read_valid;
+  logic          [   AxiAddrW-1:0] roi_fetch_read_addr;
+  logic                            roi_fetch_read_slot;
+  logic                            fetch_roi_read_ready;
+  logic                            fetch_roi_beat_valid;
+  logic                            fetch_roi_beat_slot;
+  logic          [   AxiDataW-1:0] fetch_roi_beat_data;
+
+  // record stream to the walker
+  logic                            walk_roi_start;
+  logic                            roi_walk_valid;
+  kb_roi_rec_t                     roi_walk_rec;
+  logic                            walk_roi_ready;
 
   // walker to scheduler
-  logic                              walk_sched_start;
-  logic                              walk_sched_irq_en;
-  logic                              walk_sched_error;
-  kb_err_e                           walk_sched_error_code;
-  logic            [LoadClasses-1:0] walk_sched_load_valid;
-  kb_load_t                          walk_sched_load;
-  logic                              walk_sched_load_first;
-  logic                              walk_sched_load_last;
-  logic            [LoadClasses-1:0] sched_walk_load_ready;
-  logic                              walk_sched_compute_valid;
-  kb_compute_t                       walk_sched_compute;
-  logic                              sched_walk_compute_ready;
-  logic                              walk_sched_post_valid;
-  kb_post_t                          walk_sched_post;
-  logic                              sched_walk_post_ready;
-  logic                              walk_sched_store_valid;
-  kb_cmd_store_t                     walk_sched_store;
-  logic                              sched_walk_store_ready;
-  logic                              sched_walk_run;
-  logic                              sched_walk_idle;
-  logic                              sched_walk_room;
-  logic                              sched_walk_o_post_queued;
-  logic                              walk_busy;
-  logic            [   RingIdxW-1:0] sched_fetch_head;
+  logic                            walk_sched_start;
+  logic                            walk_sched_irq_en;
+  logic                            walk_sched_error;
+  kb_err_e                         walk_sched_error_code;
+  logic          [LoadClasses-1:0] walk_sched_load_valid;
+  kb_load_t                        walk_sched_load;
+  logic                            walk_sched_load_first;
+  logic                            walk_sched_load_last;
+  logic          [LoadClasses-1:0] sched_walk_load_ready;
+  logic                            walk_sched_compute_valid;
+  kb_compute_t                     walk_sched_compute;
+  logic                            sched_walk_compute_ready;
+  logic                            walk_sched_post_valid;
+  kb_post_t                        walk_sched_post;
+  logic                            sched_walk_post_ready;
+  logic                            walk_sched_store_valid;
+  kb_cmd_store_t                   walk_sched_store;
+  logic                            sched_walk_store_ready;
+  logic                            sched_walk_run;
+  logic                            sched_walk_idle;
+  logic                            sched_walk_room;
+  logic                            sched_walk_o_post_queued;
+  logic                            walk_busy;
+  logic          [   RingIdxW-1:0] sched_fetch_head;
+  logic                            walk_sched_roi_error;
+  logic          [    RoiIdxW-1:0] walk_sched_roi_index;
 
   assign cmd_all_clear_o = clear;
 
   kb_cmd_fetch u_fetch (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cmd_all_clear_i      (clear),
-      .host_cmd_cfg_i       (host_cmd_cfg_i),
-      .host_cmd_ring_reset_i(host_cmd_pulse_i.ring_reset),
-      .sched_fetch_run_i    (sched_walk_run),
-      .sched_fetch_head_i   (sched_fetch_head),
-      .cmd_dma_desc_valid_o (cmd_dma_desc_valid_o),
-      .cmd_dma_desc_addr_o  (cmd_dma_desc_addr_o),
-      .cmd_dma_desc_ready_i (cmd_dma_desc_ready_i),
-      .dma_cmd_desc_valid_i (dma_cmd_desc_valid_i),
-      .dma_cmd_desc_data_i  (dma_cmd_desc_data_i),
-      .dma_cmd_desc_last_i  (dma_cmd_desc_last_i),
-      .fetch_decode_valid_o (fetch_decode_valid),
-      .fetch_decode_desc_o  (fetch_decode_desc),
-      .fetch_decode_levels_o(fetch_decode_levels),
-      .decode_fetch_ready_i (decode_fetch_ready),
-      .fetch_busy_o         (fetch_busy)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cmd_all_clear_i           (clear),
+      .host_cmd_cfg_i            (host_cmd_cfg_i),
+      .host_cmd_ring_reset_i     (host_cmd_pulse_i.ring_reset),
+      .sched_fetch_run_i         (sched_walk_run),
+      .sched_fetch_head_i        (sched_fetch_head),
+      .cmd_dma_desc_valid_o      (cmd_dma_desc_valid_o),
+      .cmd_dma_desc_addr_o       (cmd_dma_desc_addr_o),
+      .cmd_dma_desc_len_o        (cmd_dma_desc_len_o),
+      .cmd_dma_desc_tag_o        (cmd_dma_desc_tag_o),
+      .cmd_dma_desc_ready_i      (cmd_dma_desc_ready_i),
+      .dma_cmd_desc_valid_i      (dma_cmd_desc_valid_i),
+      .dma_cmd_desc_data_i       (dma_cmd_desc_data_i),
+      .dma_cmd_desc_last_i       (dma_cmd_desc_last_i),
+      .dma_cmd_desc_tag_i        (dma_cmd_desc_tag_i),
+      .roi_fetch_read_valid_i    (roi_fetch_read_valid),
+      .roi_fetch_read_addr_i     (roi_fetch_read_addr),
+      .roi_fetch_read_slot_i     (roi_fetch_read_slot),
+      .fetch_roi_read_ready_o    (fetch_roi_read_ready),
+      .fetch_roi_beat_valid_o    (fetch_roi_beat_valid),
+      .fetch_roi_beat_slot_o     (fetch_roi_beat_slot),
+      .fetch_roi_beat_data_o     (fetch_roi_beat_data),
+      .fetch_decode_valid_o      (fetch_decode_valid),
+      .fetch_decode_desc_o       (fetch_decode_desc),
+      .decode_fetch_ready_i      (decode_fetch_ready),
+      .fetch_decode_table_valid_o(fetch_decode_table_valid),
+      .fetch_decode_table_data_o (fetch_decode_table_data),
+      .fetch_busy_o              (fetch_busy)
   );
 
   kb_cmd_decode u_decode (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cmd_all_clear_i      (clear),
-      .host_cmd_ring_reset_i(host_cmd_pulse_i.ring_reset),
-      .fetch_decode_valid_i (fetch_decode_valid),
-      .fetch_decode_desc_i  (fetch_decode_desc),
-      .fetch_decode_levels_i(fetch_decode_levels),
-      .decode_fetch_ready_o (decode_fetch_ready),
-      .decode_walk_valid_o  (decode_walk_valid),
-      .decode_walk_layer_o  (decode_walk_layer),
-      .walk_decode_ready_i  (walk_decode_ready)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .cmd_all_clear_i           (clear),
+      .host_cmd_ring_reset_i     (host_cmd_pulse_i.ring_reset),
+      .fetch_decode_valid_i      (fetch_decode_valid),
+      .fetch_decode_desc_i       (fetch_decode_desc),
+      .decode_fetch_ready_o      (decode_fetch_ready),
+      .fetch_decode_table_valid_i(fetch_decode_table_valid),
+      .fetch_decode_table_data_i (fetch_decode_table_data),
+      .decode_walk_valid_o       (decode_walk_valid),
+      .decode_walk_layer_o       (decode_walk_layer),
+      .walk_decode_ready_i       (walk_decode_ready)
+  );
+
+  kb_cmd_roi_fetch u_roi_fetch (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cmd_all_clear_i       (clear),
+      .sched_roi_run_i       (sched_walk_run),
+      .walk_roi_start_i      (walk_roi_start),
+      .walk_roi_layer_i      (decode_walk_layer),
+      .roi_fetch_read_valid_o(roi_fetch_read_valid),
+      .roi_fetch_read_addr_o (roi_fetch_read_addr),
+      .roi_fetch_read_slot_o (roi_fetch_read_slot),
+      .fetch_roi_read_ready_i(fetch_roi_read_ready),
+      .fetch_roi_beat_valid_i(fetch_roi_beat_valid),
+      .fetch_roi_beat_slot_i (fetch_roi_beat_slot),
+      .fetch_roi_beat_data_i (fetch_roi_beat_data),
+      .roi_walk_valid_o      (roi_walk_valid),
+      .roi_walk_rec_o        (roi_walk_rec),
+      .walk_roi_ready_i      (walk_roi_ready)
   );
 
   kb_cmd_walker u_walker (
@@ -126,6 +178,12 @@ module kb_cmd_proc
       .walk_sched_irq_en_o       (walk_sched_irq_en),
       .walk_sched_error_o        (walk_sched_error),
       .walk_sched_error_code_o   (walk_sched_error_code),
+      .walk_sched_roi_error_o    (walk_sched_roi_error),
+      .walk_sched_roi_index_o    (walk_sched_roi_index),
+      .walk_roi_start_o          (walk_roi_start),
+      .roi_walk_valid_i          (roi_walk_valid),
+      .roi_walk_rec_i            (roi_walk_rec),
+      .walk_roi_ready_o          (walk_roi_ready),
       .walk_sched_load_valid_o   (walk_sched_load_valid),
       .walk_sched_load_o         (walk_sched_load),
       .walk_sched_load_first_o   (walk_sched_load_first),
@@ -153,6 +211,8 @@ module kb_cmd_proc
       .walk_sched_irq_en_i       (walk_sched_irq_en),
       .walk_sched_error_i        (walk_sched_error),
       .walk_sched_error_code_i   (walk_sched_error_code),
+      .walk_sched_roi_error_i    (walk_sched_roi_error),
+      .walk_sched_roi_index_i    (walk_sched_roi_index),
       .walk_sched_load_valid_i   (walk_sched_load_valid),
       .walk_sched_load_i         (walk_sched_load),
       .walk_sched_load_first_i   (walk_sched_load_first),

@@ -2,12 +2,14 @@
 rtl/chk/kb_host_if_chk.sv
 rtl/chk/kb_cmd_fetch_chk.sv
 rtl/chk/kb_cmd_decode_chk.sv
+rtl/chk/kb_cmd_roi_fetch_chk.sv
 rtl/chk/kb_cmd_walker_chk.sv
 rtl/chk/kb_cmd_sched_chk.sv
 rtl/chk/kb_cmd_proc_chk.sv
 rtl/chk/kb_act_spad_chk.sv
 rtl/chk/kb_wgt_spad_chk.sv
 rtl/chk/kb_tile_seq_chk.sv
+rtl/chk/kb_tile_seq_roi_chk.sv
 rtl/chk/kb_agen_chk.sv
 rtl/chk/kb_agen_deform_chk.sv
 rtl/chk/kb_gather_chk.sv
@@ -24,6 +26,7 @@ rtl/chk/kb_host_if_bind.sv
 rtl/chk/kb_cmd_proc_bind.sv
 rtl/chk/kb_cmd_fetch_bind.sv
 rtl/chk/kb_cmd_decode_bind.sv
+rtl/chk/kb_cmd_roi_fetch_bind.sv
 rtl/chk/kb_cmd_walker_bind.sv
 rtl/chk/kb_cmd_sched_bind.sv
 rtl/chk/kb_agen_bind.sv
@@ -31,6 +34,7 @@ rtl/chk/kb_agen_deform_bind.sv
 rtl/chk/kb_gather_bind.sv
 rtl/chk/kb_gather_miss_bind.sv
 rtl/chk/kb_tile_seq_bind.sv
+rtl/chk/kb_tile_seq_roi_bind.sv
 rtl/chk/kb_act_spad_bind.sv
 rtl/chk/kb_wgt_spad_bind.sv
 rtl/chk/kb_interp_bind.sv

@@ -11,6 +11,8 @@ rtl/kb_cmd_check.sv
 rtl/kb_cmd_decode.sv
 rtl/kb_cmd_tile.sv
 rtl/kb_cmd_attn.sv
+rtl/kb_cmd_roi_fetch.sv
+rtl/kb_cmd_roi.sv
 rtl/kb_cmd_walker.sv
 rtl/kb_cmd_sched.sv
 rtl/kb_cmd_proc.sv
@@ -27,6 +29,7 @@ rtl/kb_wgt_spad.sv
 rtl/kb_tile_seq_walk.sv
 rtl/kb_tile_seq_feed.sv
 rtl/kb_tile_seq_attn.sv
+rtl/kb_tile_seq_roi.sv
 rtl/kb_tile_seq.sv
 rtl/kb_agen_ref.sv
 rtl/kb_agen_deform.sv
