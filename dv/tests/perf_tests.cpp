@@ -1130,7 +1130,7 @@ void roi_over_seeds(TestContext& context) {
                      result.passed ? "" : ", failed");
     if (!result.valid) continue;
     ratios.push_back(result.ratio);
-    if (lowest == nullptr || result.ratio < lowest->ratio) lowest = &result;
+    if (lowest == nullptr || result.ratio > lowest->ratio) lowest = &result;
   }
   if (lowest == nullptr) return;
   std::sort(ratios.begin(), ratios.end());
@@ -1140,7 +1140,7 @@ void roi_over_seeds(TestContext& context) {
                    "at most 1.25 on every seed)",
                    context.options.name.c_str(), ratios.size(), ratios.front(), median, ratios.back());
   const Counters& counters = lowest->counters;
-  context.log.note("%s, lowest seed %" PRIu64 ": ratio %.3f, PERF_CYCLES %u, PERF_MAC %u, PERF_STALL_EMPTY %u, "
+  context.log.note("%s, lowest seed (highest ratio) %" PRIu64 ": ratio %.3f, PERF_CYCLES %u, PERF_MAC %u, PERF_STALL_EMPTY %u, "
                    "PERF_STALL_MISS %u, PERF_STALL_WEIGHT %u, PERF_STALL_HAZARD %u, PERF_READS_PEAK %u, "
                    "PERF_READS_SUM %u (%.2f reads in flight on average)",
                    context.options.name.c_str(), lowest->seed, lowest->ratio, counters.cycles, counters.mac,
