@@ -943,11 +943,13 @@ struct ChangeIdle {
   unsigned count = 0;
   double total = 0;
   double largest = 0;
+  std::string each;
 
   void add(double idle) {
     ++count;
     total += idle;
     largest = std::max(largest, idle);
+    each += " " + std::to_string(std::lround(idle));
   }
   double mean() const { return count ? total / count : 0; }
 };
@@ -1084,6 +1086,8 @@ RoiResult roi_align_seed(TestContext& context) {
                    result.roi_changes.largest, result.roi_changes.total, result.group_changes.count,
                    result.group_changes.mean(), result.group_changes.largest, result.group_changes.total,
                    result.stepping_idle);
+  context.log.note("%s: idle cycles at each roi change:%s", label, result.roi_changes.each.c_str());
+  context.log.note("%s: idle cycles at each group change:%s", label, result.group_changes.each.c_str());
   if (result.counters.mac != pairs.size() * bins)
     context.log.error("%s: PERF_MAC %u, the layer has %zu bins over its groups", label, result.counters.mac,
                       pairs.size() * bins);
@@ -1126,7 +1130,7 @@ void roi_over_seeds(TestContext& context) {
                      result.passed ? "" : ", failed");
     if (!result.valid) continue;
     ratios.push_back(result.ratio);
-    if (lowest == nullptr || result.ratio < lowest->ratio) lowest = &result;
+    if (lowest == nullptr || result.ratio > lowest->ratio) lowest = &result;
   }
   if (lowest == nullptr) return;
   std::sort(ratios.begin(), ratios.end());
@@ -1136,7 +1140,7 @@ void roi_over_seeds(TestContext& context) {
                    "at most 1.25 on every seed)",
                    context.options.name.c_str(), ratios.size(), ratios.front(), median, ratios.back());
   const Counters& counters = lowest->counters;
-  context.log.note("%s, lowest seed %" PRIu64 ": ratio %.3f, PERF_CYCLES %u, PERF_MAC %u, PERF_STALL_EMPTY %u, "
+  context.log.note("%s, lowest seed (highest ratio) %" PRIu64 ": ratio %.3f, PERF_CYCLES %u, PERF_MAC %u, PERF_STALL_EMPTY %u, "
                    "PERF_STALL_MISS %u, PERF_STALL_WEIGHT %u, PERF_STALL_HAZARD %u, PERF_READS_PEAK %u, "
                    "PERF_READS_SUM %u (%.2f reads in flight on average)",
                    context.options.name.c_str(), lowest->seed, lowest->ratio, counters.cycles, counters.mac,
