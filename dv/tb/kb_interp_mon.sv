@@ -31,9 +31,7 @@ module kb_interp_mon
     input bit [2*ActWordW-1:0] out_data
   );
 
-  // Tag fields the monitor decodes, pixel in the low bits. The point count of a query or bin is
-  // left to the bound checkers.
-  // verilator lint_off UNUSEDSIGNAL
+  // tag fields the monitor decodes, pixel in the low bits
   function automatic bit [31:0] tag_word(kb_step_tag_t tag);
     return {
       (11 - QueryPointW)'(0),
@@ -55,7 +53,6 @@ module kb_interp_mon
       tag.pixel
     };
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   bit [31:0] in_tag;
   bit [31:0] out_tag;
