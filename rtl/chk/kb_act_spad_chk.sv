@@ -34,9 +34,20 @@ module kb_act_spad_chk
       {gather_spad_rd_buffer_i, gather_spad_rd_lane_i}
   ));
 
-  // The scoreboard never lets a load fill the buffer that a compute reads.
+  // The scoreboard never lets a load fill the buffer that a compute reads. A popped hit whose
+  // corners are all outside the image enables no lane and reads nothing, and an ROI COMPUTE
+  // with an empty window names no buffer, so only an enabled lane counts as a read.
+  logic read_any;
+
+  always_comb begin
+    read_any = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      read_any = read_any || gather_spad_rd_lane_i[l].en;
+    end
+  end
+
   a_write_other_buffer :
-  assert property (act_write && gather_spad_rd_valid_i
+  assert property (act_write && gather_spad_rd_valid_i && read_any
                    |-> dma_spad_wr_i.bank[ActBankW-1] != gather_spad_rd_buffer_i);
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
