@@ -184,7 +184,7 @@ Loops and instructions
 
 The walker runs channel groups outer and query tiles inner. For channel group g it emits a LOAD of every used level's window, group g only, into the next activation buffer. The windows are packed one after another: level l starts at the scratchpad word base_l, the sum of ceil(height / 2) x ceil(width / 2) of the levels before it, and uses the bank mapping with its own half width ceil(width / 2), window-relative coordinates and group 0. The DMA adds the LOAD's word base to the mapped word address. A level with an empty window gets no LOAD, and a group whose windows are all empty names no activation buffer (``a_unused``).
 
-The windows of group 0 are emitted before its first tile. Those of group g + 1 are emitted from the first tile of group g on, so that they load into the other buffer while group g samples. Their first LOAD waits in the activation queue for the buffer that group g - 1 frees, and the DMA takes each level's LOAD only when it has walked the one before, so a set of four levels can hold the two-entry queue for about a thousand cycles. The walker therefore offers the next group's LOADs once at each tile boundary and goes on with the tiles when the queue is full. It waits for the rest of the set only at the change to group g + 1, when the set is normally complete.
+The windows of group 0 are emitted before its first tile. Those of group g + 1 are emitted from the first tile of group g on, so that they load into the other buffer while group g samples. Their first LOAD waits in the activation queue for the buffer that group g - 1 frees, and the DMA takes each level's LOAD only when it has walked the one before, so a set of three or four levels holds the two-entry queue for as long as the DMA takes to walk the largest window. The walker therefore offers the next group's LOADs once at each tile boundary and goes on with the tiles when the queue is full. It waits for the rest of the set only at the change to group g + 1, when the set is normally complete.
 
 For each tile of ``tile_w`` queries the walker emits a LOAD of the tile's records, one run of ``tile_w`` x L x P x 8 bytes of the head of group g packed from word 0 of the tile's half of the offset buffer, and a LOAD of its reference points, one run of ``tile_w`` x 4 bytes packed from word ceil(``tile_w`` x L x P / 2) (``ref_word``). Both go to the destination ``DstRec``, which names the half in the map's buffer bit. Then follow the LOAD of the parameters of the group's 32-channel output group, which every tile repeats because every POST frees its parameter buffer, the COMPUTE, the POST and the STORE of ``tile_w`` queries x 16 channels. The COMPUTE is the first and last writer of its accumulator buffer, the last reader of the tile's half, and the last reader of the activation buffer on the group's last tile. The records of a head are read once for each of its D / 16 channel groups.
 
