@@ -177,7 +177,7 @@ void SamplerMonitor::complete(const Input& input, const Output& output) {
   }
 }
 
-void SamplerMonitor::expect_roi(const Descriptor& d, const Layer& layer) {
+void SamplerMonitor::expect_roi(const Descriptor& d, const Layer& layer, unsigned index) {
   const RoiData& roi = layer.data().roi;
   const unsigned s = d.samples();
   for (unsigned r = 0; r < roi.failing; ++r)
@@ -185,6 +185,7 @@ void SamplerMonitor::expect_roi(const Descriptor& d, const Layer& layer) {
       for (unsigned i = 0; i < d.out_h; ++i)
         for (unsigned j = 0; j < d.out_w; ++j) {
           RoiBin bin;
+          bin.descriptor = index;
           bin.roi = r;
           bin.group = g;
           bin.row = i;
@@ -204,15 +205,15 @@ void SamplerMonitor::match_roi(const Input& last, const Output& output) {
   roi_expected_.pop_front();
   ++roi_checked_;
   if (points_.size() != bin.points) {
-    error("ROI %u group %u bin (%u, %u) took %zu points, expected %u (tag 0x%05x)", bin.roi, bin.group, bin.column,
-          bin.row, points_.size(), bin.points, last.tag);
+    error("descriptor %u ROI %u group %u bin (%u, %u) took %zu points, expected %u (tag 0x%05x)", bin.descriptor,
+          bin.roi, bin.group, bin.column, bin.row, points_.size(), bin.points, last.tag);
     return;
   }
   for (unsigned channel = 0; channel < kChannels; ++channel) {
     const int8_t got = static_cast<int8_t>(output.data[channel]);
     if (got == bin.value[channel]) continue;
-    error("ROI %u group %u bin (%u, %u) channel %u gave %d, the model gives %d", bin.roi, bin.group, bin.column,
-          bin.row, 16 * bin.group + channel, got, bin.value[channel]);
+    error("descriptor %u ROI %u group %u bin (%u, %u) channel %u gave %d, the model gives %d", bin.descriptor, bin.roi,
+          bin.group, bin.column, bin.row, 16 * bin.group + channel, got, bin.value[channel]);
     return;
   }
 }

@@ -32,9 +32,9 @@ class SamplerMonitor {
   uint64_t roi_checked() const { return roi_checked_; }
   size_t roi_pending() const { return roi_expected_.size(); }
 
-  // the bins of an ROI-alignment layer that the model ran, in the order the block walks them:
-  // ROI, channel group, bin row, bin
-  void expect_roi(const Descriptor& d, const Layer& layer);
+  // the bins of an ROI-alignment layer that the model ran as ring entry index, in the order the
+  // block walks them: ROI, channel group, bin row, bin
+  void expect_roi(const Descriptor& d, const Layer& layer, unsigned index = 0);
   // rows of py, px, scale, four corner values, four inside flags and the result, one a channel;
   // the reduced attention values go beside it, to attention_NAME in the same folder
   bool write_table(const std::string& path, uint64_t first_row = 0, uint64_t first_attention_row = 0) const;

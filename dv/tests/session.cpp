@@ -34,8 +34,8 @@ Session::Session(TestContext& context, const AxiMemoryConfig* config)
   tb.on_apb_done = [this](const ApbTransfer& transfer) { cover.apb_done(transfer); };
   tb.on_reset = [this] { cover.reset_asserted(); };
   model.on_complete([this](unsigned, const Descriptor& descriptor) { cover.layer_completed(descriptor); });
-  model.on_executed([](unsigned, const Descriptor& descriptor, const Layer& layer) {
-    if (descriptor.roi()) SamplerMonitor::instance().expect_roi(descriptor, layer);
+  model.on_executed([](unsigned index, const Descriptor& descriptor, const Layer& layer) {
+    if (descriptor.roi()) SamplerMonitor::instance().expect_roi(descriptor, layer, index);
   });
   tb.watchdog.set_limit(context.plusarg_number("watchdog", 200000));
 }
