@@ -557,8 +557,11 @@ bool run_with_abort(Session& session, Random& random, const std::vector<RingLaye
   if (!session.wait_idle()) return false;
   if (!session.tb.axi.idle()) session.log.error("%s: memory still has transactions after the abort", label);
 
+  // the bins of the layers the block completed have left already, so the model's catch-up adds
+  // none for the sampler monitor to wait for
   const unsigned head = session.tb.read(reg::kRingHead);
   session.model.run((head + session.model.entries() - session.model.head()) % session.model.entries());
+  SamplerMonitor::instance().forget_roi();
   session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
   session.model.set_auto_run(true);
   report_refusal(session);

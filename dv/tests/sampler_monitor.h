@@ -35,6 +35,9 @@ class SamplerMonitor {
   // the bins of an ROI-alignment layer that the model ran, in the order the block walks them:
   // ROI, channel group, bin row, bin
   void expect_roi(const Descriptor& d, const Layer& layer);
+  // drops the bins still expected, for a model run that catches up with layers whose bins have
+  // already left, as after an abort
+  void forget_roi() { roi_expected_.clear(); }
   // rows of py, px, scale, four corner values, four inside flags and the result, one a channel;
   // the reduced attention values go beside it, to attention_NAME in the same folder
   bool write_table(const std::string& path, uint64_t first_row = 0, uint64_t first_attention_row = 0) const;
