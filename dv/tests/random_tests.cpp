@@ -210,6 +210,27 @@ RoiShape random_roi(Random& random) {
   return shape;
 }
 
+// some ROIs of the layer with a window of another kind than the rest: empty, or a part of their own
+void mix_windows(Session& session, const Descriptor& d) {
+  Random& random = session.random;
+  for (unsigned roi = 0; roi < d.rois; ++roi) {
+    if (!random.chance(25)) continue;
+    RoiRecord record = read_roi_record(session.expected, d, roi);
+    if (record.window_empty() || random.chance(50)) {
+      record.window_x = record.window_y = record.window_w = record.window_h = 0;
+    } else {
+      const RoiRecord whole = record;
+      const unsigned left = random.below(whole.window_w);
+      const unsigned top = random.below(whole.window_h);
+      record.window_x = whole.window_x + left;
+      record.window_y = whole.window_y + top;
+      record.window_w = 1 + random.below(whole.window_w - left);
+      record.window_h = 1 + random.below(whole.window_h - top);
+    }
+    session.stimulus.set_roi_record(d, roi, record);
+  }
+}
+
 // one ROI of the layer far outside the map, with large steps, so nothing of it may wrap back in
 void far_roi(Session& session, const Descriptor& d) {
   Random& random = session.random;
@@ -324,6 +345,7 @@ std::vector<RingLayer> build_ring(Session& session, unsigned items, unsigned lim
         entry.roi_shape.irq_en = session.random.chance(50);
         entry.roi_shape.fence = session.random.chance(20);
         next.d = session.stimulus.build_roi(entry.roi_shape);
+        if (session.random.chance(50)) mix_windows(session, next.d);
         if (session.random.chance(10)) far_roi(session, next.d);
         ring.push_back(next);
         continue;
