@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, and rows 25 to 29 from the review of attention sampling.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, and rows 30 to 33 from the review of ROI alignment.
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +157,26 @@ The architecture was reviewed before design work by working concrete cases throu
      - medium
      - The level table and the reference multiply sit in the tile sequencer, which already sends per-step geometry to the address generator. The reducer was synthesized alone before the rest was built.
      - ``make synth``, area by unit with the share of the address generator, gather buffer and interpolator
+   * - 30
+     - A legal ROI-alignment descriptor has kernel, stride, dilation and ``tile_w`` 0, because they are fields of other modes. The opcode-range rule stops at 4, and the kernel, stride, dilation and tile-shape rules exempt only attention sampling, so every ROI layer would be refused.
+     - medium
+     - Every existing rule is read again for opcode 5: the opcode range ends at 5, the kernel, stride, dilation and tile-fit rules exempt ROI alignment, and the tile-shape rule checks ``tile_h`` x ``out_w`` for it. The decode checker's list of codes follows.
+     - ``roi_decode_errors`` (a legal layer and layers at the limits run after the faulty cases), ``roi_model_rules`` (one case per field against the model's validity function)
+   * - 31
+     - A text-line tile with w_r = 20 of ``out_w`` = 32: the gather and interpolator checkers require every query of a COMPUTE to have the point count of its first query. The first bin past w_r is one step, not four, so the assertions fire on every tile of the throughput layer.
+     - medium
+     - Every step carries an ROI tag and the point count of its bin (s^2 up to w_r, 1 past it), and every checker that counts points per query takes the count from the step.
+     - ``perf_roi_align`` and ``roi_accuracy`` with assertions on and w_r below ``out_w``, ``roi_width_bins``
+   * - 32
+     - A 40 x 8 box at 10 degrees loaded group by group (736 steps and 763 beats a pair): pair k + 1 loads into the buffer of pair k - 1, so its load starts only when pair k - 1 has finished sampling, and about 216 cycles are idle at every second pair change (858 cycles a pair against a bound of 763).
+     - medium
+     - When the windows of all channel groups of an ROI fit one activation buffer, one LOAD brings them all, each group at its own scratchpad base, and the ROIs alternate between A0 and A1, so the memory latency is paid once per ROI. Larger windows still load group by group.
+     - ``perf_roi_align`` on five seeds, with the idle cycles at each ROI and pair change reported, ``roi_window_loads``
+   * - 33
+     - A record with P0 = (-16,300, 40) on a 160 x 96 map and an empty window: the position in 1/64 pixel, -1,043,200, wraps in the sampler's 20-bit position field to x = 84, and the bin averages map data where the specification gives zero.
+     - medium
+     - After the border rule, the tile sequencer replaces any coordinate more than two pixels outside the map by one that is exactly two pixels outside, where every corner is outside the map.
+     - ``roi_outside`` (ROIs far outside on every side and with large steps)
 
 Decisions recorded with the review
 ----------------------------------
