@@ -166,17 +166,17 @@ The architecture was reviewed before design work by working concrete cases throu
      - A text-line tile with w_r = 20 of ``out_w`` = 32: the gather and interpolator checkers require every query of a COMPUTE to have the point count of its first query. The first bin past w_r is one step, not four, so the assertions fire on every tile of the throughput layer.
      - medium
      - Every step carries an ROI tag and the point count of its bin (s^2 up to w_r, 1 past it), and every checker that counts points per query takes the count from the step.
-     - ``perf_roi_align`` and ``roi_accuracy`` with assertions on and w_r below ``out_w``, ``roi_width_bins``
+     - ``perf_roi_align`` and ``roi_accuracy`` with assertions on and w_r below ``out_w``, ``roi_widths`` (w_r of 0, 1, 3, ``out_w`` - 1 and ``out_w`` in one layer)
    * - 32
      - A 40 x 8 box at 10 degrees loaded group by group (736 steps and 763 beats a pair): pair k + 1 loads into the buffer of pair k - 1, so its load starts only when pair k - 1 has finished sampling, and about 216 cycles are idle at every second pair change (858 cycles a pair against a bound of 763).
      - medium
      - When the windows of all channel groups of an ROI fit one activation buffer, one LOAD brings them all, each group at its own scratchpad base, and the ROIs alternate between A0 and A1, so the memory latency is paid once per ROI. Larger windows still load group by group.
-     - ``perf_roi_align`` on five seeds, with the idle cycles at each ROI and pair change reported, ``roi_window_loads``
+     - ``perf_roi_align`` on five seeds, with the idle cycles at each ROI and pair change reported, ``roi_channels`` (both kinds of load in one layer)
    * - 33
      - A record with P0 = (-16,300, 40) on a 160 x 96 map and an empty window: the position in 1/64 pixel, -1,043,200, wraps in the sampler's 20-bit position field to x = 84, and the bin averages map data where the specification gives zero.
      - medium
      - After the border rule, the tile sequencer replaces any coordinate more than two pixels outside the map by one that is exactly two pixels outside, where every corner is outside the map.
-     - ``roi_outside`` (ROIs far outside on every side and with large steps)
+     - ``roi_outside`` (this record, and ROIs far outside on every side with steps of the largest magnitude), ``roi_borders``
 
 Decisions recorded with the review
 ----------------------------------
