@@ -645,7 +645,7 @@ In words 19 and 29 only bits 7:0 must be 0 by ``ErrAttnField``, and bits 31:8 ar
 
 The block processes a layer in tiles of ``tile_w`` consecutive queries of one row of the query grid, and the last tile of a row holds the queries that remain. The tile width affects performance and validity but not the result.
 
-The level table is read together with the descriptor, eight beats from ``in_base`` after the descriptor's own eight, whenever the descriptor's ``opcode`` field is 4. It is therefore read before the descriptor is checked, and before earlier descriptors complete even when ``fence`` is set. When ``in_base`` is not a multiple of 128, the 128 bytes from ``in_base`` rounded down to a multiple of 128 are read, and the descriptor then fails ``ErrAlign``. Software must not change a level table between the doorbell and the completion of the descriptors that name it, and no descriptor may write it. Otherwise abort, AXI errors, fences and completion act on an attention layer as on any other layer.
+The level table is read with its descriptor, as one read of eight beats from ``in_base`` after the descriptor's own read and before the next descriptor's, whenever the descriptor's ``opcode`` field is 4. It is therefore read before the descriptor is checked, and before earlier descriptors complete even when ``fence`` is set. When ``in_base`` is not a multiple of 128, the 128 bytes from ``in_base`` rounded down to a multiple of 128 are read, and the descriptor then fails ``ErrAlign``. Software must not change a level table between the doorbell and the completion of the descriptors that name it, and no descriptor may write it. Otherwise abort, AXI errors, fences and completion act on an attention layer as on any other layer.
 
 ROI alignment descriptors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
