@@ -194,14 +194,14 @@ In this mode the offset buffer is two halves of 256 words with tokens O0 and O1,
 Level table
 ~~~~~~~~~~~
 
-The fetch unit reads the 128-byte level table after the descriptor, as a second eight-beat read, when the opcode field is 4. The decoder checks the used levels, computes each level's scratchpad base and half width and the memory address of its window, and hands the table to the walker with the layer.
+The fetch unit reads the 128-byte level table when the decoder takes an attention descriptor, as one eight-beat read from ``in_base`` aligned down to 128 bytes, so that it never crosses 4 KiB, and the next descriptor read waits for it. The beats go straight to the decoder, which holds no copy of the table. It checks each used level when the second of its two beats arrives, adding the level rules to the descriptor's own, and decodes the level's scratchpad base and half width and the memory address of its window. The decoded table is therefore held once per layer in flight, in the layer that the decoder hands to the walker.
 
 The table reaches the tile sequencer in COMPUTE order. Before the first COMPUTE of a layer the walker sends one level entry per used level through the COMPUTE queue. A level entry is a COMPUTE-queue entry with ``level_entry`` set, whose geometry fields carry one decoded level (``kb_level_entry`` in the package), so the queue is no wider. The tile sequencer writes the entry into its level table and emits no step for it. A COMPUTE therefore always walks with the table of its own layer, even when the next descriptor's table has already been fetched.
 
 Points and reference points
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tile sequencer walks a COMPUTE query by query, level by level and point by point. For each query and level it forms the base position ((rx x W) >> 10) - 32 and likewise for y from the query's reference point and the level's size, and sends it with each point step, together with the level's size, window, scratchpad base, half width, memory base and strides, the level and point indices and the tag bits ``attn`` and ``point_last``.
+The tile sequencer walks a COMPUTE query by query, level by level and point by point. For each query and level it forms the base position ((rx x W + 512) >> 10) - 32 and likewise for y from the query's reference point and the level's size, and sends it with each point step, together with the level's size, window, scratchpad base, half width, memory base and strides, the level and point indices and the tag bits ``attn`` and ``point_last``.
 
 The reference points sit in the offset buffer, which the address generator reads. At the start of a COMPUTE the tile sequencer names the half, the first reference word and the query count (``kb_ref_request_t``). The address generator reads each reference word once into a register, which holds four queries, and returns one reference point per query (``kb_ref_point_t``) over a valid/ready stream. The reads of reference words and of records share the half's read port. The address generator reads the records as a stream, one 16-byte word of two points at most every other step, adds each point's offset to the step's base position and runs the corner, image, window and bank logic of deformable sampling on the step's level fields. The point's weight a takes the place of the mask, and neither the integer pass-through nor the pad step is used, so every point is blended.
 
