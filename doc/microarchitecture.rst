@@ -29,15 +29,15 @@ Units
    * - ``kb_host_if``
      - APB4 registers, ring pointers, interrupt status and performance counters
    * - ``kb_cmd_proc``
-     - Descriptor fetch and decode, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery
+     - Descriptor fetch and decode, ROI record fetch, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery
    * - ``kb_dma``
-     - AXI4 manager: descriptor fetch, 4-D box loads into the on-chip buffers, gather line reads, 4-D box stores from the store stream
+     - AXI4 manager: descriptor, level-table and ROI record reads, 4-D box loads into the on-chip buffers, gather line reads, 4-D box stores from the store stream
    * - ``kb_act_spad``
      - Activation scratchpad, 128 KiB in eight single-port banks of 1024 x 128 bits, two buffers of four banks
    * - ``kb_wgt_spad``
      - Weight scratchpad, 32 KiB in two single-port banks of 512 x 256 bits
    * - ``kb_tile_seq``
-     - Loop walker that emits one step per cycle, the level table of attention layers, and the weight feeder that loads the array's shadow registers
+     - Loop walker that emits one step per cycle, the level table of attention layers, the position generator of ROI alignment, and the weight feeder that loads the array's shadow registers
    * - ``kb_agen``
      - Sample position, in-image test, scratchpad addresses through the mapping function, window hit test and the offset buffer
    * - ``kb_gather``
@@ -213,6 +213,51 @@ Reducer and accumulator
 The interpolator scales the corner weights by a as it scales them by a mask. Its blend adds a fifth addend to the four corner products of each channel, 24 bits wide: the rounding constant 2048, or the partial sum of the query when the point continues an open query. The first point of a query therefore starts the sum at 2048, the points are summed unrounded, and the point tagged ``point_last`` shifts the sum right by 12, clamps it to INT8 and sends it. The 24 bits hold 16 points of at most 128 x 4096 each. The clamp is shared by every blend and acts only on attention sums, since the weights of one sample add up to at most 4096. The other points leave the interpolator as bubbles, so the pop-to-array latency and the weight feeder are unchanged. Between points the partial sums are held in the output register and the far replay register, which attention layers do not otherwise use (``kb_interp_reduce`` holds the open flag, the addend select and the clamp). The feeder gives the array a unit diagonal block without reading the weight scratchpad.
 
 Each query and channel group makes one step of the array, a first write of its accumulator pixel without a read. With two or more points per query these steps are at least two cycles apart, and they take the low-bit bank map, so the accumulator hazard rule never holds them. The POST drains the 16 channels of the group as a depthwise POST does. An odd group sits in the upper 16 accumulator channels, and its POST sets ``group_high`` to read them with the upper half of the parameter buffer.
+
+ROI alignment
+-------------
+
+An ROI-alignment layer runs on the attention-sampling path with the array as a pass-through. Every sample of a bin is one step of the tile sequencer, one sample of the address generator and one blend of the interpolator, so the block samples one point per cycle. The interpolator sums the s^2 samples of a bin and channel group and rounds once, as it sums the points of an attention query, and the array and the post-processor treat the sum as they treat a query's. A bin past w_r is a single step at a position outside the map, which adds nothing and still makes its array step.
+
+Records
+~~~~~~~
+
+The record fetch (``kb_cmd_roi_fetch``) reads the ROI table through the command processor's read port to the DMA, which it shares with the descriptor fetch. Each read on this port carries a burst length and a tag. The DMA gives it a read ID of its own, as it does every read, and returns its beats with the tag, so descriptor, level-table and record reads can be in flight together. A record read goes ahead of a descriptor read, and a request once presented stays until it is taken.
+
+The fetch starts when the walker takes an ROI layer (``walk_roi_start``). It reads the records in ROI order as two-beat reads into two slots in turn, each slot as soon as it is empty, so at most two records are in flight or waiting, and it reads none past ROI R - 1. A read still outstanding from an earlier layer is dropped as its beats arrive. The second beat of a record is checked against the map size, ``out_w`` and the record rules as it arrives. The window's plane, ceil(height / 2) x ceil(width / 2), takes a multiply, so it is formed and checked in the next cycle. The slot then holds the checked record (``kb_roi_rec_t``): P0, u and v, the window with its half width and plane, the empty flag, w_r, the error flag, and ``groups_fit``, set when the windows of all C / 16 groups fit one activation buffer. ``groups_fit`` compares the plane with 1024 / (C / 16) from a table of the sixteen group counts instead of multiplying.
+
+A record stays in its slot until the walker starts its ROI. The walker then puts P0, u and v into the ROI entry and keeps only the window fields that its loads and COMPUTEs need. The first failing record is the last one handed on: no record is read after it, and a later record that is already in is dropped at the head.
+
+Loops and instructions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The walker's ROI loop (``kb_cmd_roi``) runs ROIs outer, channel groups within each ROI, and tiles of ``tile_h`` bin rows innermost. For ROI r it takes the record and sends the ROI entry, a COMPUTE-queue entry with ``roi_entry`` set whose geometry fields carry P0, u and v (``kb_roi_entry`` in the package). Then, for each channel group and tile, it emits the LOAD of the parameters of the group's 32-channel output group, the COMPUTE of the tile's bin rows, and the POST and STORE of the tile's bins x 16 channels as one depthwise group. The last tile of a group holds the rows that remain. The parameter address moves on by 256 bytes after every odd group, because one output group serves two channel groups. The output of ROI r starts at ``out_base`` + r x ``roi_stride``, and the offsets of the group and of the tile's first bin row are added to it as running sums, so the walker needs no multiply for its stores.
+
+Window loads are planned by units. A unit is a whole ROI when the windows of all its channel groups fit one activation buffer (``groups_fit``) or its window is empty, and otherwise one (ROI, group) pair. The LOAD of a whole ROI is one 3-D box that brings the window of every group, group g at scratchpad word g x plane, and the LOAD of a pair brings its own group's window at word 0. Consecutive units alternate between A0 and A1. The walker emits the window LOAD of the next unit ahead of the COMPUTEs of the current one: for a pair with groups left, the next group's window, one group stride further on, and otherwise the next record's window, for which it waits until the fetch hands that record on. The LOAD then waits in the activation queue for the buffer that the unit before the current one frees, and issues as soon as that buffer is free. The memory address of a window takes one multiply per ROI, its origin row times the row stride. An empty window gets no LOAD, and its COMPUTEs name no activation buffer (``a_unused``). The first window LOAD of a layer follows its first ROI entry.
+
+An ROI COMPUTE uses the conventions of an attention COMPUTE for one level, with the level's fields in the COMPUTE itself: ``in_w`` and ``in_h`` give the map's size, ``window_x``, ``window_y``, ``window_w``, ``window_h`` and ``half_width`` the ROI's window, ``plane`` the scratchpad word base of the group's window, and ``line_base``, ``line_row_stride`` and ``line_group_stride`` the map's memory base and strides in 16-byte units. ``first_group`` is the channel group, ``tile_w`` is ``out_w``, ``tile_h`` the tile's rows, ``roi_width_bins`` is w_r and ``roi_samples_log2`` is log2 s. ``roi_restart`` is set on the first tile of each pair. The last tile of a unit is the last reader of its activation buffer. The scheduler takes an ROI entry as it takes a level entry, with no token and no event, and an ROI COMPUTE as an attention COMPUTE without an offset half.
+
+A record with its error flag set stops the walker before the ROI's entry. The walker emits nothing more for the layer and passes the scheduler a mark with the ROI index. The scheduler raises ``ErrRoiRecord`` with that index (``kb_cmd_status_t.error_roi``) once every instruction issued before the mark has completed, the stores with their write responses, so every earlier ROI is in memory when the error is reported. The drain, the clear and the halt then follow as for an invalid descriptor, and the host interface writes ``ERR_ROI`` together with ``ERR_CODE``.
+
+Position generator
+~~~~~~~~~~~~~~~~~~
+
+The tile sequencer walks ROI COMPUTEs in a walk of their own (``kb_tile_seq_roi``), beside the loop walk and the attention walk, and steps of two walks never interleave. It writes an ROI entry into its affine register and emits no step for it. An entry is taken only when every step of the previous ROI has left, because the generator's registers and the map fields belong to one ROI. Two COMPUTEs can be held. The fields that change between the COMPUTEs of an ROI (buffers, channel group, scratchpad base, rows, restart) sit in two slots, and the fields that every COMPUTE of the ROI carries alike (the map's size, memory base and strides, the window, ``out_w``, w_r and s) in one register, which every COMPUTE writes with the same values.
+
+The generator walks a COMPUTE bin row by bin row, bin by bin, and within a bin sample row by sample row, one step per cycle. Positions are exact Q16.16 sums of 42 bits (``RoiSumW``), enough for P0 + 511 u + 127 v at any record value, formed by additions only. A position register holds the current sample, and three start registers hold the first sample of the current sample row, bin and bin row. In each cycle one adder adds u to the position along a sample row, and the other adds v to the sample row's start, s x u to the bin's start or s x v to the bin row's start, whichever the walk begins next. The products by s are shifts. A COMPUTE with ``roi_restart`` loads P0 into all four registers, and a later tile of the same pair continues from the bin row that the previous tile stepped to on its last sample, so the sums are carried across the tiles of a pair and restart for every group.
+
+Each position is rounded to 1/64 pixel by adding bit 9 to bits 41:10. It is then placed on each axis: a position less than one pixel outside the map is moved onto its edge (the border rule), a position more than two pixels outside is replaced by one exactly two pixels outside, and every other position is unchanged. Two pixels outside, every corner of a sample is outside the map, and the value fits the sampler's 20-bit position field (``AttnPosW``), so a far position can never wrap back into the map. A bin past w_r is one step at (-2, -2) pixels. Steps leave through a two-entry FIFO.
+
+Every step carries the tags ``attn`` and ``roi``, ``point_last`` on the last sample of its bin, and the bin's point count minus one in ``query_last_point`` (s^2 - 1, or 0 for a bin past w_r). The last sample makes the array step, a first write of the bin's accumulator pixel without a read, so the accumulator hazard rule never holds it, and bins past w_r leave at one per cycle. Steps with s of 2 or 4 take the low-bit bank map as attention points do. A step carries the map's fields as an attention step carries its level's: size, window, half width, memory base and strides, and the scratchpad base of the group's window in the plane field.
+
+Sampling
+~~~~~~~~
+
+The address generator takes an ROI step through the attention-point path with a zero offset and no record read, and runs the corner, image, window and bank logic on the step's map fields. The constant weight 256 / s^2 (64 or 16) takes the place of the mask. For s = 1 the step has no mask, as an unmasked deformable sample, but the integer pass-through is never used for a step tagged ``attn``, so every sample is blended. A window loaded with every group of its ROI has its banks mapped by its own group's parity, as the load placed them, and a window loaded alone by group 0 (``load_group_odd``). A sample whose corners leave the window is a miss, and the gather buffer forms its lines from the map's memory base and strides that the step carries.
+
+The interpolator and its reducer, the accumulator, the post-processor and the store path are those of attention sampling. The reducer's 24-bit sums hold the 16 samples of a bin with s = 4. Each bin and channel group reaches the array as one step with a unit diagonal weight block.
+
+The checkers that count points per query (the gather buffer's, the interpolator's and the accumulator hazard rule's) take the count from each step's ``query_last_point``, so a COMPUTE may mix bins of s^2 samples with single-step bins past w_r. The tile sequencer's ROI checker follows the walk of every COMPUTE and asserts that each step's position is the rounded and placed P0 + n u + m v of its sample, that its map and window fields are those of its own COMPUTE, that each bin has its point count, and that the generator's registers hold P0 + n u + m v for the sample, its sample row, its bin and its bin row in every cycle.
 
 Activation scratchpad mapping
 -----------------------------
