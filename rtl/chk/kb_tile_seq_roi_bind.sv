@@ -20,6 +20,7 @@ bind kb_tile_seq_roi kb_tile_seq_roi_chk u_kb_tile_seq_roi_chk (
     .sample_row_q        (sample_row_q),
     .bin_q               (bin_q),
     .samples_log2        (map_q.samples_log2),
+    .cols_last           (map_q.cols_last),
     .affine_q            (affine_q),
     .pos_y_q             (pos_q.y),
     .pos_x_q             (pos_q.x),

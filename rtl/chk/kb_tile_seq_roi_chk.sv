@@ -25,6 +25,7 @@ module kb_tile_seq_roi_chk
     input logic               [       1:0] sample_row_q,
     input logic               [PixelW-1:0] bin_q,
     input logic               [       1:0] samples_log2,
+    input logic               [PixelW-1:0] cols_last,
     input kb_roi_affine_t                  affine_q,
     input logic signed        [RoiSumW-1:0] pos_y_q,
     input logic signed        [RoiSumW-1:0] pos_x_q,
@@ -257,11 +258,28 @@ module kb_tile_seq_roi_chk
                                                          gen_bin_n, gen_row_m + longint'(sample_row_q)));
 
   a_roi_gen_sample :
-  assert property (gen_started_q && gen_valid_q
+  assert property (gen_started_q
                    |-> pos_y_q == affine_sum(affine_q.p0_y, affine_q.u_y, affine_q.v_y,
                                              gen_bin_n + longint'(sample_q), gen_row_m + longint'(sample_row_q))
                    && pos_x_q == affine_sum(affine_q.p0_x, affine_q.u_x, affine_q.v_x,
                                             gen_bin_n + longint'(sample_q), gen_row_m + longint'(sample_row_q)));
+
+  a_roi_gen_step :
+  assert property (gen_started_q
+                   |-> pos_y_q == sample_row_start_y_q + RoiSumW'(longint'(sample_q)
+                   * longint'(affine_q.u_y))
+                   && pos_x_q == sample_row_start_x_q + RoiSumW'(longint'(sample_q)
+                   * longint'(affine_q.u_x)));
+
+  // the walk counters stay inside the bin grid, and an idle generator waits at a row start
+  a_roi_gen_counters :
+  assert property (gen_started_q && gen_valid_q
+                   |-> int'(sample_q) < (1 << samples_log2)
+                   && int'(sample_row_q) < (1 << samples_log2) && bin_q <= cols_last);
+
+  a_roi_gen_idle :
+  assert property (gen_started_q && !gen_valid_q
+                   |-> sample_q == '0 && sample_row_q == '0 && bin_q == '0);
 
   c_roi_restart_while_walking :
   cover property (gen_load && load_restart && gen_fire);
