@@ -55,6 +55,9 @@ module kb_tile_seq
   kb_step_t              roi_step;
   kb_deform_step_t       roi_deform;
   kb_attn_step_t         roi_point;
+  logic                  roi_map_write;
+  kb_level_t             roi_map_write_data;
+  kb_level_t             roi_map;
   logic                  feed_cmd_ready;
   logic                  feed_valid;
   logic                  compute_attn;
@@ -78,7 +81,7 @@ module kb_tile_seq
       cmd_seq_compute_ready_o = roi_cmd_ready
           && (cmd_seq_compute_i.roi_entry || (feed_cmd_ready && !walk_busy && !attn_busy));
     end else if (cmd_seq_compute_i.level_entry) begin
-      cmd_seq_compute_ready_o = attn_cmd_ready;
+      cmd_seq_compute_ready_o = attn_cmd_ready && !roi_busy;
     end else if (compute_attn) begin
       cmd_seq_compute_ready_o = attn_cmd_ready && feed_cmd_ready && !walk_busy && !roi_busy;
     end else begin
@@ -150,7 +153,10 @@ module kb_tile_seq
       .attn_step_o             (attn_step),
       .attn_deform_o           (attn_deform),
       .attn_point_o            (attn_point),
-      .attn_step_ready_i       (seq_agen_step_ready_i)
+      .attn_step_ready_i       (seq_agen_step_ready_i),
+      .roi_attn_map_write_i    (roi_map_write),
+      .roi_attn_map_i          (roi_map_write_data),
+      .attn_roi_map_o          (roi_map)
   );
 
   kb_tile_seq_roi u_roi (
@@ -165,7 +171,10 @@ module kb_tile_seq
       .roi_step_o      (roi_step),
       .roi_deform_o    (roi_deform),
       .roi_point_o     (roi_point),
-      .roi_step_ready_i(seq_agen_step_ready_i)
+      .roi_step_ready_i(seq_agen_step_ready_i),
+      .roi_attn_map_write_o(roi_map_write),
+      .roi_attn_map_o      (roi_map_write_data),
+      .attn_roi_map_i      (roi_map)
   );
 
   kb_tile_seq_feed #(

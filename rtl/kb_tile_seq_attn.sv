@@ -19,7 +19,10 @@ module kb_tile_seq_attn
     output kb_step_t        attn_step_o,
     output kb_deform_step_t attn_deform_o,
     output kb_attn_step_t   attn_point_o,
-    input  logic            attn_step_ready_i
+    input  logic            attn_step_ready_i,
+    input  logic            roi_attn_map_write_i,
+    input  kb_level_t       roi_attn_map_i,
+    output kb_level_t       attn_roi_map_o
 );
 
   localparam int unsigned Slots = 2;
@@ -120,11 +123,16 @@ module kb_tile_seq_attn
   assign compute_accept = cmd_attn_valid_i && !cmd_attn_i.level_entry && !slots_full;
   assign attn_busy_o = !slots_empty;
 
+  // An ROI layer keeps its map in level 0, since the two walks never hold steps together.
   always_ff @(posedge clk_i) begin
     if (level_write) begin
       table_q[cmd_attn_i.level] <= kb_entry_level(cmd_attn_i);
+    end else if (roi_attn_map_write_i) begin
+      table_q[0] <= roi_attn_map_i;
     end
   end
+
+  assign attn_roi_map_o = table_q[0];
 
   always_comb begin
     slot_d.c_buffer = cmd_attn_i.c_buffer;

@@ -13,7 +13,10 @@ module kb_tile_seq_roi
     output kb_step_t        roi_step_o,
     output kb_deform_step_t roi_deform_o,
     output kb_attn_step_t   roi_point_o,
-    input  logic            roi_step_ready_i
+    input  logic            roi_step_ready_i,
+    output logic            roi_attn_map_write_o,
+    output kb_level_t       roi_attn_map_o,
+    input  kb_level_t       attn_roi_map_i
 );
 
   localparam int unsigned Slots = 2;
@@ -39,21 +42,12 @@ module kb_tile_seq_roi
     logic [PixelW-1:0]   rows_last;
   } roi_cmd_t;
 
-  // fields that every COMPUTE between two ROI entries carries alike
+  // Fields that every COMPUTE between two ROI entries carries alike. The map itself is held in
+  // level 0 of the attention walk's level table.
   typedef struct packed {
-    logic [LineAddrW-1:0]   line_base;
-    logic [LineStrideW-1:0] line_row_stride;
-    logic [LineStrideW-1:0] line_group_stride;
-    logic [DimW-1:0]        width;
-    logic [DimW-1:0]        height;
-    logic [DimW-1:0]        window_x;
-    logic [DimW-1:0]        window_y;
-    logic [HalfWidthW-1:0]  window_w;
-    logic [HalfWidthW-1:0]  window_h;
-    logic [HalfWidthW-1:0]  half_width;
-    logic [PixelW-1:0]      cols_last;
-    logic [BinsW-1:0]       width_bins;
-    logic [1:0]             samples_log2;
+    logic [PixelW-1:0] cols_last;
+    logic [BinsW-1:0]  width_bins;
+    logic [1:0]        samples_log2;
   } roi_map_t;
 
   typedef struct packed {
@@ -98,6 +92,7 @@ module kb_tile_seq_roi
   // ROI entry and computes
   kb_roi_affine_t                  affine_q;
   roi_map_t                        map_q;
+  kb_level_t                       map;
   roi_cmd_t       [   Slots-1:0]   slot_q;
   roi_cmd_t                        slot_d;
   logic           [SlotPtrW-1:0]   write_ptr_q;
@@ -183,21 +178,15 @@ module kb_tile_seq_roi
   always_ff @(posedge clk_i) begin
     if (compute_accept) begin
       slot_q[write_ptr_q[0]] <= slot_d;
-      map_q.line_base <= cmd_roi_i.line_base;
-      map_q.line_row_stride <= cmd_roi_i.line_row_stride;
-      map_q.line_group_stride <= cmd_roi_i.line_group_stride;
-      map_q.width <= cmd_roi_i.in_w;
-      map_q.height <= cmd_roi_i.in_h;
-      map_q.window_x <= DimW'(cmd_roi_i.window_x);
-      map_q.window_y <= DimW'(cmd_roi_i.window_y);
-      map_q.window_w <= cmd_roi_i.window_w;
-      map_q.window_h <= cmd_roi_i.window_h;
-      map_q.half_width <= cmd_roi_i.half_width;
       map_q.cols_last <= PixelW'(cmd_roi_i.tile_w - 1'b1);
       map_q.width_bins <= cmd_roi_i.roi_width_bins;
       map_q.samples_log2 <= cmd_roi_i.roi_samples_log2;
     end
   end
+
+  assign roi_attn_map_write_o = compute_accept;
+  assign roi_attn_map_o = kb_entry_level(cmd_roi_i);
+  assign map = attn_roi_map_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,8 +331,8 @@ module kb_tile_seq_roi
       out_d.pos_y = FarLow;
       out_d.pos_x = FarLow;
     end else begin
-      out_d.pos_y = place(pos_q.y, map_q.height);
-      out_d.pos_x = place(pos_q.x, map_q.width);
+      out_d.pos_y = place(pos_q.y, map.height);
+      out_d.pos_x = place(pos_q.x, map.width);
     end
   end
 
@@ -396,21 +385,21 @@ module kb_tile_seq_roi
     roi_step_o.group = step_cmd.group;
     roi_step_o.deform = 1'b1;
     roi_step_o.mask_en = (map_q.samples_log2 != '0);
-    roi_step_o.window_y = PosW'(map_q.window_y);
-    roi_step_o.window_x = PosW'(map_q.window_x);
-    roi_step_o.in_h = map_q.height;
-    roi_step_o.in_w = map_q.width;
-    roi_step_o.half_width = map_q.half_width;
+    roi_step_o.window_y = PosW'(map.window_y);
+    roi_step_o.window_x = PosW'(map.window_x);
+    roi_step_o.in_h = map.height;
+    roi_step_o.in_w = map.width;
+    roi_step_o.half_width = map.half_width;
     roi_step_o.plane = PlaneW'(step_cmd.spad_base);
   end
 
   always_comb begin
     roi_deform_o = '0;
-    roi_deform_o.window_h = map_q.window_h;
-    roi_deform_o.window_w = map_q.window_w;
-    roi_deform_o.in_base = map_q.line_base;
-    roi_deform_o.in_row_stride = map_q.line_row_stride;
-    roi_deform_o.in_group_stride = map_q.line_group_stride;
+    roi_deform_o.window_h = map.window_h;
+    roi_deform_o.window_w = map.window_w;
+    roi_deform_o.in_base = map.line_base;
+    roi_deform_o.in_row_stride = map.line_row_stride;
+    roi_deform_o.in_group_stride = map.line_group_stride;
   end
 
   always_comb begin
@@ -425,7 +414,7 @@ module kb_tile_seq_roi
   // the other fields of a compute belong to the other modes
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{cmd_roi_i, out_count, step_cmd.restart, step_cmd.rows_last};
+  assign unused_inputs = ^{cmd_roi_i, out_count, step_cmd.restart, step_cmd.rows_last, map.spad_base};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

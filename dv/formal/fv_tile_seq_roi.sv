@@ -57,7 +57,10 @@ module fv_tile_seq_roi
       .roi_step_o      (roi_step),
       .roi_deform_o    (roi_deform),
       .roi_point_o     (roi_point),
-      .roi_step_ready_i(roi_step_ready_i)
+      .roi_step_ready_i(roi_step_ready_i),
+      .roi_attn_map_write_o(),
+      .roi_attn_map_o      (),
+      .attn_roi_map_i      ('0)
   );
 
   // k steps of a Q16.16 step vector, for a small count k

@@ -957,13 +957,18 @@ module tb_kb_tile_seq;
       weight_waits++;
     end
     pass_pop = pop_now && queue_q[0].step.tag.pass_start;
-    swap = 1'b0;
+    swap = swap_due();
+  endtask
+
+  // the array copies the shadow block when a pass-start step reaches it
+  function automatic bit swap_due();
     foreach (flight_q[i]) begin
       if ((flight_q[i].age == PopToCopy) && flight_q[i].entry.step.tag.pass_start) begin
-        swap = 1'b1;
+        return 1'b1;
       end
     end
-  endtask
+    return 1'b0;
+  endfunction
 
   task automatic check_step(expect_t e);
     bit ok;
@@ -1180,6 +1185,11 @@ module tb_kb_tile_seq;
 
     // traffic, a clear of every engine in mid-traffic, traffic again from the next cycle
     run_until(Computes, ClearCompute);
+    // The walk that was stopped did not drive this cycle. A step already in the array's input
+    // register still swaps the block, and nothing leaves the queue during the clear.
+    swap = swap_due();
+    pass_pop = 1'b0;
+    pop_now = 1'b0;
     clear = 1'b1;
     @(negedge clk);
     clear = 1'b0;
