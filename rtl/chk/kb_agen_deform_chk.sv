@@ -200,6 +200,9 @@ module kb_agen_deform_chk
   c_roi_miss :
   cover property (roi_out && !agen_gather_sample_o.hit);
 
+  c_roi_empty_window :
+  cover property (roi_out && roi_head.window_empty);
+
   c_roi_outside :
   cover property (roi_out && (agen_gather_line_o.in_image == '0));
 

@@ -311,6 +311,10 @@ module kb_tile_seq_roi_chk
   c_roi_border_low :
   cover property (step_fire && !exp_outside && (roi_point_o.base_x == '0));
 
+  c_roi_border_high :
+  cover property (step_fire && !exp_outside
+                  && (roi_point_o.base_x == AttnPosW'({roi_step_o.in_w - 1'b1, 6'd0})));
+
   c_roi_far :
   cover property (step_fire && !exp_outside && (roi_point_o.base_x == -AttnPosW'(128)));
 
