@@ -153,8 +153,9 @@ module kb_gather
 
   assign gather_seq_pass_pop_o = pop && head.tag.pass_start;
 
-  // scratchpad read of a popped hit; misses read the line RAM and replay steps read nothing
-  assign spad_read = pop && head.hit && !head.pad;
+  // Scratchpad read of a popped hit. Misses read the line RAM, and replay steps and attention or
+  // ROI samples with every corner outside the map read nothing.
+  assign spad_read = pop && head.hit && !head.pad && (head.corner_valid != '0);
   assign gather_spad_rd_valid_o = spad_read;
   assign gather_spad_rd_buffer_o = head.tag.a_buffer;
 

@@ -103,6 +103,10 @@ module kb_gather_chk
   a_no_read_for_pad_or_miss :
   assert property (pop && (head.pad || !head.hit) |-> !gather_spad_rd_valid_o);
 
+  // a read names a buffer only when it reads a corner of it
+  a_read_has_corners :
+  assert property (gather_spad_rd_valid_o |-> head.corner_valid != '0);
+
   a_fixed_latency :
   assert property (gather_interp_valid_o |-> gather_interp_o.tag == $past(head.tag));
 
