@@ -46,7 +46,9 @@ ci:
 	@status=0; \
 	for goal in lint test elab coverage formal mutants; do \
 	  echo "=== make $$goal"; \
+	  start=$$SECONDS; \
 	  $(MAKE) --no-print-directory $$goal || { echo "=== make $$goal failed"; status=1; }; \
+	  echo "=== make $$goal took $$((SECONDS - start)) s"; \
 	done; \
 	if [[ -f $(BUILD)/logs/test-summary.txt ]]; then tail -n 1 $(BUILD)/logs/test-summary.txt; fi; \
 	exit $$status
