@@ -25,10 +25,11 @@ kb_coverage_clear = rm -rf $(call kb_coverage_dir,$(1)) $(BUILD)/$(1)/cover_poin
 kb_coverage_arguments = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(call \
   kb_coverage_dir,$(1))/run$(if $(2),.{shard}).dat)
 
-# $(call kb_shard_runner,NAME,SHARDS): with SHARDS set, the binary runs as that many shards in
-# parallel, each with every SHARDS-th test, and {shard} in its arguments names the shard
-kb_shard_runner = $(if $(2),python3 mk/run_shards.py --shards $(2) --logs $(BUILD)/$(1)/shards \
-  --cover $(BUILD)/$(1)/cover_points.txt --)
+# $(call kb_shard_runner,NAME,SHARDS): with SHARDS set, the binary runs as that many shards,
+# NPROC at a time, each with every SHARDS-th test, and {shard} in its arguments names the shard.
+# SHARDS=each gives every registered test its own shard.
+kb_shard_runner = $(if $(2),python3 mk/run_shards.py --shards $(2) --jobs $(NPROC) \
+  --logs $(BUILD)/$(1)/shards --cover $(BUILD)/$(1)/cover_points.txt --)
 
 # $(call kb_check_log,NAME): the last closing line of the test's log shows no failure
 kb_check_log = python3 mk/summary.py --check $(BUILD)/logs/$(1).log
@@ -81,5 +82,32 @@ $(1):
 	@$(call kb_coverage_clear,$(1))
 	@$(call kb_shard_runner,$(1),$(7)) $(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) \
 	  $(call kb_coverage_arguments,$(1),$(7)) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
+	@$(call kb_check_log,$(1))
+endef
+
+# $(eval $(call kb_verilator_model,NAME,TOP,FILE_LISTS,SOURCES_AND_CPP,OPTIONS)): a model with a C++
+# harness, built once in $(BUILD)/NAME for every test that runs it
+define kb_verilator_model
+.PHONY: $(1)
+$(1):
+	@mkdir -p $(BUILD)/logs
+	@echo "verilator $(1)"
+	@$(call kb_verilate,$(1),$(2),--cc --exe $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
+	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
+endef
+
+# $(eval $(call kb_verilator_model_test,NAME,MODEL,RUN_ARGUMENTS[,SHARDS])): a test that runs the
+# binary of a model declared with kb_verilator_model
+define kb_verilator_model_test
+TEST_TARGETS += $(1)
+COVERAGE_TESTS += $(1)
+.PHONY: $(1)
+$(1): $(2)
+	@mkdir -p $(BUILD)/logs $(BUILD)/$(1)
+	@rm -f $(BUILD)/logs/$(1).log
+	@echo "run $(1)"
+	@$(call kb_coverage_clear,$(1))
+	@$(call kb_shard_runner,$(1),$(4)) $(BUILD)/$(2)/obj/sim $(VERILATOR_RUN_FLAGS) \
+	  $(call kb_coverage_arguments,$(1),$(4)) $(3) 2>&1 | tee $(BUILD)/logs/$(1).log
 	@$(call kb_check_log,$(1))
 endef

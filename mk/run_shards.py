@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
-"""Runs one test binary as several shards in parallel and joins their logs and cover points."""
+"""Runs one test binary as several shards, a few at a time, and joins their logs and cover points."""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
 import sys
 
 CLOSING = re.compile(r"^(\w+): (\d+) passed, (\d+) failed\s*$")
+SHARD = re.compile(r"^shard \d+ of \d+: (\d+) of (\d+) tests\s*$")
 
 
 def read_points(path):
@@ -24,42 +26,80 @@ def read_points(path):
     return points
 
 
+def registered_tests(command):
+    """Number of tests the binary holds, from its --list output."""
+    result = subprocess.run([command[0], "--list"], capture_output=True, text=True, check=False)
+    names = [line for line in result.stdout.splitlines() if line.strip()]
+    if result.returncode != 0 or not names:
+        raise RuntimeError("%s --list ended with status %d and %d tests"
+                           % (command[0], result.returncode, len(names)))
+    return len(names)
+
+
+def run_shard(command, shard, shards, log_path):
+    arguments = [word.replace("{shard}", str(shard)) for word in command]
+    arguments.append("+shard=%d/%d" % (shard, shards))
+    with open(log_path, "w") as log:
+        return subprocess.run(arguments, stdout=log, stderr=subprocess.STDOUT, check=False).returncode
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--shards", type=int, required=True)
+    parser.add_argument("--shards", required=True,
+                        help="number of shards, or 'each' for one shard per registered test")
+    parser.add_argument("--jobs", type=int, help="shards that run at once, by default all")
     parser.add_argument("--logs", required=True, help="folder for the shard logs")
     parser.add_argument("--cover", help="cover-point file that sums the shards' files")
     parser.add_argument("command", nargs=argparse.REMAINDER,
                         help="-- then the binary and its arguments; {shard} stands for the index")
     args = parser.parse_args()
     command = args.command[1:] if args.command[:1] == ["--"] else args.command
-    if args.shards < 1 or not command:
-        parser.error("needs --shards of 1 or more and a command")
+    if not command:
+        parser.error("needs a command")
+    if args.shards == "each":
+        try:
+            shards = registered_tests(command)
+        except (OSError, RuntimeError) as error:
+            print("FAIL shards: %s" % error)
+            print("top: 0 passed, 1 failed")
+            return 1
+    elif args.shards.isdigit() and int(args.shards) > 0:
+        shards = int(args.shards)
+    else:
+        parser.error("--shards takes a count of 1 or more, or 'each'")
+    jobs = min(args.jobs or shards, shards)
 
-    # every shard runs every n-th test of the selection
+    # every shard runs every n-th test of the selection, and the pool starts them in order
     os.makedirs(args.logs, exist_ok=True)
-    processes = []
-    for shard in range(args.shards):
-        log_path = os.path.join(args.logs, "shard%d.log" % shard)
-        arguments = [word.replace("{shard}", str(shard)) for word in command]
-        arguments.append("+shard=%d/%d" % (shard, args.shards))
-        log = open(log_path, "w")
-        processes.append((shard, log_path, log, subprocess.Popen(arguments, stdout=log,
-                                                                 stderr=subprocess.STDOUT)))
+    log_paths = [os.path.join(args.logs, "shard%d.log" % shard) for shard in range(shards)]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(jobs, 1)) as pool:
+        statuses = list(pool.map(lambda shard: run_shard(command, shard, shards, log_paths[shard]),
+                                 range(shards)))
 
     passed = failed = 0
     prefix = "top"
-    for shard, log_path, log, process in processes:
-        status = process.wait()
-        log.close()
+    ran = 0
+    selections = set()
+    for shard, (log_path, status) in enumerate(zip(log_paths, statuses)):
         counts = None
+        empty = False
+        lines = []
         with open(log_path, errors="replace") as text:
             for line in text:
                 match = CLOSING.match(line)
                 if match:
                     prefix, counts = match.group(1), (int(match.group(2)), int(match.group(3)))
                     continue
-                sys.stdout.write(line)
+                match = SHARD.match(line)
+                if match:
+                    ran += int(match.group(1))
+                    selections.add(int(match.group(2)))
+                    empty = match.group(1) == "0"
+                lines.append(line)
+
+        # a shard left without a test of the selection stays out of the log
+        if not (empty and counts == (0, 0) and status == 0):
+            sys.stdout.write("".join(lines))
         if counts is None:
             print("FAIL shard %d: ended with status %d and no closing line" % (shard, status))
             failed += 1
@@ -70,12 +110,18 @@ def main():
                 print("FAIL shard %d: ended with status %d" % (shard, status))
                 failed += 1
 
+    # the shards together ran each test of the selection once
+    if len(selections) != 1 or ran != min(selections):
+        print("FAIL shards: %d tests ran, the selection holds %s" % (
+            ran, " or ".join(str(size) for size in sorted(selections)) or "none"))
+        failed += 1
+
     # cover points summed over the shards, in the first shard's order
     if args.cover:
         totals = {}
         order = []
         try:
-            for shard in range(args.shards):
+            for shard in range(shards):
                 stem, extension = os.path.splitext(args.cover)
                 for name, count in read_points("%s.%d%s" % (stem, shard, extension)):
                     if name not in totals:

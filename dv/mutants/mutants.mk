@@ -14,23 +14,13 @@ mutants-table:
 	  2>&1 | tee $(BUILD)/logs/mutants.log
 
 # One test of the top-level testbench, test-top-one-NAME running +test=NAME, for the mutant
-# runs. The binary is shared by every such target and is compiled with less optimization,
-# because a mutant run compiles much more than it simulates.
+# runs. It runs the model of make test, so a mutant run starts from the objects of the CI build
+# and recompiles only the generated files that the mutant changed.
 TOP_ONE_DIR = $(BUILD)/test-top-one
-TOP_ONE_OPTIONS := -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -I$(CURDIR)/dv/model \
-  -CFLAGS -I$(CURDIR)/dv/tests -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
-  -MAKEFLAGS OPT_GLOBAL=-O1
 
-.PHONY: test-top-one-binary
-
-test-top-one-binary:
+test-top-one-%: top-model
 	@mkdir -p $(BUILD)/logs
-	@echo "verilator test-top-one"
-	@$(call kb_verilate,test-top-one,kb_top,--cc --exe $(VERILATOR_SIM_FLAGS) --top-module kb_top \
-	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_ONE_OPTIONS))
-
-test-top-one-%: test-top-one-binary
 	@rm -f $(BUILD)/logs/$@.log
-	@$(TOP_ONE_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) +test=$* +case_dir=$(TOP_ONE_DIR)/cases 2>&1 \
+	@$(BUILD)/top-model/obj/sim $(VERILATOR_RUN_FLAGS) +test=$* +case_dir=$(TOP_ONE_DIR)/cases 2>&1 \
 	  | tee $(BUILD)/logs/$@.log
 	@$(call kb_check_log,$@)

@@ -63,8 +63,8 @@ def test_passed(copy, test):
 
 
 def build_folders(test):
-    """Build folders a test may reuse: its own, or the shared one of test-top-one-NAME."""
-    return [test, test.rsplit("-", 1)[0]]
+    """Build folders a test may reuse: its own, or the top-level model that test-top-one-NAME runs."""
+    return ["top-model"] if test.startswith("test-top-one-") else [test]
 
 
 def copy_build(source_build, test, copy):

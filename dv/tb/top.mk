@@ -1,13 +1,20 @@
 TOP_TB_LISTS := rtl/kb_top.f rtl/kb_sim.f
 TOP_TB_SOURCES := dv/tb/kb_interp_mon.sv \
   $(sort $(wildcard dv/harness/*.cpp dv/model/*.cpp dv/tests/*.cpp)) dv/tb/tb_main.cpp
-TOP_TB_OPTIONS := -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -I$(CURDIR)/dv/model \
-  -CFLAGS -I$(CURDIR)/dv/tests -MAKEFLAGS OPT_FAST=-O2
+TOP_TB_INCLUDES := -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -I$(CURDIR)/dv/model \
+  -CFLAGS -I$(CURDIR)/dv/tests
+TOP_TB_OPTIONS := $(TOP_TB_INCLUDES) -MAKEFLAGS OPT_FAST=-O2
+
+# Verilator's model runs as fast at -O1 as at -O2 and compiles several times faster
+TOP_MODEL_OPTIONS := $(TOP_TB_INCLUDES) -MAKEFLAGS OPT_FAST=-O1
 TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases +cover_out=$(BUILD)/$(1)/cover_points$(2).txt
 
-# the CI set runs as shards of one binary, on both simulators; the long set on Verilator only
-TOP_SHARDS ?= 4
-$(eval $(call kb_verilator_harness_test,test-top,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS),+test=@ci $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
+# one Verilator model for test-top, test-sampler and the mutant runs
+$(eval $(call kb_verilator_model,top-model,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_MODEL_OPTIONS)))
+
+# the CI set runs one test per shard, on both simulators; the long set on Verilator only
+TOP_SHARDS ?= each
+$(eval $(call kb_verilator_model_test,test-top,top-model,+test=@ci $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
 $(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
 
 # $(call kb_check_accuracy,DIR,STATUS): the blended samples and the attention layers that a run
@@ -27,7 +34,7 @@ test-top-long:
 	@rm -rf $(BUILD)/logs/test-top-long.log $(LONG_DIR)/samples*.npy $(LONG_DIR)/attention
 	@echo "verilator test-top-long"
 	@$(call kb_verilate,test-top-long,kb_top,--cc --exe $(VERILATOR_SIM_FLAGS) --top-module kb_top \
-	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_TB_OPTIONS))
+	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_MODEL_OPTIONS))
 	@status=0; $(LONG_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) +test=@long +sampler_out=$(LONG_DIR)/samples.npy \
 	  +attention_out=$(LONG_DIR)/attention $(call TOP_TB_ARGUMENTS,test-top-long) > $(LONG_DIR)/tests.log 2>&1 \
 	  || status=$$?; \
@@ -55,17 +62,13 @@ SAMPLER_DIR := $(BUILD)/test-sampler
 TEST_TARGETS += test-sampler
 COVERAGE_TESTS += test-sampler
 .PHONY: test-sampler
-test-sampler:
+test-sampler: top-model
 	@mkdir -p $(BUILD)/logs $(SAMPLER_DIR)
 	@rm -rf $(BUILD)/logs/test-sampler.log $(SAMPLER_DIR)/samples.npy $(SAMPLER_DIR)/attention
-	@echo "verilator test-sampler"
-	@$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
-	  --top-module kb_top \
-	  $(addprefix -f ,$(TOP_TB_LISTS)) $(TOP_TB_SOURCES) $(TOP_TB_OPTIONS) --Mdir $(SAMPLER_DIR)/obj -o sim \
-	  > $(BUILD)/logs/test-sampler.build.log 2>&1 || { tail -n 40 $(BUILD)/logs/test-sampler.build.log; false; }
+	@echo "run test-sampler"
 	@$(call kb_coverage_clear,test-sampler)
 	@# the accuracy is reported also when a test fails, and the check counts the failure
-	@status=0; $(SAMPLER_DIR)/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,test-sampler) \
+	@status=0; $(BUILD)/top-model/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,test-sampler) \
 	  +test=@sampler \
 	  +sampler_out=$(SAMPLER_DIR)/samples.npy +attention_out=$(SAMPLER_DIR)/attention \
 	  $(call TOP_TB_ARGUMENTS,test-sampler) > $(SAMPLER_DIR)/tests.log 2>&1 || status=$$?; \
