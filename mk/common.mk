@@ -6,8 +6,10 @@ SLANG_WAIVERS := rtl/lint/slang.f
 
 # Xs from the RAM models and unknown assignments become random values, and every flop
 # starts random, so a test sees no state that it did not set up.
+# Each generated file is compiled on its own (no output groups), so a mutant recompiles one or
+# two files of the model instead of a group as large as the model divided by the core count.
 VERILATOR_SIM_FLAGS := --timing --assert -Wall $(LINT_WAIVERS) --x-assign unique \
-  --x-initial unique -j $(NPROC)
+  --x-initial unique -j $(NPROC) --output-groups 0
 VERILATOR_RUN_FLAGS = +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # Every Verilator test counts lines, branches and cover properties, and each run writes its
