@@ -9,6 +9,7 @@ NPROC := $(shell nproc)
 TEST_JOBS ?= $(NPROC)
 
 TEST_TARGETS :=
+TEST_MODELS :=
 LINT_TARGETS :=
 MODEL_TARGETS :=
 MUTANT_TARGETS :=
@@ -56,9 +57,14 @@ ci:
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(foreach target,$(TEST_TARGETS),$(BUILD)/logs/$(target).log) $(BUILD)/logs/test-summary.txt
-	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(TEST_TARGETS)
+	-@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) test-targets
 	@python3 mk/summary.py --logs $(BUILD)/logs --known dv/known_failures.txt \
 	  --out $(BUILD)/logs/test-summary.txt $(TEST_TARGETS)
+
+# The shared models are built before any test starts. A test whose model is still building
+# would otherwise be put back behind every later target.
+.PHONY: test-targets
+test-targets: $(TEST_MODELS) .WAIT $(TEST_TARGETS)
 
 lint: $(LINT_TARGETS)
 

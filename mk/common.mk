@@ -88,8 +88,10 @@ $(1):
 endef
 
 # $(eval $(call kb_verilator_model,NAME,TOP,FILE_LISTS,SOURCES_AND_CPP,OPTIONS)): a model with a C++
-# harness, built once in $(BUILD)/NAME for every test that runs it
+# harness, built once in $(BUILD)/NAME for every test that runs it, and under make test before
+# the tests start
 define kb_verilator_model
+TEST_MODELS += $(1)
 .PHONY: $(1)
 $(1):
 	@mkdir -p $(BUILD)/logs
@@ -97,6 +99,10 @@ $(1):
 	@$(call kb_verilate,$(1),$(2),--cc --exe $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
 	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
 endef
+
+# $(call kb_model_link,NAME,MODEL): $(BUILD)/NAME/obj/sim names the model's binary, where the
+# coverage report looks for the binary that wrote a test's counts
+kb_model_link = mkdir -p $(BUILD)/$(1)/obj && ln -sfn ../../$(2)/obj/sim $(BUILD)/$(1)/obj/sim
 
 # $(eval $(call kb_verilator_model_test,NAME,MODEL,RUN_ARGUMENTS[,SHARDS])): a test that runs the
 # binary of a model declared with kb_verilator_model
@@ -108,6 +114,7 @@ $(1): $(2)
 	@mkdir -p $(BUILD)/logs $(BUILD)/$(1)
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "run $(1)"
+	@$(call kb_model_link,$(1),$(2))
 	@$(call kb_coverage_clear,$(1))
 	@$(call kb_shard_runner,$(1),$(4)) $(BUILD)/$(2)/obj/sim $(VERILATOR_RUN_FLAGS) \
 	  $(call kb_coverage_arguments,$(1),$(4)) $(3) 2>&1 | tee $(BUILD)/logs/$(1).log

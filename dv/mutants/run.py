@@ -180,7 +180,9 @@ def main():
     for test in tests:
         print(f"baseline {test}: {baseline[test]}", flush=True)
 
+    # rows of top-level tests first, as they take longest, so that none is left to run alone at the end
     runnable = [row for row in rows if baseline[row["test"]] == "passed"]
+    runnable.sort(key=lambda row: not row["test"].startswith("test-top-one-"))
     status = {row["id"]: f"baseline-{baseline[row['test']]}" for row in rows
               if baseline[row["test"]] != "passed"}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -5,8 +5,12 @@ TOP_TB_INCLUDES := -CFLAGS -I$(CURDIR)/dv/harness -CFLAGS -I$(CURDIR)/dv/model \
   -CFLAGS -I$(CURDIR)/dv/tests
 TOP_TB_OPTIONS := $(TOP_TB_INCLUDES) -MAKEFLAGS OPT_FAST=-O2
 
-# Verilator's model runs as fast at -O1 as at -O2 and compiles several times faster
-TOP_MODEL_OPTIONS := $(TOP_TB_INCLUDES) -MAKEFLAGS OPT_FAST=-O1
+# Verilator's model runs as fast at -O1 as at -O2 and compiles several times faster. Its
+# include folders are given relative to the object folder, so that the generated makefile of a
+# copy of the tree (a mutant run) is the same and the runtime objects are not compiled again.
+TOP_MODEL_ROOT := $(shell realpath -m --relative-to=$(BUILD)/top-model/obj .)
+TOP_MODEL_OPTIONS := -CFLAGS -I$(TOP_MODEL_ROOT)/dv/harness -CFLAGS -I$(TOP_MODEL_ROOT)/dv/model \
+  -CFLAGS -I$(TOP_MODEL_ROOT)/dv/tests -MAKEFLAGS OPT_FAST=-O1
 TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases +cover_out=$(BUILD)/$(1)/cover_points$(2).txt
 
 # one Verilator model for test-top, test-sampler and the mutant runs
@@ -66,6 +70,7 @@ test-sampler: top-model
 	@mkdir -p $(BUILD)/logs $(SAMPLER_DIR)
 	@rm -rf $(BUILD)/logs/test-sampler.log $(SAMPLER_DIR)/samples.npy $(SAMPLER_DIR)/attention
 	@echo "run test-sampler"
+	@$(call kb_model_link,test-sampler,top-model)
 	@$(call kb_coverage_clear,test-sampler)
 	@# the accuracy is reported also when a test fails, and the check counts the failure
 	@status=0; $(BUILD)/top-model/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,test-sampler) \
