@@ -63,8 +63,8 @@ def test_passed(copy, test):
 
 
 def build_folders(test):
-    """Build folders a test may reuse: its own, or the shared one of test-top-one-NAME."""
-    return [test, test.rsplit("-", 1)[0]]
+    """Build folders a test may reuse: its own, or the top-level model that test-top-one-NAME runs."""
+    return ["top-model"] if test.startswith("test-top-one-") else [test]
 
 
 def copy_build(source_build, test, copy):
@@ -180,7 +180,9 @@ def main():
     for test in tests:
         print(f"baseline {test}: {baseline[test]}", flush=True)
 
+    # rows of top-level tests first, as they take longest, so that none is left to run alone at the end
     runnable = [row for row in rows if baseline[row["test"]] == "passed"]
+    runnable.sort(key=lambda row: not row["test"].startswith("test-top-one-"))
     status = {row["id"]: f"baseline-{baseline[row['test']]}" for row in rows
               if baseline[row["test"]] != "passed"}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
