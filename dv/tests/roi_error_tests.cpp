@@ -496,6 +496,19 @@ KB_TEST(roi_record_errors, "ci roi") {
       record_error_case(session, fault, failing);
     }
   }
+
+  // a new ring of an ROI layer and a convolution runs after them
+  session.write(reg::kCtrl, 0);
+  const uint64_t base = session.allocate(kDescriptorBytes * 4, 128);
+  session.setup_ring(base, 2);
+  session.write(reg::kCtrl, reg::kCtrlEnable);
+  LayerShape convolution;
+  convolution.in_w = 6;
+  convolution.in_h = 5;
+  RoiShape next = small_shape(3);
+  next.irq_en = true;
+  session.submit({encode(session.stimulus.build_roi(next)), encode(session.build(convolution))});
+  if (session.wait_idle()) session.check("new ring");
 }
 
 namespace {
