@@ -20,13 +20,15 @@ Targets not yet met or measured
    * - Proof of the RAM macros
      - The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values. Its checker assertion runs in simulation.
    * - Proof sizes
-     - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved.
+     - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved. The ROI position generator is proved on narrowed coordinates (8-bit coordinates and 14-bit sums) for walks of up to 4 bins a row and 8 bin rows a pair (``formal-tile_seq_roi``). At full width the same proof was not decided within 15 minutes, so the generator at full width is covered only in simulation, by the assertions ``a_roi_gen_*`` and ``a_roi_step_position`` of ``kb_tile_seq_roi_chk`` in ``test-seq`` and in every top-level ROI test.
    * - Layout of the whole block
      - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Every one of the 12 units passed ``make pnr-UNIT`` on the shipped RTL, with every net routed, no router violation and no negative setup or hold slack at WC and BC (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC), and ``kb_act_spad`` met setup at WC only with a larger setup margin in its layout settings (113.6 ps).
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
      - Not within half an hour as measured. On a clean clone of the current revision, ``.ci/run`` took 48 minutes for lint, test, elaboration, coverage and the formal proofs on eight cores that were shared with layout runs, before its mutant stage. The two-core time was not measured for this revision. Release 1.0 took 78 minutes on two cores with 79 top-level tests on each simulator, and this revision runs 101, so the margin to the 120-minute limit is smaller and unmeasured.
+   * - Idle cycles at attention group changes
+     - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation
      - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases`` and ``attn_edge_points`` on the synthesized netlist, and the monitor of the interpolator is not bound there. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 
@@ -50,16 +52,20 @@ Known weaknesses
    * - Short attention computes
      - The feeder forms a unit block for every attention COMPUTE and, as for other passes, needs 16 cycles to load it, so a COMPUTE of fewer than 16 point steps (``tile_w`` x L x P) waits for its weights.
    * - Attention layer boundaries
-     - The tile sequencer keeps one level table and takes a layer's level entries only after the last point of the previous attention layer has left it, and an attention COMPUTE waits until the loop walk is idle and the reverse. Each layer change therefore costs the sequencer a few cycles, which the sample queue does not hide at the start of a layer.
+     - The tile sequencer keeps one level table and takes a layer's level entries only after the last point of the previous attention layer, or the last step of a previous ROI-alignment layer, whose map it holds in level 0, has left it, and an attention COMPUTE waits until the loop walk is idle and the reverse. Each layer change therefore costs the sequencer a few cycles, which the sample queue does not hide at the start of a layer.
    * - Early release in pairs
      - In a pair, the activation and offset buffers are freed after the replay pass of the last block, although the live pass is their last reader. This costs up to one pass per COMPUTE.
-   * - Window load at a channel-group change
-     - The windows of the next channel group load only after the first tile of the current group has been issued, and the stretch between the last point of one group and the first of the next is about 860 cycles on the encoder layer of ``perf_attention``, about 3.7% of its cycles. Issuing the next group's window load earlier was not tried.
    * - Area of the command processor
-     - The decoded layer carries the whole level table (four levels of memory base, strides, sizes, window and scratchpad fields) in the fetch buffer, the decoder's output and the walker's copy. ``kb_cmd_proc`` grew from 3,888 to 5,945 µm² of standard cells in ``make synth`` with attention sampling. Checking each level as its beats arrive and keeping one copy of the table would save most of it.
+     - The attention level table is now checked as its beats arrive, with no table buffer in the fetch unit, which took ``kb_cmd_proc`` from 5,960.0 to 5,412.4 µm² in ``make synth`` (the change alone, attention tests and ``perf_attention`` unchanged). ROI alignment adds the record fetch and the ROI walker, and ``kb_cmd_proc`` is 6,305.0 µm² with them. The walker still holds its own copy of the decoded level fields (about 700 flops), which could go if the decoder held the next attention layer's table until the walker has finished the current one, at the cost of a gap between back-to-back attention layers.
    * - Attention layers with many misses
      - The band layer of ``perf_attention_misses``, in which 27,050 to 27,330 of 86,016 points miss their windows, reaches 18.7% of one point sample per cycle on each of five seeds at a memory latency of 200 (``make test-top-one-perf_attention_misses``). Its line reads hold 15.0 of the 16 read IDs on average, and ``PERF_STALL_MISS`` counts 711,168 of 920,810 cycles on the lowest seed, so the read IDs bound the rate of such layers. The specification's rate table assumes every point inside its window.
    * - Attention accuracy at random reference points
-     - The reference position ((rx x W) >> 10) - 32 keeps 1/64 pixel and truncates, so a point can sit up to 1/64 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, ten of the sixteen small layers with random reference points (seed 1) in ``make test-refmodel`` had fewer than 99% of reduced values within 1 LSB of exact double-precision grid sampling (75% at worst), with errors up to 7.9 LSB. Every layer is within 0.65 LSB of the double-precision model at the positions that the specification forms, and the encoder layer of the accuracy target, whose reference points sit at pixel centres, is within 0.65 LSB of exact grid sampling.
+     - The reference position ((rx x W + 512) >> 10) - 32 is rounded to the nearest 1/64 pixel, so a point can still sit up to 1/128 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, some of the sixteen small layers with random reference points (seed 1) in ``make test-refmodel`` have fewer than 99% of reduced values within 1 LSB of exact double-precision grid sampling (92.4% at worst, errors up to 3.5 LSB, against 74.9% and 7.9 LSB with the truncated position of the previous revision). Every layer is within 0.65 LSB of the double-precision model at the positions that the specification forms.
+   * - ROI accuracy at unrounded positions
+     - Against the double-precision model at the exact record positions, rather than at the 1/64-pixel positions that the specification forms, 99.94% to 99.99% of the bins of the five ``perf_roi_align`` seeds are within 1 LSB, with up to 403 values beyond 2 LSB (largest about 32 LSB). These are samples within 1/128 pixel of -1 or of the map size, which the rounding moves across the edge of the border rule. At the specified positions every bin is within 1 LSB.
+   * - ROI changes
+     - The tile sequencer takes an ROI entry only when every step of the previous ROI has left it (about 3 cycles), and the next ROI's window load waits for the buffer that the ROI before the current one frees. ``perf_roi_align`` measures 409 to 683 idle array cycles on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group. The layer meets its target with these.
+   * - ROI border cover points
+     - The checker of the ROI walk counts border-rule and far-coordinate moves only on the low x side (``c_roi_border_low``, ``c_roi_far``). The other sides are counted by the testbench's port cover bins of ROI layers, not inside the RTL.
    * - Model of an AXI error on a level table fetched ahead
      - The reference model records an AXI read error on a descriptor or its level table when that descriptor comes to run. The block reads both ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.
