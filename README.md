@@ -89,4 +89,21 @@ CI runs `bash .ci/run`, which installs what the build needs and then runs the te
 make ci
 ```
 
-On a clean clone of the current revision, `.ci/run` passed lint, test, elaboration and the formal proofs in 48 minutes on eight cores shared with layout runs. Its coverage stage failed, because the point reducer's file was assigned to no unit of the coverage table, and passed on the same run's counts once the table was corrected. Its mutant stage was stopped from outside and was run again alone on the same clone (see the mutant row above). The time on two cores was not measured for this revision, and release 1.0 took 78 minutes there with fewer top-level tests. `make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, with line and cover-property counters, the top-level set in four shards on each simulator, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`. Outside CI, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
+`make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, with line and cover-property counters, every top-level test of group `ci` on each simulator, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`, and prints the time of each stage. Outside CI, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
+
+`make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` and the mutant runs of top-level tests all run its binary. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `mk/README.rst` describes the build rules.
+
+A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores. The times below were taken with `taskset -c 0,1 bash .ci/run` on a clean clone of the current revision, as root with `CI=true` and an empty home folder, so `NPROC` was 2. The machine's other six cores were busy with other builds and test runs at the same time, so the figures include contention for memory and caches. All 798 tests passed, and the 34 mutants were killed.
+
+| Stage | Two cores, minutes |
+|---|---|
+| Installation (`.ci/run` before `make ci`) | 0.2 |
+| `make lint` | 0.3 |
+| `make test` | 28.3 |
+| `make elab` | under 0.1 |
+| `make coverage` | under 0.1 |
+| `make formal` | 1.9 |
+| `make mutants` | 12.2 |
+| Total, `.ci/run` | 42.9 |
+
+The run used 81.5 minutes of processor time, so eight free cores would take about 15 minutes, which was not measured. Before the top-level model was shared and compiled at -O1, the same two-core measurement took 64.6 minutes, with 39.2 minutes in `make test` and 23.0 in `make mutants`.
