@@ -196,7 +196,7 @@ In this mode the offset buffer is two halves of 256 words with tokens O0 and O1,
 Level table
 ~~~~~~~~~~~
 
-The fetch unit reads the 128-byte level table when the decoder takes an attention descriptor, as one eight-beat read from ``in_base`` aligned down to 128 bytes, so that it never crosses 4 KiB, and the next descriptor read waits for it. The beats go straight to the decoder, which holds no copy of the table. It checks each used level when the second of its two beats arrives, adding the level rules to the descriptor's own, and decodes the level's scratchpad base and half width and the memory address of its window. The decoded table is therefore held once per layer in flight, in the layer that the decoder hands to the walker.
+The fetch unit reads the 128-byte level table when the decoder takes an attention descriptor, as one eight-beat read from ``in_base`` aligned down to 128 bytes, so that it never crosses 4 KiB, and the next descriptor read waits for it. The beats go straight to the decoder, which holds no copy of the table. It checks each used level when the second of its two beats arrives, adding the level rules to the descriptor's own, and keeps the level's size, window and half width. The memory address of the window starts from the level's base and adds the window's origin column one cycle after the second beat, so that no carry chain hangs off the beat's arrival. The row offset of each window and the scratchpad bases of the levels follow in the decoder's arithmetic steps after the table. The decoded table is therefore held once per layer in flight, in the layer that the decoder hands to the walker.
 
 The table reaches the tile sequencer in COMPUTE order. Before the first COMPUTE of a layer the walker sends one level entry per used level through the COMPUTE queue. A level entry is a COMPUTE-queue entry with ``level_entry`` set, whose geometry fields carry one decoded level (``kb_level_entry`` in the package), so the queue is no wider. The tile sequencer writes the entry into its level table and emits no step for it. A COMPUTE therefore always walks with the table of its own layer, even when the next descriptor's table has already been fetched.
 
@@ -224,42 +224,185 @@ An ROI-alignment layer runs on the attention-sampling path with the array as a p
 Records
 ~~~~~~~
 
-The record fetch (``kb_cmd_roi_fetch``) reads the ROI table through the command processor's read port to the DMA, which it shares with the descriptor fetch. Each read on this port carries a burst length and a tag. The DMA gives it a read ID of its own, as it does every read, and returns its beats with the tag, so descriptor, level-table and record reads can be in flight together. A record read goes ahead of a descriptor read, and a request once presented stays until it is taken.
+The record fetch (``kb_cmd_roi_fetch``) reads the ROI table through the read port of the command processor to the DMA, which it shares with the descriptor fetch (``kb_cmd_fetch``). Every read on this port carries a burst length and a tag.
 
-The fetch starts when the walker takes an ROI layer (``walk_roi_start``). It reads the records in ROI order as two-beat reads into two slots in turn, each slot as soon as it is empty, so at most two records are in flight or waiting, and it reads none past ROI R - 1. A read still outstanding from an earlier layer is dropped as its beats arrive. The second beat of a record is checked against the map size, ``out_w`` and the record rules as it arrives. The window's plane, ceil(height / 2) x ceil(width / 2), takes a multiply, so it is formed and checked in the next cycle. The slot then holds the checked record (``kb_roi_rec_t``): P0, u and v, the window with its half width and plane, the empty flag, w_r, the error flag, and ``groups_fit``, set when the windows of all C / 16 groups fit one activation buffer. ``groups_fit`` compares the plane with 1024 / (C / 16) from a table of the sixteen group counts instead of multiplying.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
 
-A record stays in its slot until the walker starts its ROI. The walker then puts P0, u and v into the ROI entry and keeps only the window fields that its loads and COMPUTEs need. The first failing record is the last one handed on: no record is read after it, and a later record that is already in is dropped at the head.
+   * - Read
+     - Beats
+     - Tag
+   * - Descriptor
+     - 8
+     - 0
+   * - Level table of an attention layer
+     - 8
+     - 0
+   * - ROI record into slot 0 or slot 1
+     - 2
+     - 1 or 2
+
+The DMA takes one request of this port into a register, gives each read a read ID of its own, as it does every read, and returns the beats with their tag. A descriptor or level-table read and two record reads can therefore be in flight together, and the beats of the two record reads can arrive in either order. The fetch unit presents a record read ahead of its own read, and a request once presented stays until it is taken. Beats tagged 0 go to the descriptor register or to the decoder, and record beats go to the slot that their tag names.
+
+The fetch starts when the walker takes an ROI layer (``walk_roi_start``), which is after the descriptor's fence, and it raises reads only while the scheduler runs. It reads the records in ROI order, from ``ofs_base`` in steps of 32 bytes, into the two slots in turn. A slot is read again as soon as the walker has taken its record, so at most two records are in flight or waiting, and no record past ROI R - 1 is read. A read still outstanding from an earlier layer is dropped as its beats arrive.
+
+The first beat of a record holds P0 and u. The second holds v and the window, and it is checked as it arrives: reserved bits, w_r against ``out_w``, a non-empty window against the map size and 256 pixels, and an empty window for a nonzero origin or size. The plane of one group, ceil(height / 2) x ceil(width / 2), takes a multiply, so it is formed and checked against 1024 words in the next cycle. The same cycle sets ``groups_fit`` when the windows of all C / 16 groups fit one activation buffer, by comparing the plane with 1024 / (C / 16) from a table of the sixteen group counts instead of multiplying. The slot then holds the checked record.
+
+.. list-table:: Checked record (``kb_roi_rec_t``)
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Content
+   * - ``affine``
+     - P0, u and v as in the record
+   * - ``window_x``, ``window_y``
+     - Window origin, 0 for an empty window
+   * - ``window_w``, ``window_h``
+     - Window size, 0 for an empty window
+   * - ``half_width``
+     - ceil(``window_w`` / 2)
+   * - ``plane``
+     - Words per bank of one group's window, ceil(``window_h`` / 2) x ``half_width``
+   * - ``empty``
+     - Window width or height is 0
+   * - ``groups_fit``
+     - (C / 16) x ``plane`` is at most 1024
+   * - ``width_bins``
+     - w_r
+   * - ``error``
+     - The record breaks a record rule
+
+The slots are handed to the walker in ROI order. A record stays in its slot until the walker starts its ROI. The first failing record, the one of lowest index whose check failed, is the last one handed on. Once it is found no further read is raised, and a later record that is already in or still arriving is dropped at the head.
 
 Loops and instructions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The walker's ROI loop (``kb_cmd_roi``) runs ROIs outer, channel groups within each ROI, and tiles of ``tile_h`` bin rows innermost. For ROI r it takes the record and sends the ROI entry, a COMPUTE-queue entry with ``roi_entry`` set whose geometry fields carry P0, u and v (``kb_roi_entry`` in the package). Then, for each channel group and tile, it emits the LOAD of the parameters of the group's 32-channel output group, the COMPUTE of the tile's bin rows, and the POST and STORE of the tile's bins x 16 channels as one depthwise group. The last tile of a group holds the rows that remain. The parameter address moves on by 256 bytes after every odd group, because one output group serves two channel groups. The output of ROI r starts at ``out_base`` + r x ``roi_stride``, and the offsets of the group and of the tile's first bin row are added to it as running sums, so the walker needs no multiply for its stores.
+The decoder places the map of an ROI layer in level 0 of the decoded layer, with the memory base and strides in 16-byte units as for an attention level and no window. The walker's ROI loop (``kb_cmd_roi``) runs ROIs outer, channel groups within each ROI, and tiles of ``tile_h`` bin rows innermost. It takes record r together with the ROI entry of ROI r, a COMPUTE-queue entry with ``roi_entry`` set whose geometry fields carry P0, u and v (``kb_roi_entry`` in the package), and keeps only the window fields. Then, for each channel group and tile, it emits the LOAD of the parameters of the group's 32-channel output group, the COMPUTE of the tile's bin rows, and the POST and STORE of the tile's bins x 16 channels as one depthwise group, whose POST sets ``group_high`` for an odd group. The last tile of a group holds the rows that remain. The parameter address moves on by 256 bytes after every odd group, because one output group serves two channel groups. The output of ROI r starts at ``out_base`` + r x ``roi_stride``, and the offsets of the group and of the tile's first bin row are added to it as running sums, so the walker needs no multiply for its stores.
 
-Window loads are planned by units. A unit is a whole ROI when the windows of all its channel groups fit one activation buffer (``groups_fit``) or its window is empty, and otherwise one (ROI, group) pair. The LOAD of a whole ROI is one 3-D box that brings the window of every group, group g at scratchpad word g x plane, and the LOAD of a pair brings its own group's window at word 0. Consecutive units alternate between A0 and A1. The walker emits the window LOAD of the next unit ahead of the COMPUTEs of the current one: for a pair with groups left, the next group's window, one group stride further on, and otherwise the next record's window, for which it waits until the fetch hands that record on. The LOAD then waits in the activation queue for the buffer that the unit before the current one frees, and issues as soon as that buffer is free. The memory address of a window takes one multiply per ROI, its origin row times the row stride. An empty window gets no LOAD, and its COMPUTEs name no activation buffer (``a_unused``). The first window LOAD of a layer follows its first ROI entry.
+Window loads are planned by units. A unit is a whole ROI when the windows of all its channel groups fit one activation buffer (``groups_fit``), and otherwise one (ROI, group) pair. An ROI with an empty window forms no unit. It gets no LOAD, and its COMPUTEs name no activation buffer (``a_unused``). The window of a unit is one LOAD, a 3-D box of 16-byte pixels: the window's width and height at the row stride, and all C / 16 groups at the group stride for a whole ROI or the one group of a pair. The LOAD is both the first and the last writer of its buffer. The DMA places group k of a LOAD at scratchpad word k x plane with bank parity k[0], so group g of a whole ROI lies at word g x plane with parity g[0], and the group of a pair at word 0 with parity 0. Loaded units alternate between A0 and A1 in walk order, and the last tile of a unit (for a whole ROI, the last tile of its last group) is the last reader of its buffer.
 
-An ROI COMPUTE uses the conventions of an attention COMPUTE for one level, with the level's fields in the COMPUTE itself: ``in_w`` and ``in_h`` give the map's size, ``window_x``, ``window_y``, ``window_w``, ``window_h`` and ``half_width`` the ROI's window, ``plane`` the scratchpad word base of the group's window, and ``line_base``, ``line_row_stride`` and ``line_group_stride`` the map's memory base and strides in 16-byte units. ``first_group`` is the channel group, ``tile_w`` is ``out_w``, ``tile_h`` the tile's rows, ``roi_width_bins`` is w_r and ``roi_samples_log2`` is log2 s. ``roi_restart`` is set on the first tile of each pair. The last tile of a unit is the last reader of its activation buffer. The scheduler takes an ROI entry as it takes a level entry, with no token and no event, and an ROI COMPUTE as an attention COMPUTE without an offset half.
+The walker emits the window LOAD of the next unit before the COMPUTEs of the current one. The LOAD then waits in the activation queue for the buffer that the unit before the current one frees, and issues as soon as that buffer is free. For a pair with groups left, the next unit is the next group, whose memory address is the current one plus the group stride. Otherwise it is the next ROI, and before the COMPUTEs of ROI r the walker waits until record r + 1 is at the head of the record stream. It reads that record's window there without taking the record, and emits no LOAD when the record failed or its window is empty. The memory address of a record's window takes one multiply per ROI, its origin row times the row stride, in a state of its own. The first window LOAD of a layer follows its first ROI entry.
 
-A record with its error flag set stops the walker before the ROI's entry. The walker emits nothing more for the layer and passes the scheduler a mark with the ROI index. The scheduler raises ``ErrRoiRecord`` with that index (``kb_cmd_status_t.error_roi``) once every instruction issued before the mark has completed, the stores with their write responses, so every earlier ROI is in memory when the error is reported. The drain, the clear and the halt then follow as for an invalid descriptor, and the host interface writes ``ERR_ROI`` together with ``ERR_CODE``.
+.. list-table:: ROI COMPUTE
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Field
+     - Value
+   * - ``op``
+     - ``OpRoi``
+   * - ``in_w``, ``in_h``
+     - Map size
+   * - ``window_x``, ``window_y``, ``window_w``, ``window_h``, ``half_width``
+     - The ROI's window
+   * - ``plane``
+     - Scratchpad word base of the group's window: g x plane for a whole ROI, 0 for a pair
+   * - ``line_base``, ``line_row_stride``, ``line_group_stride``
+     - Map base and strides in 16-byte units
+   * - ``first_group``, ``group_odd``
+     - Channel group g and g[0]
+   * - ``slice_first_group``
+     - 0 for a whole ROI, g for a pair
+   * - ``tile_w``, ``tile_h``
+     - ``out_w`` and the tile's bin rows
+   * - ``blocks``
+     - 1
+   * - ``roi_width_bins``, ``roi_samples_log2``
+     - w_r and log2 s
+   * - ``roi_restart``
+     - Set on the first tile of each pair
+   * - ``a_buffer``, ``a_last``, ``a_unused``
+     - The unit's buffer, set on the unit's last tile, set for an empty window
+   * - ``c_buffer``, ``c_first``, ``c_last``
+     - The next accumulator buffer, first and last writer
+
+The scheduler takes an ROI entry as it takes a level entry, with no token and no event, and an ROI COMPUTE as an attention COMPUTE that names no offset half.
+
+A record with its error flag set stops the walker at the ROI's start, after every tile of the ROI before it has been emitted. The walker never takes the record, emits nothing more for the layer and passes the scheduler a mark with the ROI index. The scheduler raises ``ErrRoiRecord`` with that index (``kb_cmd_status_t.error_roi``) once every queue and expectation is empty, which includes the write responses of every store, so every earlier ROI is in memory when the error is reported. An AXI error seen during this wait is reported instead. The drain, the clear and the halt then follow as for an invalid descriptor, and the host interface writes ``ERR_ROI`` together with ``ERR_CODE``.
 
 Position generator
 ~~~~~~~~~~~~~~~~~~
 
-The tile sequencer walks ROI COMPUTEs in a walk of their own (``kb_tile_seq_roi``), beside the loop walk and the attention walk, and steps of two walks never interleave. It writes an ROI entry into its affine register and emits no step for it. An entry is taken only when every step of the previous ROI has left, because the generator's registers and the map fields belong to one ROI. Two COMPUTEs can be held. The fields that change between the COMPUTEs of an ROI (buffers, channel group, scratchpad base, rows, restart) sit in two slots, and the fields that every COMPUTE of the ROI carries alike (the map's size, memory base and strides, the window, ``out_w``, w_r and s) in one register, which every COMPUTE writes with the same values.
+The tile sequencer walks ROI COMPUTEs in a walk of their own (``kb_tile_seq_roi``), beside the loop walk and the attention walk. Steps of two walks never interleave. An ROI COMPUTE waits while another walk holds steps, and a level entry or another COMPUTE waits while ROI steps are out. The ROI walk writes an ROI entry into its affine register and emits no step for it. An entry is taken only when every step of the previous ROI has left, because the generator's registers and the map fields belong to one ROI.
 
-The generator walks a COMPUTE bin row by bin row, bin by bin, and within a bin sample row by sample row, one step per cycle. Positions are exact Q16.16 sums of 42 bits (``RoiSumW``), enough for P0 + 511 u + 127 v at any record value, formed by additions only. A position register holds the current sample, and three start registers hold the first sample of the current sample row, bin and bin row. In each cycle one adder adds u to the position along a sample row, and the other adds v to the sample row's start, s x u to the bin's start or s x v to the bin row's start, whichever the walk begins next. The products by s are shifts. A COMPUTE with ``roi_restart`` loads P0 into all four registers, and a later tile of the same pair continues from the bin row that the previous tile stepped to on its last sample, so the sums are carried across the tiles of a pair and restart for every group.
+Two COMPUTEs can be held. The fields that change between the COMPUTEs of an ROI (buffers, channel group, bank parity, scratchpad base, rows and restart) sit in two slots. The map's size, the window, its half width and the map's memory base and strides are written into level 0 of the attention walk's level table, which is idle in an ROI layer, and only ``out_w``, w_r and s sit in a register of the ROI walk. Every COMPUTE writes both, and the COMPUTEs of one ROI write the same values, so a COMPUTE taken while another of its ROI is walked changes nothing.
 
-Each position is rounded to 1/64 pixel by adding bit 9 to bits 41:10. It is then placed on each axis: a position less than one pixel outside the map is moved onto its edge (the border rule), a position more than two pixels outside is replaced by one exactly two pixels outside, and every other position is unchanged. Two pixels outside, every corner of a sample is outside the map, and the value fits the sampler's 20-bit position field (``AttnPosW``), so a far position can never wrap back into the map. A bin past w_r is one step at (-2, -2) pixels. Steps leave through a two-entry FIFO.
+The generator walks a COMPUTE bin row by bin row and bin by bin. Within a bin it walks the s sample rows (a, along v) and within each the s samples (b, along u), one step per cycle. Positions are exact Q16.16 sums of 42 bits (``RoiSumW``), enough for P0 + 511 u + 127 v at any record value, and are formed by additions only. Each axis has four position registers, with i and j counted from the first bin of the pair.
 
-Every step carries the tags ``attn`` and ``roi``, ``point_last`` on the last sample of its bin, and the bin's point count minus one in ``query_last_point`` (s^2 - 1, or 0 for a bin past w_r). The last sample makes the array step, a first write of the bin's accumulator pixel without a read, so the accumulator hazard rule never holds it, and bins past w_r leave at one per cycle. Steps with s of 2 or 4 take the low-bit bank map as attention points do. A step carries the map's fields as an attention step carries its level's: size, window, half width, memory base and strides, and the scratchpad base of the group's window in the plane field.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Value
+   * - Position
+     - P0 + (j s + b) u + (i s + a) v, the current sample
+   * - Sample-row start
+     - P0 + j s u + (i s + a) v
+   * - Bin start
+     - P0 + j s u + i s v
+   * - Bin-row start
+     - P0 + i s v
+
+In each cycle one adder adds u to the position, and the other adds v to the sample-row start, s x u to the bin start or s x v to the bin-row start, whichever the walk begins next. The products by s are shifts. A COMPUTE with ``roi_restart`` loads P0 into all four registers. A later tile of the same pair continues from the bin row that the previous tile stepped to on its last sample, so the sums are carried across the tiles of a pair and restart for every group.
+
+Each position is rounded to 1/64 pixel by adding bit 9 to bits 41:10, and then placed on each axis by the rules below, with p the rounded coordinate and S the map's width or height. A far position is replaced so that every corner of the sample is outside the map and the value fits the sampler's 20-bit position field (``AttnPosW``), because a larger value would wrap back into the map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Rounded coordinate p
+     - Placed coordinate
+   * - p < -128
+     - -128, two pixels before the first pixel centre
+   * - -64 <= p < 0
+     - 0 (border rule)
+   * - 64 (S - 1) < p <= 64 S
+     - 64 (S - 1) (border rule)
+   * - p > 64 (S + 1)
+     - 64 (S + 1), two pixels past the last pixel centre
+   * - Otherwise
+     - p
+
+A bin past w_r is one step at (-128, -128), two pixels before the map on both axes. Steps leave through a two-entry FIFO.
+
+Every step carries the tags ``attn`` and ``roi``, ``point_last`` on the last sample of its bin, and the bin's point count minus one in ``query_last_point`` (s^2 - 1, or 0 for a bin past w_r). The last sample makes the array step, a first write of the bin's accumulator pixel without a read, so the accumulator hazard rule never holds it, and bins past w_r leave at one per cycle. Steps with s of 2 or 4 take the low-bit bank map as attention points do. A step carries the map's fields from level 0 as an attention step carries its level's: size, window, half width, memory base and strides, and the scratchpad base of the group's window in the plane field.
 
 Sampling
 ~~~~~~~~
 
-The address generator takes an ROI step through the attention-point path with a zero offset and no record read, and runs the corner, image, window and bank logic on the step's map fields. The constant weight 256 / s^2 (64 or 16) takes the place of the mask. For s = 1 the step has no mask, as an unmasked deformable sample, but the integer pass-through is never used for a step tagged ``attn``, so every sample is blended. A window loaded with every group of its ROI has its banks mapped by its own group's parity, as the load placed them, and a window loaded alone by group 0 (``load_group_odd``). A sample whose corners leave the window is a miss, and the gather buffer forms its lines from the map's memory base and strides that the step carries.
+The address generator takes an ROI step through the attention-point path with a zero offset and no record read, and runs the corner, image, window and bank logic on the step's map fields. The constant weight 256 / s^2 (64 or 16) takes the place of the mask. For s = 1 the step has no mask, as an unmasked deformable sample, but the integer pass-through and the pad step are never used for a step tagged ``attn``, so every sample is blended. The corners are mapped with the group parity first_group[0] xor slice_first_group[0] (``load_group_odd``), which the sequencer forms for each COMPUTE, and the plane field is added as the word base. This gives g[0] and g x plane for a group of a whole-ROI load and 0 and 0 for a pair's load, as the DMA placed them. A sample whose corners leave the window is a miss, and the gather buffer forms its lines from the map's memory base and strides that the step carries.
+
+A sample with every corner outside the map, such as a bin past w_r or a far sample, is a hit with no lane enabled. The gather buffer makes no scratchpad read for it, because the buffer that the step names may be the one that a window load is filling, as with the COMPUTEs of an empty window. An attention point with every corner outside its level takes the same path.
 
 The interpolator and its reducer, the accumulator, the post-processor and the store path are those of attention sampling. The reducer's 24-bit sums hold the 16 samples of a bin with s = 4. Each bin and channel group reaches the array as one step with a unit diagonal weight block.
 
-The checkers that count points per query (the gather buffer's, the interpolator's and the accumulator hazard rule's) take the count from each step's ``query_last_point``, so a COMPUTE may mix bins of s^2 samples with single-step bins past w_r. The tile sequencer's ROI checker follows the walk of every COMPUTE and asserts that each step's position is the rounded and placed P0 + n u + m v of its sample, that its map and window fields are those of its own COMPUTE, that each bin has its point count, and that the generator's registers hold P0 + n u + m v for the sample, its sample row, its bin and its bin row in every cycle.
+Checkers
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Checker
+     - Assertions
+   * - ``kb_cmd_roi_fetch_chk``
+     - Read requests and records hold until taken. At most two records are in flight or held, every read lies at ``ofs_base`` + 32 r with r at most R - 1 and goes into an empty slot, and beats arrive only for a slot with a read out. Records reach the walker in ROI order, none after a failing one, and a passing record carries the half width, plane, empty flag and w_r of its rules.
+   * - ``kb_cmd_roi_chk``
+     - The ROI and group indices stay within the layer. A record is taken only with the ROI entry that carries it, never a failing one, and the error mark names the failing ROI, after which nothing is issued until the clear. A window LOAD brings one group or all of them, ``a_unused`` is set exactly for an empty window, and a pair's COMPUTE has plane 0 and ``slice_first_group`` equal to ``first_group``.
+   * - ``kb_cmd_sched_chk``
+     - An ROI entry takes no token and is no instruction of any buffer, an ROI COMPUTE names no offset half, and ``ErrRoiRecord`` is raised only when everything issued before it has completed.
+   * - ``kb_tile_seq_roi_chk``
+     - The COMPUTEs of an ROI follow its entry, the first of each pair has ``roi_restart``, a pair has at most 32 bin rows, and all of them carry the same map, window, ``out_w``, w_r and s. An entry is taken only when the walk is idle. The checker follows the walk of every COMPUTE and asserts that each step's position is the rounded and placed P0 + n u + m v of its sample, that its map and window fields are those of its own COMPUTE, that each bin has its point count, and that the generator's registers hold the sums of the table above in every cycle.
+   * - ``kb_agen_deform_chk``
+     - An ROI sample reads no record, keeps the step's position and carries the weight 256 / s^2, or none for s = 1.
+   * - ``kb_gather_chk``
+     - A scratchpad read names its buffer only when it reads a corner of it.
+
+The checkers that count points per query (the gather buffer's miss checker, the interpolator's and the accumulator hazard rule's) take the count from each step's ``query_last_point``, so a COMPUTE may mix bins of s^2 samples with single-step bins past w_r. The invariant of the generator's registers is also proved by induction (``make formal-tile_seq_roi``) with record coordinates narrowed to 8 bits and sums to 14 bits, on walks of at most four bins to a row and eight bin rows to a pair, for s = 1, 2 and 4.
 
 Activation scratchpad mapping
 -----------------------------
