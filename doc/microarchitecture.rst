@@ -374,7 +374,7 @@ Every step carries the tags ``attn`` and ``roi``, ``point_last`` on the last sam
 Sampling
 ~~~~~~~~
 
-The address generator takes an ROI step through the attention-point path with a zero offset and no record read, and runs the corner, image, window and bank logic on the step's map fields. The constant weight 256 / s^2 (64 or 16) takes the place of the mask. For s = 1 the step has no mask, as an unmasked deformable sample, but the integer pass-through and the pad step are never used for a step tagged ``attn``, so every sample is blended. The corners are mapped with the group parity first_group[0] xor slice_first_group[0] (``load_group_odd``), which the sequencer forms for each COMPUTE, and the plane field is added as the word base. This gives g[0] and g x plane for a group of a whole-ROI load and 0 and 0 for a pair's load, as the DMA placed them. A sample whose corners leave the window is a miss, and the gather buffer forms its lines from the map's memory base and strides that the step carries.
+The address generator takes an ROI step through the attention-point path with a zero offset and no record read, and runs the corner, image, window and bank logic on the step's map fields. The constant weight 256 / s^2 (64 or 16) takes the place of the mask. For s = 1 the step has no mask, as an unmasked deformable sample, but the integer pass-through and the pad step are never used for a step tagged ``attn``, so every sample is blended. The corners are mapped with the group parity ``first_group[0]`` xor ``slice_first_group[0]`` (``load_group_odd``), which the sequencer forms for each COMPUTE, and the plane field is added as the word base. This gives g[0] and g x plane for a group of a whole-ROI load and 0 and 0 for a pair's load, as the DMA placed them. A sample whose corners leave the window is a miss, and the gather buffer forms its lines from the map's memory base and strides that the step carries.
 
 A sample with every corner outside the map, such as a bin past w_r or a far sample, is a hit with no lane enabled. The gather buffer makes no scratchpad read for it, because the buffer that the step names may be the one that a window load is filling, as with the COMPUTEs of an empty window. An attention point with every corner outside its level takes the same path.
 
