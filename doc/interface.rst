@@ -1130,7 +1130,7 @@ Errors
    * - Invalid descriptor
      - Once every earlier descriptor has completed, the error code and the descriptor's index are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the invalid descriptor.
    * - Record of ROI r fails a rule of `ROI records`_
-     - The layer stops before ROI r. Once every earlier descriptor has completed and every write of ROIs 0 to r - 1 has received its response, code 0x1C, the descriptor's index and r are recorded in ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the descriptor. Nothing of ROI r or a later ROI is read or written, except that the records of ROIs r + 1 and r + 2 may have been read.
+     - The layer stops before ROI r. Once every earlier descriptor has completed and every write of ROIs 0 to r - 1 has received its response, code 0x1C, the descriptor's index and r are recorded in ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the descriptor. Nothing of ROI r or a later ROI is read or written, except that the records of ROIs r + 1 and r + 2 may have been read. An AXI error that occurs before the record error is recorded, also one on the read of a later record, is handled as below and recorded instead of it.
    * - AXI error on a read or write, including the read of a level table or an ROI record
      - The data of the failing response is discarded and the block issues no new request. Every outstanding read is taken and its data discarded, every issued write burst is completed with strobes off for data not yet produced, and every write response is taken. Then all engines, queues and buffers are cleared. Code 0x20 (read) or 0x21 (write) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set. ``RING_HEAD`` stays at that descriptor.
    * - ``RING_TAIL`` write at or beyond the entry count
