@@ -56,7 +56,7 @@ void SamplerMonitor::begin(Log* log) {
 }
 
 void SamplerMonitor::end() {
-  if (!roi_expected_.empty() && log_ != nullptr) {
+  if (!roi_expected_.empty() && log_ != nullptr && cycle_ != 0) {
     const RoiBin& bin = roi_expected_.front();
     error("%zu bins of ROI layers never left the interpolator, the first descriptor %u ROI %u group %u bin (%u, %u)",
           roi_expected_.size(), bin.descriptor, bin.roi, bin.group, bin.column, bin.row);
