@@ -249,8 +249,46 @@ def classify_file(path):
     fsm_case_depth = 0
     case_depth = 0
 
+    in_function = False
+    function_header = False
+
     for number, line in enumerate(lines, start=1):
         code, comment = split_comment(line)
+
+        # a function body is drawn like a procedural block, from the line after its header
+        if re.match(r"\s*function\b", code):
+            in_function, function_header = True, ";" not in code
+            continue
+        if in_function:
+            if function_header:
+                function_header = ";" not in code
+                continue
+            if re.match(r"\s*endfunction\b", code):
+                in_function = False
+                continue
+            candidate = None
+            if not re.match(r"\s*(for|while|repeat)\b", code):
+                span = condition_span(code)
+                assignment = find_assignment(code)
+                if span is not None:
+                    control = mentions_control(code[span[0]:span[1]])
+                    candidate = (span[0], span[1], "control" if control else "data", False)
+                elif assignment is not None:
+                    target = re.findall(IDENT + r"(?:\[[^\]]*\])*", code[: assignment[0]])
+                    if target:
+                        candidate = (assignment[0] + assignment[1], len(code.rstrip()),
+                                     "control" if is_control_name(target[-1]) else "data", True)
+            if candidate is not None:
+                start, end, kind, is_assignment = candidate
+                faults = []
+                for operator in OPERATORS:
+                    new_code = mutate_region(code, start, end, operator, is_assignment)
+                    if new_code is not None and new_code != code:
+                        faults.append((operator, new_code + comment))
+                if faults:
+                    yield number, line, kind, faults
+            continue
+
         starts_always = bool(re.match(r"\s*always_(ff|comb)\b", code))
         starts_assign = bool(re.match(r"\s*assign\b", code))
         candidate = None
@@ -336,6 +374,30 @@ def changed_lines(path, revision):
     return lines
 
 
+def function_lines(path, name):
+    """Line numbers of the body of the function called name in path."""
+    lines, inside = set(), False
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, start=1):
+            code = split_comment(line)[0]
+            if re.match(r"\s*function\b.*\b" + re.escape(name) + r"\s*\(", code):
+                inside = True
+            elif inside and re.match(r"\s*endfunction\b", code):
+                inside = False
+            elif inside:
+                lines.add(number)
+    return lines
+
+
+def line_ranges(text):
+    """Line numbers of 'A-B,C-D'."""
+    lines = set()
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
 def random_source(label, directory):
     path = os.path.join(directory, hashlib.sha256(label.encode()).hexdigest()[:16])
     with open(path, "wb") as handle:
@@ -374,6 +436,10 @@ def main():
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--since", metavar="REVISION",
                         help="draw only lines added or changed since this revision")
+    parser.add_argument("--function", metavar="NAME", help="draw only lines of the function NAME")
+    parser.add_argument("--lines", metavar="A-B,C-D", help="draw only lines in these ranges")
+    parser.add_argument("--class", dest="kind", choices=("control", "data"),
+                        help="draw every row from this class instead of half from each")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, append nothing")
     args = parser.parse_args()
 
@@ -402,8 +468,14 @@ def main():
             pools = {"control": [], "data": []}
             for path in files:
                 fresh = changed_lines(path, args.since) if args.since else None
+                inside = function_lines(path, args.function) if args.function else None
+                chosen_lines = line_ranges(args.lines) if args.lines else None
                 for number, text, kind, faults in classify_file(path):
                     if fresh is not None and number not in fresh:
+                        continue
+                    if inside is not None and number not in inside:
+                        continue
+                    if chosen_lines is not None and number not in chosen_lines:
                         continue
                     if (path, number) not in taken:
                         pools[kind].append((path, number, text, faults))
@@ -412,6 +484,9 @@ def main():
             wanted = {"control": count // 2, "data": count // 2}
             if count % 2:
                 wanted["control" if control_rows <= data_rows else "data"] += 1
+            if args.kind:
+                wanted = {"control": 0, "data": 0}
+                wanted[args.kind] = count
             for kind in ("control", "data"):
                 if len(pools[kind]) < wanted[kind]:
                     sys.exit(f"draw: unit {unit} has {len(pools[kind])} {kind} lines, "
