@@ -2,8 +2,8 @@ module tb_kb_xstart;
 
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned IdleCycles = 64;
-  localparam int unsigned RegisterCount = 21;
-  localparam logic [11:0] UnmappedOffset = 12'h054;
+  localparam int unsigned RegisterCount = 22;
+  localparam logic [11:0] UnmappedOffset = 12'h058;
 
   typedef struct packed {
     logic [11:0] offset;
@@ -32,7 +32,8 @@ module tb_kb_xstart;
       '{12'h044, 32'h0},
       '{12'h048, 32'h0},
       '{12'h04c, 32'h0},
-      '{12'h050, 32'h0}
+      '{12'h050, 32'h0},
+      '{12'h054, 32'h0}
   };
 
   logic                clk;
