@@ -418,6 +418,11 @@ module kb_tile_seq_chk
   a_free_buffer :
   assert property (seq_cmd_w_free_o |-> seq_cmd_w_free_buffer_o == accept_q[free_seq_q].w_buffer);
 
+  // an ROI entry held until every step of the previous ROI has left the sequencer
+  c_roi_entry_wait :
+  cover property (cmd_seq_compute_valid_i && cmd_seq_compute_i.roi_entry
+                  && !cmd_seq_compute_ready_o);
+
   c_claim_before_last_write :
   cover property (gather_seq_pass_pop_i && seq_wspad_rd_valid_o);
 

@@ -287,9 +287,6 @@ module kb_tile_seq_roi_chk
   c_roi_pair_continues :
   cover property (gen_load && !load_restart && gen_fire);
 
-  c_roi_entry_wait :
-  cover property (cmd_roi_valid_i && cmd_roi_i.roi_entry && !roi_cmd_ready_o);
-
   c_roi_step_stall :
   cover property (step_stall);
 
