@@ -523,8 +523,8 @@ def main():
     with open(args.table, "a", encoding="utf-8", newline="") as handle:
         if not exists:
             handle.write("\n".join(TABLE_HEADER) + "\n")
-            csv.writer(handle).writerow(COLUMNS)
-        csv.DictWriter(handle, fieldnames=COLUMNS).writerows(new_rows)
+            csv.writer(handle, lineterminator="\n").writerow(COLUMNS)
+        csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n").writerows(new_rows)
     for row in new_rows:
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['class']} {row['operator']}")
 
