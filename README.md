@@ -25,49 +25,58 @@ What runs end to end today, from descriptor fetch to the last write response, an
 - modulated deformable convolution, 3 x 3, with or without mask, one, two or four offset groups, with offsets from memory or predicted by the fused offset convolution on the same array; window misses are fetched as 32-byte lines by the gather buffer's 32 slots, and output-channel groups run in pairs that share each sample through a replay RAM;
 - convolutions that write Q10.6 offsets and sigmoid masks in the offset-record format, for a later deformable layer;
 - multi-scale deformable attention sampling: 1 to 4 feature levels, 1 to 4 points per level and 1 to 16 heads of 16, 32, 48 or 64 channels, with reference points and attention records read from memory, each level's window held on chip and points outside it fetched as lines, the points of a query summed before one rounding and the result requantized as in a depthwise layer;
+- rotated region-of-interest alignment for text-line crops (RoIAlign of rotated boxes with the common frameworks' border rule): 1 to 1,024 ROIs per layer on one map of 16 to 256 channels, each described by an affine record in memory, out_w up to 128 and out_h up to 32 bins of s x s samples (s = 1, 2 or 4), with each ROI's window held on chip and samples outside it fetched as lines;
 - INT8 and INT4 weights;
 - requantization with bias, multiplier, rounding shift, zero point, ReLU and clip, and max pooling over 1 x 2, 2 x 1 and 2 x 2;
 - a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort, and performance counters that split the array's idle cycles by cause.
 
 ## Release 1.0
 
-Release 1.0 contains every feature above in one design, `rtl/kb_top.f`, with its specification, microarchitecture, review record, test plan, reference model and testbench. On the released revision, `make ci` was run on a clean clone (lint, tests on both simulators, elaboration, coverage, formal proofs and mutants) and `make synth` on the whole design. On revisions shortly before it, which differ in the command processor, the DMA, the host interface and the gather buffer's checkers, the following were run: the performance tests of `make test-top-long` on five seeds each and its long random regression (test by test from its binary, not as one target), `make pnr-<unit>` with the routed-netlist proof of every unit, and `make netlist-sim` and `make netlist-xstart` on the synthesized netlist. The layout of the whole block, a proof of the whole `kb_top` netlist, a simulation of a routed netlist and the protocol models were not run for the release.
+Release 1.0 contains every feature above but attention sampling and ROI alignment in one design, `rtl/kb_top.f`, with its specification, microarchitecture, review record, test plan, reference model and testbench. On the released revision, `make ci` was run on a clean clone (lint, tests on both simulators, elaboration, coverage, formal proofs and mutants) and `make synth` on the whole design. On revisions shortly before it, which differ in the command processor, the DMA, the host interface and the gather buffer's checkers, the following were run: the performance tests of `make test-top-long` on five seeds each and its long random regression (test by test from its binary, not as one target), `make pnr-<unit>` with the routed-netlist proof of every unit, and `make netlist-sim` and `make netlist-xstart` on the synthesized netlist. The layout of the whole block, a proof of the whole `kb_top` netlist, a simulation of a routed netlist and the protocol models were not run for the release.
 
 The release misses one target. Synthesis of the whole design at 2.5 ns ends at -87.8 ps with an ideal clock, in the miss engine's line request address, the interpolator's corner weights and two command-processor paths. `doc/known_issues.rst` lists it with the open weaknesses. None of them is a missing feature, a known data corruption or a known hang.
 
 ## Attention sampling
 
-Attention sampling is the first feature after release 1.0 and is on the current revision. Its descriptors, level tables, validity rules, arithmetic and rates are in `doc/interface.rst`, and its units in `doc/microarchitecture.rst`. Every attention test of the test plan passes bit for bit against the reference model on both simulators, with the sampler monitor checking every reduced value. On the current revision, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on every one of the 12 units, and the performance and accuracy tests of the mode test by test from the top-level binary with the arguments of `make test-top-long`. `make test-top-long` was not run as one target.
+Attention sampling is the first feature after release 1.0. Its descriptors, level tables, validity rules, arithmetic and rates are in `doc/interface.rst`, and its units in `doc/microarchitecture.rst`. Every attention test of the test plan passes bit for bit against the reference model on both simulators, with the sampler monitor checking every reduced value.
 
-Synthesis now meets 2.5 ns with an ideal clock. Buffering to the cell library's slew limit and a 15% build margin brought the ideal-clock timing within 5% of the synthesis layout estimate, at a cost of 287 µm² (`tools/README.rst`). The miss engine's line request and the interpolator's mask scaling, which missed the clock in release 1.0, were restructured.
+The current revision rounds each query's reference position to the nearest 1/64 pixel instead of truncating it, checks the level table as its beats arrive instead of buffering it in the fetch unit, and lets the walker offer the next channel group's window loads between tiles. The last change shortens the idle stretch at a channel-group change of the encoder layer from 864 to 576 array cycles (medians over five seeds), not to the few cycles that the plan expects, which `doc/known_issues.rst` lists with its cause.
+
+## ROI alignment
+
+ROI alignment (opcode 5) is the second feature after release 1.0 and is complete on the current revision. Its descriptor, ROI records, validity and record rules, the record error with its `ERR_ROI` register, the arithmetic with every rounding and the rate of the mode are in `doc/interface.rst`, and its units in `doc/microarchitecture.rst`. The command processor reads the records two ahead through its own read path and checks each on arrival, the walker loads an ROI's windows of every channel group in one load when they fit one activation buffer, and the tile sequencer forms the sample positions by exact additions, with no multiply per sample. The sampler, the array with unit weights, the post-processor and the store are those of attention sampling.
+
+Every ROI test of the test plan passes bit for bit against the reference model on both simulators, with the sampler monitor checking every bin. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on every unit whose netlist changed, `make netlist-sim` with an ROI test and `make netlist-xstart` on the synthesized netlist, and the performance and long random tests of `make test-top-long` in parallel pieces of its binary with the target's arguments.
 
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Tests | 792 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, and 101 top-level tests on each of the two simulators | no unknown failure | `make test` |
-| MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), 88.9% to 89.4% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
-| The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.8%, median 66.1% over five seeds. Stalls on the lowest seed: queue empty 55,997 cycles, miss 20,427, weight 75, hazard 2 of 223,957. Reads in flight 11.7 on average, 16 at the peak. On a random memory of each seed, 69.6% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
+| MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
+| The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 66.0%, median 66.0% over five seeds. On a random memory of each seed, 69.5% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,909,984 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
-| Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed (2.19 to 2.31 million channel samples each), none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
-| Random regression | Seeds 1, 2, 5 and 10 in CI, whose rings now draw attention layers beside the other modes (two with an injected AXI error, one with an abort). The 40 long seeds 1000 to 1039 passed on release 1.0 apart from 9 that stopped on a checker bound, since corrected, and were not rerun with attention layers | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
+| Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed, none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
+| Random regression | Seeds 1, 2, 5 and 10 in CI, and the 40 long seeds 1000 to 1039, whose rings draw attention and ROI layers beside the other modes, with injected AXI errors and aborts. Every seed passes on the current revision | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
 | MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
-| Six fenced 1 x 1 and matrix-multiply layers on 8 to 32 pixels | 1,658 cycles per layer, 25.1% utilization; decode 309 cycles for the first layer and hidden for the others | | `make test-top-long` (`perf_head_chain`) |
-| Point samples per cycle of attention sampling, encoder layer of levels 32 x 32, 16 x 16, 8 x 8 and 4 x 4, 8 heads of 32 channels, 4 points per level, 1,360 queries at their pixel centres, offsets within 4 level pixels, softmax weights, all levels resident, memory latency 200 | Minimum 94.6%, median 94.7% over five seeds. Lowest seed: `PERF_CYCLES` 368,041, `PERF_MAC` 21,760, stalls empty 19,881, miss 0, weight 0, hazard 0. Reads in flight 3.40 on average (`PERF_READS_SUM` 1,252,780), 12 at the peak | at least 80% on every seed | `make test-top-long` (`perf_attention`) |
-| The same layer in bands with windows smaller than the levels, about 32% of points outside their window | 18.7% to 18.8% over five seeds, `PERF_STALL_MISS` 711,168 of 920,810 cycles on the lowest seed, 15.0 of 16 read IDs in use on average (a known weakness) | | `make test-top-long` (`perf_attention_misses`) |
-| Accuracy of attention sampling, reduced values against double-precision grid sampling | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
-| Standard-cell and macro area | 53,835 µm² of standard cells (393,236 cells), 89,407 µm² of SRAM and register-file macros (92 macros) | | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 14.1% (7,598 µm² of 53,835 µm²) | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | +48.5 ps with an ideal clock (the tile sequencer's reference-point scaling), +90 ps by the synthesis layout estimate | 0 or more | `make synth` |
-| Layout, unit by unit | Every one of the 12 units routed with no router violation and no negative setup or hold slack at WC and BC, and its routed netlist proved equal to its RTL, all on the shipped RTL (`syn/README.rst`). The smallest margins are 113.6 ps of setup (`kb_act_spad`, WC, with a larger setup margin in the layout settings of that unit) and 0.6 ps of hold (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq` |
-| Synthesized netlist | `conv_smoke`, `deform_corner_cases` and `attn_edge_points` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
+| Six fenced 1 x 1 and matrix-multiply layers on 8 to 32 pixels | 1,660 cycles per layer, 25.1% utilization | | `make test-top-long` (`perf_head_chain`) |
+| Point samples per cycle of attention sampling, encoder layer of levels 32 x 32, 16 x 16, 8 x 8 and 4 x 4, 8 heads of 32 channels, 4 points per level, 1,360 queries at their pixel centres, offsets within 4 level pixels, softmax weights, all levels resident, memory latency 200 | 95.4% on each of five seeds (94.6% before the group-change fix). Lowest seed: `PERF_CYCLES` 364,951, `PERF_MAC` 21,760, stalls empty 16,791, miss 0, weight 0, hazard 0. Reads in flight 3.51 on average. At each channel-group change 540 to 576 array cycles without a step (864 before) | at least 80% on every seed | `make test-top-long` (`perf_attention`) |
+| The same layer in bands with windows smaller than the levels, about 32% of points outside their window | 18.7% to 18.8% over five seeds, `PERF_STALL_MISS` 708,633 of 918,861 cycles on the lowest seed, 15.0 of 16 read IDs in use on average (a known weakness) | | `make test-top-long` (`perf_attention_misses`) |
+| Accuracy of attention sampling, reduced values against double-precision grid sampling at the specified positions | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
+| ROI alignment, text-line layer: 160 x 96 map of 64 channels, 48 ROIs of 8 x 32 bins, s = 2, tile_h 4, boxes 24 to 64 pixels long and 6 to 10 high within 20 degrees, w_r half the box length, windows the box's bounding rectangle widened by one pixel, memory latency 200 | Cycles from the first descriptor fetch to the interrupt are 1.092 to 1.146 times the sum over (ROI, group) pairs of max(point steps, AXI read beats), median 1.117, over five seeds. Highest-ratio seed: `PERF_CYCLES` 221,413 (bound 193,252), `PERF_MAC` 49,152, stalls empty 61,750, miss 0, weight 111, hazard 0, reads in flight 9.68 on average, 12 at the peak. Idle array cycles 409 to 683 on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group (0 where one load brings every group) | at most 1.25 on every seed | `make test-top-long` (`perf_roi_align`) |
+| Accuracy of ROI alignment, bins against a double-precision model of rotated RoIAlign at the specified positions | 100.0000% of the 786,432 bin values of every seed of the text-line layer within 1 LSB, none beyond 2 LSB, largest error 0.67 LSB; 100% on the layer with misses, empty windows and every border case of `make test-sampler` (largest 0.61 LSB). At the unrounded record positions, 99.94% to 99.99% within 1 LSB, with up to 403 values beyond 2 LSB (a known weakness) | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
+| Standard-cell and macro area | 54,905 µm² of standard cells (401,261 cells), 89,407 µm² of SRAM and register-file macros (92 macros). `kb_cmd_proc` 6,305 µm² (5,960 before, 5,412 with the level-table change alone), `kb_tile_seq` 1,621 µm² (1,044 before) | | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 13.9% (7,638 µm² of 54,905 µm²) | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | +47.8 ps with an ideal clock (the ROI walker's window-row product), +125 ps by the synthesis layout estimate | 0 or more | `make synth` |
+| Layout, unit by unit | Each of the nine units whose netlists changed (`kb_cmd_proc`, `kb_dma`, `kb_host_if`, `kb_tile_seq`, `kb_agen`, `kb_gather`, `kb_interp`, `kb_accum`, `kb_mac_array`) routed with no router violation and no negative setup or hold slack at WC and BC, and its routed netlist was proved equal to its RTL, on the shipped RTL. The other three units are unchanged and keep their clean results (`syn/README.rst`). The smallest margins are 113.6 ps of setup (`kb_act_spad`, WC, with a larger setup margin in the layout settings of that unit) and 0.6 ps of hold (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
+| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points` and `roi_borders` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
 | Line and branch coverage of the design | 100.0% of 3,098 line points and 99.6% of 1,815 branch points over the design, merged over the Verilator runs of `make test`; every unit at 99.1% or more, and every file of attention sampling at 99.1% or more of its branches. Seven regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 236 bins (139 counted by the testbench at the ports, 97 cover properties in the checkers), 234 hit, every bin of attention sampling among them. The full line-request queue of each row pool is a listed gap | every bin hit or listed as a gap | `make coverage` |
 | Formal proofs | 93 properties of six units proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule (attention steps never wait), the gather miss engine and the scoreboard with the offset halves' tokens (each freed once per fill, never read before its load completes) by induction (depth 3 or 4). The DMA read path (4 of 16 IDs) and the miss engine (4 of 32 slots) are proved at reduced sizes | | `make formal` |
 | Mutants | 34 rows, 34 killed, none waived. M014 and M037 left the table because their lines are gone, M038 replaces M014 on the miss engine's new request path, and M039 to M043 were drawn from the lines changed since release 1.0 (point reducer, interpolator pop stage, reference-point stream, attention walk, offset halves). Run on a clean clone of the current revision as `make mutants` after the CI run's own mutant stage was stopped, with M026, whose line had moved, rerun alone after its row was corrected | every mutant killed or waived, at most two waivers | `make mutants` |
-| Protocol models | no error in 177,717, 90,293 and 469,170 states (not rerun for this release) | | `make model` |
+| Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
 
 ## Documents
 
