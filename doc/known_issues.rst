@@ -62,7 +62,7 @@ Known weaknesses
    * - Attention accuracy at random reference points
      - The reference position ((rx x W + 512) >> 10) - 32 is rounded to the nearest 1/64 pixel, so a point can still sit up to 1/128 pixel from the exact grid position. On value maps of independent random bytes, where neighbouring pixels differ by up to 255, some of the sixteen small layers with random reference points (seed 1) in ``make test-refmodel`` have fewer than 99% of reduced values within 1 LSB of exact double-precision grid sampling (92.4% at worst, errors up to 3.5 LSB, against 74.9% and 7.9 LSB with the truncated position of the previous revision). Every layer is within 0.65 LSB of the double-precision model at the positions that the specification forms.
    * - ROI accuracy at unrounded positions
-     - Against the double-precision model at the exact record positions, rather than at the 1/64-pixel positions that the specification forms, 99.94% to 99.99% of the bins of the five ``perf_roi_align`` seeds are within 1 LSB, with up to 403 values beyond 2 LSB (largest about 32 LSB). These are samples within 1/128 pixel of -1 or of the map size, which the rounding moves across the edge of the border rule. At the specified positions every bin is within 1 LSB.
+     - Against the double-precision model at the exact record positions, rather than at the 1/64-pixel positions that the specification forms, 99.94% to 99.99% of the bins of the five ``perf_roi_align`` seeds are within 1 LSB, with up to 403 values beyond 2 LSB (largest about 32 LSB). These are samples within 1/128 pixel of -1 or of the map size, which the rounding moves across the edge of the border rule. On the small ROI layers of random bytes in ``make test-refmodel`` the figure at unrounded positions falls to 95.7% (``roi_s4``, 41 values beyond 2 LSB, largest 7.5 LSB). At the specified positions every bin of every layer is within 1 LSB.
    * - ROI changes
      - The tile sequencer takes an ROI entry only when every step of the previous ROI has left it (about 3 cycles), and the next ROI's window load waits for the buffer that the ROI before the current one frees. ``perf_roi_align`` measures 409 to 683 idle array cycles on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group. The layer meets its target with these.
    * - ROI border cover points

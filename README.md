@@ -52,7 +52,7 @@ Every ROI test of the test plan passes bit for bit against the reference model o
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 792 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, and 101 top-level tests on each of the two simulators | no unknown failure | `make test` |
+| Tests | 948 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, and 123 top-level tests on each of the two simulators | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 66.0%, median 66.0% over five seeds. On a random memory of each seed, 69.5% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,909,984 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
@@ -72,10 +72,10 @@ Every ROI test of the test plan passes bit for bit against the reference model o
 | Worst setup slack at 2.5 ns, slow corner | +47.8 ps with an ideal clock (the ROI walker's window-row product), +125 ps by the synthesis layout estimate | 0 or more | `make synth` |
 | Layout, unit by unit | Each of the nine units whose netlists changed (`kb_cmd_proc`, `kb_dma`, `kb_host_if`, `kb_tile_seq`, `kb_agen`, `kb_gather`, `kb_interp`, `kb_accum`, `kb_mac_array`) routed with no router violation and no negative setup or hold slack at WC and BC, and its routed netlist was proved equal to its RTL, on the shipped RTL. The other three units are unchanged and keep their clean results (`syn/README.rst`). The smallest margins are 113.6 ps of setup (`kb_act_spad`, WC, with a larger setup margin in the layout settings of that unit) and 0.6 ps of hold (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
 | Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points` and `roi_borders` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
-| Line and branch coverage of the design | 100.0% of 3,098 line points and 99.6% of 1,815 branch points over the design, merged over the Verilator runs of `make test`; every unit at 99.1% or more, and every file of attention sampling at 99.1% or more of its branches. Seven regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
-| Cover points of the test plan | 236 bins (139 counted by the testbench at the ports, 97 cover properties in the checkers), 234 hit, every bin of attention sampling among them. The full line-request queue of each row pool is a listed gap | every bin hit or listed as a gap | `make coverage` |
-| Formal proofs | 93 properties of six units proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule (attention steps never wait), the gather miss engine and the scoreboard with the offset halves' tokens (each freed once per fill, never read before its load completes) by induction (depth 3 or 4). The DMA read path (4 of 16 IDs) and the miss engine (4 of 32 slots) are proved at reduced sizes | | `make formal` |
-| Mutants | 34 rows, 34 killed, none waived. M014 and M037 left the table because their lines are gone, M038 replaces M014 on the miss engine's new request path, and M039 to M043 were drawn from the lines changed since release 1.0 (point reducer, interpolator pop stage, reference-point stream, attention walk, offset halves). Run on a clean clone of the current revision as `make mutants` after the CI run's own mutant stage was stopped, with M026, whose line had moved, rerun alone after its row was corrected | every mutant killed or waived, at most two waivers | `make mutants` |
+| Line and branch coverage of the design | 99.8% of 3,551 line points and 99.5% of 2,155 branch points over the design, merged over the Verilator runs of `make test`; every unit at 97.9% or more of its branches. Of the new files, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches and `kb_tile_seq_roi.sv` at 95.0% of lines and 93.1% of branches, whose only holes are the early returns of its placement function, which the simulator does not count although the checker's border and far-coordinate cover points show them taken. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
+| Cover points of the test plan | 301 bins (168 counted by the testbench at the ports, 133 cover properties in the checkers), 299 hit, every bin of attention sampling and ROI alignment among them. The full line-request queue of each row pool is a listed gap | every bin hit or listed as a gap | `make coverage` |
+| Formal proofs | 103 properties of seven jobs proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (now with the ROI record error raised only after every earlier instruction has completed) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4). The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
+| Mutants | 44 rows, 43 killed, 1 waived. M044 to M053 were drawn from the lines of ROI alignment (position generator, border rule, record check, record fetch and window-load roles), and M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
 
 ## Documents
