@@ -26,7 +26,7 @@ Targets not yet met or measured
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
-     - Not within half an hour as measured. On a clean clone of the current revision, ``.ci/run`` took 48 minutes for lint, test, elaboration, coverage and the formal proofs on eight cores that were shared with layout runs, before its mutant stage. The two-core time was not measured for this revision. Release 1.0 took 78 minutes on two cores with 79 top-level tests on each simulator, and this revision runs 101, so the margin to the 120-minute limit is smaller and unmeasured.
+     - Within its limits as measured, with no target missed. On clean clones of the current revision, ``.ci/run`` took 42.5 minutes restricted to two cores and 17.7 minutes restricted to the other six, both runs at the same time on one machine. The eight-core time was not measured.
    * - Idle cycles at attention group changes
      - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation

@@ -102,17 +102,17 @@ make ci
 
 `make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` and the mutant runs of top-level tests all run its binary. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `mk/README.rst` describes the build rules.
 
-A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores. The times below were taken with `taskset -c 0,1 bash .ci/run` on a clean clone of the current revision, as root with `CI=true` and an empty home folder, so `NPROC` was 2. The machine's other six cores were busy with other builds and test runs at the same time, so the figures include contention for memory and caches. All 798 tests passed, and the 34 mutants were killed.
+A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores. The times below were taken on clean clones of the current revision, as root with `CI=true` and an empty home folder, once with `taskset -c 0,1 bash .ci/run` (so `NPROC` was 2) and, at the same time, once with `taskset -c 2-7 bash .ci/run` on the other six cores. The two runs shared the machine's memory and caches, a protocol-model run overlapped their first minutes, and the eight-core time was not measured. Both runs passed all 948 tests and killed or waived all 44 mutants.
 
-| Stage | Two cores, minutes |
-|---|---|
-| Installation (`.ci/run` before `make ci`) | 0.2 |
-| `make lint` | 0.3 |
-| `make test` | 28.3 |
-| `make elab` | under 0.1 |
-| `make coverage` | under 0.1 |
-| `make formal` | 1.9 |
-| `make mutants` | 12.2 |
-| Total, `.ci/run` | 42.9 |
+| Stage | Two cores, minutes | Six cores, minutes |
+|---|---|---|
+| Installation (`.ci/run` before `make ci`) | 0.2 | 0.2 |
+| `make lint` | 0.3 | 0.2 |
+| `make test` | 28.3 | 11.0 |
+| `make elab` | under 0.1 | under 0.1 |
+| `make coverage` | under 0.1 | under 0.1 |
+| `make formal` | 2.2 | 1.3 |
+| `make mutants` | 11.6 | 5.0 |
+| Total, `.ci/run` | 42.5 | 17.7 |
 
-The run used 81.5 minutes of processor time, so eight free cores would take about 15 minutes, which was not measured. Before the top-level model was shared and compiled at -O1, the same two-core measurement took 64.6 minutes, with 39.2 minutes in `make test` and 23.0 in `make mutants`.
+Before the top-level model was shared and compiled at -O1, the two-core measurement took 64.6 minutes on a revision with 101 top-level tests and 34 mutants, with 39.2 minutes in `make test` and 23.0 in `make mutants`.
