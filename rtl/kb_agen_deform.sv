@@ -509,7 +509,7 @@ module kb_agen_deform
   assign map_group = corner_q3.step.tag.attn ? GroupW'(corner_q3.step.load_group_odd)
       : corner_q3.step.group;
   assign map_plane = corner_q3.step.tag.attn ? '0 : corner_q3.step.plane;
-  assign map_base  = corner_q3.step.tag.attn ? ActAddrW'(corner_q3.step.plane) : '0;
+  assign map_base = corner_q3.step.tag.attn ? ActAddrW'(corner_q3.step.plane) : '0;
 
   always_comb begin
     for (int c = 0; c < Corners; c++) begin

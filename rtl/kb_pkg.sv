@@ -497,23 +497,23 @@ package kb_pkg;
 
   // compute pipeline tags
   typedef struct packed {
-    logic [PixelW-1:0] pixel;
-    logic              c_buffer;
-    logic              pass_start;
-    logic              first_pass;
-    logic              c_done;
-    logic              a_done;
-    logic              a_buffer;
-    logic              instr_last;
+    logic [PixelW-1:0]      pixel;
+    logic                   c_buffer;
+    logic                   pass_start;
+    logic                   first_pass;
+    logic                   c_done;
+    logic                   a_done;
+    logic                   a_buffer;
+    logic                   instr_last;
     // deformable pairs and INT4 staging
-    logic              stage_low;
-    logic              replay;
-    logic              replay_write;
-    logic              acc_map_low;
+    logic                   stage_low;
+    logic                   replay;
+    logic                   replay_write;
+    logic                   acc_map_low;
     // attention points and ROI samples, reduced per query or bin and group
-    logic              attn;
-    logic              point_last;
-    logic              roi;
+    logic                   attn;
+    logic                   point_last;
+    logic                   roi;
     logic [QueryPointW-1:0] query_last_point;
   } kb_step_tag_t;
 

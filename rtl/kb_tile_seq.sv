@@ -71,10 +71,10 @@ module kb_tile_seq
 
   // Attention and ROI computes and their entries go to their own walks, the others to the loop
   // walk. Steps of two walks never interleave, so a compute waits while another walk holds steps.
-  assign compute_attn = (cmd_seq_compute_i.op == OpAttn);
-  assign compute_roi = (cmd_seq_compute_i.op == OpRoi);
+  assign compute_attn  = (cmd_seq_compute_i.op == OpAttn);
+  assign compute_roi   = (cmd_seq_compute_i.op == OpRoi);
   assign compute_entry = cmd_seq_compute_i.level_entry || cmd_seq_compute_i.roi_entry;
-  assign compute_unit = (compute_attn || compute_roi) && !compute_entry;
+  assign compute_unit  = (compute_attn || compute_roi) && !compute_entry;
 
   always_comb begin
     if (compute_roi) begin
@@ -107,17 +107,17 @@ module kb_tile_seq
 
   always_comb begin
     if (roi_busy) begin
-      seq_agen_step_o = roi_step;
+      seq_agen_step_o   = roi_step;
       seq_agen_deform_o = roi_deform;
-      seq_agen_attn_o = roi_point;
+      seq_agen_attn_o   = roi_point;
     end else if (attn_busy) begin
-      seq_agen_step_o = attn_step;
+      seq_agen_step_o   = attn_step;
       seq_agen_deform_o = attn_deform;
-      seq_agen_attn_o = attn_point;
+      seq_agen_attn_o   = attn_point;
     end else begin
-      seq_agen_step_o = walk_step;
+      seq_agen_step_o   = walk_step;
       seq_agen_deform_o = walk_deform;
-      seq_agen_attn_o = '0;
+      seq_agen_attn_o   = '0;
     end
   end
 
@@ -160,18 +160,18 @@ module kb_tile_seq
   );
 
   kb_tile_seq_roi u_roi (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cmd_all_clear_i (cmd_all_clear_i),
-      .cmd_roi_valid_i (roi_valid),
-      .cmd_roi_i       (cmd_seq_compute_i),
-      .roi_cmd_ready_o (roi_cmd_ready),
-      .roi_busy_o      (roi_busy),
-      .roi_step_valid_o(roi_step_valid),
-      .roi_step_o      (roi_step),
-      .roi_deform_o    (roi_deform),
-      .roi_point_o     (roi_point),
-      .roi_step_ready_i(seq_agen_step_ready_i),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cmd_all_clear_i     (cmd_all_clear_i),
+      .cmd_roi_valid_i     (roi_valid),
+      .cmd_roi_i           (cmd_seq_compute_i),
+      .roi_cmd_ready_o     (roi_cmd_ready),
+      .roi_busy_o          (roi_busy),
+      .roi_step_valid_o    (roi_step_valid),
+      .roi_step_o          (roi_step),
+      .roi_deform_o        (roi_deform),
+      .roi_point_o         (roi_point),
+      .roi_step_ready_i    (seq_agen_step_ready_i),
       .roi_attn_map_write_o(roi_map_write),
       .roi_attn_map_o      (roi_map_write_data),
       .attn_roi_map_i      (roi_map)

@@ -63,57 +63,57 @@ module kb_tile_seq_attn
   } base_t;
 
   // level table
-  kb_level_t   [AttnLevels-1:0] table_q;
-  logic                         level_write;
+  kb_level_t [AttnLevels-1:0] table_q;
+  logic                       level_write;
 
   // computes, written at accept and read by the base stage and the step stage
-  attn_cmd_t   [     Slots-1:0] slot_q;
-  attn_cmd_t                    slot_d;
-  logic        [  SlotPtrW-1:0] write_ptr_q;
-  logic        [  SlotPtrW-1:0] base_ptr_q;
-  logic        [  SlotPtrW-1:0] step_ptr_q;
-  logic                         compute_accept;
-  logic                         slots_empty;
-  logic                         slots_full;
+  attn_cmd_t [     Slots-1:0] slot_q;
+  attn_cmd_t                  slot_d;
+  logic      [  SlotPtrW-1:0] write_ptr_q;
+  logic      [  SlotPtrW-1:0] base_ptr_q;
+  logic      [  SlotPtrW-1:0] step_ptr_q;
+  logic                       compute_accept;
+  logic                       slots_empty;
+  logic                       slots_full;
   // each stage reads its own fields of a compute
   // verilator lint_off UNUSEDSIGNAL
-  attn_cmd_t                    base_cmd;
-  attn_cmd_t                    step_cmd;
+  attn_cmd_t                  base_cmd;
+  attn_cmd_t                  step_cmd;
   // verilator lint_on UNUSEDSIGNAL
 
   // reference points and the scale stage
-  logic                         request_sent_q;
-  logic                         base_pending;
-  logic                         base_running;
-  logic        [    QueryW-1:0] base_query_q;
-  logic        [AttnLevelW-1:0] base_level_q;
-  logic                         scale_valid_q;
-  scale_t                       scale_q;
-  scale_t                       scale_d;
-  logic                         scale_ready;
-  logic                         scale_load;
-  logic                         base_last_level;
-  logic                         base_last_query;
-  logic        [  ProductW-1:0] product_y;
-  logic        [  ProductW-1:0] product_x;
-  logic        [    ProductW:0] centre_y;
-  logic        [    ProductW:0] centre_x;
-  base_t                        base_in;
-  logic                         base_in_ready;
-  logic        [           1:0] base_count;
+  logic                       request_sent_q;
+  logic                       base_pending;
+  logic                       base_running;
+  logic      [    QueryW-1:0] base_query_q;
+  logic      [AttnLevelW-1:0] base_level_q;
+  logic                       scale_valid_q;
+  scale_t                     scale_q;
+  scale_t                     scale_d;
+  logic                       scale_ready;
+  logic                       scale_load;
+  logic                       base_last_level;
+  logic                       base_last_query;
+  logic      [  ProductW-1:0] product_y;
+  logic      [  ProductW-1:0] product_x;
+  logic      [    ProductW:0] centre_y;
+  logic      [    ProductW:0] centre_x;
+  base_t                      base_in;
+  logic                       base_in_ready;
+  logic      [           1:0] base_count;
 
   // point steps
-  logic                         base_valid;
-  base_t                        base_head;
-  logic                         step_fire;
-  logic        [AttnPointW-1:0] point_q;
-  logic        [AttnLevelW-1:0] level_q;
-  logic        [    QueryW-1:0] query_q;
-  logic        [   RecordW-1:0] record_q;
-  logic                         level_end;
-  logic                         point_last;
-  logic                         step_last;
-  kb_level_t                    step_level;
+  logic                       base_valid;
+  base_t                      base_head;
+  logic                       step_fire;
+  logic      [AttnPointW-1:0] point_q;
+  logic      [AttnLevelW-1:0] level_q;
+  logic      [    QueryW-1:0] query_q;
+  logic      [   RecordW-1:0] record_q;
+  logic                       level_end;
+  logic                       point_last;
+  logic                       step_last;
+  kb_level_t                  step_level;
 
   // accepted entries: a level entry needs every compute of the previous table gone
   assign slots_empty = (write_ptr_q == step_ptr_q);
@@ -219,7 +219,7 @@ module kb_tile_seq_attn
   // size is registered with it, so the multiply starts from flops.
   always_comb begin
     scale_d.height = table_q[base_level_q].height;
-    scale_d.width = table_q[base_level_q].width;
+    scale_d.width  = table_q[base_level_q].width;
     if (base_level_q == '0) begin
       scale_d.ry = agen_seq_ref_i.ry;
       scale_d.rx = agen_seq_ref_i.rx;

@@ -73,10 +73,10 @@ module kb_tile_seq_roi
     logic signed [PlaceW-1:0] edge_last;
     logic signed [PlaceW-1:0] edge_size;
     logic signed [PlaceW-1:0] far_high;
-    rounded = PlaceW'($signed(sum[RoiSumW-1:RoundShift])) + PlaceW'(sum[RoundShift-1]);
+    rounded   = PlaceW'($signed(sum[RoiSumW-1:RoundShift])) + PlaceW'(sum[RoundShift-1]);
     edge_last = PlaceW'({(EdgeW - FracW)'(size) - 1'b1, {FracW{1'b0}}});
     edge_size = PlaceW'({(EdgeW - FracW)'(size), {FracW{1'b0}}});
-    far_high = PlaceW'({(EdgeW - FracW)'(size) + 1'b1, {FracW{1'b0}}});
+    far_high  = PlaceW'({(EdgeW - FracW)'(size) + 1'b1, {FracW{1'b0}}});
     if (rounded < PlaceW'(FarLow)) begin
       return FarLow;
     end else if (rounded < 0 && rounded >= BorderLow) begin
@@ -90,61 +90,61 @@ module kb_tile_seq_roi
   endfunction
 
   // ROI entry and computes
-  kb_roi_affine_t                  affine_q;
-  roi_map_t                        map_q;
-  kb_level_t                       map;
-  roi_cmd_t       [   Slots-1:0]   slot_q;
-  roi_cmd_t                        slot_d;
-  logic           [SlotPtrW-1:0]   write_ptr_q;
-  logic           [SlotPtrW-1:0]   gen_ptr_q;
-  logic           [SlotPtrW-1:0]   step_ptr_q;
-  logic                            entry_write;
-  logic                            compute_accept;
-  logic                            slots_empty;
-  logic                            slots_full;
-  logic           [  PixelW-1:0]   gen_rows_last;
-  logic                            load_restart;
-  roi_cmd_t                        step_cmd;
+  kb_roi_affine_t                affine_q;
+  roi_map_t                      map_q;
+  kb_level_t                     map;
+  roi_cmd_t       [   Slots-1:0] slot_q;
+  roi_cmd_t                      slot_d;
+  logic           [SlotPtrW-1:0] write_ptr_q;
+  logic           [SlotPtrW-1:0] gen_ptr_q;
+  logic           [SlotPtrW-1:0] step_ptr_q;
+  logic                          entry_write;
+  logic                          compute_accept;
+  logic                          slots_empty;
+  logic                          slots_full;
+  logic           [  PixelW-1:0] gen_rows_last;
+  logic                          load_restart;
+  roi_cmd_t                      step_cmd;
 
   // generator
-  logic                            gen_valid_q;
-  logic           [ SampleW-1:0]   sample_q;
-  logic           [ SampleW-1:0]   sample_row_q;
-  logic           [  PixelW-1:0]   bin_q;
-  logic           [  PixelW-1:0]   row_q;
-  logic           [  PixelW-1:0]   pixel_q;
-  logic                            outside_q;
-  roi_sum_t                        pos_q;
-  roi_sum_t                        sample_row_start_q;
-  roi_sum_t                        bin_start_q;
-  roi_sum_t                        row_start_q;
-  roi_sum_t                        start;
-  roi_sum_t                        step_u;
-  roi_sum_t                        step_v;
-  roi_sum_t                        step_bin;
-  roi_sum_t                        step_row;
-  roi_sum_t                        next_sample;
-  roi_sum_t                        next_step;
-  roi_sum_t                        next_start;
-  logic           [ SampleW-1:0]   samples_last;
-  logic                            sample_end;
-  logic                            sample_row_end;
-  logic                            bin_end;
-  logic                            line_end;
-  logic                            gen_last;
-  logic                            gen_fire;
-  logic                            gen_finish;
-  logic           [SlotPtrW-1:0]   load_ptr;
-  logic                            gen_load;
-  logic                            bin_next_outside;
+  logic                          gen_valid_q;
+  logic           [ SampleW-1:0] sample_q;
+  logic           [ SampleW-1:0] sample_row_q;
+  logic           [  PixelW-1:0] bin_q;
+  logic           [  PixelW-1:0] row_q;
+  logic           [  PixelW-1:0] pixel_q;
+  logic                          outside_q;
+  roi_sum_t                      pos_q;
+  roi_sum_t                      sample_row_start_q;
+  roi_sum_t                      bin_start_q;
+  roi_sum_t                      row_start_q;
+  roi_sum_t                      start;
+  roi_sum_t                      step_u;
+  roi_sum_t                      step_v;
+  roi_sum_t                      step_bin;
+  roi_sum_t                      step_row;
+  roi_sum_t                      next_sample;
+  roi_sum_t                      next_step;
+  roi_sum_t                      next_start;
+  logic           [ SampleW-1:0] samples_last;
+  logic                          sample_end;
+  logic                          sample_row_end;
+  logic                          bin_end;
+  logic                          line_end;
+  logic                          gen_last;
+  logic                          gen_fire;
+  logic                          gen_finish;
+  logic           [SlotPtrW-1:0] load_ptr;
+  logic                          gen_load;
+  logic                          bin_next_outside;
 
   // output
-  roi_out_t                        out_d;
-  roi_out_t                        out_head;
-  logic                            out_ready;
-  logic                            out_valid;
-  logic                            step_fire;
-  logic           [         1:0]   out_count;
+  roi_out_t                      out_d;
+  roi_out_t                      out_head;
+  logic                          out_ready;
+  logic                          out_valid;
+  logic                          step_fire;
+  logic           [         1:0] out_count;
 
   // An entry waits until every step of the previous ROI has left, because the generator adds
   // its steps and the output takes the map fields of the held COMPUTEs.
@@ -219,10 +219,10 @@ module kb_tile_seq_roi
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_valid_q <= 1'b0;
-      gen_ptr_q <= '0;
+      gen_ptr_q   <= '0;
     end else if (cmd_all_clear_i) begin
       gen_valid_q <= 1'b0;
-      gen_ptr_q <= '0;
+      gen_ptr_q   <= '0;
     end else begin
       if (gen_load || gen_finish) begin
         gen_valid_q <= gen_load;

@@ -15,49 +15,49 @@ module fv_tile_seq_roi
   localparam int unsigned LineW = 3;
   localparam logic [LineW-1:0] LineLast = '1;
 
-  logic                      init_q = 1'b1;
-  logic                      roi_cmd_ready;
-  logic                      roi_busy;
-  logic                      roi_step_valid;
-  kb_step_t                  roi_step;
-  kb_deform_step_t           roi_deform;
-  kb_attn_step_t             roi_point;
+  logic                          init_q = 1'b1;
+  logic                          roi_cmd_ready;
+  logic                          roi_busy;
+  logic                          roi_step_valid;
+  kb_step_t                      roi_step;
+  kb_deform_step_t               roi_deform;
+  kb_attn_step_t                 roi_point;
 
-  logic                      entry_fire;
-  logic                      compute_fire;
-  logic                      pair_open_q;
-  logic                      started_q;
-  logic [         LineW-1:0] line_q;
-  logic [       RoiSumW-1:0] sample_n;
-  logic [       RoiSumW-1:0] bin_n;
-  logic [       RoiSumW-1:0] sample_row_m;
-  logic [       RoiSumW-1:0] line_m;
-  logic [       RoiSumW-1:0] expect_sample_y;
-  logic [       RoiSumW-1:0] expect_sample_x;
-  logic [       RoiSumW-1:0] expect_sample_row_y;
-  logic [       RoiSumW-1:0] expect_sample_row_x;
-  logic [       RoiSumW-1:0] expect_bin_y;
-  logic [       RoiSumW-1:0] expect_bin_x;
-  logic [       RoiSumW-1:0] expect_row_y;
-  logic [       RoiSumW-1:0] expect_row_x;
-  logic [       RoiSumW-1:0] next_sample_y;
-  logic [       RoiSumW-1:0] next_sample_x;
-  logic [               1:0] samples_last;
-  logic                      gen_busy;
+  logic                          entry_fire;
+  logic                          compute_fire;
+  logic                          pair_open_q;
+  logic                          started_q;
+  logic            [  LineW-1:0] line_q;
+  logic            [RoiSumW-1:0] sample_n;
+  logic            [RoiSumW-1:0] bin_n;
+  logic            [RoiSumW-1:0] sample_row_m;
+  logic            [RoiSumW-1:0] line_m;
+  logic            [RoiSumW-1:0] expect_sample_y;
+  logic            [RoiSumW-1:0] expect_sample_x;
+  logic            [RoiSumW-1:0] expect_sample_row_y;
+  logic            [RoiSumW-1:0] expect_sample_row_x;
+  logic            [RoiSumW-1:0] expect_bin_y;
+  logic            [RoiSumW-1:0] expect_bin_x;
+  logic            [RoiSumW-1:0] expect_row_y;
+  logic            [RoiSumW-1:0] expect_row_x;
+  logic            [RoiSumW-1:0] next_sample_y;
+  logic            [RoiSumW-1:0] next_sample_x;
+  logic            [        1:0] samples_last;
+  logic                          gen_busy;
 
   kb_tile_seq_roi u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cmd_all_clear_i (cmd_all_clear_i),
-      .cmd_roi_valid_i (cmd_roi_valid_i),
-      .cmd_roi_i       (cmd_roi_i),
-      .roi_cmd_ready_o (roi_cmd_ready),
-      .roi_busy_o      (roi_busy),
-      .roi_step_valid_o(roi_step_valid),
-      .roi_step_o      (roi_step),
-      .roi_deform_o    (roi_deform),
-      .roi_point_o     (roi_point),
-      .roi_step_ready_i(roi_step_ready_i),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cmd_all_clear_i     (cmd_all_clear_i),
+      .cmd_roi_valid_i     (cmd_roi_valid_i),
+      .cmd_roi_i           (cmd_roi_i),
+      .roi_cmd_ready_o     (roi_cmd_ready),
+      .roi_busy_o          (roi_busy),
+      .roi_step_valid_o    (roi_step_valid),
+      .roi_step_o          (roi_step),
+      .roi_deform_o        (roi_deform),
+      .roi_point_o         (roi_point),
+      .roi_step_ready_i    (roi_step_ready_i),
       .roi_attn_map_write_o(),
       .roi_attn_map_o      (),
       .attn_roi_map_i      ('0)
@@ -73,7 +73,7 @@ module fv_tile_seq_roi
     init_q <= 1'b0;
   end
 
-  assign entry_fire = cmd_roi_valid_i && roi_cmd_ready && cmd_roi_i.roi_entry;
+  assign entry_fire   = cmd_roi_valid_i && roi_cmd_ready && cmd_roi_i.roi_entry;
   assign compute_fire = cmd_roi_valid_i && roi_cmd_ready && !cmd_roi_i.roi_entry;
 
   // The walker's contract: ROI shapes in range, a restart first after each entry, one bin grid
@@ -138,12 +138,24 @@ module fv_tile_seq_roi
   assign expect_bin_x = u_dut.row_start_q.x + steps(bin_n, u_dut.affine_q.u_x);
   assign expect_sample_row_y = u_dut.bin_start_q.y + steps(sample_row_m, u_dut.affine_q.v_y);
   assign expect_sample_row_x = u_dut.bin_start_q.x + steps(sample_row_m, u_dut.affine_q.v_x);
-  assign expect_sample_y = RoiSumW'(u_dut.affine_q.p0_y) + steps(bin_n, u_dut.affine_q.u_y)
-      + steps(sample_n, u_dut.affine_q.u_y) + steps(line_m, u_dut.affine_q.v_y)
-      + steps(sample_row_m, u_dut.affine_q.v_y);
-  assign expect_sample_x = RoiSumW'(u_dut.affine_q.p0_x) + steps(bin_n, u_dut.affine_q.u_x)
-      + steps(sample_n, u_dut.affine_q.u_x) + steps(line_m, u_dut.affine_q.v_x)
-      + steps(sample_row_m, u_dut.affine_q.v_x);
+  assign expect_sample_y = RoiSumW'(u_dut.affine_q.p0_y) + steps(
+      bin_n, u_dut.affine_q.u_y
+  ) + steps(
+      sample_n, u_dut.affine_q.u_y
+  ) + steps(
+      line_m, u_dut.affine_q.v_y
+  ) + steps(
+      sample_row_m, u_dut.affine_q.v_y
+  );
+  assign expect_sample_x = RoiSumW'(u_dut.affine_q.p0_x) + steps(
+      bin_n, u_dut.affine_q.u_x
+  ) + steps(
+      sample_n, u_dut.affine_q.u_x
+  ) + steps(
+      line_m, u_dut.affine_q.v_x
+  ) + steps(
+      sample_row_m, u_dut.affine_q.v_x
+  );
   assign next_sample_y = u_dut.sample_row_start_q.y + steps(sample_n, u_dut.affine_q.u_y);
   assign next_sample_x = u_dut.sample_row_start_q.x + steps(sample_n, u_dut.affine_q.u_x);
 
@@ -152,7 +164,8 @@ module fv_tile_seq_roi
 
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
-      a_roi_map_held : assert (!(gen_busy || pair_open_q) || (u_dut.map_q.samples_log2 != 2'd3
+      a_roi_map_held :
+      assert (!(gen_busy || pair_open_q) || (u_dut.map_q.samples_log2 != 2'd3
           && u_dut.map_q.cols_last < PixelW'(1 << BinIndexW)));
       a_roi_started_open : assert (!started_q || pair_open_q);
     end
@@ -161,22 +174,25 @@ module fv_tile_seq_roi
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni && started_q) begin
       // the sample position, P0 + n u + m v
-      a_roi_gen_sample : assert (u_dut.pos_q.y == expect_sample_y
-          && u_dut.pos_q.x == expect_sample_x);
+      a_roi_gen_sample :
+      assert (u_dut.pos_q.y == expect_sample_y && u_dut.pos_q.x == expect_sample_x);
 
       // each register from the one above it: sample row, bin, bin row and P0
       a_roi_gen_step : assert (u_dut.pos_q.y == next_sample_y && u_dut.pos_q.x == next_sample_x);
-      a_roi_gen_sample_row : assert (u_dut.sample_row_start_q.y == expect_sample_row_y
+      a_roi_gen_sample_row :
+      assert (u_dut.sample_row_start_q.y == expect_sample_row_y
           && u_dut.sample_row_start_q.x == expect_sample_row_x);
-      a_roi_gen_bin : assert (u_dut.bin_start_q.y == expect_bin_y
-          && u_dut.bin_start_q.x == expect_bin_x);
-      a_roi_gen_row : assert (u_dut.row_start_q.y == expect_row_y
-          && u_dut.row_start_q.x == expect_row_x);
+      a_roi_gen_bin :
+      assert (u_dut.bin_start_q.y == expect_bin_y && u_dut.bin_start_q.x == expect_bin_x);
+      a_roi_gen_row :
+      assert (u_dut.row_start_q.y == expect_row_y && u_dut.row_start_q.x == expect_row_x);
 
       // the walk counters stay inside the bin grid, and an idle generator waits at a row start
-      a_roi_gen_counters : assert (!u_dut.gen_valid_q || (u_dut.sample_q <= samples_last
+      a_roi_gen_counters :
+      assert (!u_dut.gen_valid_q || (u_dut.sample_q <= samples_last
           && u_dut.sample_row_q <= samples_last && u_dut.bin_q <= u_dut.map_q.cols_last));
-      a_roi_gen_idle : assert (u_dut.gen_valid_q || (u_dut.sample_q == '0
+      a_roi_gen_idle :
+      assert (u_dut.gen_valid_q || (u_dut.sample_q == '0
           && u_dut.sample_row_q == '0 && u_dut.bin_q == '0));
     end
   end

@@ -216,13 +216,11 @@ module kb_agen_deform_chk
         void'(roi_expect_q.pop_front());
       end
       if (accept) begin
-        roi_expect_q.push_back('{
-            roi: seq_agen_step_i.tag.roi,
-            pos_y: seq_agen_attn_i.base_y,
-            pos_x: seq_agen_attn_i.base_x,
-            samples_log2: seq_agen_attn_i.samples_log2,
+        roi_expect_q.push_back(
+            '{roi: seq_agen_step_i.tag.roi, pos_y: seq_agen_attn_i.base_y,
+            pos_x: seq_agen_attn_i.base_x, samples_log2: seq_agen_attn_i.samples_log2,
             window_empty: (seq_agen_deform_i.window_w == '0) || (seq_agen_deform_i.window_h == '0)
-        });
+            });
       end
     end
   end

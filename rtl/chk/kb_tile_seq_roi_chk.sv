@@ -3,38 +3,38 @@ module kb_tile_seq_roi_chk
   import kb_gather_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            cmd_all_clear_i,
-    input logic                            cmd_roi_valid_i,
-    input kb_compute_t                     cmd_roi_i,
-    input logic                            roi_cmd_ready_o,
-    input logic                            roi_busy_o,
-    input logic                            roi_step_valid_o,
-    input kb_step_t                        roi_step_o,
-    input kb_deform_step_t                 roi_deform_o,
-    input kb_attn_step_t                   roi_point_o,
-    input logic                            roi_step_ready_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          cmd_all_clear_i,
+    input logic                          cmd_roi_valid_i,
+    input kb_compute_t                   cmd_roi_i,
+    input logic                          roi_cmd_ready_o,
+    input logic                          roi_busy_o,
+    input logic                          roi_step_valid_o,
+    input kb_step_t                      roi_step_o,
+    input kb_deform_step_t               roi_deform_o,
+    input kb_attn_step_t                 roi_point_o,
+    input logic                          roi_step_ready_i,
     // generator
-    input logic                            gen_valid_q,
-    input logic                            gen_fire,
-    input logic                            gen_load,
-    input logic                            load_restart,
-    input logic                            line_end,
-    input logic               [       1:0] sample_q,
-    input logic               [       1:0] sample_row_q,
-    input logic               [PixelW-1:0] bin_q,
-    input logic               [       1:0] samples_log2,
-    input logic               [PixelW-1:0] cols_last,
-    input kb_roi_affine_t                  affine_q,
-    input logic signed        [RoiSumW-1:0] pos_y_q,
-    input logic signed        [RoiSumW-1:0] pos_x_q,
-    input logic signed        [RoiSumW-1:0] sample_row_start_y_q,
-    input logic signed        [RoiSumW-1:0] sample_row_start_x_q,
-    input logic signed        [RoiSumW-1:0] bin_start_y_q,
-    input logic signed        [RoiSumW-1:0] bin_start_x_q,
-    input logic signed        [RoiSumW-1:0] row_start_y_q,
-    input logic signed        [RoiSumW-1:0] row_start_x_q
+    input logic                          gen_valid_q,
+    input logic                          gen_fire,
+    input logic                          gen_load,
+    input logic                          load_restart,
+    input logic                          line_end,
+    input logic            [        1:0] sample_q,
+    input logic            [        1:0] sample_row_q,
+    input logic            [ PixelW-1:0] bin_q,
+    input logic            [        1:0] samples_log2,
+    input logic            [ PixelW-1:0] cols_last,
+    input kb_roi_affine_t                affine_q,
+    input logic signed     [RoiSumW-1:0] pos_y_q,
+    input logic signed     [RoiSumW-1:0] pos_x_q,
+    input logic signed     [RoiSumW-1:0] sample_row_start_y_q,
+    input logic signed     [RoiSumW-1:0] sample_row_start_x_q,
+    input logic signed     [RoiSumW-1:0] bin_start_y_q,
+    input logic signed     [RoiSumW-1:0] bin_start_x_q,
+    input logic signed     [RoiSumW-1:0] row_start_y_q,
+    input logic signed     [RoiSumW-1:0] row_start_x_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -63,45 +63,44 @@ module kb_tile_seq_roi_chk
     return rounded;
   endfunction
 
-  function automatic logic signed [RoiSumW-1:0] affine_sum(logic signed [RoiCoordW-1:0] p0,
-                                                           logic signed [RoiCoordW-1:0] u,
-                                                           logic signed [RoiCoordW-1:0] v,
-                                                           longint n, longint m);
+  function automatic logic signed [RoiSumW-1:0] affine_sum(
+      logic signed [RoiCoordW-1:0] p0, logic signed [RoiCoordW-1:0] u,
+      logic signed [RoiCoordW-1:0] v, longint n, longint m);
     return RoiSumW'(longint'(p0) + n * longint'(u) + m * longint'(v));
   endfunction
 
-  logic                                 entry_fire;
-  logic                                 compute_fire;
-  logic                                 step_fire;
-  logic                                 step_stall;
-  kb_roi_affine_t                       entry_q;
-  logic                                 entry_seen_q;
-  logic                                 pair_open_q;
-  logic            [       LineW-1:0]   pair_rows_q;
+  logic                            entry_fire;
+  logic                            compute_fire;
+  logic                            step_fire;
+  logic                            step_stall;
+  kb_roi_affine_t                  entry_q;
+  logic                            entry_seen_q;
+  logic                            pair_open_q;
+  logic           [     LineW-1:0] pair_rows_q;
   // verilator lint_off UNUSEDSIGNAL
-  kb_compute_t                          held_q;
+  kb_compute_t                     held_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                 held_valid_q;
-  roi_compute_t                         computes_q    [ComputeSlots];
-  logic            [  ComputeSlotW:0]   accept_q;
-  logic            [  ComputeSlotW:0]   walk_q;
-  roi_compute_t                         walk_cmd;
-  int                                   samples;
-  int                                   exp_sample_q;
-  int                                   exp_sample_row_q;
-  int                                   exp_bin_q;
-  int                                   exp_row_q;
-  logic                                 exp_outside;
-  logic                                 exp_point_last;
-  logic                                 exp_step_last;
-  logic signed     [    AttnPosW-1:0]   exp_pos_y;
-  logic signed     [    AttnPosW-1:0]   exp_pos_x;
+  logic                            held_valid_q;
+  roi_compute_t                    computes_q       [ComputeSlots];
+  logic           [ComputeSlotW:0] accept_q;
+  logic           [ComputeSlotW:0] walk_q;
+  roi_compute_t                    walk_cmd;
+  int                              samples;
+  int                              exp_sample_q;
+  int                              exp_sample_row_q;
+  int                              exp_bin_q;
+  int                              exp_row_q;
+  logic                            exp_outside;
+  logic                            exp_point_last;
+  logic                            exp_step_last;
+  logic signed    [  AttnPosW-1:0] exp_pos_y;
+  logic signed    [  AttnPosW-1:0] exp_pos_x;
 
   // generator position in samples from P0, along u and along v
-  logic                                 gen_started_q;
-  logic            [       LineW-1:0]   gen_line_q;
-  longint                               gen_bin_n;
-  longint                               gen_row_m;
+  logic                            gen_started_q;
+  logic           [     LineW-1:0] gen_line_q;
+  longint                          gen_bin_n;
+  longint                          gen_row_m;
 
   assign entry_fire = cmd_roi_valid_i && roi_cmd_ready_o && cmd_roi_i.roi_entry;
   assign compute_fire = cmd_roi_valid_i && roi_cmd_ready_o && !cmd_roi_i.roi_entry;
@@ -150,8 +149,13 @@ module kb_tile_seq_roi_chk
   assert property (entry_fire |-> !roi_busy_o);
 
   a_roi_step_held :
-  assert property (step_stall |=> roi_step_valid_o && $stable(roi_step_o) && $stable(roi_point_o)
-                   && $stable(roi_deform_o));
+  assert property (step_stall |=> roi_step_valid_o && $stable(
+      roi_step_o
+  ) && $stable(
+      roi_point_o
+  ) && $stable(
+      roi_deform_o
+  ));
 
   // every step against the walk of its own COMPUTE
   assign walk_cmd = computes_q[walk_q[ComputeSlotW-1:0]];
@@ -168,10 +172,22 @@ module kb_tile_seq_roi_chk
     n = longint'(exp_bin_q * samples) + longint'(exp_sample_q);
     m = longint'(int'(walk_cmd.pair_row) * samples) + longint'(exp_row_q * samples)
         + longint'(exp_sample_row_q);
-    exp_pos_y = AttnPosW'(placed(longint'(walk_cmd.affine.p0_y), longint'(walk_cmd.affine.u_y),
-                                 longint'(walk_cmd.affine.v_y), n, m, longint'(walk_cmd.cmd.in_h)));
-    exp_pos_x = AttnPosW'(placed(longint'(walk_cmd.affine.p0_x), longint'(walk_cmd.affine.u_x),
-                                 longint'(walk_cmd.affine.v_x), n, m, longint'(walk_cmd.cmd.in_w)));
+    exp_pos_y = AttnPosW'(placed(
+      longint'(walk_cmd.affine.p0_y),
+      longint'(walk_cmd.affine.u_y),
+      longint'(walk_cmd.affine.v_y),
+      n,
+      m,
+      longint'(walk_cmd.cmd.in_h)
+    ));
+    exp_pos_x = AttnPosW'(placed(
+      longint'(walk_cmd.affine.p0_x),
+      longint'(walk_cmd.affine.u_x),
+      longint'(walk_cmd.affine.v_x),
+      n,
+      m,
+      longint'(walk_cmd.cmd.in_w)
+    ));
     if (exp_outside) begin
       exp_pos_y = -AttnPosW'(128);
       exp_pos_x = -AttnPosW'(128);
@@ -237,32 +253,40 @@ module kb_tile_seq_roi_chk
   assign gen_row_m = longint'(gen_line_q) << samples_log2;
 
   a_roi_gen_row :
-  assert property (gen_started_q
-                   |-> row_start_y_q == affine_sum(affine_q.p0_y, affine_q.u_y, affine_q.v_y, 0,
-                                                   gen_row_m)
-                   && row_start_x_q == affine_sum(affine_q.p0_x, affine_q.u_x, affine_q.v_x, 0,
-                                                  gen_row_m));
+  assert property (gen_started_q |-> row_start_y_q == affine_sum(
+      affine_q.p0_y, affine_q.u_y, affine_q.v_y, 0, gen_row_m
+  ) && row_start_x_q == affine_sum(
+      affine_q.p0_x, affine_q.u_x, affine_q.v_x, 0, gen_row_m
+  ));
 
   a_roi_gen_bin :
-  assert property (gen_started_q
-                   |-> bin_start_y_q == affine_sum(affine_q.p0_y, affine_q.u_y, affine_q.v_y,
-                                                   gen_bin_n, gen_row_m)
-                   && bin_start_x_q == affine_sum(affine_q.p0_x, affine_q.u_x, affine_q.v_x,
-                                                  gen_bin_n, gen_row_m));
+  assert property (gen_started_q |-> bin_start_y_q == affine_sum(
+      affine_q.p0_y, affine_q.u_y, affine_q.v_y, gen_bin_n, gen_row_m
+  ) && bin_start_x_q == affine_sum(
+      affine_q.p0_x, affine_q.u_x, affine_q.v_x, gen_bin_n, gen_row_m
+  ));
 
   a_roi_gen_sample_row :
-  assert property (gen_started_q
-                   |-> sample_row_start_y_q == affine_sum(affine_q.p0_y, affine_q.u_y, affine_q.v_y,
-                                                          gen_bin_n, gen_row_m + longint'(sample_row_q))
-                   && sample_row_start_x_q == affine_sum(affine_q.p0_x, affine_q.u_x, affine_q.v_x,
-                                                         gen_bin_n, gen_row_m + longint'(sample_row_q)));
+  assert property (gen_started_q |-> sample_row_start_y_q == affine_sum(
+      affine_q.p0_y, affine_q.u_y, affine_q.v_y, gen_bin_n, gen_row_m + longint'(sample_row_q)
+  ) && sample_row_start_x_q == affine_sum(
+      affine_q.p0_x, affine_q.u_x, affine_q.v_x, gen_bin_n, gen_row_m + longint'(sample_row_q)
+  ));
 
   a_roi_gen_sample :
-  assert property (gen_started_q
-                   |-> pos_y_q == affine_sum(affine_q.p0_y, affine_q.u_y, affine_q.v_y,
-                                             gen_bin_n + longint'(sample_q), gen_row_m + longint'(sample_row_q))
-                   && pos_x_q == affine_sum(affine_q.p0_x, affine_q.u_x, affine_q.v_x,
-                                            gen_bin_n + longint'(sample_q), gen_row_m + longint'(sample_row_q)));
+  assert property (gen_started_q |-> pos_y_q == affine_sum(
+      affine_q.p0_y,
+      affine_q.u_y,
+      affine_q.v_y,
+      gen_bin_n + longint'(sample_q),
+      gen_row_m + longint'(sample_row_q)
+  ) && pos_x_q == affine_sum(
+      affine_q.p0_x,
+      affine_q.u_x,
+      affine_q.v_x,
+      gen_bin_n + longint'(sample_q),
+      gen_row_m + longint'(sample_row_q)
+  ));
 
   a_roi_gen_step :
   assert property (gen_started_q
@@ -356,7 +380,7 @@ module kb_tile_seq_roi_chk
     end else begin
       if (entry_fire) begin
         entry_seen_q <= 1'b1;
-        pair_open_q <= 1'b0;
+        pair_open_q  <= 1'b0;
         held_valid_q <= 1'b0;
       end
       if (compute_fire) begin

@@ -143,14 +143,14 @@ module tb_kb_accum;
     head_valid = queue.size() > 0;
     head_tag   = '0;
     if (head_valid) begin
-      head_tag.pixel       = queue[0].pixel;
-      head_tag.c_buffer    = queue[0].c_buffer;
-      head_tag.first_pass  = queue[0].first_pass;
-      head_tag.c_done      = queue[0].c_done;
-      head_tag.stage_low   = queue[0].stage_low;
-      head_tag.acc_map_low = queue[0].acc_map_low;
-      head_tag.attn        = queue[0].attn;
-      head_tag.point_last  = queue[0].point_last;
+      head_tag.pixel            = queue[0].pixel;
+      head_tag.c_buffer         = queue[0].c_buffer;
+      head_tag.first_pass       = queue[0].first_pass;
+      head_tag.c_done           = queue[0].c_done;
+      head_tag.stage_low        = queue[0].stage_low;
+      head_tag.acc_map_low      = queue[0].acc_map_low;
+      head_tag.attn             = queue[0].attn;
+      head_tag.point_last       = queue[0].point_last;
       head_tag.query_last_point = QueryPointW'(queue[0].points - 1);
     end
     head_go = 1'b1;

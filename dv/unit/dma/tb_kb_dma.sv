@@ -699,8 +699,8 @@ module tb_kb_dma;
   // descriptor fetch
   bit [127:0] desc_beats[$];
   bit         desc_lasts[$];
-  bit [127:0] tag_beats [4][$];
-  bit         tag_lasts [4][$];
+  bit [127:0] tag_beats [4] [$];
+  bit         tag_lasts [4] [$];
 
   always @(posedge clk) begin
     if (rst_n && desc_out_valid) begin
