@@ -83,9 +83,20 @@
 #define KB_ERR_ROI_SHAPE            0x1Au
 #define KB_ERR_ROI_LAYOUT           0x1Bu
 #define KB_ERR_ROI_RECORD           0x1Cu
+#define KB_ERR_CODEBOOK_FIELD       0x1Du
+#define KB_ERR_CODEBOOK_WIDTH       0x1Eu
+#define KB_ERR_CODEBOOK_MODE        0x1Fu
+#define KB_ERR_CODEBOOK_ALIGN       0x22u
 #define KB_ERR_AXI_READ             0x20u
 #define KB_ERR_AXI_WRITE            0x21u
 #define KB_ERR_TAIL_RANGE           0x30u
+
+/* codebook field of descriptor word 0 */
+#define KB_CODEBOOK_PLAIN           0u
+#define KB_CODEBOOK_INDEX4          1u
+#define KB_CODEBOOK_INDEX2          2u
+#define KB_CODEBOOK_ENTRIES         16u
+#define KB_CODEBOOK_ALIGN           16u
 
 /* descriptor opcodes and pooling modes */
 #define KB_OP_CONV                  0u
@@ -116,6 +127,8 @@
 #define KB_CTRL_OUT_OFFSETS         (1u << 15)
 #define KB_CTRL_PAD_VALUE_SHIFT     16u
 #define KB_CTRL_PAD_VALUE_MASK      0xFFu
+#define KB_CTRL_CODEBOOK_SHIFT      25u
+#define KB_CTRL_CODEBOOK_MASK       0x3u
 
 /* descriptor word 1 */
 #define KB_GEOM_KERNEL_H_SHIFT      0u
@@ -233,8 +246,8 @@ typedef struct {
   uint32_t ofs_wgt_base_hi;
   uint32_t ofs_par_base_lo;
   uint32_t ofs_par_base_hi;
-  uint32_t reserved30;
-  uint32_t reserved31;
+  uint32_t codebook_base_lo;
+  uint32_t codebook_base_hi;
 } kb_desc_t;
 
 typedef struct {

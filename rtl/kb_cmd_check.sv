@@ -167,7 +167,8 @@ module kb_cmd_check
   end
 
   // validity rules
-  assign reserved_set = (|desc.ctrl.reserved) || desc.ctrl.reserved_bit || (|desc.geom.reserved)
+  assign reserved_set = (|desc.ctrl.reserved) || desc.ctrl.reserved_b24 || (|desc.ctrl.codebook)
+      || desc.ctrl.reserved_bit || (|desc.geom.reserved)
       || (|desc.in_size.reserved_hi) || (|desc.in_size.reserved_lo)
       || (|desc.channels.reserved_hi) || (|desc.channels.reserved_lo)
       || (|desc.out_size.reserved_hi) || (|desc.out_size.reserved_lo)
@@ -176,7 +177,7 @@ module kb_cmd_check
       || (|desc.in_base_hi.reserved) || (|desc.out_base_hi.reserved)
       || (|desc.wgt_base_hi.reserved) || (|desc.par_base_hi.reserved)
       || (|desc.ofs_base_hi.reserved) || (|desc.ofs_wgt_base_hi.reserved)
-      || (|desc.ofs_par_base_hi.reserved) || (|desc.reserved_w30) || (|desc.reserved_w31);
+      || (|desc.ofs_par_base_hi.reserved) || (|desc.codebook_base_lo) || (|desc.codebook_base_hi);
 
   always_comb begin
     rules = '0;

@@ -94,6 +94,13 @@ package kb_pkg;
   localparam int unsigned RoiRecordBeats = RoiRecordBytes / (AxiDataW / 8);
   localparam int unsigned RoiGroupsMax = 16;
 
+  // codebook weights
+  localparam int unsigned CodebookEntries = 16;
+  localparam int unsigned CodebookW = CodebookEntries * 8;
+  localparam int unsigned CodebookAlign = 16;
+  localparam int unsigned Index4BlockBytes = BlockBytes / 2;
+  localparam int unsigned Index2BlockBytes = BlockBytes / 4;
+
   typedef enum logic [3:0] {
     OpConv   = 4'd0,
     OpDwConv = 4'd1,
@@ -102,6 +109,15 @@ package kb_pkg;
     OpAttn   = 4'd4,
     OpRoi    = 4'd5
   } kb_op_e;
+
+  // value 3 is refused by decode
+  typedef enum logic [1:0] {
+    CodebookPlain  = 2'd0,
+    CodebookIndex4 = 2'd1,
+    CodebookIndex2 = 2'd2
+  } kb_codebook_e;
+
+  typedef logic [CodebookEntries-1:0][7:0] kb_codebook_t;
 
   typedef enum logic [1:0] {
     PoolNone = 2'd0,
@@ -140,6 +156,10 @@ package kb_pkg;
     ErrRoiShape      = 8'h1a,
     ErrRoiLayout     = 8'h1b,
     ErrRoiRecord     = 8'h1c,
+    ErrCodebookField = 8'h1d,
+    ErrCodebookWidth = 8'h1e,
+    ErrCodebookMode  = 8'h1f,
+    ErrCodebookAlign = 8'h22,
     ErrAxiRead       = 8'h20,
     ErrAxiWrite      = 8'h21,
     ErrTailRange     = 8'h30
@@ -179,19 +199,21 @@ package kb_pkg;
 
   // descriptor, one 32-bit word each, listed from word 31 down to word 0
   typedef struct packed {
-    logic [7:0] reserved;
-    logic [7:0] pad_value;
-    logic       out_offsets;
-    kb_pool_e   pool;
-    logic       relu;
-    logic [1:0] offset_groups_log2;
-    logic       offset_src_mem;
-    logic       mask_en;
-    logic       reserved_bit;
-    logic       fence;
-    logic       irq_en;
-    logic       wgt_int4;
-    kb_op_e     opcode;
+    logic [4:0]   reserved;
+    kb_codebook_e codebook;
+    logic         reserved_b24;
+    logic [7:0]   pad_value;
+    logic         out_offsets;
+    kb_pool_e     pool;
+    logic         relu;
+    logic [1:0]   offset_groups_log2;
+    logic         offset_src_mem;
+    logic         mask_en;
+    logic         reserved_bit;
+    logic         fence;
+    logic         irq_en;
+    logic         wgt_int4;
+    kb_op_e       opcode;
   } kb_desc_ctrl_t;
 
   typedef struct packed {
@@ -253,8 +275,8 @@ package kb_pkg;
   } kb_desc_roi_t;
 
   typedef struct packed {
-    logic [31:0]      reserved_w31;
-    logic [31:0]      reserved_w30;
+    kb_desc_addr_hi_t codebook_base_hi;
+    logic [31:0]      codebook_base_lo;
     kb_desc_addr_hi_t ofs_par_base_hi;
     logic [31:0]      ofs_par_base_lo;
     kb_desc_addr_hi_t ofs_wgt_base_hi;
@@ -469,6 +491,9 @@ package kb_pkg;
     logic                    roi_restart;
     logic [1:0]              roi_samples_log2;
     logic [7:0]              roi_width_bins;
+    // codebook weights
+    logic                    codebook_entry;
+    kb_codebook_e            codebook;
   } kb_compute_t;
 
   typedef struct packed {
@@ -806,6 +831,28 @@ package kb_pkg;
       entry.in_w,
       entry.half_width,
       entry.plane
+    };
+  endfunction
+
+  // A codebook entry of the COMPUTE queue carries the layer's 16 entries in the line, position
+  // and pad fields, which the entry itself does not use, so the queue does not widen.
+  function automatic kb_compute_t kb_codebook_entry(input kb_codebook_t codebook);
+    kb_compute_t entry;
+    entry = '0;
+    entry.codebook_entry = 1'b1;
+    {entry.line_base, entry.line_row_stride, entry.line_group_stride, entry.origin_y,
+     entry.origin_x, entry.pad_value} = codebook;
+    return entry;
+  endfunction
+
+  function automatic kb_codebook_t kb_entry_codebook(input kb_compute_t entry);
+    return {
+      entry.line_base,
+      entry.line_row_stride,
+      entry.line_group_stride,
+      entry.origin_y,
+      entry.origin_x,
+      entry.pad_value
     };
   endfunction
 
