@@ -51,6 +51,19 @@ inline int16_t offset_value(int32_t accumulator, const ChannelParameters& parame
 
 uint8_t sigmoid(int32_t value);
 
+// field n of packed codebook indices of 4 or 2 bits, low bits first
+inline unsigned codebook_index(const uint8_t* packed, unsigned n, unsigned bits) {
+  const unsigned per_byte = 8 / bits;
+  return (packed[n / per_byte] >> (bits * (n % per_byte))) & ((1u << bits) - 1);
+}
+
+inline void put_codebook_index(uint8_t* packed, unsigned n, unsigned bits, unsigned index) {
+  const unsigned per_byte = 8 / bits;
+  const unsigned shift = bits * (n % per_byte);
+  const unsigned mask = ((1u << bits) - 1) << shift;
+  packed[n / per_byte] = static_cast<uint8_t>((packed[n / per_byte] & ~mask) | ((index << shift) & mask));
+}
+
 // one bilinear sample; corners in order 00, 01, 10, 11, inside flags per corner
 struct BilinearInput {
   int32_t py_fixed;  // 64 x py + dy

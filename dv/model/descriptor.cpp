@@ -47,7 +47,7 @@ DescriptorWords encode(const Descriptor& d) {
              (uint32_t{d.fence} << 6) | (uint32_t{d.mask_en} << 8) |
              (uint32_t{d.offset_src_mem} << 9) | ((d.offset_groups_log2 & 3) << 10) |
              (uint32_t{d.relu} << 12) | ((d.pool & 3) << 13) | (uint32_t{d.out_offsets} << 15) |
-             ((static_cast<uint32_t>(d.pad_value) & 0xff) << 16);
+             ((static_cast<uint32_t>(d.pad_value) & 0xff) << 16) | ((d.codebook & 3) << kCodebookShift);
   words[1] = (d.kernel_h & 7) | ((d.kernel_w & 7) << 3) | ((d.stride_h & 3) << 6) |
              ((d.stride_w & 3) << 8) | ((d.dil_h & 7) << 10) | ((d.dil_w & 7) << 13) |
              ((d.pad_top & 31) << 16) | ((d.pad_left & 31) << 21) | ((d.margin & 15) << 26);
@@ -77,6 +77,7 @@ DescriptorWords encode(const Descriptor& d) {
   words[25] = d.ofs_row_stride;
   put_address(words, 26, d.ofs_wgt_base);
   put_address(words, 28, d.ofs_par_base);
+  put_address(words, 30, d.codebook_base);
   return words;
 }
 
@@ -94,6 +95,7 @@ Descriptor decode(const DescriptorWords& words) {
   d.pool = field(ctrl, 13, 2);
   d.out_offsets = field(ctrl, 15, 1);
   d.pad_value = signed8(field(ctrl, 16, 8));
+  d.codebook = field(ctrl, kCodebookShift, 2);
 
   const uint32_t geom = words[1];
   d.kernel_h = field(geom, 0, 3);
@@ -139,6 +141,7 @@ Descriptor decode(const DescriptorWords& words) {
   d.ofs_row_stride = words[25];
   d.ofs_wgt_base = address(words, 26);
   d.ofs_par_base = address(words, 28);
+  d.codebook_base = address(words, 30);
   return d;
 }
 
@@ -315,6 +318,18 @@ ErrorCode validate(const DescriptorWords& words) { return validate_words(words);
 
 bool fetches_level_table(const DescriptorWords& words) { return decode(words).attention(); }
 
+bool fetches_codebook(const DescriptorWords& words) {
+  const Descriptor d = decode(words);
+  return d.opcode <= static_cast<unsigned>(Opcode::kMatmul) && d.coded();
+}
+
+uint64_t codebook_address(const DescriptorWords& words) { return decode(words).codebook_base & ~uint64_t{15}; }
+
+uint64_t Descriptor::weight_bytes() const {
+  if (mode() == Opcode::kDepthwise) return uint64_t{depthwise_bytes()} * ((in_c + 15) / 16) * taps();
+  return uint64_t{block_bytes()} * output_groups() * input_blocks() * taps();
+}
+
 ErrorCode validate(const DescriptorWords& words, const LevelTableWords& table) {
   const ErrorCode code = validate_words(words);
   if (code != kErrNone || !decode(words).attention()) return code;
@@ -429,6 +444,10 @@ const char* error_name(unsigned code) {
     case kErrRoiShape: return "ErrRoiShape";
     case kErrRoiLayout: return "ErrRoiLayout";
     case kErrRoiRecord: return "ErrRoiRecord";
+    case kErrCodebookField: return "ErrCodebookField";
+    case kErrCodebookWidth: return "ErrCodebookWidth";
+    case kErrCodebookMode: return "ErrCodebookMode";
+    case kErrCodebookAlign: return "ErrCodebookAlign";
     case kErrAxiRead: return "ErrAxiRead";
     case kErrAxiWrite: return "ErrAxiWrite";
     case kErrTailRange: return "ErrTailRange";

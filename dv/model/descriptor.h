@@ -9,6 +9,9 @@ enum class Opcode : uint8_t { kConv = 0, kDepthwise = 1, kDeformable = 2, kMatmu
 
 enum Pool : uint8_t { kPoolNone = 0, kPool1x2 = 1, kPool2x1 = 2, kPool2x2 = 3 };
 
+// codebook field of word 0; value 3 is invalid
+enum Codebook : uint8_t { kCodebookPlain = 0, kCodebookIndex4 = 1, kCodebookIndex2 = 2 };
+
 enum ErrorCode : uint8_t {
   kErrNone = 0x00,
   kErrOpcode = 0x01,
@@ -39,8 +42,12 @@ enum ErrorCode : uint8_t {
   kErrRoiShape = 0x1a,
   kErrRoiLayout = 0x1b,
   kErrRoiRecord = 0x1c,
+  kErrCodebookField = 0x1d,
+  kErrCodebookWidth = 0x1e,
+  kErrCodebookMode = 0x1f,
   kErrAxiRead = 0x20,
   kErrAxiWrite = 0x21,
+  kErrCodebookAlign = 0x22,
   kErrTailRange = 0x30,
 };
 
@@ -49,6 +56,12 @@ constexpr unsigned kDescriptorWords = 32;
 constexpr unsigned kWeightBlockBytes = 512;
 constexpr unsigned kParameterBytes = 8;
 constexpr unsigned kOffsetRecordBytes = 48;
+
+// codebook weights
+constexpr unsigned kCodebookShift = 25;
+constexpr unsigned kCodebookEntries = 16;
+constexpr unsigned kCodebookBytes = 16;
+constexpr unsigned kCodebookAlign = 16;
 
 // attention sampling
 constexpr unsigned kMaxLevels = 4;
@@ -84,6 +97,9 @@ struct Descriptor {
   unsigned pool = kPoolNone;
   bool out_offsets = false;
   int pad_value = 0;
+  // word 0 bits 26:25 and the base in words 30 and 31, which are reserved in a plain layer
+  unsigned codebook = kCodebookPlain;
+  uint64_t codebook_base = 0;
 
   unsigned kernel_h = 1;
   unsigned kernel_w = 1;
@@ -137,6 +153,19 @@ struct Descriptor {
   unsigned taps() const { return kernel_h * kernel_w; }
   unsigned input_blocks() const { return wgt_int4 ? (in_c + 31) / 32 : (in_c + 15) / 16; }
   unsigned output_groups() const { return (out_c + 31) / 32; }
+
+  // codebook weights
+  bool coded() const { return codebook == kCodebookIndex4 || codebook == kCodebookIndex2; }
+  unsigned index_bits() const { return codebook == kCodebookIndex2 ? 2 : codebook == kCodebookIndex4 ? 4 : 8; }
+  // bytes of one main-weight block, and of one depthwise channel group and tap
+  unsigned block_bytes() const { return kWeightBlockBytes * index_bits() / 8; }
+  unsigned depthwise_bytes() const { return 16 * index_bits() / 8; }
+  // bytes of all main weights (blocks, or depthwise groups and taps)
+  uint64_t weight_bytes() const;
+  void set_codebook(unsigned field, uint64_t base) {
+    codebook = field;
+    codebook_base = base;
+  }
 
   // attention layers read these words under other names
   bool attention() const { return opcode == static_cast<unsigned>(Opcode::kAttention); }
@@ -243,6 +272,10 @@ ErrorCode validate(const DescriptorWords& words);
 ErrorCode validate(const DescriptorWords& words, const LevelTableWords& table);
 // whether the block reads a level table with the descriptor, which it does before any check
 bool fetches_level_table(const DescriptorWords& words);
+// whether the block reads a codebook with the descriptor (opcode 0 to 3, field 1 or 2), also before
+// any check; the read is the one 16-byte beat at codebook_address
+bool fetches_codebook(const DescriptorWords& words);
+uint64_t codebook_address(const DescriptorWords& words);
 
 // columns and rows of one tile's input window, margins included
 void tile_window(const Descriptor& descriptor, unsigned* width, unsigned* height);
