@@ -166,7 +166,7 @@ ErrorCode validate_words(const DescriptorWords& words) {
 
   // word 5 bits 31:24 and word 6 bits 31:16 name no field, so they count as reserved
   static const uint32_t kReserved[kDescriptorWords] = {
-      0xff000080, 0xc0000000, 0xf000f000, 0xf000f000, 0xf000f000, 0xff000000, 0xffff0000,
+      0xf9000080, 0xc0000000, 0xf000f000, 0xf000f000, 0xf000f000, 0xff000000, 0xffff0000,
       0xffffffff, 0,          0xffffff00, 0,          0,          0,          0,
       0xffffff00, 0,          0,          0,          0,          0xffffff00, 0,
       0xffffff00, 0,          0xffffff00, 0,          0,          0,          0xffffff00,
@@ -175,8 +175,16 @@ ErrorCode validate_words(const DescriptorWords& words) {
     uint32_t reserved = kReserved[index];
     if (index == 7 && d.attention()) reserved = ~kAttentionShapeBits;
     if (index == 7 && d.roi()) reserved = ~kRoiShapeBits;
+    // the codebook base takes words 30 and 31 whenever the field is not 0, value 3 included
+    if (index == 30 && d.codebook != kCodebookPlain) reserved = 0;
+    if (index == 31 && d.codebook != kCodebookPlain) reserved = 0xffffff00;
     if (words[index] & reserved) return kErrReserved;
   }
+
+  if (d.codebook == 3) return kErrCodebookField;
+  if (d.coded() && d.wgt_int4) return kErrCodebookWidth;
+  if (d.coded() && (d.attention() || d.roi())) return kErrCodebookMode;
+  if (d.coded() && d.codebook_base % kCodebookAlign) return kErrCodebookAlign;
   if (d.attention()) return validate_attention(d, words);
   if (d.roi()) return validate_roi(d, words);
 

@@ -27,15 +27,26 @@ Layer::Layer(const Descriptor& descriptor, const Memory& memory) : d_(descriptor
     return;
   }
   load_input(memory);
+  if (d_.coded()) {
+    data_.codebook.resize(kCodebookEntries);
+    for (unsigned entry = 0; entry < kCodebookEntries; ++entry)
+      data_.codebook[entry] = static_cast<int8_t>(memory.read8((d_.codebook_base + entry) & Memory::kAddressMask));
+  }
   if (d_.mode() == Opcode::kDepthwise) {
     const unsigned taps = d_.taps();
+    const unsigned bits = d_.index_bits();
+    const unsigned bytes = d_.depthwise_bytes();
     data_.weights.assign(static_cast<size_t>(taps) * d_.in_c, 0);
-    for (unsigned c = 0; c < d_.in_c; ++c)
-      for (unsigned t = 0; t < taps; ++t)
-        data_.weights[t * d_.in_c + c] = static_cast<int8_t>(
-            memory.read8((d_.wgt_base + (uint64_t{c / 16} * taps + t) * 16 + c % 16) & Memory::kAddressMask));
+    uint8_t row[16];
+    for (unsigned g = 0; g < (d_.in_c + 15) / 16; ++g)
+      for (unsigned t = 0; t < taps; ++t) {
+        memory.read((d_.wgt_base + (uint64_t{g} * taps + t) * bytes) & Memory::kAddressMask, row, bytes);
+        for (unsigned i = 0; i < 16 && 16 * g + i < d_.in_c; ++i)
+          data_.weights[t * d_.in_c + 16 * g + i] =
+              d_.coded() ? data_.codebook[codebook_index(row, i, bits)] : static_cast<int8_t>(row[i]);
+      }
   } else {
-    data_.weights = load_weights(memory, {d_.out_c, d_.wgt_base, d_.par_base, d_.pad_value});
+    data_.weights = load_weights(memory, {d_.out_c, d_.wgt_base, d_.par_base, d_.pad_value, d_.coded()});
   }
   data_.parameters = load_parameters(memory, d_.par_base, d_.out_c);
 
@@ -43,7 +54,8 @@ Layer::Layer(const Descriptor& descriptor, const Memory& memory) : d_(descriptor
     if (d_.offset_src_mem) {
       data_.offsets = load_offsets(memory);
     } else {
-      const Convolution offset_convolution{27 * d_.groups(), d_.ofs_wgt_base, d_.ofs_par_base, 0};
+      // the fused offset convolution keeps plain weights beside codebook main weights
+      const Convolution offset_convolution{27 * d_.groups(), d_.ofs_wgt_base, d_.ofs_par_base, 0, false};
       const std::vector<int8_t> weights = load_weights(memory, offset_convolution);
       const std::vector<ChannelParameters> parameters =
           load_parameters(memory, d_.ofs_par_base, offset_convolution.out_c);
@@ -90,23 +102,28 @@ std::vector<int8_t> Layer::load_weights(const Memory& memory, const Convolution&
   const unsigned input_blocks = d_.input_blocks();
   const unsigned output_groups = (convolution.out_c + 31) / 32;
   std::vector<int8_t> weights(static_cast<size_t>(taps) * d_.in_c * convolution.out_c, 0);
+  const unsigned bits = convolution.coded ? d_.index_bits() : 8;
+  const unsigned block_bytes = convolution.coded ? d_.block_bytes() : kWeightBlockBytes;
   uint8_t block[kWeightBlockBytes];
   for (unsigned og = 0; og < output_groups; ++og)
     for (unsigned ib = 0; ib < input_blocks; ++ib)
       for (unsigned t = 0; t < taps; ++t) {
         const uint64_t index = (uint64_t{og} * input_blocks + ib) * taps + t;
-        memory.read((convolution.weight_base + kWeightBlockBytes * index) & Memory::kAddressMask,
-                    block, kWeightBlockBytes);
+        memory.read((convolution.weight_base + block_bytes * index) & Memory::kAddressMask, block, block_bytes);
         for (unsigned row = 0; row < 16; ++row)
           for (unsigned column = 0; column < 32; ++column) {
             const unsigned n = 32 * og + column;
             if (n >= convolution.out_c) continue;
-            const uint8_t byte = block[32 * row + column];
             auto place = [&](unsigned c, int value) {
               if (c < d_.in_c)
                 weights[(static_cast<size_t>(t) * d_.in_c + c) * convolution.out_c + n] =
                     static_cast<int8_t>(value);
             };
+            if (convolution.coded) {
+              place(16 * ib + row, data_.codebook[codebook_index(block, 32 * row + column, bits)]);
+              continue;
+            }
+            const uint8_t byte = block[32 * row + column];
             if (d_.wgt_int4) {
               place(32 * ib + row, nibble(byte & 0xf));
               place(32 * ib + 16 + row, nibble(byte >> 4));
@@ -291,7 +308,7 @@ void Layer::execute(Memory& memory) {
     case Opcode::kDepthwise: data_.accumulators = convolve_depthwise(); break;
     case Opcode::kDeformable: data_.accumulators = convolve_deformable(); break;
     default:
-      data_.accumulators = convolve({d_.out_c, d_.wgt_base, d_.par_base, d_.pad_value}, data_.weights);
+      data_.accumulators = convolve({d_.out_c, d_.wgt_base, d_.par_base, d_.pad_value, d_.coded()}, data_.weights);
       break;
   }
 
@@ -443,13 +460,8 @@ void Layer::mark_input_reads(std::vector<uint8_t>& marks) const {
 bool Layer::reads(uint64_t low, uint64_t high) const {
   if (d_.attention()) return attention_reads(low, high);
   if (d_.roi()) return roi_reads(low, high);
-  const unsigned taps = d_.taps();
-  if (d_.mode() == Opcode::kDepthwise) {
-    if (overlaps(low, high, d_.wgt_base, uint64_t{16} * ((d_.in_c + 15) / 16) * taps)) return true;
-  } else if (overlaps(low, high, d_.wgt_base,
-                      uint64_t{kWeightBlockBytes} * d_.output_groups() * d_.input_blocks() * taps)) {
-    return true;
-  }
+  if (overlaps(low, high, d_.wgt_base, d_.weight_bytes())) return true;
+  if (d_.coded() && overlaps(low, high, d_.codebook_base & ~uint64_t{15}, kCodebookBytes)) return true;
   if (overlaps(low, high, d_.par_base, uint64_t{kParameterBytes} * 32 * d_.output_groups())) return true;
 
   if (d_.mode() == Opcode::kDeformable) {

@@ -77,6 +77,7 @@ struct ByteRange {
 struct LayerData {
   std::vector<int8_t> input;           // in_h x in_w x in_c
   std::vector<int8_t> weights;         // taps x in_c x out_c, or taps x in_c for depthwise
+  std::vector<int8_t> codebook;        // the 16 entries of a codebook layer, else empty
   std::vector<ChannelParameters> parameters;
   std::vector<int32_t> accumulators;   // out_h x out_w x out_c
   std::vector<int8_t> output;          // out_h x out_w x out_c, before pooling
@@ -125,6 +126,7 @@ class Layer {
     uint64_t weight_base;
     uint64_t parameter_base;
     int pad_value;
+    bool coded;
   };
 
   int8_t input_at(unsigned x, unsigned y, unsigned c) const {

@@ -194,6 +194,15 @@ void Model::run(unsigned limit) {
         return;
       }
     }
+    // the codebook is read the same way, one beat, before any check
+    if (fetches_codebook(words)) {
+      const uint64_t codebook = codebook_address(words);
+      if (read_error(codebook, codebook + kCodebookBytes)) {
+        record_error(kErrAxiRead, head_);
+        halted_ = true;
+        return;
+      }
+    }
     const ErrorCode code = validate(words, memory_);
     if (code != kErrNone) {
       record_error(code, head_);
