@@ -32,6 +32,14 @@ uint16_t AxiMemory::read_ids_in_use() const {
   return in_use;
 }
 
+unsigned AxiMemory::count_reads(uint64_t low, uint64_t high) {
+  AxiReadCounter counter;
+  counter.low = low;
+  counter.high = high;
+  read_counters_.push_back(counter);
+  return static_cast<unsigned>(read_counters_.size() - 1);
+}
+
 void AxiMemory::reset() {
   for (auto& queue : reads_) queue.clear();
   for (auto& queue : responses_) queue.clear();
@@ -146,6 +154,16 @@ void AxiMemory::accept_read(const AxiManagerPins& manager, uint64_t cycle) {
   if (reads_in_flight_ > statistics_.max_reads_in_flight)
     statistics_.max_reads_in_flight = reads_in_flight_;
   if (read_observer_) read_observer_(manager.araddr, manager.arlen, manager.arid);
+  for (AxiReadCounter& counter : read_counters_) {
+    unsigned inside = 0;
+    for (unsigned beat = 0; beat <= manager.arlen; ++beat) {
+      const uint64_t unit = beat_address(manager.araddr, beat) & ~uint64_t{kBeatBytes - 1};
+      inside += unit < counter.high && counter.low < unit + kBeatBytes;
+    }
+    if (inside == 0) continue;
+    counter.bursts.push_back({manager.araddr, manager.arlen + 1u, inside, cycle});
+    counter.requested_beats += inside;
+  }
   if (!statistics_.seen_ar) {
     statistics_.seen_ar = true;
     statistics_.first_ar_cycle = cycle;
@@ -296,6 +314,9 @@ void AxiMemory::clock(const AxiManagerPins& manager, bool in_reset, uint64_t cyc
     last_read_open_ = !out_.rlast;
     ++statistics_.read_beats;
     if (out_.rresp != kAxiOkay) ++statistics_.read_error_beats;
+    const uint64_t unit = beat_address(burst.address, burst.beat) & ~uint64_t{kBeatBytes - 1};
+    for (AxiReadCounter& counter : read_counters_)
+      counter.beats += unit < counter.high && counter.low < unit + kBeatBytes;
     if (++burst.beat > burst.length) {
       reads_[out_.rid].pop_front();
       --reads_in_flight_;

@@ -109,6 +109,25 @@ struct AxiReadRequest {
   uint64_t accept_cycle;
 };
 
+// one AR whose beats touch a counted range
+struct AxiCountedBurst {
+  uint64_t address;
+  unsigned beats;         // arlen + 1
+  unsigned beats_inside;  // beats whose 16-byte unit overlaps the range
+  uint64_t accept_cycle;
+};
+
+// read beats that a test counts in [low, high), for instance a layer's weights
+struct AxiReadCounter {
+  uint64_t low = 0;
+  uint64_t high = 0;
+  // R handshakes of beats whose 16-byte unit overlaps the range, error beats included
+  uint64_t beats = 0;
+  // sum of beats_inside over the bursts, counted at the AR handshake
+  uint64_t requested_beats = 0;
+  std::vector<AxiCountedBurst> bursts;
+};
+
 class AxiMemory {
  public:
   AxiMemory(Memory& memory, Log& log, uint64_t seed);
@@ -141,6 +160,12 @@ class AxiMemory {
   void clear_read_requests() { read_requests_.clear(); }
   // IDs whose bursts are still outstanding
   uint16_t read_ids_in_use() const;
+
+  // counts the read beats in [low, high) from now on and returns the counter's handle; a
+  // reset of the block leaves counters as they are
+  unsigned count_reads(uint64_t low, uint64_t high);
+  const AxiReadCounter& read_counter(unsigned handle) const { return read_counters_.at(handle); }
+  void clear_read_counters() { read_counters_.clear(); }
 
   void reset();
   const AxiSubordinatePins& outputs() const { return out_; }
@@ -219,6 +244,7 @@ class AxiMemory {
   std::function<bool()> hold_release_;
   uint64_t hold_released_cycle_ = 0;
   std::vector<AxiReadRequest> read_requests_;
+  std::vector<AxiReadCounter> read_counters_;
   uint64_t ar_request_cycle_ = 0;
   std::function<void(uint64_t, unsigned, unsigned)> read_observer_;
 
