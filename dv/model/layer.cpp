@@ -31,6 +31,8 @@ Layer::Layer(const Descriptor& descriptor, const Memory& memory) : d_(descriptor
     data_.codebook.resize(kCodebookEntries);
     for (unsigned entry = 0; entry < kCodebookEntries; ++entry)
       data_.codebook[entry] = static_cast<int8_t>(memory.read8((d_.codebook_base + entry) & Memory::kAddressMask));
+    data_.packed.resize(d_.weight_bytes());
+    memory.read(d_.wgt_base & Memory::kAddressMask, data_.packed.data(), data_.packed.size());
   }
   if (d_.mode() == Opcode::kDepthwise) {
     const unsigned taps = d_.taps();
@@ -525,8 +527,14 @@ bool Layer::dump(const std::string& prefix) const {
       static_cast<int32_t>(d_.pad_left), d_.pad_value,
       d_.out_zero_point,                 static_cast<int32_t>(d_.relu),
       d_.clip_min,                       d_.clip_max,
-      static_cast<int32_t>(taps),        static_cast<int32_t>(d_.wgt_int4)};
+      static_cast<int32_t>(taps),        static_cast<int32_t>(d_.wgt_int4),
+      static_cast<int32_t>(d_.kernel_h), static_cast<int32_t>(d_.kernel_w),
+      static_cast<int32_t>(d_.codebook)};
   good &= write_npy(prefix + "geometry.npy", geometry, {static_cast<unsigned>(geometry.size())});
+  if (d_.coded()) {
+    good &= write_npy(prefix + "codebook.npy", data_.codebook, {kCodebookEntries});
+    good &= write_npy(prefix + "packed.npy", data_.packed, {static_cast<unsigned>(data_.packed.size())});
+  }
   return good;
 }
 

@@ -78,6 +78,7 @@ struct LayerData {
   std::vector<int8_t> input;           // in_h x in_w x in_c
   std::vector<int8_t> weights;         // taps x in_c x out_c, or taps x in_c for depthwise
   std::vector<int8_t> codebook;        // the 16 entries of a codebook layer, else empty
+  std::vector<uint8_t> packed;         // a codebook layer's main weights as they sit in memory
   std::vector<ChannelParameters> parameters;
   std::vector<int32_t> accumulators;   // out_h x out_w x out_c
   std::vector<int8_t> output;          // out_h x out_w x out_c, before pooling
@@ -117,7 +118,8 @@ class Layer {
   void set_sample_hook(std::function<void(const SampleRecord&)> hook) { sample_hook_ = std::move(hook); }
   const LayerData& data() const { return data_; }
 
-  // .npy files of input, weights, parameters and output under prefix
+  // .npy files of input, weights, parameters and output under prefix, and of a codebook layer's
+  // packed weights and codebook
   bool dump(const std::string& prefix) const;
 
  private:

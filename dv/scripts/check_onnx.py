@@ -30,18 +30,64 @@ def scalar(name, value, kind):
     return helper.make_tensor(name, kind, [], [value])
 
 
+# fields of geometry.npy
+OPCODE, STRIDE_H, STRIDE_W, DIL_H, DIL_W, PAD_TOP, PAD_LEFT, PAD_VALUE, ZERO_POINT, RELU, \
+    CLIP_MIN, CLIP_MAX, TAPS, INT4, KERNEL_H, KERNEL_W, CODEBOOK = range(17)
+
+
+def decode_codebook(prefix, kernel_h, kernel_w, in_c, out_c):
+    """Weights of a codebook layer as kernel_h x kernel_w x in_c x out_c, decoded from the bytes at
+    wgt_base: 32-output by 16-input blocks of 4-bit or 2-bit indices, field n = 32r + c of a block
+    low bits first."""
+    field = int(load(prefix, "geometry")[CODEBOOK])
+    codebook = load(prefix, "codebook").astype(np.int8)
+    packed = load(prefix, "packed").astype(np.uint8)
+    bits = {1: 4, 2: 2}[field]
+    taps = kernel_h * kernel_w
+    input_blocks = -(-in_c // 16)
+    output_groups = -(-out_c // 32)
+    block_bytes = 512 * bits // 8
+    assert packed.size == output_groups * input_blocks * taps * block_bytes, "packed weights of the wrong size"
+
+    shifts = np.arange(0, 8, bits, dtype=np.uint8)
+    fields = (packed[:, np.newaxis] >> shifts) & ((1 << bits) - 1)
+    indices = fields.reshape(output_groups, input_blocks, taps, 16, 32)
+    # to taps x input channels x output channels
+    indices = indices.transpose(2, 1, 3, 0, 4).reshape(taps, input_blocks * 16, output_groups * 32)
+    weights = codebook[indices]
+    padding = np.ones(weights.shape, dtype=bool)
+    padding[:, :in_c, :out_c] = False
+    if np.any(weights[padding] != 0):
+        raise ValueError("padding weights select a nonzero codebook entry")
+    return weights[:, :in_c, :out_c].reshape(kernel_h, kernel_w, in_c, out_c)
+
+
+def layer_weights(prefix, in_c, out_c):
+    """The model's weights, or for a codebook layer the weights decoded here, and a note on how the
+    two compare."""
+    w = load(prefix, "weights")
+    geometry = load(prefix, "geometry")
+    if len(geometry) <= CODEBOOK or int(geometry[CODEBOOK]) == 0:
+        return w, ""
+    decoded = decode_codebook(prefix, int(geometry[KERNEL_H]), int(geometry[KERNEL_W]), in_c, out_c)
+    if decoded.shape != w.shape or np.any(decoded != w):
+        raise ValueError("decoded weights differ from the model's in %d places"
+                         % np.count_nonzero(decoded != w.reshape(decoded.shape)))
+    return decoded, ", %d-bit codebook decoded here" % {1: 4, 2: 2}[int(geometry[CODEBOOK])]
+
+
 def convolution(prefix):
     x = load(prefix, "input")
-    w = load(prefix, "weights")
     parameters = load(prefix, "parameters")
-    geometry = load(prefix, "geometry")
+    geometry = [int(value) for value in load(prefix, "geometry")]
     expected = load(prefix, "output")
-    (_, stride_h, stride_w, dil_h, dil_w, pad_top, pad_left, pad_value, zero_point,
-     relu, clip_min, clip_max, _, _) = [int(value) for value in geometry]
-    assert relu == 0 and clip_min == -128 and clip_max == 127
+    stride_h, stride_w, dil_h, dil_w = geometry[STRIDE_H:DIL_W + 1]
+    pad_top, pad_left, pad_value, zero_point = geometry[PAD_TOP:ZERO_POINT + 1]
+    assert geometry[RELU] == 0 and geometry[CLIP_MIN] == -128 and geometry[CLIP_MAX] == 127
     in_h, in_w, in_c = x.shape
-    kernel_h, kernel_w, _, out_c = w.shape
-    out_h, out_w, _ = expected.shape
+    out_h, out_w, out_c = expected.shape
+    w, note = layer_weights(prefix, in_c, out_c)
+    kernel_h, kernel_w, _, _ = w.shape
 
     # padding below and right is whatever the output size implies
     bottom = max(0, (out_h - 1) * stride_h + dil_h * (kernel_h - 1) + 1 - in_h - pad_top)
@@ -72,19 +118,19 @@ def convolution(prefix):
         [helper.make_tensor_value_info("x", TensorProto.INT8, [1, in_c, in_h, in_w])],
         [helper.make_tensor_value_info("y", TensorProto.INT8, [1, out_c, None, None])], initializers)
     result = run(graph, {"x": x.transpose(2, 0, 1)[np.newaxis]})
-    return result[0].transpose(1, 2, 0)[:out_h, :out_w, :], expected
+    return result[0].transpose(1, 2, 0)[:out_h, :out_w, :], expected, note
 
 
 def matmul(prefix):
     x = load(prefix, "input")
-    w = load(prefix, "weights")
     parameters = load(prefix, "parameters")
     geometry = load(prefix, "geometry")
     expected = load(prefix, "output")
-    zero_point = int(geometry[8])
+    zero_point = int(geometry[ZERO_POINT])
     assert np.all(parameters[:, 0] == 0)
     assert np.all(parameters[:, 1:] == parameters[0, 1:])
     a = x.reshape(-1, x.shape[-1])
+    w, note = layer_weights(prefix, a.shape[1], expected.shape[-1])
     b = w.reshape(w.shape[-2], w.shape[-1])
     scale = float(parameters[0, 1]) / 2.0 ** int(parameters[0, 2])
     initializers = [
@@ -103,7 +149,7 @@ def matmul(prefix):
         [node], "matmul", [helper.make_tensor_value_info("a", TensorProto.INT8, list(a.shape))],
         [helper.make_tensor_value_info("y", TensorProto.INT8, [a.shape[0], b.shape[1]])],
         initializers)
-    return run(graph, {"a": a}), expected.reshape(a.shape[0], -1)
+    return run(graph, {"a": a}), expected.reshape(a.shape[0], -1), note
 
 
 def check_folder(folder):
@@ -115,13 +161,18 @@ def check_folder(folder):
         prefix = path[:-len("input.npy")]
         name = os.path.basename(prefix).rstrip("_")
         check = matmul if name.startswith("matmul") else convolution
-        reference, expected = check(prefix)
+        try:
+            reference, expected, note = check(prefix)
+        except (ValueError, AssertionError, OSError) as error:
+            print("FAIL %s: %s" % (name, error))
+            failed += 1
+            continue
         difference = np.abs(reference.astype(np.int32) - expected.astype(np.int32))
         worst = int(difference.max())
         off = int(np.count_nonzero(difference))
         status = "PASS" if worst <= 1 else "FAIL"
-        print("%s %s: %d values, %d differ by one LSB, largest difference %d"
-              % (status, name, difference.size, off, worst))
+        print("%s %s: %d values, %d differ by one LSB, largest difference %d%s"
+              % (status, name, difference.size, off, worst, note))
         if worst <= 1:
             passed += 1
         else:

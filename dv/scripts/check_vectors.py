@@ -20,6 +20,23 @@ def main():
     arguments = parser.parse_args()
 
     passed = failed = 0
+
+    # the model's own checks, one PASS or FAIL line each, written by the vector program
+    checks = os.path.join(arguments.folder, "checks.txt")
+    if not os.path.exists(checks):
+        print("FAIL model checks: no %s" % checks)
+        failed += 1
+    else:
+        with open(checks) as lines:
+            for line in lines:
+                if line.startswith("PASS "):
+                    passed += 1
+                elif line.startswith("FAIL "):
+                    failed += 1
+                elif line.strip():
+                    print("FAIL model checks: unparsed line %r" % line.strip())
+                    failed += 1
+
     try:
         import check_onnx
     except ImportError as error:

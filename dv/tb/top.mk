@@ -57,7 +57,7 @@ test-refmodel:
 	@rm -f $(BUILD)/logs/test-refmodel.log
 	@echo "c++ test-refmodel"
 	@$(CXX) -std=c++17 -O2 -Wall -Idv/harness -Idv/model -Idv/tests -o $(TOP_VECTORS)/vectors_main \
-	  dv/tb/vectors_main.cpp $(wildcard dv/model/*.cpp) dv/harness/memory.cpp dv/tests/stimulus.cpp
+	  dv/tb/vectors_main.cpp dv/tb/model_checks.cpp $(wildcard dv/model/*.cpp) dv/harness/memory.cpp dv/tests/stimulus.cpp
 	@{ $(TOP_VECTORS)/vectors_main $(TOP_VECTORS)/vectors $(SEED) && \
 	  python3 dv/scripts/check_vectors.py $(TOP_VECTORS)/vectors; } 2>&1 \
 	  | tee $(BUILD)/logs/test-refmodel.log

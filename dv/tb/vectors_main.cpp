@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "layer.h"
+#include "model_checks.h"
 #include "npy.h"
 #include "stimulus.h"
 
@@ -272,9 +273,25 @@ int main(int argc, char** argv) {
     good &= layer.dump(folder + "/roi_" + name + "_");
   }
 
-  std::printf("vectors written to %s: %zu convolutions, %zu matrix multiplies, %u samples, %zu attention layers, "
-              "%zu ROI layers\n",
-              folder.c_str(), layers.size(), sizeof(shapes) / sizeof(shapes[0]), count, attention_layers.size(),
-              roi_layers.size());
+  // codebook convolutions and matrix multiplies for the onnxruntime check
+  unsigned codebook_layers = 0;
+  good &= dump_codebook_layers(random, memory, stimulus, folder, &codebook_layers);
+
+  // the model's own codebook checks, on a memory of their own; check_vectors.py counts the lines
+  Memory check_memory;
+  Stimulus check_stimulus(random, {&check_memory});
+  const std::vector<std::string> checks = codebook_checks(random, check_memory, check_stimulus);
+  FILE* file = std::fopen((folder + "/checks.txt").c_str(), "w");
+  good &= file != nullptr;
+  for (const std::string& line : checks) {
+    std::printf("%s\n", line.c_str());
+    if (file != nullptr) std::fprintf(file, "%s\n", line.c_str());
+  }
+  if (file != nullptr) good &= std::fclose(file) == 0;
+
+  std::printf("vectors written to %s: %zu convolutions, %zu matrix multiplies, %u codebook layers, %u samples, "
+              "%zu attention layers, %zu ROI layers, %zu model checks\n",
+              folder.c_str(), layers.size(), sizeof(shapes) / sizeof(shapes[0]), codebook_layers, count,
+              attention_layers.size(), roi_layers.size(), checks.size());
   return good ? 0 : 1;
 }
