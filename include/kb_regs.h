@@ -212,6 +212,8 @@
 
 #define KB_DESC_BYTES               128u
 #define KB_WEIGHT_BLOCK_BYTES       512u
+#define KB_INDEX4_BLOCK_BYTES       256u
+#define KB_INDEX2_BLOCK_BYTES       128u
 #define KB_PARAM_BYTES              8u
 #define KB_OFFSET_RECORD_BYTES      48u
 
