@@ -1,7 +1,7 @@
 Kobe-NPU interface specification
 ================================
 
-Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8 or INT4 weights, or one of the two sampling modes, attention sampling and ROI alignment.
+Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8, INT4 or codebook-coded weights, or one of the two sampling modes, attention sampling and ROI alignment.
 
 This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, and the exact integer arithmetic of every mode. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt bit for bit, except the performance counters, whose values depend on timing.
 
@@ -454,10 +454,10 @@ A descriptor is 128 bytes, read as 32 little-endian 32-bit words. Addresses are 
      - ``ofs_par_base``
      - Parameter base address of the fused offset convolution
    * - 30, 31
-     - reserved
-     -
+     - ``codebook_base``
+     - Codebook base address (see `Codebook weights`_), reserved when ``codebook`` is 0
 
-In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. Every bit of words 0 to 6 that no field names is reserved, as are words 30 and 31 and, except in attention sampling and ROI alignment, word 7. Every reserved bit must be zero.
+In words 9, 14, 19, 21, 23, 27, 29 and 31, bits 7:0 are address bits 39:32 and bits 31:8 are reserved. Every bit of words 0 to 6 that no field names is reserved, as is word 7 except in attention sampling and ROI alignment. When ``codebook`` is 0, every bit of words 30 and 31 is reserved. Every reserved bit must be zero.
 
 .. list-table:: Word 0, ``ctrl``
    :header-rows: 1
@@ -502,7 +502,13 @@ In words 9, 14, 19, 21, 23, 27 and 29, bits 7:0 are address bits 39:32 and bits 
    * - 23:16
      - ``pad_value``
      - Signed value of input positions outside the image in standard, depthwise and matrix layers
-   * - 31:24
+   * - 24
+     - reserved
+     -
+   * - 26:25
+     - ``codebook``
+     - 0 plain weights, 1 codebook with 4-bit indices, 2 codebook with 2-bit indices (value 3 is invalid, see `Codebook weights`_)
+   * - 31:27
      - reserved
      -
 
@@ -562,7 +568,7 @@ In this mode the descriptor words are read as follows. A field that must be 0 fa
      - Use in attention sampling
    * - 0
      - ``ctrl``
-     - ``opcode`` 4. ``irq_en``, ``fence`` and ``relu`` as in other modes. ``wgt_int4``, ``mask_en``, ``offset_src_mem``, ``offset_groups_log2``, ``pool``, ``out_offsets`` and ``pad_value`` must be 0
+     - ``opcode`` 4. ``irq_en``, ``fence`` and ``relu`` as in other modes. ``wgt_int4``, ``mask_en``, ``offset_src_mem``, ``offset_groups_log2``, ``pool``, ``out_offsets`` and ``pad_value`` must be 0. ``codebook`` must be 0 by the codebook rules of `Validity rules`_
    * - 1
      - ``geom``
      - Must be 0
@@ -665,7 +671,7 @@ In this mode the descriptor words are read as follows. A field that must be 0 fa
      - Use in ROI alignment
    * - 0
      - ``ctrl``
-     - ``opcode`` 5. ``irq_en``, ``fence`` and ``relu`` as in other modes. ``wgt_int4``, ``mask_en``, ``offset_src_mem``, ``offset_groups_log2``, ``pool``, ``out_offsets`` and ``pad_value`` must be 0
+     - ``opcode`` 5. ``irq_en``, ``fence`` and ``relu`` as in other modes. ``wgt_int4``, ``mask_en``, ``offset_src_mem``, ``offset_groups_log2``, ``pool``, ``out_offsets`` and ``pad_value`` must be 0. ``codebook`` must be 0 by the codebook rules of `Validity rules`_
    * - 1
      - ``geom``
      - Must be 0
@@ -764,6 +770,18 @@ In the table, G is 2^``offset_groups_log2``. Conditions on a mode apply only to 
    * - 0x02
      - ``ErrReserved``
      - any reserved bit is set
+   * - 0x1D
+     - ``ErrCodebookField``
+     - ``codebook`` is 3
+   * - 0x1E
+     - ``ErrCodebookWidth``
+     - ``codebook`` is 1 or 2 and ``wgt_int4`` is set
+   * - 0x1F
+     - ``ErrCodebookMode``
+     - ``codebook`` is 1 or 2 in an attention-sampling or ROI-alignment layer
+   * - 0x22
+     - ``ErrCodebookAlign``
+     - ``codebook`` is 1 or 2 and ``codebook_base`` is not a multiple of 16
    * - 0x12
      - ``ErrAttnField``
      - an attention layer has a nonzero field that must be 0 in `Attention descriptors`_
@@ -858,7 +876,7 @@ Activations are INT8. A tensor of W x H pixels and C channels is divided into ce
 
 With these strides one format covers channel-group planar tensors (pixel stride 16, row stride 16W, group stride 16WH) and interleaved ones (pixel stride C, row stride CW, group stride 16). A matrix of M rows and K columns is a tensor of M x 1 pixels with K channels (pixel stride K, group stride 16).
 
-The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a level table, ROI table, tensor, weight, parameter, offset, record or reference-point array that a descriptor names, so no read touches a 16-byte unit outside them. Output elements must not overlap each other or the layer's inputs.
+The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a level table, codebook, ROI table, tensor, weight, parameter, offset, record or reference-point array that a descriptor names, so no read touches a 16-byte unit outside them. Output elements must not overlap each other or the layer's inputs.
 
 Weights
 ~~~~~~~
@@ -877,7 +895,26 @@ Weights from input channels at or beyond ``in_c`` and weights to output channels
 
 Depthwise weights are 16 bytes per channel group and tap: the weight of channel 16g + i at tap t is byte (g x T + t) x 16 + i from ``wgt_base``.
 
-The fused offset convolution of a deformable layer has its own weights at ``ofs_wgt_base`` in the same layout, with 27 x G output channels, the layer's ``in_c`` input channels, the layer's weight width and a 3 x 3 kernel.
+The fused offset convolution of a deformable layer has its own weights at ``ofs_wgt_base`` in the same layout, with 27 x G output channels, the layer's ``in_c`` input channels, the layer's weight width and a 3 x 3 kernel. They are INT8 or INT4 as ``wgt_int4`` selects and never take a codebook.
+
+Codebook weights
+~~~~~~~~~~~~~~~~
+
+A layer whose ``codebook`` field is 1 or 2 stores each weight as an unsigned index into a codebook of 16 signed bytes, 4 bits wide for field 1 and 2 bits wide for field 2. The codebook is 16 bytes at ``codebook_base``, a multiple of 16, and entry i is the byte at ``codebook_base`` + i. With 2-bit indices only entries 0 to 3 are used, and bytes 4 to 15 are read and ignored. A weight's value is the entry that its index selects (see `Arithmetic`_).
+
+Convolution (also with ``out_offsets``), depthwise convolution, the main weights of a deformable convolution at ``wgt_base`` and matrix multiply accept a codebook. Codebook weights decode to INT8, so input blocks have 16 channels and IB = ceil(``in_c`` / 16). The fused offset convolution of a deformable layer keeps its plain INT8 weights at ``ofs_wgt_base``.
+
+Blocks keep the order and addressing of INT8 blocks with B bytes per block, where B is 256 with 4-bit and 128 with 2-bit indices. The block for (og, ib, t) is at
+
+   ``wgt_base`` + B x ((og x IB + ib) x T + t).
+
+The weight that an INT8 block holds at byte n = 32r + c, from input channel 16 ib + r to output channel 32 og + c, has its index in field n of the block, with fields numbered from the low bits of byte 0 upward. With 4-bit indices field n is the low nibble of byte n / 2 for even n and its high nibble for odd n. With 2-bit indices field n is the two bits of byte n / 4 that start at bit 2 x (n mod 4).
+
+Depthwise weights take E bytes per channel group and tap, with E = 8 for 4-bit and 4 for 2-bit indices. The index of channel 16g + i at tap t is field i of the E bytes at ``wgt_base`` + E x (g x T + t), with the fields numbered as above.
+
+Weights from input channels at or beyond ``in_c`` and weights to output channels at or beyond ``out_c`` must have indices whose entry is zero. Results are undefined otherwise.
+
+The codebook is read with its descriptor, as one read of one beat from ``codebook_base`` with bits 3:0 cleared, after the descriptor's own read and before the next descriptor's, whenever the descriptor's ``opcode`` is 0 to 3 and its ``codebook`` field is 1 or 2. It is therefore read before the descriptor is checked, also when the descriptor then fails a rule, and before earlier descriptors complete even when ``fence`` is set. No other descriptor causes a codebook read. Software must not change a codebook between the doorbell and the completion of the descriptors that name it, and no descriptor may write it.
 
 Post-processing parameters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -994,6 +1031,8 @@ For output pixel (ox, oy) and output channel n,
    acc = sum over taps t and input channels c of sample(c, t) x w(c, n, t)
 
 where the products of an INT8 sample and an INT8 or INT4 weight are exact and the sum is taken modulo 2^32 as a signed 32-bit value. A matrix multiply is a 1 x 1 convolution.
+
+In a layer with a codebook, every weight w that is stored as an index, in this and every other mode that accepts a codebook, is exactly the codebook entry that the index selects (see `Codebook weights`_). The layer is otherwise computed as an INT8 layer with these weights.
 
 Depthwise convolution
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1131,7 +1170,7 @@ Errors
      - Once every earlier descriptor has completed, the error code and the descriptor's index are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the invalid descriptor.
    * - Record of ROI r fails a rule of `ROI records`_
      - The layer stops before ROI r. Once every earlier descriptor has completed and every write of ROIs 0 to r - 1 has received its response, code 0x1C, the descriptor's index and r are recorded in ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the descriptor. Nothing of ROI r or a later ROI is read or written, except that the records of ROIs r + 1 and r + 2 may have been read. An AXI error that occurs before the record error is recorded, also one on the read of a later record, is handled as below and recorded instead of it.
-   * - AXI error on a read or write, including the read of a level table or an ROI record
+   * - AXI error on a read or write, including the read of a level table, a codebook or an ROI record
      - The data of the failing response is discarded and the block issues no new request. Every outstanding read is taken and its data discarded, every issued write burst is completed with strobes off for data not yet produced, and every write response is taken. Then all engines, queues and buffers are cleared. Code 0x20 (read) or 0x21 (write) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set. ``RING_HEAD`` stays at that descriptor.
    * - ``RING_TAIL`` write at or beyond the entry count
      - The write is refused with ``apb_pslverr_o``, ``RING_TAIL`` keeps its value, code 0x30 is recorded with ``ERR_INDEX`` set to the refused value and ``INT_STATUS.ERROR`` is set. The block does not halt.
@@ -1184,6 +1223,8 @@ Concurrent requests
      - Order free. Software must keep their memory apart or set the fence flag.
    * - The read of a level table and writes of earlier descriptors, with or without fence
      - Order free, because the table is read with its descriptor. No descriptor may write a level table.
+   * - The read of a codebook and writes of earlier descriptors, with or without fence
+     - Order free, because the codebook is read with its descriptor. No descriptor may write a codebook.
    * - The reads of an ROI table and writes of earlier descriptors, without fence
      - Order free, as for every read of the layer. An earlier descriptor may write the ROI table only when the ROI-alignment descriptor has ``fence`` set.
    * - Reads and writes of the same descriptor to overlapping memory
@@ -1201,6 +1242,10 @@ The stall counters split the counted cycles in which no sample left the sample q
 Every sample that leaves the queue makes one step, except in an INT4 deformable layer, where the even channel group's sample of each pixel is staged and makes no step of its own, in an attention layer, where only the last point of each query and channel group makes a step, and in an ROI-alignment layer, where only the last sample of each bin and channel group makes a step. So, once the array has taken its last step, ``PERF_MAC`` and the four stall counters add up to ``PERF_CYCLES`` when the counters were cleared while the block was idle and no INT4 deformable, attention or ROI-alignment layer ran since, and to less otherwise.
 
 A read is in flight from the cycle after its ``axi_ar*`` handshake to the cycle of its last data beat's handshake. The mean number of reads in flight is ``PERF_READS_SUM`` / ``PERF_CYCLES``.
+
+Each weight block is loaded into the array in 16 cycles while the previous pass runs, in every weight mode (INT8, INT4 and both codebook widths). A pass of 16 or more pixels therefore never waits for its block when the chunk that holds the block has been loaded by the time the previous pass starts.
+
+A weight chunk of n blocks is read as n x B / 16 beats, with B = 512 for plain weights and 256 or 128 for 4-bit or 2-bit indices (see `Codebook weights`_), and the depthwise weights of a codebook layer as the 16-byte units that hold their E-byte elements. The fused offset convolution of a deformable layer reads 512 bytes per block in every case. The block holds two weight chunks on chip, so the load of a chunk starts only when the chunk two before it has been fed to the array, and its memory latency and beats must fit within the compute of one chunk to keep the array busy. A matrix multiply of 16 rows by 512 inputs to 1,024 outputs has 32 chunks, each the 32 blocks of one output group, which compute for 512 cycles and load in 1,024 beats with INT8 weights, 512 with 4-bit and 256 with 2-bit indices. At a memory latency of 200 cycles the 2-bit layer is expected to be bound by the array at about 90% utilization, the 4-bit layer by the memory latency that two chunks on chip cannot hide at about 70%, and the INT8 layer by its weight beats at about 40%. The testbench measures these rates with a fixed memory latency.
 
 The rate of an attention layer is its point samples per cycle: Q x H x (D / 16) x L x P, with Q = ``out_w`` x ``out_h``, divided by the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency, and the counters do not give it.
 
