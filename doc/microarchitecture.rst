@@ -29,15 +29,15 @@ Units
    * - ``kb_host_if``
      - APB4 registers, ring pointers, interrupt status and performance counters
    * - ``kb_cmd_proc``
-     - Descriptor fetch and decode, ROI record fetch, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery
+     - Descriptor fetch and decode, codebook read, ROI record fetch, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery
    * - ``kb_dma``
-     - AXI4 manager: descriptor, level-table and ROI record reads, 4-D box loads into the on-chip buffers, gather line reads, 4-D box stores from the store stream
+     - AXI4 manager: descriptor, level-table, codebook and ROI record reads, 4-D box loads into the on-chip buffers, gather line reads, 4-D box stores from the store stream
    * - ``kb_act_spad``
      - Activation scratchpad, 128 KiB in eight single-port banks of 1024 x 128 bits, two buffers of four banks
    * - ``kb_wgt_spad``
      - Weight scratchpad, 32 KiB in two single-port banks of 512 x 256 bits
    * - ``kb_tile_seq``
-     - Loop walker that emits one step per cycle, the level table of attention layers, the position generator of ROI alignment, and the weight feeder that loads the array's shadow registers
+     - Loop walker that emits one step per cycle, the level table of attention layers, the position generator of ROI alignment, and the weight feeder that expands codebook indices and loads the array's shadow registers
    * - ``kb_agen``
      - Sample position, in-image test, scratchpad addresses through the mapping function, window hit test and the offset buffer
    * - ``kb_gather``
@@ -60,7 +60,7 @@ Every instruction is self-contained, so no engine reads the descriptor. LOADs go
 
 The buffers A0, A1 (activation), W0, W1 (weights), P0, P1 (parameters), C0, C1 (accumulator) and O0, O1 (the two halves of the offset buffer) each carry a token that is FREE, FILLING or READY. Each instruction names the role it plays for every buffer it touches: first writer, writer, last writer, reader or last reader. A queue head is dispatched only when its buffers allow it. A first writer needs FREE and sets FILLING, a later writer needs FILLING, and a reader needs READY. The last writer's completion sets READY and the last reader's completion sets FREE.
 
-Completion is reported by the unit that touches the buffer last, as a pulse in instruction order. A LOAD completes when its last data has been written on chip, not when its last request was issued. A COMPUTE frees its A buffer when its last step has read the scratchpad, its W buffer when the feeder has read its last weight row, and sets its C buffer READY when its last step has been written to the accumulator. A POST frees its C and P buffers after its last reads.
+Completion is reported by the unit that touches the buffer last, as a pulse in instruction order. A LOAD completes when its last data has been written on chip, not when its last request was issued. A COMPUTE frees its A buffer when its last step has read the scratchpad, its W buffer when the feeder has read its last weight word, and sets its C buffer READY when its last step has been written to the accumulator. A POST frees its C and P buffers after its last reads.
 
 A LOAD carries two role bits, first writer and last writer. Most LOADs are both. The window set of an attention channel group is one LOAD per level with a window, all into one activation buffer, and an attention tile's records and reference points are two LOADs into one offset half. Only the last writer's completion makes such a buffer READY, and the completions of the earlier writers change no token. The scheduler keeps the roles beside the LOAD in its queue, so the DMA never sees them.
 
@@ -106,7 +106,7 @@ Compute pipeline
      - ``kb_vpu``
      - Requantization of the other accumulator buffer, 16 channels per cycle
 
-The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and three cycles later, when that step enters the array, the shadow block becomes active. The pop clears the feeder's ready at the next clock edge, so a second pass start cannot claim the same block. The array copies the shadow block at the end of cycle P + 3, P being the cycle of the pop, when the step is in the array's input register. A row read issued in cycle c is written into the shadow registers at the end of cycle c + 1. The feeder issues the read of row 0 of the next block in P + 2 at the earliest, so that row is written at the copy's own clock edge and the copy still takes the old row. Ready rises in the cycle that issues the read of row 14, 16 cycles after the claiming pop at the earliest. A pass start popped in that cycle has its copy one clock edge after row 15 is written. Pass starts are therefore at least 16 cycles apart, and passes of 16 or more pixels never wait for weights. The sequencer's checker asserts the swap latency, so a change of the pipeline depth between the queue and the array is caught.
+The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and three cycles later, when that step enters the array, the shadow block becomes active. The pop clears the feeder's ready at the next clock edge, so a second pass start cannot claim the same block. The array copies the shadow block at the end of cycle P + 3, P being the cycle of the pop, when the step is in the array's input register. In every weight mode the bank's read data is registered before the codebook lookup (see `Codebook weights`_), so a row read in cycle c is written into the shadow registers at the end of cycle c + 2, and row r of a block whose first read issues in cycle F is written at the end of F + 2 + r whether a bank word holds one, two or four rows. A unit block reads nothing, but its rows take the same stages. The feeder issues the first read of the next block in P + 1 at the earliest, so row 0 is written at the copy's own clock edge and the copy still takes the old row. Ready rises in F + 15, 16 cycles after the claiming pop at the earliest, which for a plain block is the cycle that reads row 15. A pass start popped in that cycle has its copy one clock edge after row 15 is written. Pass starts are therefore at least 16 cycles apart, and passes of 16 or more pixels never wait for weights, with plain, INT4 or codebook weights. The sequencer's checker asserts the swap latency and the copy latency, so a change of the pipeline depth between the queue and the array, or between the bank and the shadow registers, is caught.
 
 Depthwise layers keep 16 weights per channel group and tap, two such vectors to a 256-bit weight word. The feeder reads the word for each row and writes a diagonal row: row r holds the weight of channel r in column r + 16 (g mod 2) and zeros elsewhere, so the pass adds zero to the other half of the 32 accumulator channels and the array does 16 MACs per cycle. One window load brings the output-channel group's two input groups.
 
@@ -239,11 +239,14 @@ The record fetch (``kb_cmd_roi_fetch``) reads the ROI table through the read por
    * - Level table of an attention layer
      - 8
      - 0
+   * - Codebook of a convolution, depthwise, deformable or matrix-multiply layer
+     - 1
+     - 0
    * - ROI record into slot 0 or slot 1
      - 2
      - 1 or 2
 
-The DMA takes one request of this port into a register, gives each read a read ID of its own, as it does every read, and returns the beats with their tag. A descriptor or level-table read and two record reads can therefore be in flight together, and the beats of the two record reads can arrive in either order. The fetch unit presents a record read ahead of its own read, and a request once presented stays until it is taken. Beats tagged 0 go to the descriptor register or to the decoder, and record beats go to the slot that their tag names.
+The DMA takes one request of this port into a register, gives each read a read ID of its own, as it does every read, and returns the beats with their tag. A descriptor, level-table or codebook read and two record reads can therefore be in flight together, and the beats of the two record reads can arrive in either order. The fetch unit presents a record read ahead of its own read, and a request once presented stays until it is taken. Beats tagged 0 go to the descriptor register or to the decoder, and record beats go to the slot that their tag names.
 
 The fetch starts when the walker takes an ROI layer (``walk_roi_start``), which is after the descriptor's fence, and it raises reads only while the scheduler runs. It reads the records in ROI order, from ``ofs_base`` in steps of 32 bytes, into the two slots in turn. A slot is read again as soon as the walker has taken its record, so at most two records are in flight or waiting, and no record past ROI R - 1 is read. A read still outstanding from an earlier layer is dropped as its beats arrive.
 
@@ -403,6 +406,54 @@ Checkers
      - A scratchpad read names its buffer only when it reads a corner of it.
 
 The checkers that count points per query (the gather buffer's miss checker, the interpolator's and the accumulator hazard rule's) take the count from each step's ``query_last_point``, so a COMPUTE may mix bins of s^2 samples with single-step bins past w_r. The invariant of the generator's registers is also proved by induction (``make formal-tile_seq_roi``) with record coordinates narrowed to 8 bits and sums to 14 bits, on walks of at most four bins to a row and eight bin rows to a pair, for s = 1, 2 and 4.
+
+Codebook weights
+----------------
+
+A layer with a codebook keeps its weights as indices from memory to the weight scratchpad. Loads, chunks, W tokens and the DMA treat the indices as bytes, and only the weight feeder uses the codebook: it expands each row of 32 indices into 32 weight bytes on the way into the shadow registers, so the array, the accumulator and the post-processor run an INT8 layer.
+
+Codebook read
+~~~~~~~~~~~~~
+
+When the decoder takes a descriptor of opcode 0 to 3 whose ``codebook`` field is 1 or 2, the fetch unit reads the codebook as one beat from ``codebook_base`` with bits 3:0 cleared, on its read port with tag 0, and the next descriptor read waits for it, as for a level table. The read does not wait for the validity rules, so a descriptor that fails one has its codebook read as well. The beat goes to the decoder, which places it in the decoded layer (``kb_codebook_t``, entry i in byte i) and hands the layer to the walker only after it has arrived. The codebook is therefore held once per layer in flight, and the next descriptor's codebook can arrive while the current layer still runs. An AXI error on the beat is a read error of the command processor's port and takes the same drain as an error on a level-table read, recorded against the oldest descriptor not yet completed.
+
+Walker and instructions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the first COMPUTE of a layer with a codebook, or before the first offset COMPUTE of a deformable layer with fused offsets, the walker sends a codebook entry through the COMPUTE queue. It is a COMPUTE-queue entry with ``codebook_entry`` set, whose line, position and pad fields carry the 16 entries (``kb_codebook_entry`` in the package), so the queue is no wider, as with the level and ROI entries. A plain layer sends none. The scheduler takes a codebook entry as it takes a level entry, with no token and no event.
+
+Every COMPUTE carries ``codebook``, the index width of the weights that it reads. It is the layer's field for convolution, depthwise and matrix-multiply COMPUTEs and for the deformable convolution's own COMPUTEs, and ``CodebookPlain`` for offset COMPUTEs and for the unit-weight COMPUTEs of attention and ROI layers.
+
+The block size B is 512 bytes for plain weights, 256 (``Index4BlockBytes``) for 4-bit and 128 (``Index2BlockBytes``) for 2-bit indices. The decoder forms the output-group weight stride as IB x T x B, the walker steps its weight address by the chunk's blocks x B (elements x E in a depthwise layer) after each weight LOAD, and a weight LOAD reads blocks x B / 16 elements of 16 bytes. A depthwise LOAD reads elements of E = 16, 8 or 4 bytes, one per channel group and tap, and each element lands zero-padded in its own 16-byte half of a weight word, the half that address bit log2 E names, as an INT8 vector does. The offset phase of a deformable layer keeps 512-byte INT8 blocks from ``ofs_wgt_base``. The chunk split is the one of INT8 weights, so a compressed chunk fills half or a quarter of its bank.
+
+Weight feeder
+~~~~~~~~~~~~~
+
+The tile sequencer keeps the codebook of the last entry that it took and attaches it, with the COMPUTE's width, to every COMPUTE that it hands to the feeder. It takes an entry as soon as it arrives, without waiting for the walks to drain, because every COMPUTE handed on already holds its own copy. The feeder's queue holds two COMPUTEs, each with a ready W buffer and its codebook.
+
+A 256-bit bank word holds one row of a plain block, two rows of a 4-bit block (eight words to the block) or four rows of a 2-bit block (four words). The feeder reads its bank every cycle for plain weights, every second cycle for 4-bit and every fourth cycle for 2-bit indices, and a block starts at its index in the chunk times 16, 8 or 4 words. The read data is registered together with the read's codebook, width, row and diagonal and unit tags. In the next cycle the lookup stage takes the row's 32 indices from the half or quarter of the registered word that holds them, and 32 lookup lanes, each a 16-to-1 byte select, replace every index by its codebook entry. A 2-bit index selects among entries 0 to 3. A plain row passes the lanes unchanged. The stage writes one row per cycle into the shadow write register, so a block still takes 16 cycles into the shadow registers in every mode.
+
+The codebook and the width travel with each read because the feeder pops its queue entry, and frees the W buffer, at the entry's last bank read. That word still holds rows 14 and 15 of a 4-bit block or rows 12 to 15 of a 2-bit block, and by the time they are expanded the head of the queue can be the next COMPUTE, which can be plain, INT4, an offset convolution or one with another codebook.
+
+A depthwise COMPUTE keeps the read cadence of its width. Every read returns the word whose half holds the element of the COMPUTE's channel group and tap, the lanes expand its 16 fields, and the diagonal row takes the weight of channel r for row r as with INT8 weights.
+
+The scoreboard keeps two W tokens. A 4-bit chunk of 32 blocks loads in 512 beats after about 200 cycles of memory latency, while its 16-pixel passes keep the array busy for only 512 cycles, and with two tokens its load starts only when the chunk two before it has been fed. Such layers therefore wait about 200 cycles for every chunk (see the rates in the interface specification's section "Performance"). Half-bank tokens, which would let loads run several chunks ahead with the DMA's writes and the feeder's reads sharing each single-port bank, would remove that bound. They are not built, to keep the area and the scoreboard unchanged.
+
+Checkers
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Checker
+     - Assertions
+   * - ``kb_cmd_decode_chk``
+     - The four codebook codes come after ``ErrReserved`` and before ``ErrAttnField``, in the order of the interface specification.
+   * - ``kb_cmd_sched_chk``
+     - A codebook entry takes no token and is no instruction of any buffer.
+   * - ``kb_tile_seq_chk``
+     - Every row written into the shadow registers equals the row of the bank word that the feeder read for it, expanded with the codebook and width of its own COMPUTE. Row r of a block is written at the end of F + 2 + r, and the copy that a pass start causes comes one clock edge or more after row 15 is written (the copy latency).
 
 Activation scratchpad mapping
 -----------------------------
