@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, and rows 30 to 33 from the review of ROI alignment.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, rows 30 to 33 from the review of ROI alignment, and rows 34 to 37 from the review of codebook weights. The tests of rows 34 to 37 were named before the codebook RTL was written and have not been run yet.
 
 .. list-table::
    :header-rows: 1
@@ -177,6 +177,26 @@ The architecture was reviewed before design work by working concrete cases throu
      - medium
      - After the border rule, the tile sequencer replaces any coordinate more than two pixels outside the map by one that is exactly two pixels outside, where every corner is outside the map.
      - ``roi_outside`` (this record, and ROIs far outside on every side with steps of the largest magnitude), ``roi_borders``
+   * - 34
+     - The 16 x 512 x 1,024 matrix multiply with 4-bit indices: with two W buffers a chunk's load starts only when the chunk two before it has been fed to the array, and its 200 cycles of latency and 512 beats cannot fit into the chunk's 512 cycles of compute. A chunk takes about 700 cycles and the layer about 69%, so the 80% first planned for 4-bit indices is out of reach.
+     - high
+     - Two W tokens are kept, for area and an unchanged scoreboard. The 4-bit target is 65%, and the interface specification's section "Performance" states the bound. The 2-bit target stays at 85%, where the array is the bound. Half-bank tokens are named as the way past the 4-bit bound.
+     - ``perf_codebook`` in ``make test-top-long``, reporting the utilization of the INT8, 4-bit and 2-bit layers and their weight-stall cycles
+   * - 35
+     - A deformable layer with 4-bit main weights, or a codebook layer followed without a fence by a layer with another codebook or with plain or INT4 weights: the feeder pops its queue entry at the last bank read of a COMPUTE, but rows 14 and 15 of that word (rows 12 to 15 with 2-bit indices) are expanded after it, with the codebook or width of the next COMPUTE.
+     - high
+     - The codebook and the width travel with each read into the lookup stage, so no row takes its fields from the head of the queue.
+     - ``cb_deform`` and ``cb_back_to_back`` (back-to-back layers with different codebooks, plain and INT4 weights, no fence) against the model, and the feeder assertion of ``kb_tile_seq_chk`` that checks every row written into the shadow registers against the codebook and width of its own COMPUTE
+   * - 36
+     - Any layer of 16-pixel passes: the register after the bank read makes row 15 land on the copy's clock edge, so every pass waits a cycle (about 1,024 cycles in the target matrix multiply, which takes the 2-bit figure down to about 85.5%), and plain layers wait too where their rows share the register.
+     - medium
+     - The first read of a block issues one cycle earlier, in the cycle after the claiming pop at the earliest, in every mode, since the rows of every mode pass the register. Ready still rises 16 cycles after the claiming pop, and the copy-latency assertion follows the new timing.
+     - ``cb_pass16`` (no cycle in ``PERF_STALL_WEIGHT`` in INT8, INT4, 4-bit and 2-bit layers of 16-pixel passes), and the feeder's copy-latency assertion in ``kb_tile_seq_chk``
+   * - 37
+     - The shipped validity tests expect ``ErrReserved`` for a convolution with word 31 = 0x80000000, an ROI layer with word 30 nonzero, an attention layer with word 31 = 1 and a convolution with bit 24 of ``ctrl`` set. New codes for these bits, or a field at bits 25:24, would change their results.
+     - medium
+     - The field is placed at bits 26:25. Bit 24, bits 31:8 of word 31 and every bit of words 30 and 31 in a plain layer stay reserved and give ``ErrReserved`` in its place. New codes, right after it, cover only field value 3, a codebook with INT4 weights, a codebook in attention sampling or ROI alignment, and a codebook base that is not a multiple of 16.
+     - The shipped validity tests, unchanged, and ``cb_validity`` (each new code)
 
 Decisions recorded with the review
 ----------------------------------
