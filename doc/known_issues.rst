@@ -69,5 +69,3 @@ Known weaknesses
      - The checker of the ROI walk counts steps placed on the left and right edges of the map and at the far position on the x axis only (``c_roi_border_low``, ``c_roi_border_high``, ``c_roi_far``), and it counts a position on an edge whether the border rule moved it there or not. The other sides and the border regions themselves are counted by the testbench's port cover bins of ROI layers, not inside the RTL.
    * - Model of an AXI error on a level table fetched ahead
      - The reference model records an AXI read error on a descriptor or its level table when that descriptor comes to run. The block reads both ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.
-   * - Model of an AXI error after a failing ROI record
-     - When the read of a later record fails while the block waits to raise a record error, the block records the AXI error, as the specification says, but the reference model records the record error, because it counts the reads of records after a failing one as uncertain. No test puts an AXI error on such a read.

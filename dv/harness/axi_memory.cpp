@@ -143,8 +143,10 @@ void AxiMemory::accept_read(const AxiManagerPins& manager, uint64_t cycle) {
   if (!reads_[manager.arid & (kIds - 1)].empty())
     log_.error("axi: read ID %u reused before its last beat", manager.arid);
   if (reads_in_flight_ >= kIds) log_.error("axi: more than 16 reads outstanding");
-  const unsigned delay = config_.fixed ? config_.fixed_latency
-                                       : latency(config_.read_latency_min, config_.read_latency_max);
+  unsigned delay = config_.fixed ? config_.fixed_latency : latency(config_.read_latency_min, config_.read_latency_max);
+  const uint64_t end = (manager.araddr & ~uint64_t{kBeatBytes - 1}) + kBeatBytes * (manager.arlen + 1u);
+  for (const DelayRange& range : delay_ranges_)
+    if (manager.araddr < range.high && range.low < end) delay += range.cycles;
   reads_[manager.arid & (kIds - 1)].push_back(
       {manager.araddr, manager.arlen, 0, cycle + delay, cycle});
   read_requests_.push_back({manager.araddr, manager.arlen, manager.arid, ar_request_cycle_, cycle});

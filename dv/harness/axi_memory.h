@@ -138,6 +138,9 @@ class AxiMemory {
   // bursts touching [low, high) answer with the given response
   void add_error_range(uint64_t low, uint64_t high, bool reads, bool writes, AxiResponse response);
   void clear_error_ranges() { error_ranges_.clear(); }
+  // read bursts touching [low, high) return their first beat this many cycles later than drawn
+  void add_delay_range(uint64_t low, uint64_t high, unsigned cycles) { delay_ranges_.push_back({low, high, cycles}); }
+  void clear_delay_ranges() { delay_ranges_.clear(); }
 
   // told of every AR handshake: address, length minus one, ID
   void observe_reads(std::function<void(uint64_t, unsigned, unsigned)> observer) {
@@ -239,7 +242,14 @@ class AxiMemory {
   Log& log_;
   Random random_;
   AxiMemoryConfig config_;
+  struct DelayRange {
+    uint64_t low;
+    uint64_t high;
+    unsigned cycles;
+  };
+
   std::vector<ErrorRange> error_ranges_;
+  std::vector<DelayRange> delay_ranges_;
   bool reads_paused_ = false;
   std::function<bool()> hold_release_;
   uint64_t hold_released_cycle_ = 0;

@@ -114,6 +114,9 @@ class Layer {
   // whether the layer certainly reads or writes a byte in [low, high)
   bool reads(uint64_t low, uint64_t high) const;
   bool writes(uint64_t low, uint64_t high) const;
+  // whether the layer may read a byte in [low, high) that the specification leaves to the block:
+  // the records of the two ROIs after a failing one
+  bool optional_reads(uint64_t low, uint64_t high) const { return d_.roi() && roi_optional_reads(low, high); }
 
   void set_sample_hook(std::function<void(const SampleRecord&)> hook) { sample_hook_ = std::move(hook); }
   const LayerData& data() const { return data_; }
@@ -157,6 +160,7 @@ class Layer {
   void write_roi(Memory& memory) const;
   std::vector<ByteRange> roi_output_ranges() const;
   bool roi_reads(uint64_t low, uint64_t high) const;
+  bool roi_optional_reads(uint64_t low, uint64_t high) const;
   bool dump_roi(const std::string& prefix) const;
 
   uint64_t input_address(unsigned x, unsigned y, unsigned group) const;

@@ -215,7 +215,9 @@ void Model::run(unsigned limit) {
 
     bool failed_read = false;
     for (const auto& range : error_ranges_)
-      if (range.reads && layer.reads(range.low, range.high)) failed_read = true;
+      if (range.reads && (layer.reads(range.low, range.high) ||
+                          (optional_reads_taken_ && layer.optional_reads(range.low, range.high))))
+        failed_read = true;
     if (failed_read || write_error(layer)) {
       record_error(failed_read ? kErrAxiRead : kErrAxiWrite, head_);
       halted_ = true;

@@ -70,6 +70,10 @@ class Model {
   // AXI error responses the memory will give, mirrored here
   void add_error_range(uint64_t low, uint64_t high, bool reads, bool writes);
   void clear_error_ranges() { error_ranges_.clear(); }
+  // The specification leaves some reads to the block, such as the records after a failing ROI
+  // record, and an AXI error on one counts only when the block made the read and had its answer
+  // before it recorded the waiting error. A test that saw this on the bus sets taken.
+  void set_optional_reads_taken(bool taken) { optional_reads_taken_ = taken; }
 
   // output bytes whose value is undefined after an error or abort
   const std::vector<ByteRange>& undefined_ranges() const { return undefined_; }
@@ -117,6 +121,7 @@ class Model {
 
   Memory& memory_;
   bool auto_run_ = true;
+  bool optional_reads_taken_ = false;
   bool enable_ = false;
   bool halted_ = false;
   uint32_t int_status_ = 0;

@@ -180,6 +180,13 @@ bool Layer::roi_reads(uint64_t low, uint64_t high) const {
   return false;
 }
 
+bool Layer::roi_optional_reads(uint64_t low, uint64_t high) const {
+  const unsigned failing = data_.roi.failing;
+  if (failing >= d_.rois) return false;
+  const unsigned records = std::min(2u, d_.rois - failing - 1);
+  return overlaps(low, high, d_.record_address(failing + 1), uint64_t{kRoiRecordBytes} * records);
+}
+
 bool Layer::dump_roi(const std::string& prefix) const {
   const RoiData& roi = data_.roi;
   bool good = true;

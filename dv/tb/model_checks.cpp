@@ -397,7 +397,7 @@ struct RingOutcome {
 
 // the model on a copy of memory, a ring of these descriptors and read errors on these ranges
 RingOutcome run_ring(const Memory& memory, const std::vector<DescriptorWords>& ring,
-                     const std::vector<ByteRange>& errors) {
+                     const std::vector<ByteRange>& errors, bool optional_reads_taken = false) {
   Memory image = memory;
   constexpr uint64_t kRingBase = 0xf0'0000'0000ull;
   for (size_t index = 0; index < ring.size(); ++index)
@@ -405,6 +405,7 @@ RingOutcome run_ring(const Memory& memory, const std::vector<DescriptorWords>& r
       image.write32(kRingBase + kDescriptorBytes * index + 4 * word, ring[index][word]);
   Model model(image);
   model.reset();
+  model.set_optional_reads_taken(optional_reads_taken);
   model.write(reg::kRingBaseLo, static_cast<uint32_t>(kRingBase));
   model.write(reg::kRingBaseHi, static_cast<uint32_t>(kRingBase >> 32));
   model.write(reg::kRingSize, 3);
@@ -451,11 +452,12 @@ void model_cases(Random& random, Memory& memory, Stimulus& stimulus, std::vector
   const ByteRange last{d.wgt_base + d.weight_bytes() - 1, d.wgt_base + d.weight_bytes()};
   check("error on the last weight byte", run_ring(memory, {words}, {last}), kErrAxiRead, 0, 0, 0);
 
-  // a failing ROI record, with and without an error on the read of the record after it
+  // a failing ROI record, with an error on the read of a record after it that the block did not
+  // make, or made and had answered before the record error
   RoiShape shape;
   shape.rois = 5;
   const Descriptor roi = stimulus.build_roi(shape);
-  for (unsigned failing : {0u, 3u}) {
+  for (unsigned failing : {0u, 2u}) {
     RoiRecordWords record_words;
     for (unsigned word = 0; word < kRoiRecordWords; ++word)
       record_words[word] = memory.read32(roi.record_address(failing) + 4 * word);
@@ -463,12 +465,19 @@ void model_cases(Random& random, Memory& memory, Stimulus& stimulus, std::vector
     RoiRecord broken = good;
     broken.width_bins = roi.out_w + 1;
     stimulus.set_roi_record(roi, failing, broken);
-    const ByteRange next{roi.record_address(failing + 1) + 8, roi.record_address(failing + 1) + 12};
-    char name[80];
+    char name[100];
     std::snprintf(name, sizeof name, "record error at ROI %u", failing);
     check(name, run_ring(memory, {encode(roi)}, {}), kErrRoiRecord, 0, failing, 0);
-    std::snprintf(name, sizeof name, "record error at ROI %u, AXI error on the next record", failing);
-    check(name, run_ring(memory, {encode(roi)}, {next}), kErrAxiRead, 0, 0, 0);
+    for (unsigned later : {1u, 2u}) {
+      const ByteRange record{roi.record_address(failing + later) + 8, roi.record_address(failing + later) + 12};
+      std::snprintf(name, sizeof name, "record error at ROI %u, error on record %u not read", failing, failing + later);
+      check(name, run_ring(memory, {encode(roi)}, {record}), kErrRoiRecord, 0, failing, 0);
+      std::snprintf(name, sizeof name, "record error at ROI %u, error on record %u read", failing, failing + later);
+      check(name, run_ring(memory, {encode(roi)}, {record}, true), kErrAxiRead, 0, 0, 0);
+    }
+    const ByteRange beyond{roi.record_address(failing + 3), roi.record_address(failing + 3) + 4};
+    std::snprintf(name, sizeof name, "record error at ROI %u, error on record %u", failing, failing + 3);
+    check(name, run_ring(memory, {encode(roi)}, {beyond}, true), kErrRoiRecord, 0, failing, 0);
     stimulus.set_roi_record(roi, failing, good);
   }
 }

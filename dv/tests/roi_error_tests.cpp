@@ -3,6 +3,7 @@
 
 #include "common.h"
 #include "roi_layers.h"
+#include "sampler_monitor.h"
 
 using namespace kb;
 
@@ -618,6 +619,99 @@ void roi_axi_error(TestContext& context, RoiFault fault, AxiResponse response) {
 }
 
 }  // namespace
+
+namespace {
+
+// Record failing breaks a rule, and the read of the record after it, which the block may make,
+// answers with an error. The failing record's answer is held back 2,000 cycles, so a read of the
+// later record made before it is answered long before the record error can be recorded, and its
+// AXI error is recorded instead. The bus shows whether the block made that read, and the model is
+// told. Returns whether the AXI error was the outcome.
+bool record_then_axi_error(Session& session, unsigned failing) {
+  constexpr unsigned kRois = 5;
+  char label[80];
+  std::snprintf(label, sizeof label, "record error at ROI %u, AXI error on record %u", failing, failing + 1);
+  std::vector<RoiRecord> records;
+  const Descriptor d = record_layer(session, failing, kRois, &records);
+  RoiRecord broken = records[failing];
+  broken.width_bins = d.out_w + 1;
+  session.stimulus.set_roi_record(d, failing, broken);
+  if (record_valid(d, broken)) session.log.error("%s: the model accepts the broken record", label);
+
+  const uint64_t low = d.record_address(failing + 1) + 8;
+  const uint64_t high = low + 4;
+  session.tb.axi.add_error_range(low, high, true, false, kAxiSlverr);
+  session.model.add_error_range(low, high, true, false);
+  session.tb.axi.add_delay_range(d.record_address(failing), d.record_address(failing + 1), 2000);
+
+  const Descriptor first = cheap_layer(session);
+  const unsigned index = (session.model.tail() + 1) % session.model.entries();
+  session.model.set_auto_run(false);
+  session.tb.trace_bus(true);
+  session.submit({encode(first), encode(d)});
+  if (!session.wait_idle()) return false;
+
+  // the answers to the failing record and the one after it
+  const auto covers = [](const BusEvent& event, uint64_t address) {
+    return address >= event.address && address < event.address + 16ull * event.beats;
+  };
+  uint64_t later_done = 0;
+  uint64_t failing_done = 0;
+  for (const BusEvent& event : session.tb.bus_trace()) {
+    if (event.kind != BusEvent::kReadDone) continue;
+    if (covers(event, low)) later_done = event.cycle;
+    if (covers(event, d.record_address(failing))) failing_done = event.cycle;
+  }
+  const bool taken = later_done != 0 && (failing_done == 0 || later_done < failing_done);
+  if (later_done != 0 && !taken)
+    session.log.error("%s: record %u answered in cycle %" PRIu64 ", after the failing record in cycle %" PRIu64
+                      ", so the outcome is not decided",
+                      label, failing + 1, later_done, failing_done);
+  session.log.note("%s: record %u %s", label, failing + 1,
+                   later_done == 0 ? "not read" : taken ? "answered before the failing record" : "answered after it");
+  session.model.set_optional_reads_taken(taken);
+  session.model.run();
+  session.model.set_optional_reads_taken(false);
+  session.model.set_auto_run(true);
+  // the bins of this run have left already and were checked by their arithmetic alone
+  SamplerMonitor::instance().forget_roi();
+
+  const unsigned errors = session.log.errors();
+  session.check(label);
+  const unsigned code = taken ? kErrAxiRead : kErrRoiRecord;
+  if (session.model.read(reg::kErrCode) != code || session.model.read(reg::kErrIndex) != index)
+    session.log.error("%s: model records 0x%02x at descriptor %u, the case wants 0x%02x at %u", label,
+                      session.model.read(reg::kErrCode), session.model.read(reg::kErrIndex), code, index);
+  roi_read(session, label, taken ? 0 : failing);
+  check_stopped(session, d, failing, label);
+  session.tb.trace_bus(false);
+  if (session.log.errors() != errors) session.log.note("case %s", label);
+
+  session.tb.axi.clear_error_ranges();
+  session.tb.axi.clear_delay_ranges();
+  session.model.clear_error_ranges();
+  session.stimulus.set_roi_record(d, failing, records[failing]);
+  clear_error(session);
+  if (!session.wait_idle()) return taken;
+  session.model.clear_undefined();
+  session.check("repaired");
+  return taken;
+}
+
+}  // namespace
+
+// an AXI error on the record after a failing one, at ROI 0, 1 and 3; the AXI error must win in
+// at least one case, or the test has not run what it is for
+KB_TEST(roi_record_axi_error_later, "ci roi") {
+  Session session(context);
+  session.start(3);
+  unsigned taken = 0;
+  for (unsigned failing : {0u, 1u, 3u}) {
+    if (session.tb.halted() || context.log.failed()) return;
+    taken += record_then_axi_error(session, failing);
+  }
+  if (taken == 0) context.log.error("the block read no record after a failing one before the failing record's answer");
+}
 
 KB_TEST(roi_axi_error_record_load, "ci roi") { roi_axi_error(context, RoiFault::kRecordLoad, kAxiSlverr); }
 KB_TEST(roi_axi_error_window_load, "ci roi") { roi_axi_error(context, RoiFault::kWindowLoad, kAxiDecerr); }
