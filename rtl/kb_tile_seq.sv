@@ -63,6 +63,8 @@ module kb_tile_seq
   logic                  compute_attn;
   logic                  compute_roi;
   logic                  compute_entry;
+  logic                  compute_codebook;
+  kb_codebook_t          codebook_q;
   logic                  compute_unit;
   logic                  compute_depthwise;
   logic                  compute_pair;
@@ -71,13 +73,19 @@ module kb_tile_seq
 
   // Attention and ROI computes and their entries go to their own walks, the others to the loop
   // walk. Steps of two walks never interleave, so a compute waits while another walk holds steps.
-  assign compute_attn  = (cmd_seq_compute_i.op == OpAttn);
-  assign compute_roi   = (cmd_seq_compute_i.op == OpRoi);
-  assign compute_entry = cmd_seq_compute_i.level_entry || cmd_seq_compute_i.roi_entry;
-  assign compute_unit  = (compute_attn || compute_roi) && !compute_entry;
+  // A codebook entry is taken at once, because every compute already in the feeder holds its own
+  // copy of the codebook.
+  assign compute_attn = (cmd_seq_compute_i.op == OpAttn);
+  assign compute_roi = (cmd_seq_compute_i.op == OpRoi);
+  assign compute_codebook = cmd_seq_compute_i.codebook_entry;
+  assign compute_entry = cmd_seq_compute_i.level_entry || cmd_seq_compute_i.roi_entry
+      || compute_codebook;
+  assign compute_unit = (compute_attn || compute_roi) && !compute_entry;
 
   always_comb begin
-    if (compute_roi) begin
+    if (compute_codebook) begin
+      cmd_seq_compute_ready_o = 1'b1;
+    end else if (compute_roi) begin
       cmd_seq_compute_ready_o = roi_cmd_ready
           && (cmd_seq_compute_i.roi_entry || (feed_cmd_ready && !walk_busy && !attn_busy));
     end else if (cmd_seq_compute_i.level_entry) begin
@@ -90,10 +98,17 @@ module kb_tile_seq
   end
 
   assign walk_valid = cmd_seq_compute_valid_i && !compute_attn && !compute_roi
-      && cmd_seq_compute_ready_o;
+      && !compute_codebook && cmd_seq_compute_ready_o;
   assign attn_valid = cmd_seq_compute_valid_i && compute_attn && cmd_seq_compute_ready_o;
   assign roi_valid = cmd_seq_compute_valid_i && compute_roi && cmd_seq_compute_ready_o;
   assign feed_valid = cmd_seq_compute_valid_i && !compute_entry && cmd_seq_compute_ready_o;
+
+  // last codebook taken
+  always_ff @(posedge clk_i) begin
+    if (cmd_seq_compute_valid_i && compute_codebook) begin
+      codebook_q <= kb_entry_codebook(cmd_seq_compute_i);
+    end
+  end
 
   assign compute_depthwise = (cmd_seq_compute_i.op == OpDwConv);
   assign compute_pair = (cmd_seq_compute_i.op == OpDeform) && cmd_seq_compute_i.deform_phase
@@ -192,6 +207,8 @@ module kb_tile_seq
       .cmd_feed_pair_i        (compute_pair),
       .cmd_feed_kernel_h_i    (cmd_seq_compute_i.kernel_h),
       .cmd_feed_kernel_w_i    (cmd_seq_compute_i.kernel_w),
+      .cmd_feed_codebook_i    (cmd_seq_compute_i.codebook),
+      .cmd_feed_entries_i     (codebook_q),
       .feed_cmd_ready_o       (feed_cmd_ready),
       .seq_wspad_rd_valid_o   (seq_wspad_rd_valid_o),
       .seq_wspad_rd_buffer_o  (seq_wspad_rd_buffer_o),
