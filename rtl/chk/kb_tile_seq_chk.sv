@@ -49,6 +49,9 @@ module kb_tile_seq_chk
   localparam int unsigned MirrorSlots = 2 * TilePixels;
   localparam int unsigned MirrorW = $clog2(MirrorSlots);
   localparam int unsigned MirrorCountW = MirrorW + 1;
+  // a row slot reaches the shadow registers two cycles after it issues
+  localparam int unsigned ReadToLand = 2;
+  localparam int unsigned ReadyRow = ArrayRows + ReadToLand - PopToCopy;
 
   typedef struct packed {
     logic [SeqW-1:0]   compute;
@@ -57,13 +60,15 @@ module kb_tile_seq_chk
   } pass_id_t;
 
   typedef struct packed {
-    logic       w_buffer;
-    logic [5:0] blocks;
-    logic       unit;
-    logic       depthwise;
-    logic       group_odd;
-    logic       pair;
-    logic [6:0] taps;
+    logic         w_buffer;
+    logic [5:0]   blocks;
+    logic         unit;
+    logic         depthwise;
+    logic         group_odd;
+    logic         pair;
+    logic [6:0]   taps;
+    kb_codebook_e codebook;
+    kb_codebook_t entries;
   } feed_ref_t;
 
   // what a replay step repeats of its live step, with the accumulator buffer inverted
@@ -85,85 +90,110 @@ module kb_tile_seq_chk
   } mirror_t;
 
   typedef struct packed {
+    logic [SeqW-1:0] compute;
+    logic            first;
+    logic            last;
     logic [RowW-1:0] row;
     logic            depthwise;
     logic            unit;
-    logic            upper;
+    logic [5:0]      element;
     logic            half;
+    kb_codebook_e    codebook;
+    kb_codebook_t    entries;
   } write_ref_t;
 
-  logic                      loop_valid;
-  logic                      last_attn_q;
-  logic                      compute_accept;
-  logic                      compute_stall;
-  logic                      step_stall;
-  logic                      step_fire;
-  logic                      load_start;
-  feed_ref_t                 accept_q           [ComputeSlots];
-  feed_ref_t                 read_cmd;
-  logic       [    SeqW-1:0] accept_seq_q;
+  logic                        loop_valid;
+  logic                        entry_valid;
+  kb_codebook_t                held_entries_q;
+  logic                        held_seen_q;
+  logic                        last_attn_q;
+  logic                        compute_accept;
+  logic                        compute_stall;
+  logic                        step_stall;
+  logic                        step_fire;
+  logic                        load_start;
+  feed_ref_t                   accept_q              [ComputeSlots];
+  feed_ref_t                   read_cmd;
+  logic         [    SeqW-1:0] accept_seq_q;
 
-  logic       [    SeqW-1:0] walk_seq_q;
-  logic       [  BlockW-1:0] walk_block_q;
-  logic                      walk_new_compute_q;
-  pass_id_t                  walk_pass;
+  logic         [    SeqW-1:0] walk_seq_q;
+  logic         [  BlockW-1:0] walk_block_q;
+  logic                        walk_new_compute_q;
+  pass_id_t                    walk_pass;
 
-  pass_id_t                  pass_q             [   PassSlots];
-  logic       [  PassPtrW:0] pass_wr_q;
-  logic       [  PassPtrW:0] pass_rd_q;
-  logic       [  PixelW-1:0] last_pixel_q;
+  pass_id_t                    pass_q                [   PassSlots];
+  logic         [  PassPtrW:0] pass_wr_q;
+  logic         [  PassPtrW:0] pass_rd_q;
+  logic         [  PixelW-1:0] last_pixel_q;
 
   // deformable steps
   // the pass tags and the offset group of the two steps may differ
   // verilator lint_off UNUSEDSIGNAL
-  mirror_t                   low_step_q;
+  mirror_t                     low_step_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                      low_replay_q;
-  logic                      low_replay_write_q;
-  logic                      low_pending_q;
-  logic                      step_first;
-  logic                      last_live_q;
-  logic                      last_replay_q;
-  mirror_t                   step_mirror;
-  mirror_t                   mirror_q           [ MirrorSlots];
-  logic       [   MirrorW:0] mirror_len_q;
-  logic       [ MirrorW-1:0] mirror_wr_q;
-  logic       [ MirrorW-1:0] mirror_rd_q;
-  logic       [ MirrorW-1:0] mirror_wr;
-  logic       [ MirrorW-1:0] mirror_rd;
+  logic                        low_replay_q;
+  logic                        low_replay_write_q;
+  logic                        low_pending_q;
+  logic                        step_first;
+  logic                        last_live_q;
+  logic                        last_replay_q;
+  mirror_t                     step_mirror;
+  mirror_t                     mirror_q              [ MirrorSlots];
+  logic         [   MirrorW:0] mirror_len_q;
+  logic         [ MirrorW-1:0] mirror_wr_q;
+  logic         [ MirrorW-1:0] mirror_rd_q;
+  logic         [ MirrorW-1:0] mirror_wr;
+  logic         [ MirrorW-1:0] mirror_rd;
 
   // read order model
-  logic       [    SeqW-1:0] read_seq_q;
-  logic       [  BlockW-1:0] read_block_q;
-  logic       [    RowW-1:0] read_row_q;
-  logic       [         6:0] read_tap_q;
-  logic                      read_second_q;
-  logic       [         5:0] read_unit;
-  logic       [  BlockW-1:0] read_bank_block;
-  logic       [         6:0] read_passes;
-  logic       [WgtAddrW-1:0] read_addr;
-  logic                      read_last_row;
-  logic                      read_last_block;
-  logic                      read_final;
-  logic                      prev_read_q;
-  logic                      prev_final_q;
-  write_ref_t                write_ref;
-  write_ref_t                write_q;
-  logic       [    SeqW-1:0] free_seq_q;
+  logic         [    SeqW-1:0] read_seq_q;
+  logic         [  BlockW-1:0] read_block_q;
+  logic         [    RowW-1:0] read_row_q;
+  logic         [         6:0] read_tap_q;
+  logic                        read_second_q;
+  logic         [         5:0] read_unit;
+  logic         [  BlockW-1:0] read_bank_block;
+  logic         [         6:0] read_passes;
+  logic         [WgtAddrW-1:0] read_addr;
+  int unsigned                 read_rows_per_word;
+  logic                        read_slot;
+  logic                        read_expected;
+  logic                        read_last_row;
+  logic                        read_last_block;
+  logic                        read_final;
+  logic                        prev_read_q;
+  logic                        prev_fetch_q;
+  logic                        fetch_read_q;
+  logic                        prev_final_q;
+  write_ref_t                  write_ref;
+  write_ref_t                  write_q;
+  write_ref_t                  lookup_q;
+  logic         [WgtWordW-1:0] lookup_word_q;
+  logic         [    SeqW-1:0] free_seq_q;
+
+  // rows written, by compute
+  logic         [    SeqW-1:0] written_seq_q;
+  logic                        last_write_q;
+  kb_codebook_e                last_write_codebook_q;
+  logic                        last_write_unit_q;
+  kb_codebook_e                written_codebook;
+  kb_codebook_e                written_next_codebook;
+  kb_codebook_t                written_entries;
+  kb_codebook_t                written_next_entries;
 
   // shadow model
-  logic       [WgtWordW-1:0] write_expect;
-  logic       [   HalfW-1:0] write_vector;
-  logic       [      RowW:0] shadow_rows_q;
-  pass_id_t                  loaded_q;
-  logic                      loaded_pending_q;
-  logic       [ PopToCopy:0] pop_age_q;
-  logic                      copy_now;
+  logic         [WgtWordW-1:0] write_expect;
+  logic         [      RowW:0] shadow_rows_q;
+  pass_id_t                    loaded_q;
+  logic                        loaded_pending_q;
+  logic         [ PopToCopy:0] pop_age_q;
+  logic                        copy_now;
 
+  assign entry_valid = cmd_seq_compute_i.level_entry || cmd_seq_compute_i.roi_entry
+      || cmd_seq_compute_i.codebook_entry;
   assign loop_valid = cmd_seq_compute_valid_i && (cmd_seq_compute_i.op != OpAttn)
-      && (cmd_seq_compute_i.op != OpRoi);
-  assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o
-      && !cmd_seq_compute_i.level_entry && !cmd_seq_compute_i.roi_entry;
+      && (cmd_seq_compute_i.op != OpRoi) && !cmd_seq_compute_i.codebook_entry;
+  assign compute_accept = cmd_seq_compute_valid_i && cmd_seq_compute_ready_o && !entry_valid;
   assign step_fire = seq_agen_step_valid_o && seq_agen_step_ready_i;
   assign compute_stall = cmd_seq_compute_valid_i && !cmd_seq_compute_ready_o && !cmd_all_clear_i;
   assign step_stall = seq_agen_step_valid_o && !seq_agen_step_ready_i && !cmd_all_clear_i;
@@ -176,29 +206,81 @@ module kb_tile_seq_chk
   assign read_bank_block = !read_cmd.pair ? read_block_q
       : read_block_q[0] ? BlockW'(read_cmd.blocks) + (read_block_q >> 1) : read_block_q >> 1;
   assign read_passes = read_cmd.pair ? {read_cmd.blocks, 1'b0} : 7'(read_cmd.blocks);
-  assign read_addr = read_cmd.depthwise ? WgtAddrW'(read_unit[5:1]) : {read_bank_block, read_row_q};
+  // A word holds one, two or four rows of a block, or two, four or eight depthwise vectors, and
+  // a compressed block takes its words from the start of its own share of the bank.
+  always_comb begin
+    case (read_cmd.codebook)
+      CodebookIndex4: read_rows_per_word = 2;
+      CodebookIndex2: read_rows_per_word = 4;
+      default: read_rows_per_word = 1;
+    endcase
+  end
+
+  assign read_slot = (int'(read_row_q) % read_rows_per_word) == 0;
+  assign read_addr = read_cmd.depthwise ?
+      WgtAddrW'(int'(read_unit) / (2 * read_rows_per_word)) :
+      WgtAddrW'(int'(read_bank_block) * (ArrayRows / read_rows_per_word)
+                + int'(read_row_q) / read_rows_per_word);
+  assign read_expected = feed_row_issue && !read_cmd.unit && read_slot;
   assign read_last_row = (read_row_q == '1);
   assign read_last_block = (7'(read_block_q) + 1'b1 == read_passes);
   assign read_final = feed_row_issue && read_last_row && read_last_block;
   assign load_start = feed_row_issue && (read_row_q == '0);
 
+  assign write_ref.compute = read_seq_q;
+  assign write_ref.first = (read_block_q == '0) && (read_row_q == '0);
+  assign write_ref.last = read_final;
   assign write_ref.row = read_row_q;
   assign write_ref.depthwise = read_cmd.depthwise;
   assign write_ref.unit = read_cmd.unit;
-  assign write_ref.upper = read_unit[0];
+  assign write_ref.element = read_unit;
   assign write_ref.half = read_cmd.group_odd ^ read_second_q;
+  assign write_ref.codebook = read_cmd.codebook;
+  assign write_ref.entries = read_cmd.entries;
 
-  assign write_vector = write_q.unit ? {ArrayRows{ByteW'(1)}}
-      : write_q.upper ? wspad_seq_rd_data_i[WgtWordW-1:HalfW] : wspad_seq_rd_data_i[HalfW-1:0];
-
-  always_comb begin
-    write_expect = wspad_seq_rd_data_i;
-    if (write_q.depthwise || write_q.unit) begin
-      write_expect = '0;
-      write_expect[ByteW*(16*int'(write_q.half)+int'(write_q.row))+:ByteW] =
-          write_vector[ByteW*int'(write_q.row)+:ByteW];
+  // the compute tags of a row are not part of its data
+  // verilator lint_off UNUSEDSIGNAL
+  // Expected shadow row from the word read for it. Field n of a compressed block is the index
+  // of the weight that the INT8 block holds at byte n = 32r + c, low bits first; a depthwise
+  // vector of E bytes holds the index of channel i in field i.
+  function automatic logic [WgtWordW-1:0] expected_row(input write_ref_t w,
+                                                       input logic [WgtWordW-1:0] word);
+    logic [WgtWordW-1:0] row;
+    int unsigned bits;
+    int unsigned fields;
+    int unsigned field;
+    int unsigned index;
+    int unsigned column;
+    row = '0;
+    column = ChanPerGroup * int'(w.half) + int'(w.row);
+    bits = (w.codebook == CodebookIndex4) ? 4 : 2;
+    fields = WgtWordW / bits;
+    if (w.unit) begin
+      row[ByteW*column+:ByteW] = 8'd1;
+    end else if ((w.codebook == CodebookPlain) && w.depthwise) begin
+      row[ByteW*column+:ByteW] = word[HalfW*int'(w.element[0])+ByteW*int'(w.row)+:ByteW];
+    end else if (w.codebook == CodebookPlain) begin
+      row = word;
+    end else if (w.depthwise) begin
+      field = (int'(w.element) % (fields / ChanPerGroup)) * ChanPerGroup + int'(w.row);
+      index = int'(word >> (field * bits)) & ((1 << bits) - 1);
+      row[ByteW*column+:ByteW] = w.entries[index];
+    end else begin
+      for (int unsigned c = 0; c < ArrayCols; c++) begin
+        field = (ArrayCols * int'(w.row) + c) % fields;
+        index = int'(word >> (field * bits)) & ((1 << bits) - 1);
+        row[ByteW*c+:ByteW] = w.entries[index];
+      end
     end
-  end
+    return row;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign write_expect = expected_row(lookup_q, lookup_word_q);
+  assign written_codebook = accept_q[written_seq_q].codebook;
+  assign written_next_codebook = accept_q[written_seq_q+1'b1].codebook;
+  assign written_entries = accept_q[written_seq_q].entries;
+  assign written_next_entries = accept_q[written_seq_q+1'b1].entries;
 
   // the array copies the claimed block PopToCopy cycles after the pop
   assign copy_now = pop_age_q[PopToCopy-1];
@@ -257,6 +339,24 @@ module kb_tile_seq_chk
   a_compute_group_odd :
   assert property (loop_valid && (cmd_seq_compute_i.op != OpDwConv)
                    |-> !cmd_seq_compute_i.group_odd);
+
+  // codebooks: an entry is never held, and a compute states the index width of its own weights
+  a_codebook_entry_taken :
+  assert property (cmd_seq_compute_valid_i && cmd_seq_compute_i.codebook_entry
+                   |-> cmd_seq_compute_ready_o && !cmd_seq_compute_i.level_entry
+                   && !cmd_seq_compute_i.roi_entry);
+
+  a_compute_codebook :
+  assert property (cmd_seq_compute_valid_i && !entry_valid
+                   |-> cmd_seq_compute_i.codebook inside {CodebookPlain, CodebookIndex4, CodebookIndex2}
+                   && (cmd_seq_compute_i.codebook == CodebookPlain || !(cmd_seq_compute_i.int4
+                   || cmd_seq_compute_i.op inside {OpAttn, OpRoi}
+                   || (cmd_seq_compute_i.op == OpDeform && !cmd_seq_compute_i.deform_phase))));
+
+  a_codebook_after_entry :
+  assert property (cmd_seq_compute_valid_i && !entry_valid
+                   && cmd_seq_compute_i.codebook != CodebookPlain
+                   |-> held_seen_q);
 
   // step output handshake
   a_step_held :
@@ -355,12 +455,12 @@ module kb_tile_seq_chk
   a_step_second_absent :
   assert property (seq_agen_step_valid_o && seq_agen_step_o.second_absent |-> seq_agen_step_o.int4);
 
-  // weight reads in block and row order, depthwise blocks two to a word
+  // weight reads in block and row order, one per word
   a_read_order :
   assert property (feed_row_issue && !read_cmd.unit
-                   |-> read_seq_q != accept_seq_q && seq_wspad_rd_valid_o
-                   && seq_wspad_rd_addr_o == read_addr
-                   && seq_wspad_rd_buffer_o == read_cmd.w_buffer);
+                   |-> read_seq_q != accept_seq_q && seq_wspad_rd_valid_o == read_slot
+                   && (!read_slot || (seq_wspad_rd_addr_o == read_addr
+                   && seq_wspad_rd_buffer_o == read_cmd.w_buffer)));
 
   a_unit_reads_nothing :
   assert property (feed_row_issue && read_cmd.unit
@@ -373,11 +473,12 @@ module kb_tile_seq_chk
   assert property (read_row_q != '0 && !cmd_all_clear_i |-> feed_row_issue);
 
   a_shadow_write_follows_read :
-  assert property (seq_mac_shadow_we_o == prev_read_q);
+  assert property (seq_mac_shadow_we_o == prev_fetch_q);
 
   a_shadow_row :
-  assert property (seq_mac_shadow_we_o |-> seq_mac_shadow_row_o == write_q.row);
+  assert property (seq_mac_shadow_we_o |-> seq_mac_shadow_row_o == lookup_q.row);
 
+  // every row is expanded with the codebook and width of its own compute
   a_shadow_data :
   assert property (seq_mac_shadow_we_o |-> seq_mac_shadow_data_o == write_expect);
 
@@ -387,7 +488,7 @@ module kb_tile_seq_chk
   assert property (load_start |-> !loaded_pending_q);
 
   a_load_after_copy :
-  assert property (seq_mac_shadow_we_o && (write_q.row == '0)
+  assert property (seq_mac_shadow_we_o && (lookup_q.row == '0)
                    |-> !gather_seq_pass_pop_i && !(|pop_age_q[PopToCopy-2:0]));
 
   a_copy_complete :
@@ -395,6 +496,18 @@ module kb_tile_seq_chk
 
   a_claim_with_ready :
   assert property (gather_seq_pass_pop_i |-> seq_gather_wgt_ready_o && loaded_pending_q);
+
+  // Ready rises with the slot of row 15, whose row lands one edge before the copy of a pass
+  // claimed in that cycle, and the next block's first slot follows the claim at once, so
+  // passes of 16 or more pixels never wait.
+  a_ready_timing :
+  assert property (seq_gather_wgt_ready_o
+                   == (loaded_pending_q && (!feed_row_issue || read_row_q >= RowW'(ReadyRow))));
+
+  a_load_at_once :
+  assert property (pop_age_q[PopToCopy-1-ReadToLand] && (read_seq_q != accept_seq_q)
+                   && !cmd_all_clear_i
+                   |-> load_start);
 
   a_ready_drops_on_claim :
   assert property (gather_seq_pass_pop_i && !cmd_all_clear_i |=> !seq_gather_wgt_ready_o);
@@ -443,6 +556,40 @@ module kb_tile_seq_chk
 
   c_replay_one_pixel :
   cover property (step_fire && step_first && last_replay_q && mirror_len_q == MirrorCountW'(1));
+
+  c_codebook_index4 :
+  cover property (seq_mac_shadow_we_o && lookup_q.codebook == CodebookIndex4
+                  && !lookup_q.depthwise);
+
+  c_codebook_index2 :
+  cover property (seq_mac_shadow_we_o && lookup_q.codebook == CodebookIndex2
+                  && !lookup_q.depthwise);
+
+  c_codebook_depthwise_index4 :
+  cover property (seq_mac_shadow_we_o && lookup_q.codebook == CodebookIndex4 && lookup_q.depthwise);
+
+  c_codebook_depthwise_index2 :
+  cover property (seq_mac_shadow_we_o && lookup_q.codebook == CodebookIndex2 && lookup_q.depthwise);
+
+  // first row of a compute in the cycle after the last row of another
+  c_codebook_behind_plain :
+  cover property (seq_mac_shadow_we_o && lookup_q.first && lookup_q.codebook != CodebookPlain
+                  && last_write_q && last_write_codebook_q == CodebookPlain && !last_write_unit_q);
+
+  c_plain_behind_codebook :
+  cover property (seq_mac_shadow_we_o && lookup_q.first && lookup_q.codebook == CodebookPlain
+                  && !lookup_q.unit && last_write_q && last_write_codebook_q != CodebookPlain);
+
+  c_two_codebooks :
+  cover property (accept_seq_q - written_seq_q == SeqW'(2)
+                  && written_codebook != CodebookPlain && written_next_codebook != CodebookPlain
+                  && written_entries != written_next_entries);
+
+  // rows of a compute expanded while the next compute, with another codebook, is read
+  c_codebook_rows_after_pop :
+  cover property (seq_mac_shadow_we_o && lookup_q.codebook != CodebookPlain
+                  && lookup_q.compute != read_seq_q && read_seq_q != accept_seq_q
+                  && read_cmd.codebook != CodebookPlain && read_cmd.entries != lookup_q.entries);
 
   // reference model of computes, passes and reads
   always_comb begin
@@ -529,8 +676,29 @@ module kb_tile_seq_chk
           :
           cmd_seq_compute_i.group_odd,
           pair: cmd_seq_compute_i.pair,
-          taps: 7'(cmd_seq_compute_i.kernel_h) * 7'(cmd_seq_compute_i.kernel_w)
+          taps: 7'(cmd_seq_compute_i.kernel_h) * 7'(cmd_seq_compute_i.kernel_w),
+          codebook:
+          (
+          cmd_seq_compute_i.op inside {OpAttn, OpRoi}
+          ) ?
+          CodebookPlain
+          :
+          cmd_seq_compute_i.codebook,
+          entries: held_entries_q
       };
+    end
+    if (cmd_seq_compute_valid_i && cmd_seq_compute_ready_o && cmd_seq_compute_i.codebook_entry) begin
+      held_entries_q <= kb_entry_codebook(cmd_seq_compute_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_seen_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      held_seen_q <= 1'b0;
+    end else if (cmd_seq_compute_valid_i && cmd_seq_compute_i.codebook_entry) begin
+      held_seen_q <= 1'b1;
     end
   end
 
@@ -582,9 +750,16 @@ module kb_tile_seq_chk
       read_tap_q <= '0;
       read_second_q <= 1'b0;
       prev_read_q <= 1'b0;
+      prev_fetch_q <= 1'b0;
+      fetch_read_q <= 1'b0;
       prev_final_q <= 1'b0;
       write_q <= '0;
+      lookup_q <= '0;
       free_seq_q <= '0;
+      written_seq_q <= '0;
+      last_write_q <= 1'b0;
+      last_write_codebook_q <= CodebookPlain;
+      last_write_unit_q <= 1'b0;
     end else if (cmd_all_clear_i) begin
       read_seq_q <= '0;
       read_block_q <= '0;
@@ -592,11 +767,28 @@ module kb_tile_seq_chk
       read_tap_q <= '0;
       read_second_q <= 1'b0;
       prev_read_q <= 1'b0;
+      prev_fetch_q <= 1'b0;
+      fetch_read_q <= 1'b0;
       prev_final_q <= 1'b0;
       free_seq_q <= '0;
+      written_seq_q <= '0;
+      last_write_q <= 1'b0;
     end else begin
       prev_read_q  <= feed_row_issue;
+      prev_fetch_q <= prev_read_q;
+      fetch_read_q <= read_expected;
       prev_final_q <= read_final;
+      last_write_q <= seq_mac_shadow_we_o;
+      if (prev_read_q) begin
+        lookup_q <= write_q;
+      end
+      if (seq_mac_shadow_we_o) begin
+        last_write_codebook_q <= lookup_q.codebook;
+        last_write_unit_q <= lookup_q.unit;
+      end
+      if (seq_mac_shadow_we_o && lookup_q.last) begin
+        written_seq_q <= written_seq_q + 1'b1;
+      end
       if (feed_row_issue) begin
         write_q <= write_ref;
         read_row_q <= read_row_q + 1'b1;
@@ -621,6 +813,12 @@ module kb_tile_seq_chk
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (fetch_read_q) begin
+      lookup_word_q <= wspad_seq_rd_data_i;
+    end
+  end
+
   // shadow contents and claims
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -636,7 +834,7 @@ module kb_tile_seq_chk
     end else begin
       pop_age_q <= {pop_age_q[PopToCopy-1:0], gather_seq_pass_pop_i};
       if (seq_mac_shadow_we_o) begin
-        shadow_rows_q <= (write_q.row == '0) ? (RowW + 1)'(1) : shadow_rows_q + 1'b1;
+        shadow_rows_q <= (lookup_q.row == '0) ? (RowW + 1)'(1) : shadow_rows_q + 1'b1;
       end
       if (load_start) begin
         loaded_q.compute <= read_seq_q;
