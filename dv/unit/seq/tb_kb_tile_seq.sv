@@ -10,10 +10,29 @@ module tb_kb_tile_seq;
   localparam int BlockRows = 16;
   localparam int RoiCaseCount = 24;
   localparam string RoiCases[RoiCaseCount] = '{
-      "rounding_tie", "x.at_minus_one", "x.at_zero", "x.at_last", "x.at_size", "x.just_below",
-      "x.just_above", "x.far_low", "x.far_high", "y.at_minus_one", "y.at_zero", "y.at_last",
-      "y.at_size", "y.just_below", "y.just_above", "y.far_low", "y.far_high", "samples_1",
-      "samples_2", "samples_4", "width_bins_zero", "width_bins_one", "width_bins_all",
+      "rounding_tie",
+      "x.at_minus_one",
+      "x.at_zero",
+      "x.at_last",
+      "x.at_size",
+      "x.just_below",
+      "x.just_above",
+      "x.far_low",
+      "x.far_high",
+      "y.at_minus_one",
+      "y.at_zero",
+      "y.at_last",
+      "y.at_size",
+      "y.just_below",
+      "y.just_above",
+      "y.far_low",
+      "y.far_high",
+      "samples_1",
+      "samples_2",
+      "samples_4",
+      "width_bins_zero",
+      "width_bins_one",
+      "width_bins_all",
       "negative_step"
   };
 
@@ -26,10 +45,12 @@ module tb_kb_tile_seq;
     KindDeformInt8Pair,
     KindDeformInt4,
     KindDeformInt4Pair,
+    KindDepthwise,
     KindAttn,
     KindLevel,
     KindRoi,
     KindRoiEntry,
+    KindCodebookEntry,
     Kinds
   } kind_e;
 
@@ -51,6 +72,12 @@ module tb_kb_tile_seq;
     kb_attn_step_t   attn;
     bit              attn_checked;
     string           group;
+    kb_codebook_e    codebook;
+    kb_codebook_t    entries;
+    bit              depthwise;
+    int              element;
+    int              half;
+    int              compute;
   } expect_t;
 
   typedef struct {
@@ -128,6 +155,23 @@ module tb_kb_tile_seq;
   int one_pixel_jobs;
   int odd_group_jobs;
   int weight_waits;
+  kb_codebook_t tb_entries;
+  bit entry_pushed;
+  int codebook_jobs[3];
+  int depthwise_codebook_jobs;
+  int codebook_after_plain;
+  int plain_after_codebook;
+  int codebook_changes_in_flight;
+  kb_codebook_e last_pass_codebook;
+  bit last_pass_unit;
+  int last_codebook_compute;
+  kb_codebook_t last_codebook_entries;
+  bit pass16_running;
+  bit pass16_started;
+  int pass16_waits;
+  int pass16_passes;
+
+  string codebook_names[3] = '{"", ".index4", ".index2"};
 
   string kind_names[Kinds] = '{
       "conv_int8",
@@ -138,44 +182,46 @@ module tb_kb_tile_seq;
       "deform_int8_pair",
       "deform_int4",
       "deform_int4_pair",
+      "depthwise",
       "attention",
       "level_entry",
       "roi",
-      "roi_entry"
+      "roi_entry",
+      "codebook_entry"
   };
 
   kb_tile_seq #(
       .PopToCopy(PopToCopy)
   ) u_dut (
-      .clk_i                  (clk),
-      .rst_ni                 (rst_n),
-      .cmd_all_clear_i        (clear),
-      .cmd_seq_compute_valid_i(cmd_valid),
-      .cmd_seq_compute_i      (cmd),
-      .cmd_seq_compute_ready_o(cmd_ready),
-      .seq_agen_step_valid_o  (step_valid),
-      .seq_agen_step_o        (step),
-      .seq_agen_deform_o      (step_deform),
-      .seq_agen_attn_o        (step_attn),
-      .seq_agen_step_ready_i  (step_ready),
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .cmd_all_clear_i         (clear),
+      .cmd_seq_compute_valid_i (cmd_valid),
+      .cmd_seq_compute_i       (cmd),
+      .cmd_seq_compute_ready_o (cmd_ready),
+      .seq_agen_step_valid_o   (step_valid),
+      .seq_agen_step_o         (step),
+      .seq_agen_deform_o       (step_deform),
+      .seq_agen_attn_o         (step_attn),
+      .seq_agen_step_ready_i   (step_ready),
       .seq_agen_ref_req_valid_o(ref_req_valid),
       .seq_agen_ref_req_o      (ref_req),
       .seq_agen_ref_req_ready_i(ref_req_ready),
       .agen_seq_ref_valid_i    (ref_valid),
       .agen_seq_ref_i          (ref_point),
       .agen_seq_ref_ready_o    (ref_ready),
-      .seq_wspad_rd_valid_o   (rd_valid),
-      .seq_wspad_rd_buffer_o  (rd_buffer),
-      .seq_wspad_rd_addr_o    (rd_addr),
-      .wspad_seq_rd_data_i    (rd_data),
-      .seq_mac_shadow_we_o    (shadow_we),
-      .seq_mac_shadow_row_o   (shadow_row),
-      .seq_mac_shadow_data_o  (shadow_data),
-      .mac_seq_swap_i         (swap),
-      .seq_gather_wgt_ready_o (wgt_ready),
-      .gather_seq_pass_pop_i  (pass_pop),
-      .seq_cmd_w_free_o       (w_free),
-      .seq_cmd_w_free_buffer_o(w_free_buffer)
+      .seq_wspad_rd_valid_o    (rd_valid),
+      .seq_wspad_rd_buffer_o   (rd_buffer),
+      .seq_wspad_rd_addr_o     (rd_addr),
+      .wspad_seq_rd_data_i     (rd_data),
+      .seq_mac_shadow_we_o     (shadow_we),
+      .seq_mac_shadow_row_o    (shadow_row),
+      .seq_mac_shadow_data_o   (shadow_data),
+      .mac_seq_swap_i          (swap),
+      .seq_gather_wgt_ready_o  (wgt_ready),
+      .gather_seq_pass_pop_i   (pass_pop),
+      .seq_cmd_w_free_o        (w_free),
+      .seq_cmd_w_free_buffer_o (w_free_buffer)
   );
 
   initial begin
@@ -208,6 +254,37 @@ module tb_kb_tile_seq;
       word[32*i+:32] = {buffer, 3'(i), 12'(addr), 16'(addr * 40503 + i * 97 + int'(buffer) * 7)};
     end
     return word;
+  endfunction
+
+  // Expected row r of a pass's block from the bank words as the testbench serves them. A chunk
+  // packs its blocks from the bank's start, block k at byte 512k, 256k or 128k, and depthwise
+  // vector k at byte 16k, 8k or 4k. Field n of a block is the weight that an INT8 block holds at
+  // byte n = 32r + c, and field i of a vector the weight of channel i, low bits first.
+  function automatic logic [WgtWordW-1:0] expected_row(expect_t e, int r);
+    logic [WgtWordW-1:0] row;
+    logic [WgtWordW-1:0] word;
+    int bits;
+    int position;
+    int index;
+    logic [7:0] value;
+    bits = (e.codebook == CodebookIndex4) ? 4 : (e.codebook == CodebookIndex2) ? 2 : 8;
+    row  = '0;
+    for (int c = 0; c < ArrayCols; c++) begin
+      if (e.depthwise) begin
+        position = e.element * ChanPerGroup * bits + r * bits;
+      end else begin
+        position = e.block * BlockRows * ArrayCols * bits + (ArrayCols * r + c) * bits;
+      end
+      word  = weight_word(e.w_buffer, position / WgtWordW);
+      index = int'(word >> (position % WgtWordW)) & ((1 << bits) - 1);
+      value = (e.codebook == CodebookPlain) ? 8'(index) : e.entries[index];
+      if (!e.depthwise) begin
+        row[8*c+:8] = value;
+      end else if (c == ChanPerGroup * e.half + r) begin
+        row[8*c+:8] = value;
+      end
+    end
+    return row;
   endfunction
 
   // Expected steps of one compute, from the loop order of the microarchitecture: blocks with
@@ -307,8 +384,15 @@ module tb_kb_tile_seq;
             e.unit_half = -1;
             e.attn = '0;
             e.attn_checked = 1'b0;
+            e.codebook = c.codebook;
+            e.entries = tb_entries;
+            e.depthwise = (c.op == OpDwConv);
+            e.element = b + int'(c.group_odd);
+            e.half = int'(c.group_odd) ^ ((b / taps) % 2);
+            e.compute = accepted;
             e.group = {
               kind_names[job.kind],
+              codebook_names[int'(c.codebook)],
               job.one_pixel ? ".one_pixel" : "",
               job.odd_groups ? ".odd_groups" : ""
             };
@@ -325,8 +409,11 @@ module tb_kb_tile_seq;
   endfunction
 
   // A compute as the command processor would issue it: a chunk of consecutive blocks of one
-  // output-channel group, or of a pair in the deformable phase.
-  function automatic job_t random_job();
+  // output-channel group, or of a pair in the deformable phase. A depthwise chunk holds every tap
+  // of one or two groups. Convolution, depthwise, matrix-multiply and deformable main weights
+  // of INT8 layers may be codebook-coded.
+  function automatic job_t random_job(int forced_kind = -1, int forced_codebook = -1,
+                                      bit pass16 = 1'b0);
     job_t job;
     kb_compute_t c;
     int kind;
@@ -338,7 +425,7 @@ module tb_kb_tile_seq;
     int start;
     int tile_w;
     c = '0;
-    kind = $urandom_range(KindAttn - 1);
+    kind = (forced_kind >= 0) ? forced_kind : $urandom_range(KindAttn - 1);
     c.op = OpConv;
     c.int4 = kind inside {KindConvInt4, KindDeformInt4, KindDeformInt4Pair};
     c.kernel_h = 3'($urandom_range(7, 1));
@@ -356,7 +443,7 @@ module tb_kb_tile_seq;
         3'd1, 3'd1, 2'd1, 2'd1, 3'd1, 3'd1
       };
     end
-    if (kind >= KindOffsetConv) begin
+    if (kind inside {[KindOffsetConv : KindDeformInt4Pair]}) begin
       c.op = OpDeform;
       c.deform_phase = (kind != KindOffsetConv);
       c.kernel_h = 3'd3;
@@ -390,9 +477,28 @@ module tb_kb_tile_seq;
     c.first_tap = TapW'(start % taps);
     c.first_group = GroupW'((start / taps) * (c.int4 ? 2 : 1));
     c.group_last = GroupW'(groups - 1);
+    if (kind == KindDepthwise) begin
+      c.op = OpDwConv;
+      c.kernel_h = ($urandom_range(1) == 0) ? 3'd3 : 3'd5;
+      c.kernel_w = c.kernel_h;
+      taps = int'(c.kernel_h) * int'(c.kernel_w);
+      groups = (taps == 9) ? $urandom_range(2, 1) : 1;
+      c.blocks = 6'(taps * groups);
+      c.first_tap = '0;
+      c.first_group = GroupW'((groups == 2) ? 0 : $urandom_range(1));
+      c.group_last = GroupW'(1);
+      c.group_odd = 1'($urandom_range(1));
+    end
+    if ((kind inside {KindConvInt8, KindMatmul, KindDeformInt8, KindDeformInt8Pair, KindDepthwise})
+        && !c.int4) begin
+      c.codebook = kb_codebook_e'((forced_codebook >= 0) ? forced_codebook : $urandom_range(2));
+    end
 
     // tiles of one pixel in a sixth of the computes, else up to 128 pixels
-    if ($urandom_range(5) == 0) begin
+    if (pass16) begin
+      c.tile_w = 8'd4;
+      c.tile_h = 8'd4;
+    end else if ($urandom_range(5) == 0) begin
       c.tile_w = 8'd1;
       c.tile_h = 8'd1;
     end else begin
@@ -427,6 +533,61 @@ module tb_kb_tile_seq;
     return job;
   endfunction
 
+  // scenarios of the codebook computes: widths, depthwise, and a codebook compute taken while
+  // an earlier one with another codebook still has steps to run
+  function automatic void note_codebook(kb_compute_t c);
+    bit other;
+    codebook_jobs[int'(c.codebook)]++;
+    depthwise_codebook_jobs += int'((c.op == OpDwConv) && (c.codebook != CodebookPlain));
+    if (c.codebook == CodebookPlain) begin
+      return;
+    end
+    other = 1'b0;
+    foreach (expect_q[i]) begin
+      other = other || ((expect_q[i].compute == last_codebook_compute)
+                        && (expect_q[i].entries != tb_entries));
+    end
+    foreach (queue_q[i]) begin
+      other = other || ((queue_q[i].compute == last_codebook_compute)
+                        && (queue_q[i].entries != tb_entries));
+    end
+    codebook_changes_in_flight += int'(other);
+    last_codebook_compute = accepted;
+  endfunction
+
+  // consecutive passes at the array, one plain and one codebook-coded
+  function automatic void note_pass(expect_t e);
+    bit unit;
+    unit = (e.unit_half >= 0);
+    if (!unit && !last_pass_unit) begin
+      codebook_after_plain += int'((e.codebook != CodebookPlain)
+                                   && (last_pass_codebook == CodebookPlain));
+      plain_after_codebook += int'((e.codebook == CodebookPlain)
+                                   && (last_pass_codebook != CodebookPlain));
+    end
+    last_pass_unit = unit;
+    last_pass_codebook = e.codebook;
+  endfunction
+
+  // A codebook layer's computes follow its codebook entry, and a new layer often brings a new
+  // codebook, so a codebook compute gets a fresh entry half of the time.
+  task automatic push_job(job_t job);
+    job_t entry;
+    kb_codebook_t codebook;
+    if ((job.cmd.codebook != CodebookPlain) && (!entry_pushed || ($urandom_range(1) == 0))) begin
+      for (int i = 0; i < CodebookEntries; i++) begin
+        codebook[i] = 8'($urandom);
+      end
+      entry.cmd = kb_codebook_entry(codebook);
+      entry.kind = KindCodebookEntry;
+      entry.one_pixel = 1'b0;
+      entry.odd_groups = 1'b0;
+      jobs_q.push_back(entry);
+      entry_pushed = 1'b1;
+    end
+    jobs_q.push_back(job);
+  endtask
+
   // A level entry fills the table; an attention compute walks its queries, levels and points
   // with that table and the reference points that the address generator will return for it.
   function automatic void expand_attention(job_t job);
@@ -449,7 +610,9 @@ module tb_kb_tile_seq;
       r.rx = RefW'($urandom());
       r.ry = RefW'($urandom());
       // corners of the map, and 512 / 65536 of a level, a rounding tie when its size is odd
-      case ($urandom_range(7))
+      case ($urandom_range(
+          7
+      ))
         0: r = '{ry: 16'hffff, rx: 16'h0000};
         1: r = '{ry: 16'h0200, rx: 16'h0200};
         2: r = '{ry: 16'h0000, rx: 16'hffff};
@@ -509,6 +672,10 @@ module tb_kb_tile_seq;
           e.block = 0;
           e.weights_checked = point_last;
           e.unit_half = int'(c.first_group[0]);
+          e.codebook = CodebookPlain;
+          e.entries = '0;
+          e.depthwise = 1'b0;
+          e.compute = accepted;
           e.group = $sformatf("attention.l%0d_p%0d", levels, points);
           expect_q.push_back(e);
           record++;
@@ -537,14 +704,14 @@ module tb_kb_tile_seq;
   // one attention layer: its level entries, then tiles alternating between the halves
   task automatic push_attention_layer();
     job_t job;
-    int levels;
-    int points;
-    int tiles;
-    int group;
+    int   levels;
+    int   points;
+    int   tiles;
+    int   group;
     levels = $urandom_range(4, 1);
     points = $urandom_range(4, 1);
-    tiles = $urandom_range(5, 1);
-    group = $urandom_range(31);
+    tiles  = $urandom_range(5, 1);
+    group  = $urandom_range(31);
     attn_layers++;
     for (int l = 0; l < levels; l++) begin
       job.cmd = kb_level_entry(random_level_entry(), AttnLevelW'(l));
@@ -650,7 +817,7 @@ module tb_kb_tile_seq;
         bit outside;
         int points;
         outside = (j >= int'(c.roi_width_bins));
-        points = outside ? 1 : samples * samples;
+        points  = outside ? 1 : samples * samples;
         for (int k = 0; k < points; k++) begin
           longint n;
           longint m;
@@ -701,10 +868,18 @@ module tb_kb_tile_seq;
             e.attn.base_y = -AttnPosW'(128);
             e.attn.base_x = -AttnPosW'(128);
           end else begin
-            e.attn.base_y = AttnPosW'(roi_place(longint'(tb_affine.p0_y) + n
-                * longint'(tb_affine.u_y) + m * longint'(tb_affine.v_y), int'(c.in_h), "y"));
-            e.attn.base_x = AttnPosW'(roi_place(longint'(tb_affine.p0_x) + n
-                * longint'(tb_affine.u_x) + m * longint'(tb_affine.v_x), int'(c.in_w), "x"));
+            e.attn.base_y = AttnPosW'(roi_place(
+                longint'(tb_affine.p0_y) + n
+                * longint'(tb_affine.u_y) + m * longint'(tb_affine.v_y),
+                int'(c.in_h),
+                "y"
+            ));
+            e.attn.base_x = AttnPosW'(roi_place(
+                longint'(tb_affine.p0_x) + n
+                * longint'(tb_affine.u_x) + m * longint'(tb_affine.v_x),
+                int'(c.in_w),
+                "x"
+            ));
           end
           e.attn_checked = 1'b1;
           e.deform_checked = 1'b1;
@@ -712,6 +887,10 @@ module tb_kb_tile_seq;
           e.block = 0;
           e.weights_checked = point_last;
           e.unit_half = int'(c.first_group[0]);
+          e.codebook = CodebookPlain;
+          e.entries = '0;
+          e.depthwise = 1'b0;
+          e.compute = accepted;
           e.group = $sformatf("roi.s%0d", samples);
           expect_q.push_back(e);
         end
@@ -727,7 +906,9 @@ module tb_kb_tile_seq;
 
   // a little below one of the positions -1, 0, size - 1 and size pixels, in 1/64 pixel
   function automatic int border_start(int size);
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return -67;
       1: return -3;
       2: return 64 * (size - 1) - 3;
@@ -736,12 +917,13 @@ module tb_kb_tile_seq;
   endfunction
 
   // P0, u and v of one ROI, a random box or one of the cases of the test plan
-  function automatic kb_roi_affine_t random_affine(int scenario, int width, int height,
-                                                   int cols, int samples);
+  function automatic kb_roi_affine_t random_affine(int scenario, int width, int height, int cols,
+                                                   int samples);
     kb_roi_affine_t a;
     int span;
     a.p0_x = RoiCoordW'($urandom_range(64 * (width + 8)) * 1024 - 4 * 65536 + $urandom_range(1023));
-    a.p0_y = RoiCoordW'($urandom_range(64 * (height + 8)) * 1024 - 4 * 65536 + $urandom_range(1023));
+    a.p0_y =
+        RoiCoordW'($urandom_range(64 * (height + 8)) * 1024 - 4 * 65536 + $urandom_range(1023));
     a.u_x = RoiCoordW'($urandom_range(65536 * 3) - 65536);
     a.u_y = RoiCoordW'($urandom_range(65536) - 32768);
     a.v_x = RoiCoordW'($urandom_range(65536) - 32768);
@@ -752,55 +934,55 @@ module tb_kb_tile_seq;
       1: begin
         a.p0_x = q16(64 * $urandom_range(2));
         a.p0_y = q16(64 * $urandom_range(2));
-        a.u_x = q16(64);
-        a.u_y = '0;
-        a.v_x = '0;
-        a.v_y = q16(64);
+        a.u_x  = q16(64);
+        a.u_y  = '0;
+        a.v_x  = '0;
+        a.v_y  = q16(64);
       end
       // every sample on a rounding tie
       2: begin
         a.p0_x = q16($urandom_range(64 * width)) + RoiCoordW'(512);
         a.p0_y = q16($urandom_range(64 * height)) - RoiCoordW'(512);
-        a.u_x = q16($urandom_range(40) - 20);
-        a.u_y = q16($urandom_range(40) - 20);
-        a.v_x = q16($urandom_range(40) - 20);
-        a.v_y = q16($urandom_range(40) - 20);
+        a.u_x  = q16($urandom_range(40) - 20);
+        a.u_y  = q16($urandom_range(40) - 20);
+        a.v_x  = q16($urandom_range(40) - 20);
+        a.v_y  = q16($urandom_range(40) - 20);
       end
       // sweeps in 1/64 pixel across a border, upward from just below it
       3: begin
         a.p0_x = q16(border_start(width) + $urandom_range(3));
         a.p0_y = q16(border_start(height) + $urandom_range(3));
-        a.u_x = q16(1);
-        a.u_y = q16(1);
-        a.v_x = q16(1);
-        a.v_y = q16(1);
+        a.u_x  = q16(1);
+        a.u_y  = q16(1);
+        a.v_x  = q16(1);
+        a.v_y  = q16(1);
       end
       // the same downward from just above it
       4: begin
         a.p0_x = q16(border_start(width) + 8 - $urandom_range(3));
         a.p0_y = q16(border_start(height) + 8 - $urandom_range(3));
-        a.u_x = -q16(1);
-        a.u_y = -q16(1);
-        a.v_x = -q16(1);
-        a.v_y = -q16(1);
+        a.u_x  = -q16(1);
+        a.u_y  = -q16(1);
+        a.v_x  = -q16(1);
+        a.v_y  = -q16(1);
       end
       // far outside on every side, with the largest steps
       5: begin
         a.p0_x = RoiCoordW'($urandom());
         a.p0_y = RoiCoordW'($urandom());
-        a.u_x = ($urandom_range(1) == 0) ? 32'sh7fff_ffff : 32'sh8000_0000;
-        a.u_y = RoiCoordW'($urandom());
-        a.v_x = RoiCoordW'($urandom());
-        a.v_y = ($urandom_range(1) == 0) ? 32'sh7fff_ffff : 32'sh8000_0000;
+        a.u_x  = ($urandom_range(1) == 0) ? 32'sh7fff_ffff : 32'sh8000_0000;
+        a.u_y  = RoiCoordW'($urandom());
+        a.v_x  = RoiCoordW'($urandom());
+        a.v_y  = ($urandom_range(1) == 0) ? 32'sh7fff_ffff : 32'sh8000_0000;
       end
       // a box turned by 180 degrees
       6: begin
         a.p0_x = q16(64 * width + $urandom_range(64));
         a.p0_y = q16(64 * height + $urandom_range(64));
-        a.u_x = -RoiCoordW'($urandom_range(65536));
-        a.u_y = '0;
-        a.v_x = '0;
-        a.v_y = -RoiCoordW'($urandom_range(65536));
+        a.u_x  = -RoiCoordW'($urandom_range(65536));
+        a.u_y  = '0;
+        a.v_x  = '0;
+        a.v_y  = -RoiCoordW'($urandom_range(65536));
       end
       default: ;
     endcase
@@ -814,19 +996,21 @@ module tb_kb_tile_seq;
   // one ROI layer: per ROI an entry, then for each channel group its tiles of bin rows
   task automatic push_roi_layer();
     job_t job;
-    int width;
-    int height;
-    int cols;
-    int rows_total;
-    int tile_rows;
-    int samples_log2;
-    int groups;
-    int rois;
-    bit a_flag;
+    int   width;
+    int   height;
+    int   cols;
+    int   rows_total;
+    int   tile_rows;
+    int   samples_log2;
+    int   groups;
+    int   rois;
+    bit   a_flag;
     width = ($urandom_range(3) == 0) ? $urandom_range(4095, 1) : $urandom_range(40, 1);
     height = ($urandom_range(3) == 0) ? $urandom_range(4095, 1) : $urandom_range(40, 1);
     samples_log2 = $urandom_range(2);
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: begin
         cols = 128;
         rows_total = $urandom_range(2, 1);
@@ -845,7 +1029,7 @@ module tb_kb_tile_seq;
     endcase
     if (tile_rows > rows_total) tile_rows = rows_total;
     groups = $urandom_range(3, 1);
-    rois = $urandom_range(3, 1);
+    rois   = $urandom_range(3, 1);
     a_flag = 1'b0;
     for (int r = 0; r < rois; r++) begin
       kb_roi_affine_t affine;
@@ -857,8 +1041,10 @@ module tb_kb_tile_seq;
       int window_y;
       bit one_load;
       scenario = $urandom_range(9);
-      affine = random_affine(scenario, width, height, cols, 1 << samples_log2);
-      case ($urandom_range(4))
+      affine   = random_affine(scenario, width, height, cols, 1 << samples_log2);
+      case ($urandom_range(
+          4
+      ))
         0: width_bins = 0;
         1: width_bins = 1;
         2: width_bins = cols;
@@ -919,8 +1105,8 @@ module tb_kb_tile_seq;
   // the address generator's side: requests, then reference points in request order
   task automatic drive_references();
     ref_req_ready = full_rate || ($urandom_range(3) != 0);
-    ref_valid = (ref_stream_q.size() != 0)
-        && (full_rate || (int'($urandom_range(99)) < ref_percent));
+    ref_valid = (ref_stream_q.size() != 0) &&
+        (full_rate || (int'($urandom_range(99)) < ref_percent));
     ref_point = (ref_stream_q.size() != 0) ? ref_stream_q[0] : kb_ref_point_t'($urandom());
   endtask
 
@@ -955,6 +1141,7 @@ module tb_kb_tile_seq;
         (!queue_q[0].step.tag.pass_start || wgt_ready);
     if ((queue_q.size() != 0) && queue_q[0].step.tag.pass_start && !wgt_ready) begin
       weight_waits++;
+      pass16_waits += int'(pass16_running && pass16_started);
     end
     pass_pop = pop_now && queue_q[0].step.tag.pass_start;
     swap = swap_due();
@@ -994,6 +1181,7 @@ module tb_kb_tile_seq;
     foreach (flight_q[i]) begin
       if ((flight_q[i].age == PopToCopy - 1) && flight_q[i].entry.step.tag.pass_start) begin
         active = shadow;
+        note_pass(flight_q[i].entry);
       end
     end
     if (shadow_we) begin
@@ -1009,8 +1197,7 @@ module tb_kb_tile_seq;
             unit_row[8*(16*flight_q[i].entry.unit_half+r)+:8] = 8'd1;
             ok = ok && (active[r] === unit_row);
           end else begin
-            ok = ok && (active[r] === weight_word(flight_q[i].entry.w_buffer,
-                                                  flight_q[i].entry.block * BlockRows + r));
+            ok = ok && (active[r] === expected_row(flight_q[i].entry, r));
           end
         end
         count({"seq.weights.", flight_q[i].entry.group}, ok);
@@ -1048,11 +1235,14 @@ module tb_kb_tile_seq;
       attn_full_steps += int'(full_rate);
     end
     if (cmd_valid && cmd_ready) begin
-      if (jobs_q[0].cmd.op == OpRoi) begin
+      if (jobs_q[0].cmd.codebook_entry) begin
+        tb_entries = kb_entry_codebook(jobs_q[0].cmd);
+      end else if (jobs_q[0].cmd.op == OpRoi) begin
         expand_roi(jobs_q[0]);
       end else if (jobs_q[0].cmd.op == OpAttn) begin
         expand_attention(jobs_q[0]);
       end else begin
+        note_codebook(jobs_q[0].cmd);
         expand(jobs_q[0]);
         free_q.push_back(jobs_q[0].cmd.w_buffer);
       end
@@ -1074,6 +1264,10 @@ module tb_kb_tile_seq;
     end
     array_edge();
     if (pop_now) begin
+      if (queue_q[0].step.tag.pass_start && pass16_running) begin
+        pass16_started = 1'b1;
+        pass16_passes++;
+      end
       flight_q.push_back('{entry: queue_q.pop_front(), age: 0});
     end
     if (w_free) begin
@@ -1092,7 +1286,7 @@ module tb_kb_tile_seq;
       end else if ($urandom_range(5) == 0) begin
         push_roi_layer();
       end else begin
-        jobs_q.push_back(random_job());
+        push_job(random_job());
       end
     end
     while ((jobs_q.size() != 0) || (expect_q.size() != 0) || (queue_q.size() != 0)
@@ -1109,6 +1303,8 @@ module tb_kb_tile_seq;
   endtask
 
   task automatic flush();
+    entry_pushed   = 1'b0;
+    last_pass_unit = 1'b1;
     jobs_q.delete();
     expect_q.delete();
     queue_q.delete();
@@ -1167,6 +1363,22 @@ module tb_kb_tile_seq;
     roi_bubbles = 0;
     roi_full_steps = 0;
     accepted = 0;
+    tb_entries = '0;
+    entry_pushed = 1'b0;
+    foreach (codebook_jobs[k]) begin
+      codebook_jobs[k] = 0;
+    end
+    depthwise_codebook_jobs = 0;
+    codebook_after_plain = 0;
+    plain_after_codebook = 0;
+    codebook_changes_in_flight = 0;
+    last_pass_codebook = CodebookPlain;
+    last_pass_unit = 1'b1;
+    last_codebook_compute = -1;
+    pass16_running = 1'b0;
+    pass16_started = 1'b0;
+    pass16_waits = 0;
+    pass16_passes = 0;
     one_pixel_jobs = 0;
     odd_group_jobs = 0;
     weight_waits = 0;
@@ -1214,7 +1426,7 @@ module tb_kb_tile_seq;
     count("seq.idle_after_last_compute", drain_cycles == 0);
 
     // attention layers alone, every port ready
-    full_rate = 1'b1;
+    full_rate   = 1'b1;
     queue_limit = 600;
     pop_percent = 100;
     for (int k = 0; k < 8; k++) begin
@@ -1236,6 +1448,30 @@ module tb_kb_tile_seq;
     $display("seq: %0d ROI steps at full rate, %0d bubbles inside computes", roi_full_steps,
              roi_bubbles);
     count("seq.roi.full_rate", (roi_bubbles == 0) && (roi_full_steps != 0));
+
+    // 16-pixel passes in every weight mode, every port ready: only the first pass may wait
+    full_rate = 1'b1;
+    pass16_running = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      push_job(random_job(KindConvInt8, int'(CodebookPlain), 1'b1));
+      push_job(random_job(KindConvInt4, -1, 1'b1));
+      push_job(random_job(KindMatmul, int'(CodebookIndex4), 1'b1));
+      push_job(random_job(KindConvInt8, int'(CodebookIndex2), 1'b1));
+      push_job(random_job(KindConvInt8, int'(CodebookIndex4), 1'b1));
+      push_job(random_job(KindDepthwise, int'(CodebookIndex2), 1'b1));
+      push_job(random_job(KindDepthwise, int'(CodebookPlain), 1'b1));
+      push_job(random_job(KindDepthwise, int'(CodebookIndex4), 1'b1));
+      push_job(random_job(KindOffsetConv, -1, 1'b1));
+      push_job(random_job(KindDeformInt8Pair, int'(CodebookIndex4), 1'b1));
+      push_job(random_job(KindDeformInt4, -1, 1'b1));
+      push_job(random_job(KindDeformInt8, int'(CodebookIndex2), 1'b1));
+    end
+    run(0);
+    pass16_running = 1'b0;
+    full_rate = 1'b0;
+    $display("seq: %0d passes of 16 pixels, %0d cycles of weight wait after the first",
+             pass16_passes, pass16_waits);
+    count("seq.pass16.no_weight_wait", (pass16_waits == 0) && (pass16_passes != 0));
     foreach (roi_case_order[k]) begin
       $display("seq: ROI case %s seen %0d times", roi_case_order[k], roi_cases[roi_case_order[k]]);
     end
@@ -1245,6 +1481,18 @@ module tb_kb_tile_seq;
     count("seq.attention.requests", (ref_request_errors == 0) && (ref_requests_seen != 0));
     $display("seq: %0d attention base positions on a rounding tie", attn_ties);
     count("seq.attention.rounding_ties", attn_ties != 0);
+    $display("seq: codebook computes: %0d plain, %0d with 4-bit and %0d with 2-bit indices",
+             codebook_jobs[0], codebook_jobs[1], codebook_jobs[2]);
+    $display(
+        "seq: %0d depthwise codebook computes, %0d codebook passes after plain ones, %0d plain passes after codebook ones, %0d codebook changes in flight",
+        depthwise_codebook_jobs, codebook_after_plain, plain_after_codebook,
+        codebook_changes_in_flight);
+    count("seq.codebook.cases.index4", codebook_jobs[1] != 0);
+    count("seq.codebook.cases.index2", codebook_jobs[2] != 0);
+    count("seq.codebook.cases.depthwise", depthwise_codebook_jobs != 0);
+    count("seq.codebook.cases.after_plain", codebook_after_plain != 0);
+    count("seq.codebook.cases.before_plain", plain_after_codebook != 0);
+    count("seq.codebook.cases.change_in_flight", codebook_changes_in_flight != 0);
 
     passed = 0;
     failed = 0;
