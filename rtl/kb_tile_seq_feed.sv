@@ -39,7 +39,6 @@ module kb_tile_seq_feed
   localparam int unsigned RowW = 4;
   localparam int unsigned BlockW = WgtAddrW - RowW;
   localparam int unsigned BlocksW = 6;
-  localparam int unsigned ElementW = 3;
   localparam int unsigned HalfW = WgtWordW / 2;
   localparam int unsigned ByteW = 8;
   localparam int unsigned IndexW = $clog2(CodebookEntries);
@@ -71,13 +70,13 @@ module kb_tile_seq_feed
   } feed_cmd_t;
 
   typedef struct packed {
-    logic [RowW-1:0]     row;
-    logic                diagonal;
-    logic                unit;
-    logic                half;
-    logic [ElementW-1:0] element;
-    kb_codebook_e        codebook;
-    logic                last;
+    logic [RowW-1:0] row;
+    logic            diagonal;
+    logic            unit;
+    logic            half;
+    logic            upper;
+    kb_codebook_e    codebook;
+    logic            last;
   } feed_row_t;
 
   feed_cmd_t                                   queue_in;
@@ -107,7 +106,7 @@ module kb_tile_seq_feed
   logic                                        rd_upper_q;
   logic         [     BlockW-1:0]              rd_block_addr;
   logic         [   WgtAddrW-1:0]              rd_row_addr;
-  logic         [   WgtAddrW-1:0]              rd_dw_addr;
+  logic                                        rd_last_read;
   logic                                        rd_last_row;
   logic                                        rd_last_block;
   logic         [    BlocksW-1:0]              dw_unit;
@@ -129,8 +128,8 @@ module kb_tile_seq_feed
   logic         [  ArrayCols-1:0][ IndexW-1:0] lane_index;
   logic         [  ArrayCols-1:0][  ByteW-1:0] lane_weight;
   logic                                        lookup_expand;
-  logic         [            1:0]              nibble_segment;
-  logic         [   ElementW-1:0]              field_segment;
+  logic                                        nibble_half;
+  logic         [            1:0]              field_quarter;
   logic         [      HalfW-1:0]              wr_vector;
   logic         [   WgtWordW-1:0]              wr_diagonal;
   logic         [   WgtWordW-1:0]              wr_row;
@@ -277,9 +276,9 @@ module kb_tile_seq_feed
 
   assign rd_block_addr = rd_upper_q ? rd_block_q + BlockW'(queue_head.blocks) : rd_block_q;
 
-  // Depthwise vectors sit in block order from the bank's start, two, four or eight to a word,
-  // the first one in the second place when the compute starts with an odd group. The group
-  // turns over with the tap count.
+  // Depthwise vectors sit two to a word in block order, the first one in the high half when
+  // the compute starts with an odd group, and a vector of indices fills the low 8 or 4 bytes
+  // of its half. The group turns over with the tap count.
   assign dw_unit = BlocksW'(rd_block_q) + BlocksW'(queue_head.group_odd);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -306,19 +305,19 @@ module kb_tile_seq_feed
   always_comb begin
     case (queue_head.codebook)
       CodebookIndex4: begin
-        rd_slot     = !rd_row_q[0];
-        rd_row_addr = WgtAddrW'({rd_block_addr, rd_row_q[RowW-1:1]});
-        rd_dw_addr  = WgtAddrW'(dw_unit[BlocksW-1:2]);
+        rd_slot      = !rd_row_q[0];
+        rd_last_read = (rd_row_q == RowW'(ArrayRows - 2));
+        rd_row_addr  = WgtAddrW'({rd_block_addr, rd_row_q[RowW-1:1]});
       end
       CodebookIndex2: begin
-        rd_slot     = (rd_row_q[1:0] == '0);
-        rd_row_addr = WgtAddrW'({rd_block_addr, rd_row_q[RowW-1:2]});
-        rd_dw_addr  = WgtAddrW'(dw_unit[BlocksW-1:3]);
+        rd_slot      = (rd_row_q[1:0] == '0);
+        rd_last_read = (rd_row_q == RowW'(ArrayRows - 4));
+        rd_row_addr  = WgtAddrW'({rd_block_addr, rd_row_q[RowW-1:2]});
       end
       default: begin
-        rd_slot     = 1'b1;
-        rd_row_addr = {rd_block_addr, rd_row_q};
-        rd_dw_addr  = WgtAddrW'(dw_unit[BlocksW-1:1]);
+        rd_slot      = 1'b1;
+        rd_last_read = rd_last_row;
+        rd_row_addr  = {rd_block_addr, rd_row_q};
       end
     endcase
   end
@@ -326,7 +325,7 @@ module kb_tile_seq_feed
   // unit blocks are formed here and read nothing
   assign seq_wspad_rd_valid_o = rd_issue && rd_slot && !queue_head.unit;
   assign seq_wspad_rd_buffer_o = queue_head.w_buffer;
-  assign seq_wspad_rd_addr_o = queue_head.depthwise ? rd_dw_addr : rd_row_addr;
+  assign seq_wspad_rd_addr_o = queue_head.depthwise ? WgtAddrW'(dw_unit[BlocksW-1:1]) : rd_row_addr;
 
   // The codebook and width travel with every row, because the last rows of a block are expanded
   // after the compute has left the queue.
@@ -334,7 +333,7 @@ module kb_tile_seq_feed
   assign row_d.diagonal = queue_head.depthwise || queue_head.unit;
   assign row_d.unit = queue_head.unit;
   assign row_d.half = queue_head.group_odd ^ dw_second_q;
-  assign row_d.element = dw_unit[ElementW-1:0];
+  assign row_d.upper = dw_unit[0];
   assign row_d.codebook = queue_head.unit ? CodebookPlain : queue_head.codebook;
   assign row_d.last = queue_pop;
 
@@ -376,24 +375,19 @@ module kb_tile_seq_feed
   end
 
   // Lane c of row r takes field 32r + c of its block, which lies in the row's half (4-bit) or
-  // quarter (2-bit) of the word. A depthwise row takes field c of its element instead, and
-  // only lanes 0 to 15 reach the diagonal, so only those follow the element.
+  // quarter (2-bit) of the word. A depthwise row takes field c of its vector's half instead,
+  // and only lanes 0 to 15 reach the diagonal.
   assign lookup_nibbles = lookup_word_q;
-  assign lookup_fields  = lookup_word_q;
+  assign lookup_fields = lookup_word_q;
   assign lookup_entries = entries_q[entries_rd_q];
-  assign lookup_expand  = (lookup_q.codebook != CodebookPlain);
-  assign nibble_segment = lookup_q.diagonal ? lookup_q.element[1:0] : {lookup_q.row[0], 1'b0};
-  assign field_segment  = lookup_q.diagonal ? lookup_q.element : {lookup_q.row[1:0], 1'b0};
+  assign lookup_expand = (lookup_q.codebook != CodebookPlain);
+  assign nibble_half = lookup_q.diagonal ? lookup_q.upper : lookup_q.row[0];
+  assign field_quarter = lookup_q.diagonal ? {lookup_q.upper, 1'b0} : lookup_q.row[1:0];
 
   always_comb begin
     for (int unsigned c = 0; c < ArrayCols; c++) begin
-      if (c < ChanPerGroup) begin
-        lane_nibble[c] = lookup_nibbles[ChanPerGroup*nibble_segment+c];
-        lane_field[c]  = lookup_fields[ChanPerGroup*field_segment+c];
-      end else begin
-        lane_nibble[c] = lookup_nibbles[ArrayCols*lookup_q.row[0]+c];
-        lane_field[c]  = lookup_fields[ArrayCols*lookup_q.row[1:0]+c];
-      end
+      lane_nibble[c] = lookup_nibbles[ArrayCols*nibble_half+c];
+      lane_field[c] = lookup_fields[ArrayCols*field_quarter+c];
       lane_index[c]  = (lookup_q.codebook == CodebookIndex4) ? lane_nibble[c] : IndexW'(lane_field[c]);
       lane_weight[c] = lookup_entries[lane_index[c]];
     end
@@ -405,7 +399,7 @@ module kb_tile_seq_feed
       wr_vector = {ChanPerGroup{ByteW'(1)}};
     end else if (lookup_expand) begin
       wr_vector = lane_weight[ChanPerGroup-1:0];
-    end else if (lookup_q.element[0]) begin
+    end else if (lookup_q.upper) begin
       wr_vector = lookup_word_q[WgtWordW-1:HalfW];
     end else begin
       wr_vector = lookup_word_q[HalfW-1:0];
@@ -428,21 +422,21 @@ module kb_tile_seq_feed
   assign seq_mac_shadow_row_o = lookup_q.row;
   assign seq_mac_shadow_data_o = lookup_q.diagonal ? wr_diagonal : wr_row;
 
-  // W buffer release after its last row slot, none for a unit block
+  // W buffer release after its last bank read, none for a unit block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= 1'b0;
     end else if (cmd_all_clear_i) begin
       free_q <= 1'b0;
     end else begin
-      free_q <= queue_pop && !queue_head.unit;
+      free_q <= rd_issue && rd_last_block && rd_last_read && !queue_head.unit;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_buffer_q <= 1'b0;
-    end else if (queue_pop) begin
+    end else if (rd_issue && rd_last_block && rd_last_read) begin
       free_buffer_q <= queue_head.w_buffer;
     end
   end
