@@ -161,6 +161,7 @@ module kb_tile_seq_chk
   logic                        read_last_row;
   logic                        read_last_block;
   logic                        read_final;
+  logic                        read_final_read;
   logic                        prev_read_q;
   logic                        prev_fetch_q;
   logic                        fetch_read_q;
@@ -206,8 +207,8 @@ module kb_tile_seq_chk
   assign read_bank_block = !read_cmd.pair ? read_block_q
       : read_block_q[0] ? BlockW'(read_cmd.blocks) + (read_block_q >> 1) : read_block_q >> 1;
   assign read_passes = read_cmd.pair ? {read_cmd.blocks, 1'b0} : 7'(read_cmd.blocks);
-  // A word holds one, two or four rows of a block, or two, four or eight depthwise vectors, and
-  // a compressed block takes its words from the start of its own share of the bank.
+  // A word holds one, two or four rows of a block, or two depthwise vectors, and a compressed
+  // block takes its words from the start of its own share of the bank.
   always_comb begin
     case (read_cmd.codebook)
       CodebookIndex4: read_rows_per_word = 2;
@@ -217,14 +218,15 @@ module kb_tile_seq_chk
   end
 
   assign read_slot = (int'(read_row_q) % read_rows_per_word) == 0;
-  assign read_addr = read_cmd.depthwise ?
-      WgtAddrW'(int'(read_unit) / (2 * read_rows_per_word)) :
+  assign read_addr = read_cmd.depthwise ? WgtAddrW'(read_unit[5:1]) :
       WgtAddrW'(int'(read_bank_block) * (ArrayRows / read_rows_per_word)
                 + int'(read_row_q) / read_rows_per_word);
   assign read_expected = feed_row_issue && !read_cmd.unit && read_slot;
   assign read_last_row = (read_row_q == '1);
   assign read_last_block = (7'(read_block_q) + 1'b1 == read_passes);
   assign read_final = feed_row_issue && read_last_row && read_last_block;
+  assign read_final_read = read_expected && read_last_block
+      && (int'(read_row_q) + read_rows_per_word == ArrayRows);
   assign load_start = feed_row_issue && (read_row_q == '0);
 
   assign write_ref.compute = read_seq_q;
@@ -242,7 +244,7 @@ module kb_tile_seq_chk
   // verilator lint_off UNUSEDSIGNAL
   // Expected shadow row from the word read for it. Field n of a compressed block is the index
   // of the weight that the INT8 block holds at byte n = 32r + c, low bits first; a depthwise
-  // vector of E bytes holds the index of channel i in field i.
+  // vector holds the index of channel i in field i of its 16-byte half.
   function automatic logic [WgtWordW-1:0] expected_row(input write_ref_t w,
                                                        input logic [WgtWordW-1:0] word);
     logic [WgtWordW-1:0] row;
@@ -262,7 +264,7 @@ module kb_tile_seq_chk
     end else if (w.codebook == CodebookPlain) begin
       row = word;
     end else if (w.depthwise) begin
-      field = (int'(w.element) % (fields / ChanPerGroup)) * ChanPerGroup + int'(w.row);
+      field = int'(w.element[0]) * (fields / 2) + int'(w.row);
       index = int'(word >> (field * bits)) & ((1 << bits) - 1);
       row[ByteW*column+:ByteW] = w.entries[index];
     end else begin
@@ -524,7 +526,7 @@ module kb_tile_seq_chk
   a_pass_slots :
   assert property ((pass_wr_q - pass_rd_q) <= (PassPtrW + 1)'(PassSlots));
 
-  // buffer release
+  // buffer release at the last bank read of a compute
   a_free_after_last_read :
   assert property (seq_cmd_w_free_o == (prev_final_q && !accept_q[free_seq_q].unit));
 
@@ -777,7 +779,7 @@ module kb_tile_seq_chk
       prev_read_q  <= feed_row_issue;
       prev_fetch_q <= prev_read_q;
       fetch_read_q <= read_expected;
-      prev_final_q <= read_final;
+      prev_final_q <= read_final_read;
       last_write_q <= seq_mac_shadow_we_o;
       if (prev_read_q) begin
         lookup_q <= write_q;
@@ -805,9 +807,11 @@ module kb_tile_seq_chk
             read_second_q <= !read_second_q;
           end
         end
+        if (read_final_read) begin
+          free_seq_q <= read_seq_q;
+        end
         if (read_final) begin
           read_seq_q <= read_seq_q + 1'b1;
-          free_seq_q <= read_seq_q;
         end
       end
     end

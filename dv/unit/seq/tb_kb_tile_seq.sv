@@ -258,8 +258,9 @@ module tb_kb_tile_seq;
 
   // Expected row r of a pass's block from the bank words as the testbench serves them. A chunk
   // packs its blocks from the bank's start, block k at byte 512k, 256k or 128k, and depthwise
-  // vector k at byte 16k, 8k or 4k. Field n of a block is the weight that an INT8 block holds at
-  // byte n = 32r + c, and field i of a vector the weight of channel i, low bits first.
+  // vector k in the 16 bytes from byte 16k, zero-padded. Field n of a block is the weight that
+  // an INT8 block holds at byte n = 32r + c, and field i of a vector the weight of channel i,
+  // low bits first.
   function automatic logic [WgtWordW-1:0] expected_row(expect_t e, int r);
     logic [WgtWordW-1:0] row;
     logic [WgtWordW-1:0] word;
@@ -271,7 +272,7 @@ module tb_kb_tile_seq;
     row  = '0;
     for (int c = 0; c < ArrayCols; c++) begin
       if (e.depthwise) begin
-        position = e.element * ChanPerGroup * bits + r * bits;
+        position = e.element * ChanPerGroup * 8 + r * bits;
       end else begin
         position = e.block * BlockRows * ArrayCols * bits + (ArrayCols * r + c) * bits;
       end
