@@ -339,6 +339,16 @@ module kb_tile_seq_roi_chk
   c_roi_far :
   cover property (step_fire && !exp_outside && (roi_point_o.base_x == -AttnPosW'(128)));
 
+  c_roi_border_low_y :
+  cover property (step_fire && !exp_outside && (roi_point_o.base_y == '0));
+
+  c_roi_border_high_y :
+  cover property (step_fire && !exp_outside
+                  && (roi_point_o.base_y == AttnPosW'({roi_step_o.in_h - 1'b1, 6'd0})));
+
+  c_roi_far_y :
+  cover property (step_fire && !exp_outside && (roi_point_o.base_y == -AttnPosW'(128)));
+
   // model state
   always_ff @(posedge clk_i) begin
     if (entry_fire) begin
