@@ -165,8 +165,8 @@ module kb_tile_seq_feed
       .count_o    (queue_count)
   );
 
-  // The codebook of a compute outlives its queue entry by the two stages behind the last read,
-  // so it sits in a slot of its own that is released when its last row is written.
+  // The codebook of a compute outlives its queue entry by the two stages behind its last row
+  // slot, so it sits in a slot of its own that is released when its last row is written.
   assign entries_room = (entries_count_q != QueueCountW'(QueueDepth));
   assign entries_write = cmd_feed_valid_i && feed_cmd_ready_o;
   assign entries_release = lookup_valid_q && lookup_q.last;
@@ -327,8 +327,8 @@ module kb_tile_seq_feed
   assign seq_wspad_rd_buffer_o = queue_head.w_buffer;
   assign seq_wspad_rd_addr_o = queue_head.depthwise ? WgtAddrW'(dw_unit[BlocksW-1:1]) : rd_row_addr;
 
-  // The codebook and width travel with every row, because the last rows of a block are expanded
-  // after the compute has left the queue.
+  // The width travels with every row and the codebook stays in its slot, because the last rows
+  // of a block are expanded after the compute has left the queue.
   assign row_d.row = rd_row_q;
   assign row_d.diagonal = queue_head.depthwise || queue_head.unit;
   assign row_d.unit = queue_head.unit;
