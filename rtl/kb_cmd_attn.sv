@@ -445,19 +445,20 @@ module kb_cmd_attn
         attn_sched_load_valid_o[LoadAct] = 1'b1;
         attn_sched_load_first_o = win_first_q;
         attn_sched_load_last_o = win_last;
-        attn_sched_load_o.box.base = win_base_q[win_level_q];
-        attn_sched_load_o.box.group_dim = 2'd2;
-        attn_sched_load_o.box.count0 = 16'(walk_attn_layer_i.levels[win_level_q].window_w);
-        attn_sched_load_o.box.count1 = 16'(walk_attn_layer_i.levels[win_level_q].window_h);
-        attn_sched_load_o.box.stride1 = {
-          walk_attn_layer_i.levels[win_level_q].line_row_stride, LineAlignW'(0)
-        };
-        attn_sched_load_o.map.dst = DstAct;
-        attn_sched_load_o.map.buffer = walk_attn_a_next_i;
-        attn_sched_load_o.map.x_dim = 2'd0;
-        attn_sched_load_o.map.y_dim = 2'd1;
-        attn_sched_load_o.map.half_width = walk_attn_layer_i.levels[win_level_q].half_width;
-        attn_sched_load_o.map.word_base = 11'(walk_attn_layer_i.levels[win_level_q].spad_base);
+        attn_sched_load_o = kb_window_load(
+          win_base_q[win_level_q],
+          16'(walk_attn_layer_i.levels[win_level_q].window_w),
+          16'(walk_attn_layer_i.levels[win_level_q].window_h),
+          {
+            walk_attn_layer_i.levels[win_level_q].line_row_stride, LineAlignW'(0)
+          },
+          16'd1,
+          '0,
+          walk_attn_a_next_i,
+          walk_attn_layer_i.levels[win_level_q].half_width,
+          '0,
+          11'(walk_attn_layer_i.levels[win_level_q].spad_base)
+        );
       end
       ARec: begin
         attn_sched_load_valid_o[LoadPof] = !sched_attn_o_post_queued_i;
@@ -480,11 +481,7 @@ module kb_cmd_attn
       end
       APar: begin
         attn_sched_load_valid_o[LoadPof] = 1'b1;
-        attn_sched_load_o.box.base = par_group_q;
-        attn_sched_load_o.box.group_dim = 2'd3;
-        attn_sched_load_o.box.count0 = 16'(ParWords);
-        attn_sched_load_o.map.dst = DstPar;
-        attn_sched_load_o.map.buffer = walk_attn_p_next_i;
+        attn_sched_load_o = kb_par_load(par_group_q, walk_attn_p_next_i);
       end
       default: ;
     endcase

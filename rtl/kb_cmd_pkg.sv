@@ -215,6 +215,55 @@ package kb_cmd_pkg;
     return code;
   endfunction
 
+  localparam int unsigned SpadWordBytes = 16;
+
+  // parameters of one output-channel group
+  function automatic kb_load_t kb_par_load(input logic [AxiAddrW-1:0] base, input logic buffer);
+    kb_load_t load;
+    load = '0;
+    load.box.base = base;
+    load.box.elem_bytes = 5'(SpadWordBytes);
+    load.box.elem_last_bytes = 5'(SpadWordBytes);
+    load.box.group_dim = 2'd3;
+    load.box.count0 = 16'(ParWords);
+    load.box.count1 = 16'd1;
+    load.box.count2 = 16'd1;
+    load.box.count3 = 16'd1;
+    load.box.stride0 = 32'(SpadWordBytes);
+    load.map.dst = DstPar;
+    load.map.buffer = buffer;
+    return load;
+  endfunction
+
+  // window of planar 16-byte pixels, one or more channel groups, into an activation buffer
+  function automatic kb_load_t kb_window_load(
+      input logic [AxiAddrW-1:0] base, input logic [15:0] width, input logic [15:0] height,
+      input logic [31:0] row_stride, input logic [15:0] groups, input logic [31:0] group_stride,
+      input logic buffer, input logic [HalfWidthW-1:0] half_width, input logic [PlaneW-1:0] plane,
+      input logic [10:0] word_base);
+    kb_load_t load;
+    load = '0;
+    load.box.base = base;
+    load.box.elem_bytes = 5'(SpadWordBytes);
+    load.box.elem_last_bytes = 5'(SpadWordBytes);
+    load.box.group_dim = 2'd2;
+    load.box.count0 = width;
+    load.box.count1 = height;
+    load.box.count2 = groups;
+    load.box.count3 = 16'd1;
+    load.box.stride0 = 32'(SpadWordBytes);
+    load.box.stride1 = row_stride;
+    load.box.stride2 = group_stride;
+    load.map.dst = DstAct;
+    load.map.buffer = buffer;
+    load.map.x_dim = 2'd0;
+    load.map.y_dim = 2'd1;
+    load.map.half_width = half_width;
+    load.map.plane = plane;
+    load.map.word_base = word_base;
+    return load;
+  endfunction
+
   // pair chunks hold at most this many blocks of each group
   localparam int unsigned PairChunkBlocksMax = ChunkBlocksMax / 2;
 

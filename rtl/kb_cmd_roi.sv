@@ -420,30 +420,28 @@ module kb_cmd_roi
     unique case (state_q)
       RWinLoad: begin
         roi_sched_load_valid_o[LoadAct] = 1'b1;
-        roi_sched_load_o.box.base = {win_base_q, LineAlignW'(0)};
-        roi_sched_load_o.box.group_dim = 2'd2;
-        roi_sched_load_o.box.count0 = 16'(win_w_q);
-        roi_sched_load_o.box.count1 = 16'(win_h_q);
-        roi_sched_load_o.box.stride1 = {walk_roi_layer_i.levels[0].line_row_stride, LineAlignW'(0)};
-        roi_sched_load_o.box.count2 = win_all_q ? 16'(walk_roi_layer_i.roi_groups_last) + 16'd1
-            : 16'd1;
-        roi_sched_load_o.box.stride2 = {
-          walk_roi_layer_i.levels[0].line_group_stride, LineAlignW'(0)
-        };
-        roi_sched_load_o.map.dst = DstAct;
-        roi_sched_load_o.map.buffer = walk_roi_a_next_i;
-        roi_sched_load_o.map.x_dim = 2'd0;
-        roi_sched_load_o.map.y_dim = 2'd1;
-        roi_sched_load_o.map.half_width = win_half_width_q;
-        roi_sched_load_o.map.plane = win_plane_q;
+        roi_sched_load_o = kb_window_load(
+          {
+            win_base_q, LineAlignW'(0)
+          },
+          16'(win_w_q),
+          16'(win_h_q),
+          {
+            walk_roi_layer_i.levels[0].line_row_stride, LineAlignW'(0)
+          },
+          win_all_q ? 16'(walk_roi_layer_i.roi_groups_last) + 16'd1 : 16'd1,
+          {
+            walk_roi_layer_i.levels[0].line_group_stride, LineAlignW'(0)
+          },
+          walk_roi_a_next_i,
+          win_half_width_q,
+          win_plane_q,
+          '0
+        );
       end
       RPar: begin
         roi_sched_load_valid_o[LoadPof] = 1'b1;
-        roi_sched_load_o.box.base = par_group_q;
-        roi_sched_load_o.box.group_dim = 2'd3;
-        roi_sched_load_o.box.count0 = 16'(ParWords);
-        roi_sched_load_o.map.dst = DstPar;
-        roi_sched_load_o.map.buffer = walk_roi_p_next_i;
+        roi_sched_load_o = kb_par_load(par_group_q, walk_roi_p_next_i);
       end
       default: ;
     endcase

@@ -753,18 +753,8 @@ module kb_cmd_walker
     walk_sched_load_o       = '0;
     unique case (state_q)
       WLoadPar: begin
-        walk_sched_load_valid_o[LoadPof]      = 1'b1;
-        walk_sched_load_o.box.base            = par_addr_q;
-        walk_sched_load_o.box.elem_bytes      = 5'(ElemBytes);
-        walk_sched_load_o.box.elem_last_bytes = 5'(ElemBytes);
-        walk_sched_load_o.box.group_dim       = 2'd3;
-        walk_sched_load_o.box.count0          = 16'(ParWords);
-        walk_sched_load_o.box.count1          = 16'd1;
-        walk_sched_load_o.box.count2          = 16'd1;
-        walk_sched_load_o.box.count3          = 16'd1;
-        walk_sched_load_o.box.stride0         = 32'(ElemBytes);
-        walk_sched_load_o.map.dst             = DstPar;
-        walk_sched_load_o.map.buffer          = unit_both ? par_sub_q : p_next_q;
+        walk_sched_load_valid_o[LoadPof] = 1'b1;
+        walk_sched_load_o = kb_par_load(par_addr_q, unit_both ? par_sub_q : p_next_q);
       end
       WLoadOfs: begin
         // record r = pixel x G + group at on-chip words 4r to 4r + 2
