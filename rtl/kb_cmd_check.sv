@@ -46,6 +46,8 @@ module kb_cmd_check
   logic           [         17:0] tile_samples;
   logic           [RuleCount-1:0] rules;
   logic                           reserved_set;
+  logic                           codebook_used;
+  logic                           codebook_base_reserved;
   logic                           attn_reserved_set;
   logic                           attn_unused_set;
   kb_desc_roi_t                   roi;
@@ -166,8 +168,15 @@ module kb_cmd_check
     level_decoded.spad_base = '0;
   end
 
+  // A plain layer leaves words 30 and 31 reserved, a codebook layer only the upper bits of
+  // word 31. Field value 3 takes the codebook rules, so its base is read as a base here.
+  assign codebook_used = (desc.ctrl.codebook == CodebookIndex4)
+      || (desc.ctrl.codebook == CodebookIndex2);
+  assign codebook_base_reserved = (desc.ctrl.codebook == CodebookPlain) ?
+      ((|desc.codebook_base_lo) || (|desc.codebook_base_hi)) : (|desc.codebook_base_hi.reserved);
+
   // validity rules
-  assign reserved_set = (|desc.ctrl.reserved) || desc.ctrl.reserved_b24 || (|desc.ctrl.codebook)
+  assign reserved_set = (|desc.ctrl.reserved) || desc.ctrl.reserved_b24
       || desc.ctrl.reserved_bit || (|desc.geom.reserved)
       || (|desc.in_size.reserved_hi) || (|desc.in_size.reserved_lo)
       || (|desc.channels.reserved_hi) || (|desc.channels.reserved_lo)
@@ -177,12 +186,16 @@ module kb_cmd_check
       || (|desc.in_base_hi.reserved) || (|desc.out_base_hi.reserved)
       || (|desc.wgt_base_hi.reserved) || (|desc.par_base_hi.reserved)
       || (|desc.ofs_base_hi.reserved) || (|desc.ofs_wgt_base_hi.reserved)
-      || (|desc.ofs_par_base_hi.reserved) || (|desc.codebook_base_lo) || (|desc.codebook_base_hi);
+      || (|desc.ofs_par_base_hi.reserved) || codebook_base_reserved;
 
   always_comb begin
     rules = '0;
     rules[RuleOpcode] = (op > OpRoi);
     rules[RuleReserved] = reserved_set;
+    rules[RuleCodebookField] = (desc.ctrl.codebook == 2'd3);
+    rules[RuleCodebookWidth] = codebook_used && desc.ctrl.wgt_int4;
+    rules[RuleCodebookMode] = codebook_used && (is_attn || is_roi);
+    rules[RuleCodebookAlign] = codebook_used && (desc.codebook_base_lo[3:0] != '0);
     rules[RuleAttnField] = is_attn && attn_unused_set;
     rules[RuleAttnShape] = is_attn && ((attn_levels == '0) || (attn_levels > 3'(AttnLevels))
         || (attn_points == '0) || (attn_points > 3'd4) || (desc.attn.head_size[3:0] != '0)

@@ -22,7 +22,7 @@ module kb_cmd_decode
   localparam int unsigned ActWordsPerBank = 1024;
   localparam int unsigned PlaneMaxInt8 = 1024;
   localparam int unsigned PlaneMaxInt4 = 512;
-  localparam int unsigned BlockShift = 9;
+  localparam int unsigned Index2BlockShift = 7;
   localparam int unsigned AreaW = 17;
   localparam int unsigned RecordWordsW = 11;
   localparam int unsigned AttnAreaMax = 1024;
@@ -92,6 +92,7 @@ module kb_cmd_decode
   logic                            lower_bad_q;
   logic                            window_add_q;
   logic         [  AttnLevelW-1:0] window_level_q;
+  logic                            codebook_wait_q;
 
   // descriptor fields
   kb_desc_t                        desc;
@@ -144,6 +145,11 @@ module kb_cmd_decode
   logic         [  AttnLevelW-1:0] table_level;
   logic         [  AttnLevelW-1:0] arith_level;
   logic         [    OperandW-1:0] attn_product;
+
+  // codebook, read by the fetch unit as one beat on the table port
+  logic                            codebook_read;
+  logic                            codebook_beat;
+  logic         [             1:0] block_scale;
 
   // sequential arithmetic
   logic                            arith_start;
@@ -217,6 +223,15 @@ module kb_cmd_decode
   assign table_level = table_beat_q[2:1];
   assign table_last = (table_beat_q == 3'(LevelTableBeats - 1));
 
+  // The fetch unit reads a codebook for the same descriptors, whatever their rules give.
+  assign codebook_read = (op <= OpMatmul)
+      && ((desc.ctrl.codebook == CodebookIndex4) || (desc.ctrl.codebook == CodebookIndex2));
+  assign codebook_beat = codebook_wait_q && fetch_decode_table_valid_i;
+
+  // The block size scales the weight stride's operand, which keeps the shift after the product
+  // constant.
+  assign block_scale = 2'(CodebookIndex2) - 2'(layer_q.codebook);
+
   // window of one full tile
   // a deformable window is widened by the margin on both sides
   assign reach_w = 6'(kernel_w - 3'd1) * 6'(dil_w) + (is_deform ? {1'b0, desc.geom.margin, 1'b0} : '0);
@@ -274,7 +289,11 @@ module kb_cmd_decode
           state_d = StOutCol;
         end
       end
-      StDone:  state_d = StIdle;
+      StDone: begin
+        if (!codebook_wait_q) begin
+          state_d = StIdle;
+        end
+      end
       StOutRow: begin
         if (arith_done) begin
           state_d = layer_q.deform ? StOgStride : StDone;
@@ -400,7 +419,7 @@ module kb_cmd_decode
       end
       StOgStride: begin
         arith_a = OperandW'(in_blocks);
-        arith_b = FactorW'(layer_q.taps);
+        arith_b = FactorW'(layer_q.taps) << block_scale;
       end
       StPairChunkFull: begin
         arith_divide = 1'b1;
@@ -650,7 +669,7 @@ module kb_cmd_decode
         StSliceStep:     layer_q.slice_step <= arith_product;
         StOutCol:        layer_q.out_col_step <= arith_product;
         StOutRow:        layer_q.out_row_step <= arith_product;
-        StOgStride:      layer_q.og_wgt_stride <= arith_product << BlockShift;
+        StOgStride:      layer_q.og_wgt_stride <= arith_product << Index2BlockShift;
         StPairChunkFull: layer_q.pair_full_plan.chunk_blocks <= ChunkW'(arith_quotient);
         StPairChunkLast: layer_q.pair_last_plan.chunk_blocks <= ChunkW'(arith_quotient);
         StPairTapsFull: begin
@@ -812,13 +831,39 @@ module kb_cmd_decode
     end
   end
 
+  // The layer waits in its last step until its codebook has arrived. The beat lands in the
+  // decoded layer, which is the only copy until the walker takes it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      codebook_wait_q <= 1'b0;
+    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+      codebook_wait_q <= 1'b0;
+    end else if (state_q == StCheck) begin
+      codebook_wait_q <= codebook_read;
+    end else if (codebook_beat) begin
+      codebook_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StCheck) begin
+      layer_q.codebook <= codebook_read ? desc.ctrl.codebook : CodebookPlain;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (codebook_beat) begin
+      layer_q.codebook_table <= kb_codebook_t'(fetch_decode_table_data_i);
+    end
+  end
+
   // one decoded layer waits for the walker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layer_valid_q <= 1'b0;
     end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
       layer_valid_q <= 1'b0;
-    end else if (state_q == StDone) begin
+    end else if ((state_q == StDone) && !codebook_wait_q) begin
       layer_valid_q <= 1'b1;
     end else if (walk_decode_ready_i) begin
       layer_valid_q <= 1'b0;

@@ -36,6 +36,9 @@ module kb_cmd_fetch
   localparam int unsigned BaseW = AxiAddrW - 7;
   localparam int unsigned OpcodeW = 4;
   localparam int unsigned InBaseBeat = 2;
+  localparam int unsigned CodebookBeat = 7;
+  localparam int unsigned CodebookLsb = 64;
+  localparam int unsigned CodebookFieldLsb = 25;
   localparam logic [CmdReadTagW-1:0] TagOwn = CmdReadTagW'(0);
   localparam logic [CmdReadTagW-1:0] TagRecord = CmdReadTagW'(1);
 
@@ -47,11 +50,16 @@ module kb_cmd_fetch
   logic [    BeatW-1:0]               beat_q;
   logic [DescBeats-1:0][AxiDataW-1:0] desc_q;
   logic                               table_phase_q;
+  logic                               codebook_phase_q;
   logic                               desc_valid_q;
   logic                               attn;
   logic [    BaseW-1:0]               table_base;
   logic                               table_start;
   logic                               table_done;
+  logic                               codebook;
+  logic [          1:0]               codebook_field;
+  logic [LineAddrW-1:0]               codebook_line;
+  logic                               codebook_start;
   logic                               read_done;
   logic                               start;
   logic                               accepted;
@@ -81,8 +89,20 @@ module kb_cmd_fetch
   assign attn = (desc_q[0][OpcodeW-1:0] == OpcodeW'(OpAttn));
   assign table_base = desc_q[InBaseBeat][AxiAddrW-1:7];
   assign table_start = desc_taken && attn;
-  assign table_done = read_done && table_phase_q;
-  assign desc_done = read_done && !table_phase_q;
+  assign table_done = read_done && (table_phase_q || codebook_phase_q);
+  assign desc_done = read_done && !table_phase_q && !codebook_phase_q;
+
+  // A codebook is one beat from its base aligned down to 16 bytes, read when the decoder takes
+  // a descriptor of a weighted mode with a codebook, before any rule is applied. Its beat goes
+  // to the decoder on the table port.
+  assign codebook_field = desc_q[0][CodebookFieldLsb+:2];
+  assign codebook = (desc_q[0][OpcodeW-1:0] <= OpcodeW'(OpMatmul))
+      && ((codebook_field == CodebookIndex4) || (codebook_field == CodebookIndex2));
+  assign codebook_line = {
+    desc_q[CodebookBeat][CodebookLsb+32+:8],
+    desc_q[CodebookBeat][CodebookLsb+LineAlignW+:32-LineAlignW]
+  };
+  assign codebook_start = desc_taken && codebook;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,6 +123,8 @@ module kb_cmd_fetch
       address_q <= {BaseW'(host_cmd_cfg_i.ring_base + BaseW'(index_q)), 7'b0};
     end else if (table_start) begin
       address_q <= {table_base, 7'b0};
+    end else if (codebook_start) begin
+      address_q <= {codebook_line, LineAlignW'(0)};
     end
   end
 
@@ -120,10 +142,22 @@ module kb_cmd_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      codebook_phase_q <= 1'b0;
+    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+      codebook_phase_q <= 1'b0;
+    end else if (codebook_start) begin
+      codebook_phase_q <= 1'b1;
+    end else if (table_done) begin
+      codebook_phase_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       request_q <= 1'b0;
     end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
       request_q <= 1'b0;
-    end else if (start || table_start) begin
+    end else if (start || table_start || codebook_start) begin
       request_q <= 1'b1;
     end else if (accepted) begin
       request_q <= 1'b0;
@@ -151,7 +185,7 @@ module kb_cmd_fetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat && !table_phase_q) begin
+    if (beat && !table_phase_q && !codebook_phase_q) begin
       desc_q[beat_q] <= dma_cmd_desc_data_i;
     end
   end
@@ -187,7 +221,7 @@ module kb_cmd_fetch
   assign cmd_dma_desc_valid_o = pick_record ? roi_fetch_read_valid_i : request_q;
   assign cmd_dma_desc_addr_o = pick_record ? roi_fetch_read_addr_i : address_q;
   assign cmd_dma_desc_len_o = pick_record ? CmdReadLenW'(RoiRecordBeats - 1)
-      : CmdReadLenW'(DescBeats - 1);
+      : codebook_phase_q ? '0 : CmdReadLenW'(DescBeats - 1);
   assign cmd_dma_desc_tag_o = pick_record ? TagRecord + CmdReadTagW'(roi_fetch_read_slot_i)
       : TagOwn;
   assign fetch_roi_read_ready_o = pick_record && cmd_dma_desc_ready_i;
@@ -199,7 +233,7 @@ module kb_cmd_fetch
 
   assign fetch_decode_valid_o = desc_valid_q;
   assign fetch_decode_desc_o = kb_desc_t'(desc_q);
-  assign fetch_decode_table_valid_o = beat && table_phase_q;
+  assign fetch_decode_table_valid_o = beat && (table_phase_q || codebook_phase_q);
   assign fetch_decode_table_data_o = dma_cmd_desc_data_i;
   assign fetch_busy_o = request_q || pending_q;
 

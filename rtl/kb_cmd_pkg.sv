@@ -129,6 +129,9 @@ package kb_cmd_pkg;
     logic [1:0]                          roi_samples_log2;
     logic [RoiIdxW-1:0]                  rois_last;
     logic [3:0]                          roi_groups_last;
+    // codebook weights, the table as read from the codebook base
+    kb_codebook_e                        codebook;
+    kb_codebook_t                        codebook_table;
   } kb_layer_t;
 
   // checked ROI record, record fetch to walker; only error is defined when error is set
@@ -147,11 +150,15 @@ package kb_cmd_pkg;
   } kb_roi_rec_t;
 
   // descriptor validity rules, in the order they are reported
-  localparam int unsigned RuleCount = 24;
+  localparam int unsigned RuleCount = 28;
 
   typedef enum logic [4:0] {
     RuleOpcode,
     RuleReserved,
+    RuleCodebookField,
+    RuleCodebookWidth,
+    RuleCodebookMode,
+    RuleCodebookAlign,
     RuleAttnField,
     RuleAttnShape,
     RuleRoiField,
@@ -185,30 +192,34 @@ package kb_cmd_pkg;
     for (int r = RuleCount - 1; r >= 0; r--) begin
       if (failed[r]) begin
         unique case (kb_rule_e'(r))
-          RuleOpcode:       code = ErrOpcode;
-          RuleReserved:     code = ErrReserved;
-          RuleAttnField:    code = ErrAttnField;
-          RuleAttnShape:    code = ErrAttnShape;
-          RuleRoiField:     code = ErrRoiField;
-          RuleRoiShape:     code = ErrRoiShape;
-          RuleKernel:       code = ErrKernel;
-          RuleStride:       code = ErrStride;
-          RuleDilation:     code = ErrDilation;
-          RuleSize:         code = ErrSize;
-          RuleAttnChannels: code = ErrAttnChannels;
-          RuleChannels:     code = ErrChannels;
-          RuleWeightWidth:  code = ErrWeightWidth;
-          RuleOffsetGroups: code = ErrOffsetGroups;
-          RuleTileShape:    code = ErrTileShape;
-          RulePool:         code = ErrPool;
-          RuleClip:         code = ErrClip;
-          RuleOutputMode:   code = ErrOutputMode;
-          RuleAlign:        code = ErrAlign;
-          RuleDeformLayout: code = ErrDeformLayout;
-          RuleDeformPad:    code = ErrDeformPad;
-          RuleAttnLayout:   code = ErrAttnLayout;
-          RuleAttnWindow:   code = ErrAttnWindow;
-          default:          code = ErrRoiLayout;
+          RuleOpcode:        code = ErrOpcode;
+          RuleReserved:      code = ErrReserved;
+          RuleCodebookField: code = ErrCodebookField;
+          RuleCodebookWidth: code = ErrCodebookWidth;
+          RuleCodebookMode:  code = ErrCodebookMode;
+          RuleCodebookAlign: code = ErrCodebookAlign;
+          RuleAttnField:     code = ErrAttnField;
+          RuleAttnShape:     code = ErrAttnShape;
+          RuleRoiField:      code = ErrRoiField;
+          RuleRoiShape:      code = ErrRoiShape;
+          RuleKernel:        code = ErrKernel;
+          RuleStride:        code = ErrStride;
+          RuleDilation:      code = ErrDilation;
+          RuleSize:          code = ErrSize;
+          RuleAttnChannels:  code = ErrAttnChannels;
+          RuleChannels:      code = ErrChannels;
+          RuleWeightWidth:   code = ErrWeightWidth;
+          RuleOffsetGroups:  code = ErrOffsetGroups;
+          RuleTileShape:     code = ErrTileShape;
+          RulePool:          code = ErrPool;
+          RuleClip:          code = ErrClip;
+          RuleOutputMode:    code = ErrOutputMode;
+          RuleAlign:         code = ErrAlign;
+          RuleDeformLayout:  code = ErrDeformLayout;
+          RuleDeformPad:     code = ErrDeformPad;
+          RuleAttnLayout:    code = ErrAttnLayout;
+          RuleAttnWindow:    code = ErrAttnWindow;
+          default:           code = ErrRoiLayout;
         endcase
       end
     end

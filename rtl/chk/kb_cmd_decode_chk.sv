@@ -4,13 +4,18 @@ module kb_cmd_decode_chk
 (
     // a checker reads only some fields of its wide ports
     // verilator lint_off UNUSEDSIGNAL
-    input logic      clk_i,
-    input logic      rst_ni,
-    input logic      cmd_all_clear_i,
-    input logic      host_cmd_ring_reset_i,
-    input logic      decode_walk_valid_o,
-    input kb_layer_t decode_walk_layer_o,
-    input logic      walk_decode_ready_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     cmd_all_clear_i,
+    input logic                     host_cmd_ring_reset_i,
+    input logic                     decode_walk_valid_o,
+    input kb_layer_t                decode_walk_layer_o,
+    input logic                     walk_decode_ready_i,
+    input logic                     fetch_decode_valid_i,
+    input kb_desc_t                 fetch_decode_desc_i,
+    input logic                     decode_fetch_ready_o,
+    input logic                     fetch_decode_table_valid_i,
+    input logic      [AxiDataW-1:0] fetch_decode_table_data_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -90,10 +95,12 @@ module kb_cmd_decode_chk
       ErrAttnRecords}));
 
   // An ROI layer fails only the rules that read it. The pooling, offset and weight rules are
-  // reached by no ROI layer, because a field that they read is zero by an earlier ROI rule.
+  // reached by no ROI layer, because a field that they read is zero by an earlier ROI rule,
+  // and neither is the codebook alignment, which the codebook mode rule comes before.
   a_roi_codes :
   assert property (decode_walk_valid_o && layer.roi |-> layer.error inside {ErrNone, ErrReserved,
-      ErrRoiField, ErrRoiShape, ErrSize, ErrTileShape, ErrClip, ErrAlign, ErrRoiLayout});
+      ErrCodebookField, ErrCodebookWidth, ErrCodebookMode, ErrRoiField, ErrRoiShape, ErrSize,
+      ErrTileShape, ErrClip, ErrAlign, ErrRoiLayout});
 
   a_roi_codes_only :
   assert property (decode_walk_valid_o && !layer.roi |-> !(layer.error inside {ErrRoiField,
@@ -157,5 +164,87 @@ module kb_cmd_decode_chk
 
   c_roi_refused :
   cover property (decode_walk_valid_o && layer.roi && (layer.error != ErrNone));
+
+  // Codebook rules, from the descriptor as the decoder took it. They follow the opcode and
+  // reserved-bit rules and come before every other rule, in their own order.
+  // verilator lint_off UNUSEDSIGNAL
+  kb_desc_t           taken_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic               codebook_used;
+  logic               codebook_read;
+  logic         [3:0] codebook_fails;
+  kb_err_e            codebook_code;
+  logic               codebook_wait_q;
+  kb_codebook_t       codebook_beat_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_decode_valid_i && decode_fetch_ready_o) begin
+      taken_q <= fetch_decode_desc_i;
+    end
+  end
+
+  assign codebook_used = taken_q.ctrl.codebook inside {CodebookIndex4, CodebookIndex2};
+  assign codebook_read = codebook_used && (taken_q.ctrl.opcode inside {OpConv, OpDwConv,
+      OpDeform, OpMatmul});
+  assign codebook_fails = {
+    codebook_used && (taken_q.codebook_base_lo[3:0] != '0),
+    codebook_used && (taken_q.ctrl.opcode inside {OpAttn, OpRoi}),
+    codebook_used && taken_q.ctrl.wgt_int4,
+    taken_q.ctrl.codebook == 2'd3
+  };
+
+  always_comb begin
+    codebook_code = ErrNone;
+    if (codebook_fails[0]) begin
+      codebook_code = ErrCodebookField;
+    end else if (codebook_fails[1]) begin
+      codebook_code = ErrCodebookWidth;
+    end else if (codebook_fails[2]) begin
+      codebook_code = ErrCodebookMode;
+    end else if (codebook_fails[3]) begin
+      codebook_code = ErrCodebookAlign;
+    end
+  end
+
+  // the beat that answers the codebook read of the descriptor taken last
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      codebook_wait_q <= 1'b0;
+    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+      codebook_wait_q <= 1'b0;
+    end else if (fetch_decode_valid_i && decode_fetch_ready_o) begin
+      codebook_wait_q <= 1'b1;
+    end else if (fetch_decode_table_valid_i) begin
+      codebook_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (codebook_wait_q && fetch_decode_table_valid_i) begin
+      codebook_beat_q <= kb_codebook_t'(fetch_decode_table_data_i);
+    end
+  end
+
+  a_codebook_order :
+  assert property (decode_walk_valid_o && !(layer.error inside {ErrOpcode, ErrReserved})
+      && (codebook_code != ErrNone) |-> layer.error == codebook_code);
+
+  a_codebook_codes_only :
+  assert property (decode_walk_valid_o && (codebook_code == ErrNone)
+      |-> !(layer.error inside {ErrCodebookField, ErrCodebookWidth, ErrCodebookMode,
+      ErrCodebookAlign}));
+
+  a_codebook_layer :
+  assert property (decode_walk_valid_o && (layer.error == ErrNone)
+      |-> (layer.codebook == (codebook_read ? taken_q.ctrl.codebook : CodebookPlain))
+      && (!codebook_read || (layer.codebook_table == codebook_beat_q)));
+
+  c_codebook_accepted :
+  cover property (decode_walk_valid_o && walk_decode_ready_i && (layer.error == ErrNone)
+      && (layer.codebook != CodebookPlain));
+
+  c_codebook_refused :
+  cover property (decode_walk_valid_o && (layer.error inside {ErrCodebookField, ErrCodebookWidth,
+      ErrCodebookMode, ErrCodebookAlign}));
 
 endmodule

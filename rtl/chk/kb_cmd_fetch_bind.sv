@@ -17,6 +17,7 @@ bind kb_cmd_fetch kb_cmd_fetch_chk u_kb_cmd_fetch_chk (
     .beat_q                (beat_q),
     .cmd_dma_desc_addr_o   (cmd_dma_desc_addr_o),
     .table_phase_q         (table_phase_q),
+    .codebook_phase_q      (codebook_phase_q),
     .decode_fetch_ready_i  (decode_fetch_ready_i),
     .fetch_decode_desc_o   (fetch_decode_desc_o)
 );

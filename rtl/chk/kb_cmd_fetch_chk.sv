@@ -21,6 +21,7 @@ module kb_cmd_fetch_chk
     input logic     [         2:0] beat_q,
     input logic     [AxiAddrW-1:0] cmd_dma_desc_addr_o,
     input logic                    table_phase_q,
+    input logic                    codebook_phase_q,
     input logic                    decode_fetch_ready_i,
     input kb_desc_t                fetch_decode_desc_o
     // verilator lint_on UNUSEDSIGNAL
@@ -31,12 +32,17 @@ module kb_cmd_fetch_chk
 
   default disable iff (!rst_ni);
 
-  // beats of the own reads only for the one in flight, eight of them, into a free slot
+  // beats of the own reads only for the one in flight, eight of them or one of a codebook,
+  // into a free slot
   a_beat_expected :
   assert property (own_beat && !cmd_all_clear_i |-> pending_q);
 
   a_last_is_eighth :
-  assert property (own_beat && pending_q |-> dma_cmd_desc_last_i == (beat_q == 3'd7));
+  assert property (own_beat && pending_q && !codebook_phase_q
+      |-> dma_cmd_desc_last_i == (beat_q == 3'd7));
+
+  a_codebook_one_beat :
+  assert property (own_beat && pending_q && codebook_phase_q |-> dma_cmd_desc_last_i);
 
   a_slot_free :
   assert property (pending_q |-> !desc_valid_q);
@@ -45,7 +51,8 @@ module kb_cmd_fetch_chk
   assert property (!(request_q && pending_q));
 
   a_address_aligned :
-  assert property (request_q && !pick_record |-> cmd_dma_desc_addr_o[6:0] == '0);
+  assert property (request_q && !pick_record |-> (cmd_dma_desc_addr_o[3:0] == '0)
+      && (codebook_phase_q || (cmd_dma_desc_addr_o[6:4] == '0)));
 
   // a request shown on the port keeps its source until taken
   a_source_held :
@@ -70,5 +77,33 @@ module kb_cmd_fetch_chk
 
   a_no_table_otherwise :
   assert property ($rose(table_phase_q) |-> $past(desc_valid_q && decode_fetch_ready_i));
+
+  // The codebook of a weighted mode is read when the decoder takes its descriptor, from its
+  // base aligned down to 16 bytes, whatever the rest of the descriptor holds.
+  logic codebook_expected;
+
+  assign codebook_expected = (fetch_decode_desc_o.ctrl.opcode inside {OpConv, OpDwConv, OpDeform,
+      OpMatmul}) && (fetch_decode_desc_o.ctrl.codebook inside {CodebookIndex4, CodebookIndex2});
+
+  a_one_phase :
+  assert property (!(table_phase_q && codebook_phase_q));
+
+  a_codebook_only_weights :
+  assert property (codebook_phase_q |-> codebook_expected);
+
+  a_codebook_address :
+  assert property (request_q && !pick_record && codebook_phase_q |-> cmd_dma_desc_addr_o == {
+    fetch_decode_desc_o.codebook_base_hi.hi, fetch_decode_desc_o.codebook_base_lo[31:4], 4'b0
+  });
+
+  a_codebook_after_take :
+  assert property (desc_valid_q && decode_fetch_ready_i && !cmd_all_clear_i
+      && !host_cmd_ring_reset_i && codebook_expected |=> request_q && codebook_phase_q);
+
+  a_no_codebook_otherwise :
+  assert property ($rose(codebook_phase_q) |-> $past(desc_valid_q && decode_fetch_ready_i));
+
+  c_codebook_beat :
+  cover property (own_beat && pending_q && codebook_phase_q);
 
 endmodule

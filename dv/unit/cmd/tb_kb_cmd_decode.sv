@@ -12,6 +12,10 @@ module tb_kb_cmd_decode;
   logic layer_valid;
   kb_layer_t layer;
   logic layer_ready;
+  logic table_valid;
+  logic [AxiDataW-1:0] table_data;
+  logic [AxiDataW-1:0] codebook_data;
+  int codebook_reads;
 
   int cycle;
   int errors;
@@ -27,8 +31,8 @@ module tb_kb_cmd_decode;
       .fetch_decode_valid_i      (desc_valid),
       .fetch_decode_desc_i       (desc),
       .decode_fetch_ready_o      (desc_ready),
-      .fetch_decode_table_valid_i(1'b0),
-      .fetch_decode_table_data_i ('0),
+      .fetch_decode_table_valid_i(table_valid),
+      .fetch_decode_table_data_i (table_data),
       .decode_walk_valid_o       (layer_valid),
       .decode_walk_layer_o       (layer),
       .walk_decode_ready_i       (layer_ready)
@@ -124,7 +128,14 @@ module tb_kb_cmd_decode;
     return d;
   endfunction
 
-  // Decodes one descriptor and returns the layer as the walker would take it.
+  // The fetch unit reads a codebook for a weighted mode with field 1 or 2, before any rule.
+  function automatic bit reads_codebook(kb_desc_t d);
+    return (d.ctrl.opcode inside {OpConv, OpDwConv, OpDeform, OpMatmul})
+        && (d.ctrl.codebook inside {CodebookIndex4, CodebookIndex2});
+  endfunction
+
+  // Decodes one descriptor, answers its codebook read after a random delay, and returns the
+  // layer as the walker would take it.
   task automatic decode(kb_desc_t d, output kb_layer_t out);
     @(negedge clk);
     desc = d;
@@ -132,6 +143,30 @@ module tb_kb_cmd_decode;
     do @(posedge clk); while (!desc_ready);
     @(negedge clk);
     desc_valid = 1'b0;
+    codebook_data = {$urandom(), $urandom(), $urandom(), $urandom()};
+    if (reads_codebook(d)) begin
+      repeat ($urandom_range(
+          1, 300
+      )) begin
+        @(negedge clk);
+        check(!layer_valid, "layer offered before its codebook arrived");
+      end
+      table_data  = codebook_data;
+      table_valid = 1'b1;
+      @(negedge clk);
+      table_valid = 1'b0;
+      table_data  = '0;
+      codebook_reads++;
+    end
+    // an attention layer's level table, all zero
+    if (d.ctrl.opcode == OpAttn) begin
+      for (int b = 0; b < LevelTableBeats; b++) begin
+        @(negedge clk);
+        table_valid = 1'b1;
+      end
+      @(negedge clk);
+      table_valid = 1'b0;
+    end
     do @(posedge clk); while (!layer_valid);
     out = layer;
     @(negedge clk);
@@ -432,6 +467,221 @@ module tb_kb_cmd_decode;
     finish_test("decode_roi_other_modes", errors_before);
   endtask
 
+  // a legal convolution, 32 to 64 channels, 3 x 3 on a 16 x 16 map in tiles of 8 x 8
+  function automatic kb_desc_t conv_desc();
+    kb_desc_t d;
+    d = '0;
+    d.ctrl.opcode = OpConv;
+    d.geom.kernel_h = 3'd3;
+    d.geom.kernel_w = 3'd3;
+    d.geom.stride_h = 2'd1;
+    d.geom.stride_w = 2'd1;
+    d.geom.dil_h = 3'd1;
+    d.geom.dil_w = 3'd1;
+    d.geom.pad_top = 5'd1;
+    d.geom.pad_left = 5'd1;
+    d.in_size.lo = 16;
+    d.in_size.hi = 16;
+    d.channels.lo = 32;
+    d.channels.hi = 64;
+    d.out_size.lo = 16;
+    d.out_size.hi = 16;
+    d.tile.tile_w = 8'd8;
+    d.tile.tile_h = 8'd8;
+    d.clip.clip_min = 8'h80;
+    d.clip.clip_max = 8'h7f;
+    d.in_base_lo = 32'h0001_0000;
+    d.in_pixel_stride = 32'd16;
+    d.in_row_stride = 32'd256;
+    d.in_group_stride = 32'd4096;
+    d.out_base_lo = 32'h0002_0000;
+    d.out_pixel_stride = 32'd16;
+    d.out_row_stride = 32'd256;
+    d.out_group_stride = 32'd4096;
+    d.wgt_base_lo = 32'h0003_0000;
+    d.par_base_lo = 32'h0004_0000;
+    return d;
+  endfunction
+
+  function automatic void set_codebook(ref kb_desc_t d, input int field, input logic [39:0] base);
+    d.ctrl.codebook = kb_codebook_e'(field);
+    d.codebook_base_lo = base[31:0];
+    d.codebook_base_hi.hi = base[39:32];
+  endfunction
+
+  // The weighted modes take a codebook, which lands in the decoded layer as read, and its
+  // width sets the block size of the output-group weight stride.
+  task automatic test_codebook_legal();
+    int errors_before;
+    errors_before = errors;
+    for (int n = 0; n < 24; n++) begin
+      kb_desc_t d;
+      kb_layer_t l;
+      int field;
+      logic [39:0] base;
+      d = conv_desc();
+      unique case (n % 4)
+        0: ;
+        1: begin
+          d.ctrl.opcode = OpDwConv;
+          d.channels.hi = 32;
+        end
+        2: begin
+          d.ctrl.opcode = OpMatmul;
+          d.geom = '0;
+          d.geom.kernel_h = 3'd1;
+          d.geom.kernel_w = 3'd1;
+          d.geom.stride_h = 2'd1;
+          d.geom.stride_w = 2'd1;
+          d.geom.dil_h = 3'd1;
+          d.geom.dil_w = 3'd1;
+        end
+        default: begin
+          d.ctrl.opcode = OpDeform;
+          d.ctrl.mask_en = 1'b1;
+          d.geom.margin = 4'd2;
+          d.tile.tile_w = 8'd4;
+          d.tile.tile_h = 8'd4;
+          d.ofs_wgt_base_lo = 32'h0005_0000;
+          d.ofs_par_base_lo = 32'h0006_0000;
+        end
+      endcase
+      field = (n / 4) % 3;
+      base  = {8'($urandom()), $urandom() & 32'hffff_fff0};
+      set_codebook(d, field, (field == 0) ? 40'd0 : base);
+      decode(d, l);
+      check(l.error == ErrNone, $sformatf("codebook layer %0d refused with 0x%02h", n, l.error));
+      check(int'(l.codebook) == field, $sformatf("layer %0d width %0d", n, l.codebook));
+      if (field != 0) begin
+        check(l.codebook_table == kb_codebook_t'(codebook_data), $sformatf("layer %0d codebook", n
+              ));
+      end
+      if (d.ctrl.opcode == OpDeform) begin
+        // two input groups, nine taps
+        check(l.og_wgt_stride == AxiAddrW'(2 * 9 * (512 >> field)), $sformatf(
+              "layer %0d weight stride 0x%0h", n, l.og_wgt_stride));
+      end
+    end
+    finish_test("decode_codebook_legal", errors_before);
+  endtask
+
+  // each codebook rule alone, then against its neighbours in the order
+  task automatic test_codebook_rules();
+    int errors_before;
+    int reads_before;
+    kb_desc_t base;
+    kb_desc_t roi;
+    kb_desc_t d;
+    errors_before = errors;
+    base = conv_desc();
+    set_codebook(base, 1, 40'h12_3456_7890);
+    roi = roi_desc('{160, 96, 64, 32, 8, 4, 1, 48});
+
+    d = base;
+    d.ctrl.codebook = kb_codebook_e'(2'd3);
+    expect_code("field 3", d, ErrCodebookField);
+    d = base;
+    d.ctrl.wgt_int4 = 1'b1;
+    expect_code("4-bit indices with INT4", d, ErrCodebookWidth);
+    d = base;
+    d.ctrl.codebook = CodebookIndex2;
+    d.ctrl.wgt_int4 = 1'b1;
+    expect_code("2-bit indices with INT4", d, ErrCodebookWidth);
+    d = roi;
+    set_codebook(d, 1, 40'h10);
+    expect_code("ROI with 4-bit indices", d, ErrCodebookMode);
+    d = roi;
+    d.ctrl.opcode = OpAttn;
+    d.attn = '0;
+    set_codebook(d, 2, 40'h20);
+    expect_code("attention with 2-bit indices", d, ErrCodebookMode);
+    for (int b = 0; b < 4; b++) begin
+      d = base;
+      d.codebook_base_lo[b] = 1'b1;
+      expect_code($sformatf("base bit %0d", b), d, ErrCodebookAlign);
+    end
+    d = base;
+    d.codebook_base_lo = 32'hffff_fff0;
+    d.codebook_base_hi.hi = 8'hff;
+    expect_code("base at the top", d, ErrNone);
+
+    // reserved bits that stay the reserved-bit error
+    d = conv_desc();
+    d.codebook_base_hi = 32'h8000_0000;
+    expect_code("plain, word 31 bit 31", d, ErrReserved);
+    d = conv_desc();
+    d.codebook_base_lo = 32'h10;
+    expect_code("plain, word 30 set", d, ErrReserved);
+    d = conv_desc();
+    d.codebook_base_hi.hi = 8'h01;
+    expect_code("plain, word 31 bit 0", d, ErrReserved);
+    d = conv_desc();
+    d.ctrl.reserved_b24 = 1'b1;
+    expect_code("word 0 bit 24", d, ErrReserved);
+    d = roi;
+    d.codebook_base_lo = 32'h1;
+    expect_code("ROI, word 30 set", d, ErrReserved);
+    d = roi;
+    d.ctrl.opcode = OpAttn;
+    d.attn = '0;
+    d.codebook_base_hi = 32'h1;
+    expect_code("attention, word 31 set", d, ErrReserved);
+    d = base;
+    d.codebook_base_hi.reserved[23] = 1'b1;
+    expect_code("codebook, word 31 bit 31", d, ErrReserved);
+    d = base;
+    d.codebook_base_hi.reserved[0] = 1'b1;
+    expect_code("codebook, word 31 bit 8", d, ErrReserved);
+    d = base;
+    d.ctrl.codebook = kb_codebook_e'(2'd3);
+    d.codebook_base_hi.reserved[4] = 1'b1;
+    expect_code("field 3, word 31 bit 12", d, ErrReserved);
+    d = base;
+    d.ctrl.reserved[0] = 1'b1;
+    expect_code("word 0 bit 27", d, ErrReserved);
+
+    // order
+    d = base;
+    d.ctrl.opcode = kb_op_e'(4'd7);
+    d.ctrl.codebook = kb_codebook_e'(2'd3);
+    expect_code("opcode before field", d, ErrOpcode);
+    d = roi;
+    d.ctrl.codebook = kb_codebook_e'(2'd3);
+    d.ctrl.wgt_int4 = 1'b1;
+    expect_code("field before width", d, ErrCodebookField);
+    d = roi;
+    set_codebook(d, 2, 40'h8);
+    d.ctrl.wgt_int4 = 1'b1;
+    expect_code("width before mode", d, ErrCodebookWidth);
+    d = roi;
+    set_codebook(d, 1, 40'h8);
+    expect_code("mode before align", d, ErrCodebookMode);
+    d = roi;
+    set_codebook(d, 1, 40'h0);
+    d.ctrl.mask_en = 1'b1;
+    expect_code("mode before the ROI fields", d, ErrCodebookMode);
+    d = base;
+    d.codebook_base_lo = 32'h4;
+    d.geom.kernel_h = 3'd0;
+    expect_code("align before kernel", d, ErrCodebookAlign);
+    d = base;
+    d.codebook_base_lo = 32'h4;
+    d.ctrl.opcode = OpDwConv;
+    d.ctrl.wgt_int4 = 1'b1;
+    expect_code("width before align and the weight width", d, ErrCodebookWidth);
+
+    // reads follow the field and the mode, not the rules
+    reads_before = codebook_reads;
+    d = base;
+    d.ctrl.reserved_bit = 1'b1;
+    expect_code("reserved with a codebook read", d, ErrReserved);
+    d = base;
+    d.codebook_base_lo = 32'h4;
+    expect_code("misaligned with a codebook read", d, ErrCodebookAlign);
+    check(codebook_reads == reads_before + 2, "failing layers read their codebook");
+    finish_test("decode_codebook_rules", errors_before);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -440,6 +690,10 @@ module tb_kb_cmd_decode;
     desc_valid = 1'b0;
     desc = '0;
     layer_ready = 1'b0;
+    table_valid = 1'b0;
+    table_data = '0;
+    codebook_data = '0;
+    codebook_reads = 0;
     cycle = 0;
     errors = 0;
     checks = 0;
@@ -452,6 +706,8 @@ module tb_kb_cmd_decode;
     test_legal();
     test_rules();
     test_other_modes();
+    test_codebook_legal();
+    test_codebook_rules();
 
     $display("cmd_decode: %0d checks, %0d wrong", checks, errors);
     $display("cmd_decode: %0d passed, %0d failed", passed, failed);
