@@ -345,13 +345,14 @@ module kb_cmd_sched
   end
 
   // An attention or ROI COMPUTE reads no weight bank, an attention one also one offset half,
-  // and with an empty window neither reads an activation buffer. A level or ROI entry only
-  // carries its table, so it takes no token and expects no event.
-  assign compute_attn    = (compute_head.op == OpAttn);
+  // and with an empty window neither reads an activation buffer. A level, ROI or codebook
+  // entry only carries its table, so it takes no token and expects no event.
+  assign compute_attn = (compute_head.op == OpAttn);
   assign compute_sampled = compute_attn || (compute_head.op == OpRoi);
-  assign compute_entry   = compute_head.level_entry || compute_head.roi_entry;
-  assign compute_a_ok    = compute_head.a_unused || (a_state_q[compute_head.a_buffer] == BufReady);
-  assign compute_w_ok    = compute_sampled || (w_state_q[compute_head.w_buffer] == BufReady);
+  assign compute_entry   = compute_head.level_entry || compute_head.roi_entry
+      || compute_head.codebook_entry;
+  assign compute_a_ok = compute_head.a_unused || (a_state_q[compute_head.a_buffer] == BufReady);
+  assign compute_w_ok = compute_sampled || (w_state_q[compute_head.w_buffer] == BufReady);
 
   always_comb begin
     if (compute_head.deform_phase) begin

@@ -114,6 +114,7 @@ module kb_cmd_walker
   logic                             wgt_low_q;
   logic                             wgt_high_q;
   logic                             wgt_carry_q;
+  logic                             codebook_pending_q;
 
   // slice and chunk
   logic           [GroupCountW-1:0] slice_q;
@@ -174,6 +175,10 @@ module kb_cmd_walker
   logic           [           15:0] run_elems;
   logic           [            4:0] run_last_bytes;
   logic           [            2:0] groups;
+  logic           [            1:0] wgt_narrow;
+  logic           [            3:0] wgt_shift;
+  logic           [            2:0] wgt_elem_shift;
+  logic                             dw_odd;
 
   // handshakes
   logic                             start;
@@ -183,6 +188,7 @@ module kb_cmd_walker
   logic                             wgt_taken;
   logic                             ofs_taken;
   logic                             compute_taken;
+  logic                             codebook_taken;
   logic                             post_taken;
   logic                             store_taken;
 
@@ -431,7 +437,8 @@ module kb_cmd_walker
   assign act_taken = (state_q == WLoadAct) && sched_walk_load_ready_i[LoadAct];
   assign wgt_taken = (state_q == WLoadWgt) && sched_walk_load_ready_i[LoadWgt];
   assign ofs_taken = (state_q == WLoadOfs) && sched_walk_load_ready_i[LoadPof];
-  assign compute_taken = (state_q == WCompute) && sched_walk_compute_ready_i;
+  assign compute_taken = (state_q == WCompute) && sched_walk_compute_ready_i && !codebook_pending_q;
+  assign codebook_taken = (state_q == WCompute) && sched_walk_compute_ready_i && codebook_pending_q;
   assign post_taken = (state_q == WPost) && sched_walk_post_ready_i;
   assign store_taken = (state_q == WStore) && sched_walk_store_ready_i;
   assign unit_done = (post_taken && phase_ofs_q) || (store_taken && !(unit_pair && !sub_q));
@@ -532,6 +539,35 @@ module kb_cmd_walker
     end
   end
 
+  // A codebook layer sends its table through the COMPUTE queue in place of its first COMPUTE,
+  // which follows in the next handshake.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      codebook_pending_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      codebook_pending_q <= 1'b0;
+    end else if (start) begin
+      codebook_pending_q <= (decode_walk_layer_i.codebook != CodebookPlain);
+    end else if (codebook_taken) begin
+      codebook_pending_q <= 1'b0;
+    end
+  end
+
+  // Codebook blocks are 512 bytes shifted right by the index width code, 256 or 128, and so
+  // are depthwise elements. The offset convolution keeps plain INT8 blocks.
+  assign wgt_narrow = phase_ofs_q ? 2'(CodebookPlain) : 2'(layer_q.codebook);
+  assign wgt_shift = 4'(is_dw ? DwBlockShift : BlockShift) - 4'(wgt_narrow);
+  assign wgt_elem_shift = 3'(BlockElemShift) - 3'(wgt_narrow);
+
+  // address bit of the half that a depthwise element lands in
+  always_comb begin
+    unique case (wgt_narrow)
+      2'(CodebookIndex4): dw_odd = wgt_addr_q[DwBlockShift-1];
+      2'(CodebookIndex2): dw_odd = wgt_addr_q[DwBlockShift-2];
+      default:            dw_odd = wgt_addr_q[DwBlockShift];
+    endcase
+  end
+
   // Phases of a tile: a fused deformable tile first runs its offset convolution, whose
   // weights and parameters have their own bases, and then the deformable convolution. The
   // phase's last group and unit kind are registered with the phase, because the phase flag
@@ -585,7 +621,7 @@ module kb_cmd_walker
   // half per cycle in the two cycles that follow, which ends before the next weight load.
   always_ff @(posedge clk_i) begin
     if (wgt_taken) begin
-      wgt_step_q <= AxiAddrW'(chunk_size_q) << (is_dw ? DwBlockShift : BlockShift);
+      wgt_step_q <= AxiAddrW'(chunk_size_q) << wgt_shift;
     end else if (unit_done && unit_pair) begin
       wgt_step_q <= layer_q.og_wgt_stride;
     end
@@ -642,7 +678,7 @@ module kb_cmd_walker
 
   always_ff @(posedge clk_i) begin
     if (wgt_taken) begin
-      chunk_odd_q <= is_dw && wgt_addr_q[DwBlockShift];
+      chunk_odd_q <= is_dw && dw_odd;
     end
   end
 
@@ -816,7 +852,7 @@ module kb_cmd_walker
         walk_sched_load_o.box.elem_bytes      = 5'(ElemBytes);
         walk_sched_load_o.box.elem_last_bytes = 5'(ElemBytes);
         walk_sched_load_o.box.group_dim       = 2'd3;
-        walk_sched_load_o.box.count0          = 16'(chunk_size_q) << BlockElemShift;
+        walk_sched_load_o.box.count0          = 16'(chunk_size_q) << wgt_elem_shift;
         walk_sched_load_o.box.count1          = 16'd1;
         walk_sched_load_o.box.count2          = 16'd1;
         walk_sched_load_o.box.count3          = 16'd1;
@@ -827,13 +863,17 @@ module kb_cmd_walker
         if (unit_pair) begin
           walk_sched_load_o.box.count1       = 16'd2;
           walk_sched_load_o.box.stride1      = layer_q.og_wgt_stride[31:0];
-          walk_sched_load_o.map.word_stride1 = 11'(chunk_size_q) << BlockElemShift;
+          walk_sched_load_o.map.word_stride1 = 11'(chunk_size_q) << wgt_elem_shift;
         end
         // Depthwise vectors land in the half of the weight word that their address names,
-        // so a chunk reads exactly its own vectors.
+        // so a chunk reads exactly its own vectors. A codebook vector of 8 or 4 bytes takes a
+        // half of its own, zero-padded.
         if (is_dw) begin
+          walk_sched_load_o.box.elem_bytes = 5'(ElemBytes) >> wgt_narrow;
+          walk_sched_load_o.box.elem_last_bytes = 5'(ElemBytes) >> wgt_narrow;
           walk_sched_load_o.box.count0 = 16'(chunk_size_q);
-          walk_sched_load_o.map.word_base = 11'(wgt_addr_q[DwBlockShift]);
+          walk_sched_load_o.box.stride0 = 32'(ElemBytes) >> wgt_narrow;
+          walk_sched_load_o.map.word_base = 11'(dw_odd);
         end
       end
       WAttn: begin
@@ -888,6 +928,7 @@ module kb_cmd_walker
     walk_sched_compute_o.group_odd          = chunk_odd_q;
     walk_sched_compute_o.group_last         = GroupW'(slice_groups - 1'b1);
     walk_sched_compute_o.offset_groups_log2 = layer_q.groups_log2;
+    walk_sched_compute_o.codebook           = kb_codebook_e'(wgt_narrow);
     if (deform_phase_q) begin
       walk_sched_compute_o.deform_phase      = 1'b1;
       walk_sched_compute_o.mask_en           = layer_q.mask_en;
@@ -900,6 +941,9 @@ module kb_cmd_walker
       walk_sched_compute_o.line_group_stride = layer_q.in_group_stride[31:LineAlignW];
       walk_sched_compute_o.window_h          = HalfWidthW'(rows);
       walk_sched_compute_o.window_w          = HalfWidthW'(cols);
+    end
+    if (codebook_pending_q) begin
+      walk_sched_compute_o = kb_codebook_entry(layer_q.codebook_table);
     end
     if (state_q == WAttn) begin
       walk_sched_compute_valid_o = attn_compute_valid;

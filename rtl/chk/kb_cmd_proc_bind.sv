@@ -17,5 +17,8 @@ bind kb_cmd_proc kb_cmd_proc_chk u_kb_cmd_proc_chk (
     .cmd_vpu_post_o         (cmd_vpu_post_o),
     .cmd_vpu_post_ready_i   (cmd_vpu_post_ready_i),
     .cmd_all_abort_o        (cmd_all_abort_o),
-    .cmd_all_clear_o        (cmd_all_clear_o)
+    .cmd_all_clear_o        (cmd_all_clear_o),
+    .dma_cmd_error_i        (dma_cmd_error_i),
+    .dma_cmd_error_write_i  (dma_cmd_error_write_i),
+    .codebook_read_pending  (u_fetch.codebook_phase_q && u_fetch.pending_q)
 );

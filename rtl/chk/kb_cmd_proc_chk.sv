@@ -21,7 +21,10 @@ module kb_cmd_proc_chk
     input kb_post_t                      cmd_vpu_post_o,
     input logic                          cmd_vpu_post_ready_i,
     input logic                          cmd_all_abort_o,
-    input logic                          cmd_all_clear_o
+    input logic                          cmd_all_clear_o,
+    input logic                          dma_cmd_error_i,
+    input logic                          dma_cmd_error_write_i,
+    input logic                          codebook_read_pending
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -81,12 +84,12 @@ module kb_cmd_proc_chk
   // instruction fields within their ranges, a level or ROI entry carrying only its table
   a_compute_blocks :
   assert property (cmd_seq_compute_valid_o && !cmd_seq_compute_o.level_entry
-      && !cmd_seq_compute_o.roi_entry
+      && !cmd_seq_compute_o.roi_entry && !cmd_seq_compute_o.codebook_entry
       |-> cmd_seq_compute_o.blocks inside {[1 : ChunkBlocksMax]});
 
   a_compute_tile :
   assert property (cmd_seq_compute_valid_o && !cmd_seq_compute_o.level_entry
-      && !cmd_seq_compute_o.roi_entry
+      && !cmd_seq_compute_o.roi_entry && !cmd_seq_compute_o.codebook_entry
       |-> cmd_seq_compute_o.tile_w != '0
       && cmd_seq_compute_o.tile_h != '0
       && (cmd_seq_compute_o.tile_w * cmd_seq_compute_o.tile_h) <= 16'(TilePixels));
@@ -94,6 +97,20 @@ module kb_cmd_proc_chk
   a_weight_chunk_size :
   assert property (cmd_dma_load_valid_o[LoadWgt]
       |-> cmd_dma_load_o[LoadWgt].box.count0 <= 16'(ChunkBlocksMax * BlockBytes / 16));
+
+  // one index width per COMPUTE, never the refused value
+  a_compute_codebook_value :
+  assert property (cmd_seq_compute_valid_o |-> cmd_seq_compute_o.codebook
+      inside {CodebookPlain, CodebookIndex4, CodebookIndex2});
+
+  a_codebook_entry_alone :
+  assert property (cmd_seq_compute_valid_o && cmd_seq_compute_o.codebook_entry
+      |-> !cmd_seq_compute_o.level_entry && !cmd_seq_compute_o.roi_entry
+      && (cmd_seq_compute_o.codebook == CodebookPlain));
+
+  // a read error that meets the codebook read
+  c_codebook_read_error :
+  cover property (dma_cmd_error_i && !dma_cmd_error_write_i && codebook_read_pending);
 
   a_post_groups :
   assert property (cmd_vpu_post_valid_o |-> cmd_vpu_post_o.groups inside {2'd1, 2'd2});

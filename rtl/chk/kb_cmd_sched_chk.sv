@@ -84,7 +84,8 @@ module kb_cmd_sched_chk
 
   assign compute_attn = (compute_head.op == OpAttn);
   assign compute_roi = (compute_head.op == OpRoi);
-  assign compute_level = compute_head.level_entry || compute_head.roi_entry;
+  assign compute_level = compute_head.level_entry || compute_head.roi_entry
+      || compute_head.codebook_entry;
   assign compute_deform_read = compute_head.deform_phase && !compute_level;
   assign load_first_pof = load_head[LoadPof].first;
   assign load_last_pof = load_head[LoadPof].last;
@@ -318,11 +319,20 @@ module kb_cmd_sched_chk
   a_a_unused_not_last :
   assert property (compute_fire && compute_head.a_unused |-> !compute_head.a_last);
 
-  // a level or ROI entry takes no token and is no instruction of any buffer
+  // a level, ROI or codebook entry takes no token and is no instruction of any buffer
   a_level_entry_roles :
-  assert property (compute_fire && compute_level
+  assert property (compute_fire && compute_level && !compute_head.codebook_entry
       |-> (compute_head.level_entry ? compute_attn : compute_roi) && !compute_head.a_last
       && !compute_head.c_first && !compute_head.c_last && !compute_head.o_last);
+
+  a_codebook_entry_roles :
+  assert property (compute_fire && compute_head.codebook_entry
+      |-> !compute_head.level_entry && !compute_head.roi_entry && !compute_head.a_last
+      && !compute_head.c_first && !compute_head.c_last && !compute_head.o_last
+      && !compute_head.deform_phase && !compute_head.pair);
+
+  c_codebook_entry :
+  cover property (compute_fire && compute_head.codebook_entry);
 
   a_roi_no_offsets :
   assert property (compute_fire && compute_roi |-> !compute_head.o_last

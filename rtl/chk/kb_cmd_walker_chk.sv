@@ -60,7 +60,8 @@ module kb_cmd_walker_chk
   ));
 
   a_chunk_in_slice :
-  assert property (walk_sched_compute_valid_o && !(walk_sched_compute_o.op inside {OpAttn, OpRoi})
+  assert property (walk_sched_compute_valid_o && !walk_sched_compute_o.codebook_entry
+      && !(walk_sched_compute_o.op inside {OpAttn, OpRoi})
       |-> walk_sched_compute_o.first_tap
       < (walk_sched_compute_o.kernel_h * walk_sched_compute_o.kernel_w));
 
@@ -100,7 +101,8 @@ module kb_cmd_walker_chk
   logic [AttnLevelW:0] levels_sent_q;
   logic                tile_compute;
 
-  assign tile_compute = walk_sched_compute_valid_o && !walk_sched_compute_o.level_entry;
+  assign tile_compute = walk_sched_compute_valid_o && !walk_sched_compute_o.level_entry
+      && !walk_sched_compute_o.codebook_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,5 +244,98 @@ module kb_cmd_walker_chk
 
   c_fence_wait :
   cover property (decode_walk_layer_i.fence && !sched_walk_idle_i && sched_walk_run_i);
+
+  // Codebook weights: one entry with the layer's table ahead of its first COMPUTE, every
+  // COMPUTE with the width of the weights it reads, and every weight LOAD as long as the
+  // blocks or depthwise elements of the COMPUTE that follows it.
+  logic codebook_entry_taken;
+  logic weighted_compute;
+  logic codebook_sent_q;
+  logic wgt_load_taken;
+  int wgt_load_bytes_q;
+  int wgt_load_elem_q;
+  int block_bytes;
+  int element_bytes;
+  kb_codebook_e compute_codebook;
+
+  assign codebook_entry_taken = walk_sched_compute_valid_o && sched_walk_compute_ready_i
+      && walk_sched_compute_o.codebook_entry;
+  assign weighted_compute = walk_sched_compute_valid_o && !walk_sched_compute_o.codebook_entry
+      && !walk_sched_compute_o.level_entry && !walk_sched_compute_o.roi_entry
+      && !(walk_sched_compute_o.op inside {OpAttn, OpRoi});
+  assign wgt_load_taken = walk_sched_load_valid_o[LoadWgt] && sched_walk_load_ready_i[LoadWgt];
+  assign block_bytes = BlockBytes >> int'(walk_sched_compute_o.codebook);
+  assign element_bytes = 16 >> int'(walk_sched_compute_o.codebook);
+
+  always_comb begin
+    compute_codebook = layer_q.codebook;
+    if ((walk_sched_compute_o.op inside {OpAttn, OpRoi})
+        || ((walk_sched_compute_o.op == OpDeform) && !walk_sched_compute_o.deform_phase)) begin
+      compute_codebook = CodebookPlain;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      codebook_sent_q <= 1'b0;
+    end else if (walk_sched_start_o) begin
+      codebook_sent_q <= 1'b0;
+    end else if (codebook_entry_taken) begin
+      codebook_sent_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wgt_load_taken) begin
+      wgt_load_bytes_q <= int'(walk_sched_load_o.box.count0)
+          * int'(walk_sched_load_o.box.elem_bytes);
+      wgt_load_elem_q <= int'(walk_sched_load_o.box.elem_bytes);
+    end
+  end
+
+  a_codebook_entry_once :
+  assert property (walk_sched_compute_valid_o && walk_sched_compute_o.codebook_entry
+      |-> !codebook_sent_q && (layer_q.codebook != CodebookPlain)
+      && (walk_sched_compute_o == kb_codebook_entry(
+      layer_q.codebook_table
+  )));
+
+  a_codebook_entry_first :
+  assert property (weighted_compute |-> codebook_sent_q == (layer_q.codebook != CodebookPlain));
+
+  a_compute_codebook :
+  assert property (walk_sched_compute_valid_o && !walk_sched_compute_o.codebook_entry
+      |-> walk_sched_compute_o.codebook == compute_codebook);
+
+  a_plain_layer_compute :
+  assert property (walk_sched_compute_valid_o && (layer_q.codebook == CodebookPlain)
+      |-> (walk_sched_compute_o.codebook == CodebookPlain) && !walk_sched_compute_o.codebook_entry);
+
+  a_codebook_layer_mode :
+  assert property (walk_sched_start_o && (decode_walk_layer_i.codebook != CodebookPlain)
+      |-> (decode_walk_layer_i.op inside {OpConv, OpDwConv, OpDeform, OpMatmul})
+      && !decode_walk_layer_i.int4);
+
+  a_weight_load_length :
+  assert property (weighted_compute |-> wgt_load_bytes_q == int'(walk_sched_compute_o.blocks)
+      * ((walk_sched_compute_o.op == OpDwConv) ? element_bytes : block_bytes));
+
+  a_weight_load_element :
+  assert property (weighted_compute |-> wgt_load_elem_q
+      == ((walk_sched_compute_o.op == OpDwConv) ? element_bytes : 16));
+
+  c_codebook_index4 :
+  cover property (codebook_entry_taken && (layer_q.codebook == CodebookIndex4));
+
+  c_codebook_index2 :
+  cover property (codebook_entry_taken && (layer_q.codebook == CodebookIndex2));
+
+  c_codebook_depthwise :
+  cover property (weighted_compute && (walk_sched_compute_o.op == OpDwConv)
+      && (walk_sched_compute_o.codebook != CodebookPlain));
+
+  c_codebook_offset_plain :
+  cover property (weighted_compute && (walk_sched_compute_o.op == OpDeform)
+      && !walk_sched_compute_o.deform_phase && (layer_q.codebook != CodebookPlain));
 
 endmodule
