@@ -129,6 +129,9 @@ package kb_cmd_pkg;
     logic [1:0]                          roi_samples_log2;
     logic [RoiIdxW-1:0]                  rois_last;
     logic [3:0]                          roi_groups_last;
+    // codebook weights, the table as read from the codebook base
+    kb_codebook_e                        codebook;
+    kb_codebook_t                        codebook_table;
   } kb_layer_t;
 
   // checked ROI record, record fetch to walker; only error is defined when error is set
@@ -147,11 +150,15 @@ package kb_cmd_pkg;
   } kb_roi_rec_t;
 
   // descriptor validity rules, in the order they are reported
-  localparam int unsigned RuleCount = 24;
+  localparam int unsigned RuleCount = 28;
 
   typedef enum logic [4:0] {
     RuleOpcode,
     RuleReserved,
+    RuleCodebookField,
+    RuleCodebookWidth,
+    RuleCodebookMode,
+    RuleCodebookAlign,
     RuleAttnField,
     RuleAttnShape,
     RuleRoiField,
@@ -185,34 +192,87 @@ package kb_cmd_pkg;
     for (int r = RuleCount - 1; r >= 0; r--) begin
       if (failed[r]) begin
         unique case (kb_rule_e'(r))
-          RuleOpcode:       code = ErrOpcode;
-          RuleReserved:     code = ErrReserved;
-          RuleAttnField:    code = ErrAttnField;
-          RuleAttnShape:    code = ErrAttnShape;
-          RuleRoiField:     code = ErrRoiField;
-          RuleRoiShape:     code = ErrRoiShape;
-          RuleKernel:       code = ErrKernel;
-          RuleStride:       code = ErrStride;
-          RuleDilation:     code = ErrDilation;
-          RuleSize:         code = ErrSize;
-          RuleAttnChannels: code = ErrAttnChannels;
-          RuleChannels:     code = ErrChannels;
-          RuleWeightWidth:  code = ErrWeightWidth;
-          RuleOffsetGroups: code = ErrOffsetGroups;
-          RuleTileShape:    code = ErrTileShape;
-          RulePool:         code = ErrPool;
-          RuleClip:         code = ErrClip;
-          RuleOutputMode:   code = ErrOutputMode;
-          RuleAlign:        code = ErrAlign;
-          RuleDeformLayout: code = ErrDeformLayout;
-          RuleDeformPad:    code = ErrDeformPad;
-          RuleAttnLayout:   code = ErrAttnLayout;
-          RuleAttnWindow:   code = ErrAttnWindow;
-          default:          code = ErrRoiLayout;
+          RuleOpcode:        code = ErrOpcode;
+          RuleReserved:      code = ErrReserved;
+          RuleCodebookField: code = ErrCodebookField;
+          RuleCodebookWidth: code = ErrCodebookWidth;
+          RuleCodebookMode:  code = ErrCodebookMode;
+          RuleCodebookAlign: code = ErrCodebookAlign;
+          RuleAttnField:     code = ErrAttnField;
+          RuleAttnShape:     code = ErrAttnShape;
+          RuleRoiField:      code = ErrRoiField;
+          RuleRoiShape:      code = ErrRoiShape;
+          RuleKernel:        code = ErrKernel;
+          RuleStride:        code = ErrStride;
+          RuleDilation:      code = ErrDilation;
+          RuleSize:          code = ErrSize;
+          RuleAttnChannels:  code = ErrAttnChannels;
+          RuleChannels:      code = ErrChannels;
+          RuleWeightWidth:   code = ErrWeightWidth;
+          RuleOffsetGroups:  code = ErrOffsetGroups;
+          RuleTileShape:     code = ErrTileShape;
+          RulePool:          code = ErrPool;
+          RuleClip:          code = ErrClip;
+          RuleOutputMode:    code = ErrOutputMode;
+          RuleAlign:         code = ErrAlign;
+          RuleDeformLayout:  code = ErrDeformLayout;
+          RuleDeformPad:     code = ErrDeformPad;
+          RuleAttnLayout:    code = ErrAttnLayout;
+          RuleAttnWindow:    code = ErrAttnWindow;
+          default:           code = ErrRoiLayout;
         endcase
       end
     end
     return code;
+  endfunction
+
+  localparam int unsigned SpadWordBytes = 16;
+
+  // parameters of one output-channel group
+  function automatic kb_load_t kb_par_load(input logic [AxiAddrW-1:0] base, input logic buffer);
+    kb_load_t load;
+    load = '0;
+    load.box.base = base;
+    load.box.elem_bytes = 5'(SpadWordBytes);
+    load.box.elem_last_bytes = 5'(SpadWordBytes);
+    load.box.group_dim = 2'd3;
+    load.box.count0 = 16'(ParWords);
+    load.box.count1 = 16'd1;
+    load.box.count2 = 16'd1;
+    load.box.count3 = 16'd1;
+    load.box.stride0 = 32'(SpadWordBytes);
+    load.map.dst = DstPar;
+    load.map.buffer = buffer;
+    return load;
+  endfunction
+
+  // window of planar 16-byte pixels, one or more channel groups, into an activation buffer
+  function automatic kb_load_t kb_window_load(
+      input logic [AxiAddrW-1:0] base, input logic [15:0] width, input logic [15:0] height,
+      input logic [31:0] row_stride, input logic [15:0] groups, input logic [31:0] group_stride,
+      input logic buffer, input logic [HalfWidthW-1:0] half_width, input logic [PlaneW-1:0] plane,
+      input logic [10:0] word_base);
+    kb_load_t load;
+    load = '0;
+    load.box.base = base;
+    load.box.elem_bytes = 5'(SpadWordBytes);
+    load.box.elem_last_bytes = 5'(SpadWordBytes);
+    load.box.group_dim = 2'd2;
+    load.box.count0 = width;
+    load.box.count1 = height;
+    load.box.count2 = groups;
+    load.box.count3 = 16'd1;
+    load.box.stride0 = 32'(SpadWordBytes);
+    load.box.stride1 = row_stride;
+    load.box.stride2 = group_stride;
+    load.map.dst = DstAct;
+    load.map.buffer = buffer;
+    load.map.x_dim = 2'd0;
+    load.map.y_dim = 2'd1;
+    load.map.half_width = half_width;
+    load.map.plane = plane;
+    load.map.word_base = word_base;
+    return load;
   endfunction
 
   // pair chunks hold at most this many blocks of each group
