@@ -134,7 +134,7 @@ module kb_cmd_walker
   logic                             chunk_first_q;
   logic                             chunk_last_q;
   logic           [     ChunkW-1:0] chunk_size_q;
-  logic                             chunk_odd_q;
+  logic           [DwPositionW-1:0] chunk_position_q;
 
   // buffer tokens
   logic                             a_next_q;
@@ -178,7 +178,8 @@ module kb_cmd_walker
   logic           [            1:0] wgt_narrow;
   logic           [            3:0] wgt_shift;
   logic           [            2:0] wgt_elem_shift;
-  logic                             dw_odd;
+  logic           [DwPositionW-1:0] dw_position;
+  logic           [     ChunkW-1:0] dw_units;
 
   // handshakes
   logic                             start;
@@ -559,14 +560,19 @@ module kb_cmd_walker
   assign wgt_shift = 4'(is_dw ? DwBlockShift : BlockShift) - 4'(wgt_narrow);
   assign wgt_elem_shift = 3'(BlockElemShift) - 3'(wgt_narrow);
 
-  // address bit of the half that a depthwise element lands in
+  // A depthwise chunk loads the whole 16-byte units that hold its E-byte elements, so the bank
+  // mirrors memory in 32-byte windows and the chunk's first element, at address A, is element
+  // A[4:0] / E of its word.
   always_comb begin
     unique case (wgt_narrow)
-      2'(CodebookIndex4): dw_odd = wgt_addr_q[DwBlockShift-1];
-      2'(CodebookIndex2): dw_odd = wgt_addr_q[DwBlockShift-2];
-      default:            dw_odd = wgt_addr_q[DwBlockShift];
+      2'(CodebookIndex4): dw_position = {1'b0, wgt_addr_q[DwBlockShift-:2]};
+      2'(CodebookIndex2): dw_position = wgt_addr_q[DwBlockShift-:3];
+      default:            dw_position = {2'b0, wgt_addr_q[DwBlockShift]};
     endcase
   end
+
+  assign dw_units = ChunkW'((10'(wgt_addr_q[DwBlockShift-1:0]) + (10'(chunk_size_q) << wgt_shift)
+      + 10'd15) >> DwBlockShift);
 
   // Phases of a tile: a fused deformable tile first runs its offset convolution, whose
   // weights and parameters have their own bases, and then the deformable convolution. The
@@ -678,7 +684,7 @@ module kb_cmd_walker
 
   always_ff @(posedge clk_i) begin
     if (wgt_taken) begin
-      chunk_odd_q <= is_dw && dw_odd;
+      chunk_position_q <= is_dw ? dw_position : '0;
     end
   end
 
@@ -865,15 +871,11 @@ module kb_cmd_walker
           walk_sched_load_o.box.stride1      = layer_q.og_wgt_stride[31:0];
           walk_sched_load_o.map.word_stride1 = 11'(chunk_size_q) << wgt_elem_shift;
         end
-        // Depthwise vectors land in the half of the weight word that their address names,
-        // so a chunk reads exactly its own vectors. A codebook vector of 8 or 4 bytes takes a
-        // half of its own, zero-padded.
+        // whole 16-byte units of a depthwise chunk
         if (is_dw) begin
-          walk_sched_load_o.box.elem_bytes = 5'(ElemBytes) >> wgt_narrow;
-          walk_sched_load_o.box.elem_last_bytes = 5'(ElemBytes) >> wgt_narrow;
-          walk_sched_load_o.box.count0 = 16'(chunk_size_q);
-          walk_sched_load_o.box.stride0 = 32'(ElemBytes) >> wgt_narrow;
-          walk_sched_load_o.map.word_base = 11'(dw_odd);
+          walk_sched_load_o.box.base = {wgt_addr_q[AxiAddrW-1:DwBlockShift], DwBlockShift'(0)};
+          walk_sched_load_o.box.count0 = 16'(dw_units);
+          walk_sched_load_o.map.word_base = 11'(wgt_addr_q[DwBlockShift]);
         end
       end
       WAttn: begin
@@ -925,7 +927,8 @@ module kb_cmd_walker
     walk_sched_compute_o.c_first            = (slice_q == '0) && chunk_first_q;
     walk_sched_compute_o.c_last             = slice_final && chunk_last_q;
     walk_sched_compute_o.a_last             = a_release;
-    walk_sched_compute_o.group_odd          = chunk_odd_q;
+    walk_sched_compute_o.group_odd          = chunk_position_q[0];
+    walk_sched_compute_o.dw_position        = chunk_position_q;
     walk_sched_compute_o.group_last         = GroupW'(slice_groups - 1'b1);
     walk_sched_compute_o.offset_groups_log2 = layer_q.groups_log2;
     walk_sched_compute_o.codebook           = kb_codebook_e'(wgt_narrow);

@@ -100,6 +100,8 @@ package kb_pkg;
   localparam int unsigned CodebookAlign = 16;
   localparam int unsigned Index4BlockBytes = BlockBytes / 2;
   localparam int unsigned Index2BlockBytes = BlockBytes / 4;
+  // depthwise element position in its weight word, up to eight 4-byte elements
+  localparam int unsigned DwPositionW = 3;
 
   typedef enum logic [3:0] {
     OpConv   = 4'd0,
@@ -494,6 +496,7 @@ package kb_pkg;
     // codebook weights
     logic                    codebook_entry;
     kb_codebook_e            codebook;
+    logic [DwPositionW-1:0]  dw_position;
   } kb_compute_t;
 
   typedef struct packed {

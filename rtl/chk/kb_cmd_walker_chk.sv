@@ -247,13 +247,19 @@ module kb_cmd_walker_chk
 
   // Codebook weights: one entry with the layer's table ahead of its first COMPUTE, every
   // COMPUTE with the width of the weights it reads, and every weight LOAD as long as the
-  // blocks or depthwise elements of the COMPUTE that follows it.
+  // blocks of the COMPUTE that follows it, or the 16-byte units that hold its depthwise
+  // elements from the position that the COMPUTE names.
   logic codebook_entry_taken;
   logic weighted_compute;
   logic codebook_sent_q;
   logic wgt_load_taken;
   int wgt_load_bytes_q;
   int wgt_load_elem_q;
+  int wgt_load_units_q;
+  logic wgt_load_base_odd_q;
+  logic wgt_load_word_odd_q;
+  int dw_offset;
+  int dw_units;
   int block_bytes;
   int element_bytes;
   kb_codebook_e compute_codebook;
@@ -266,6 +272,8 @@ module kb_cmd_walker_chk
   assign wgt_load_taken = walk_sched_load_valid_o[LoadWgt] && sched_walk_load_ready_i[LoadWgt];
   assign block_bytes = BlockBytes >> int'(walk_sched_compute_o.codebook);
   assign element_bytes = 16 >> int'(walk_sched_compute_o.codebook);
+  assign dw_offset = int'(walk_sched_compute_o.dw_position) * element_bytes;
+  assign dw_units = (dw_offset % 16 + int'(walk_sched_compute_o.blocks) * element_bytes + 15) / 16;
 
   always_comb begin
     compute_codebook = layer_q.codebook;
@@ -290,6 +298,9 @@ module kb_cmd_walker_chk
       wgt_load_bytes_q <= int'(walk_sched_load_o.box.count0)
           * int'(walk_sched_load_o.box.elem_bytes);
       wgt_load_elem_q <= int'(walk_sched_load_o.box.elem_bytes);
+      wgt_load_units_q <= int'(walk_sched_load_o.box.count0);
+      wgt_load_base_odd_q <= walk_sched_load_o.box.base[4];
+      wgt_load_word_odd_q <= walk_sched_load_o.map.word_base[0];
     end
   end
 
@@ -317,12 +328,24 @@ module kb_cmd_walker_chk
       && !decode_walk_layer_i.int4);
 
   a_weight_load_length :
-  assert property (weighted_compute |-> wgt_load_bytes_q == int'(walk_sched_compute_o.blocks)
-      * ((walk_sched_compute_o.op == OpDwConv) ? element_bytes : block_bytes));
+  assert property (weighted_compute && (walk_sched_compute_o.op != OpDwConv)
+      |-> wgt_load_bytes_q == int'(walk_sched_compute_o.blocks) * block_bytes);
 
   a_weight_load_element :
-  assert property (weighted_compute |-> wgt_load_elem_q
-      == ((walk_sched_compute_o.op == OpDwConv) ? element_bytes : 16));
+  assert property (weighted_compute |-> wgt_load_elem_q == 16);
+
+  a_depthwise_load_units :
+  assert property (weighted_compute && (walk_sched_compute_o.op == OpDwConv)
+      |-> (wgt_load_units_q == dw_units) && (wgt_load_base_odd_q == (dw_offset >= 16))
+      && (wgt_load_word_odd_q == wgt_load_base_odd_q));
+
+  // The tap count is odd, so the first element's position has the parity of its group in
+  // every width, and that parity selects the accumulator half.
+  a_depthwise_position :
+  assert property (weighted_compute
+      |-> (walk_sched_compute_o.op == OpDwConv) ? ((walk_sched_compute_o.group_odd
+      == walk_sched_compute_o.dw_position[0]) && (walk_sched_compute_o.group_odd
+      == walk_sched_compute_o.first_group[0])) : (walk_sched_compute_o.dw_position == '0));
 
   c_codebook_index4 :
   cover property (codebook_entry_taken && (layer_q.codebook == CodebookIndex4));

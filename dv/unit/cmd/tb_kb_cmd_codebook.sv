@@ -341,14 +341,17 @@ module tb_kb_cmd_codebook;
     return d;
   endfunction
 
-  // The codebook run must be the plain run with the weight blocks and depthwise elements
-  // narrowed, the codebook entry ahead of the first COMPUTE and the width in every COMPUTE
-  // that reads the layer's own weights.
+  // The codebook run must be the plain run with the weight blocks narrowed, the codebook entry
+  // ahead of the first COMPUTE and the width in every COMPUTE that reads the layer's own
+  // weights. A depthwise chunk of n elements of E bytes from address A loads the 16-byte units
+  // that hold them, ceil((A mod 16 + n x E) / 16) from A with bits 3:0 cleared, and its COMPUTE
+  // names the first element's position A mod 32 / E in its 32-byte window.
   task automatic compare(string name, kb_desc_t d, trace_t plain, trace_t coded, int field,
                          logic [AxiDataW-1:0] codebook);
     int index;
     int entries;
     bit compute_seen;
+    int position;
     logic [AxiAddrW-1:0] wgt_base;
     wgt_base = {d.wgt_base_hi.hi, d.wgt_base_lo};
     check(coded.size() == plain.size() + 1, $sformatf(
@@ -356,6 +359,7 @@ module tb_kb_cmd_codebook;
     index = 0;
     entries = 0;
     compute_seen = 1'b0;
+    position = 0;
     foreach (coded[n]) begin
       item_t item;
       item_t want;
@@ -379,13 +383,24 @@ module tb_kb_cmd_codebook;
       if ((want.kind == KindLoad) && (want.load_class == int'(LoadWgt))
           && (want.load.box.base >= wgt_base) && (want.load.box.base < wgt_base + 40'h1_0000)) begin
         logic [AxiAddrW-1:0] offset;
+        logic [AxiAddrW-1:0] first;
+        logic [AxiAddrW-1:0] plain_base;
+        int element;
+        plain_base = want.load.box.base;
         offset = want.load.box.base - wgt_base;
         want.load.box.base = wgt_base + (offset >> field);
         if (d.ctrl.opcode == OpDwConv) begin
-          want.load.box.elem_bytes = 5'(16 >> field);
-          want.load.box.elem_last_bytes = 5'(16 >> field);
-          want.load.box.stride0 = 32'(16 >> field);
-          want.load.map.word_base = 11'(want.load.box.base[4-field]);
+          check(want.load.box.elem_bytes == 5'd16, $sformatf(
+                "%s: plain depthwise LOAD of %0d-byte elements", name, want.load.box.elem_bytes));
+          check(want.load.map.word_base == 11'(plain_base[4]), $sformatf(
+                "%s: plain depthwise LOAD at word base %0d", name, want.load.map.word_base));
+          element = 16 >> field;
+          first = want.load.box.base;
+          position = int'(first[4:0]) / element;
+          want.load.box.base = first & ~AxiAddrW'(15);
+          want.load.box.count0 = 16'((int'(first[3:0]) + int'(want.load.box.count0) * element
+                                      + 15) / 16);
+          want.load.map.word_base = 11'(first[4]);
         end else begin
           want.load.box.count0 = want.load.box.count0 >> field;
           want.load.box.stride1 = want.load.box.stride1 >> field;
@@ -395,6 +410,11 @@ module tb_kb_cmd_codebook;
       if ((want.kind == KindCompute) && !((want.compute.op == OpDeform)
           && !want.compute.deform_phase)) begin
         want.compute.codebook = kb_codebook_e'(field);
+      end
+      if ((want.kind == KindCompute) && (want.compute.op == OpDwConv)) begin
+        check(want.compute.dw_position == DwPositionW'(want.compute.group_odd), $sformatf(
+              "%s: plain depthwise COMPUTE at position %0d", name, want.compute.dw_position));
+        want.compute.dw_position = DwPositionW'(position);
       end
       check(item.kind == want.kind, $sformatf(
             "%s: instruction %0d of kind %0d, expected %0d", name, n, item.kind, want.kind));
@@ -417,11 +437,13 @@ module tb_kb_cmd_codebook;
           end
           KindCompute: begin
             check(item.compute == want.compute, $sformatf(
-                  "%s: COMPUTE %0d width %0d, expected %0d",
+                  "%s: COMPUTE %0d width %0d at %0d, expected %0d at %0d",
                   name,
                   n,
                   item.compute.codebook,
-                  want.compute.codebook
+                  item.compute.dw_position,
+                  want.compute.codebook,
+                  want.compute.dw_position
                   ));
           end
           KindPost: check(item.post == want.post, $sformatf("%s: POST %0d", name, n));
