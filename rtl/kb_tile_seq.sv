@@ -204,6 +204,7 @@ module kb_tile_seq
       .cmd_feed_depthwise_i   (compute_depthwise),
       .cmd_feed_unit_i        (compute_unit),
       .cmd_feed_group_odd_i   (compute_group_odd),
+      .cmd_feed_dw_position_i (cmd_seq_compute_i.dw_position),
       .cmd_feed_pair_i        (compute_pair),
       .cmd_feed_kernel_h_i    (cmd_seq_compute_i.kernel_h),
       .cmd_feed_kernel_w_i    (cmd_seq_compute_i.kernel_w),

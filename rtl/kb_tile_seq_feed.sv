@@ -3,33 +3,34 @@ module kb_tile_seq_feed
 #(
     parameter int unsigned PopToCopy = 3
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        cmd_all_clear_i,
-    input  logic                        cmd_feed_valid_i,
-    input  logic                        cmd_feed_w_buffer_i,
-    input  logic         [         5:0] cmd_feed_blocks_i,
-    input  logic                        cmd_feed_depthwise_i,
-    input  logic                        cmd_feed_unit_i,
-    input  logic                        cmd_feed_group_odd_i,
-    input  logic                        cmd_feed_pair_i,
-    input  logic         [         2:0] cmd_feed_kernel_h_i,
-    input  logic         [         2:0] cmd_feed_kernel_w_i,
-    input  kb_codebook_e                cmd_feed_codebook_i,
-    input  kb_codebook_t                cmd_feed_entries_i,
-    output logic                        feed_cmd_ready_o,
-    output logic                        seq_wspad_rd_valid_o,
-    output logic                        seq_wspad_rd_buffer_o,
-    output logic         [WgtAddrW-1:0] seq_wspad_rd_addr_o,
-    input  logic         [WgtWordW-1:0] wspad_seq_rd_data_i,
-    output logic                        seq_mac_shadow_we_o,
-    output logic         [         3:0] seq_mac_shadow_row_o,
-    output logic         [WgtWordW-1:0] seq_mac_shadow_data_o,
-    input  logic                        mac_seq_swap_i,
-    output logic                        seq_gather_wgt_ready_o,
-    input  logic                        gather_seq_pass_pop_i,
-    output logic                        seq_cmd_w_free_o,
-    output logic                        seq_cmd_w_free_buffer_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           cmd_all_clear_i,
+    input  logic                           cmd_feed_valid_i,
+    input  logic                           cmd_feed_w_buffer_i,
+    input  logic         [            5:0] cmd_feed_blocks_i,
+    input  logic                           cmd_feed_depthwise_i,
+    input  logic                           cmd_feed_unit_i,
+    input  logic                           cmd_feed_group_odd_i,
+    input  logic         [DwPositionW-1:0] cmd_feed_dw_position_i,
+    input  logic                           cmd_feed_pair_i,
+    input  logic         [            2:0] cmd_feed_kernel_h_i,
+    input  logic         [            2:0] cmd_feed_kernel_w_i,
+    input  kb_codebook_e                   cmd_feed_codebook_i,
+    input  kb_codebook_t                   cmd_feed_entries_i,
+    output logic                           feed_cmd_ready_o,
+    output logic                           seq_wspad_rd_valid_o,
+    output logic                           seq_wspad_rd_buffer_o,
+    output logic         [   WgtAddrW-1:0] seq_wspad_rd_addr_o,
+    input  logic         [   WgtWordW-1:0] wspad_seq_rd_data_i,
+    output logic                           seq_mac_shadow_we_o,
+    output logic         [            3:0] seq_mac_shadow_row_o,
+    output logic         [   WgtWordW-1:0] seq_mac_shadow_data_o,
+    input  logic                           mac_seq_swap_i,
+    output logic                           seq_gather_wgt_ready_o,
+    input  logic                           gather_seq_pass_pop_i,
+    output logic                           seq_cmd_w_free_o,
+    output logic                           seq_cmd_w_free_buffer_o
 );
 
   // Every compute in this queue holds a ready W buffer, and there are two of them.
@@ -59,24 +60,25 @@ module kb_tile_seq_feed
   localparam logic [RowW-1:0] ReadyRow = RowW'(ArrayRows + ReadToLand - PopToCopy);
 
   typedef struct packed {
-    logic               w_buffer;
-    logic [BlocksW-1:0] blocks;
-    logic               depthwise;
-    logic               unit;
-    logic               group_odd;
-    logic               pair;
-    logic [TapW-1:0]    last_tap;
-    kb_codebook_e       codebook;
+    logic                   w_buffer;
+    logic [BlocksW-1:0]     blocks;
+    logic                   depthwise;
+    logic                   unit;
+    logic                   group_odd;
+    logic [DwPositionW-1:0] dw_position;
+    logic                   pair;
+    logic [TapW-1:0]        last_tap;
+    kb_codebook_e           codebook;
   } feed_cmd_t;
 
   typedef struct packed {
-    logic [RowW-1:0] row;
-    logic            diagonal;
-    logic            unit;
-    logic            half;
-    logic            upper;
-    kb_codebook_e    codebook;
-    logic            last;
+    logic [RowW-1:0]        row;
+    logic                   diagonal;
+    logic                   unit;
+    logic                   half;
+    logic [DwPositionW-1:0] element;
+    kb_codebook_e           codebook;
+    logic                   last;
   } feed_row_t;
 
   feed_cmd_t                                   queue_in;
@@ -106,6 +108,7 @@ module kb_tile_seq_feed
   logic                                        rd_upper_q;
   logic         [     BlockW-1:0]              rd_block_addr;
   logic         [   WgtAddrW-1:0]              rd_row_addr;
+  logic         [   WgtAddrW-1:0]              rd_dw_addr;
   logic                                        rd_last_read;
   logic                                        rd_last_row;
   logic                                        rd_last_block;
@@ -128,8 +131,8 @@ module kb_tile_seq_feed
   logic         [  ArrayCols-1:0][ IndexW-1:0] lane_index;
   logic         [  ArrayCols-1:0][  ByteW-1:0] lane_weight;
   logic                                        lookup_expand;
-  logic                                        nibble_half;
-  logic         [            1:0]              field_quarter;
+  logic         [            1:0]              nibble_segment;
+  logic         [DwPositionW-1:0]              field_segment;
   logic         [      HalfW-1:0]              wr_vector;
   logic         [   WgtWordW-1:0]              wr_diagonal;
   logic         [   WgtWordW-1:0]              wr_row;
@@ -138,16 +141,17 @@ module kb_tile_seq_feed
   logic                                        free_buffer_q;
 
   // accepted computes
-  assign queue_in.w_buffer  = cmd_feed_w_buffer_i;
-  assign queue_in.blocks    = cmd_feed_blocks_i;
-  assign queue_in.depthwise = cmd_feed_depthwise_i;
-  assign queue_in.unit      = cmd_feed_unit_i;
-  assign queue_in.group_odd = cmd_feed_group_odd_i;
-  assign queue_in.pair      = cmd_feed_pair_i;
-  assign queue_in.last_tap  = TapW'(cmd_feed_kernel_h_i * cmd_feed_kernel_w_i) - 1'b1;
-  assign queue_in.codebook  = cmd_feed_codebook_i;
+  assign queue_in.w_buffer    = cmd_feed_w_buffer_i;
+  assign queue_in.blocks      = cmd_feed_blocks_i;
+  assign queue_in.depthwise   = cmd_feed_depthwise_i;
+  assign queue_in.unit        = cmd_feed_unit_i;
+  assign queue_in.group_odd   = cmd_feed_group_odd_i;
+  assign queue_in.dw_position = cmd_feed_dw_position_i;
+  assign queue_in.pair        = cmd_feed_pair_i;
+  assign queue_in.last_tap    = TapW'(cmd_feed_kernel_h_i * cmd_feed_kernel_w_i) - 1'b1;
+  assign queue_in.codebook    = cmd_feed_codebook_i;
 
-  assign feed_cmd_ready_o   = queue_ready && entries_room;
+  assign feed_cmd_ready_o     = queue_ready && entries_room;
 
   kb_fifo #(
       .T    (feed_cmd_t),
@@ -276,10 +280,9 @@ module kb_tile_seq_feed
 
   assign rd_block_addr = rd_upper_q ? rd_block_q + BlockW'(queue_head.blocks) : rd_block_q;
 
-  // Depthwise vectors sit two to a word in block order, the first one in the high half when
-  // the compute starts with an odd group, and a vector of indices fills the low 8 or 4 bytes
-  // of its half. The group turns over with the tap count.
-  assign dw_unit = BlocksW'(rd_block_q) + BlocksW'(queue_head.group_odd);
+  // Depthwise elements of 16, 8 or 4 bytes sit two, four or eight to a word as in memory, from
+  // the compute's first position on. The group turns over with the tap count.
+  assign dw_unit = BlocksW'(rd_block_q) + BlocksW'(queue_head.dw_position);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,16 +311,19 @@ module kb_tile_seq_feed
         rd_slot      = !rd_row_q[0];
         rd_last_read = (rd_row_q == RowW'(ArrayRows - 2));
         rd_row_addr  = WgtAddrW'({rd_block_addr, rd_row_q[RowW-1:1]});
+        rd_dw_addr   = WgtAddrW'(dw_unit[BlocksW-1:2]);
       end
       CodebookIndex2: begin
         rd_slot      = (rd_row_q[1:0] == '0);
         rd_last_read = (rd_row_q == RowW'(ArrayRows - 4));
         rd_row_addr  = WgtAddrW'({rd_block_addr, rd_row_q[RowW-1:2]});
+        rd_dw_addr   = WgtAddrW'(dw_unit[BlocksW-1:3]);
       end
       default: begin
         rd_slot      = 1'b1;
         rd_last_read = rd_last_row;
         rd_row_addr  = {rd_block_addr, rd_row_q};
+        rd_dw_addr   = WgtAddrW'(dw_unit[BlocksW-1:1]);
       end
     endcase
   end
@@ -325,7 +331,7 @@ module kb_tile_seq_feed
   // unit blocks are formed here and read nothing
   assign seq_wspad_rd_valid_o = rd_issue && rd_slot && !queue_head.unit;
   assign seq_wspad_rd_buffer_o = queue_head.w_buffer;
-  assign seq_wspad_rd_addr_o = queue_head.depthwise ? WgtAddrW'(dw_unit[BlocksW-1:1]) : rd_row_addr;
+  assign seq_wspad_rd_addr_o = queue_head.depthwise ? rd_dw_addr : rd_row_addr;
 
   // The width travels with every row and the codebook stays in its slot, because the last rows
   // of a block are expanded after the compute has left the queue.
@@ -333,7 +339,7 @@ module kb_tile_seq_feed
   assign row_d.diagonal = queue_head.depthwise || queue_head.unit;
   assign row_d.unit = queue_head.unit;
   assign row_d.half = queue_head.group_odd ^ dw_second_q;
-  assign row_d.upper = dw_unit[0];
+  assign row_d.element = dw_unit[DwPositionW-1:0];
   assign row_d.codebook = queue_head.unit ? CodebookPlain : queue_head.codebook;
   assign row_d.last = queue_pop;
 
@@ -375,19 +381,25 @@ module kb_tile_seq_feed
   end
 
   // Lane c of row r takes field 32r + c of its block, which lies in the row's half (4-bit) or
-  // quarter (2-bit) of the word. A depthwise row takes field c of its vector's half instead,
-  // and only lanes 0 to 15 reach the diagonal.
+  // quarter (2-bit) of the word. A depthwise row takes field c of its element, the word's
+  // 16-field segment that the element's position names, and only lanes 0 to 15 reach the
+  // diagonal, so only those follow the element.
   assign lookup_nibbles = lookup_word_q;
-  assign lookup_fields = lookup_word_q;
+  assign lookup_fields  = lookup_word_q;
   assign lookup_entries = entries_q[entries_rd_q];
-  assign lookup_expand = (lookup_q.codebook != CodebookPlain);
-  assign nibble_half = lookup_q.diagonal ? lookup_q.upper : lookup_q.row[0];
-  assign field_quarter = lookup_q.diagonal ? {lookup_q.upper, 1'b0} : lookup_q.row[1:0];
+  assign lookup_expand  = (lookup_q.codebook != CodebookPlain);
+  assign nibble_segment = lookup_q.diagonal ? lookup_q.element[1:0] : {lookup_q.row[0], 1'b0};
+  assign field_segment  = lookup_q.diagonal ? lookup_q.element : {lookup_q.row[1:0], 1'b0};
 
   always_comb begin
     for (int unsigned c = 0; c < ArrayCols; c++) begin
-      lane_nibble[c] = lookup_nibbles[ArrayCols*nibble_half+c];
-      lane_field[c] = lookup_fields[ArrayCols*field_quarter+c];
+      if (c < ChanPerGroup) begin
+        lane_nibble[c] = lookup_nibbles[ChanPerGroup*nibble_segment+c];
+        lane_field[c]  = lookup_fields[ChanPerGroup*field_segment+c];
+      end else begin
+        lane_nibble[c] = lookup_nibbles[ArrayCols*lookup_q.row[0]+c];
+        lane_field[c]  = lookup_fields[ArrayCols*lookup_q.row[1:0]+c];
+      end
       lane_index[c]  = (lookup_q.codebook == CodebookIndex4) ? lane_nibble[c] : IndexW'(lane_field[c]);
       lane_weight[c] = lookup_entries[lane_index[c]];
     end
@@ -399,7 +411,7 @@ module kb_tile_seq_feed
       wr_vector = {ChanPerGroup{ByteW'(1)}};
     end else if (lookup_expand) begin
       wr_vector = lane_weight[ChanPerGroup-1:0];
-    end else if (lookup_q.upper) begin
+    end else if (lookup_q.element[0]) begin
       wr_vector = lookup_word_q[WgtWordW-1:HalfW];
     end else begin
       wr_vector = lookup_word_q[HalfW-1:0];

@@ -65,6 +65,7 @@ module kb_tile_seq_chk
     logic         unit;
     logic         depthwise;
     logic         group_odd;
+    logic [2:0]   dw_position;
     logic         pair;
     logic [6:0]   taps;
     kb_codebook_e codebook;
@@ -112,7 +113,7 @@ module kb_tile_seq_chk
   logic                        step_stall;
   logic                        step_fire;
   logic                        load_start;
-  feed_ref_t                   accept_q              [ComputeSlots];
+  feed_ref_t                   accept_q               [ComputeSlots];
   feed_ref_t                   read_cmd;
   logic         [    SeqW-1:0] accept_seq_q;
 
@@ -121,7 +122,7 @@ module kb_tile_seq_chk
   logic                        walk_new_compute_q;
   pass_id_t                    walk_pass;
 
-  pass_id_t                    pass_q                [   PassSlots];
+  pass_id_t                    pass_q                 [   PassSlots];
   logic         [  PassPtrW:0] pass_wr_q;
   logic         [  PassPtrW:0] pass_rd_q;
   logic         [  PixelW-1:0] last_pixel_q;
@@ -138,7 +139,7 @@ module kb_tile_seq_chk
   logic                        last_live_q;
   logic                        last_replay_q;
   mirror_t                     step_mirror;
-  mirror_t                     mirror_q              [ MirrorSlots];
+  mirror_t                     mirror_q               [ MirrorSlots];
   logic         [   MirrorW:0] mirror_len_q;
   logic         [ MirrorW-1:0] mirror_wr_q;
   logic         [ MirrorW-1:0] mirror_rd_q;
@@ -156,6 +157,7 @@ module kb_tile_seq_chk
   logic         [         6:0] read_passes;
   logic         [WgtAddrW-1:0] read_addr;
   int unsigned                 read_rows_per_word;
+  int unsigned                 read_elements_per_word;
   logic                        read_slot;
   logic                        read_expected;
   logic                        read_last_row;
@@ -201,14 +203,15 @@ module kb_tile_seq_chk
 
   // expected read of the compute in the feeder
   assign read_cmd = accept_q[read_seq_q];
-  assign read_unit = 6'(read_block_q) + 6'(read_cmd.group_odd);
+  assign read_unit = 6'(read_block_q) + 6'(read_cmd.dw_position);
 
   // A pair's passes k of the first group and n + k of the second alternate.
   assign read_bank_block = !read_cmd.pair ? read_block_q
       : read_block_q[0] ? BlockW'(read_cmd.blocks) + (read_block_q >> 1) : read_block_q >> 1;
   assign read_passes = read_cmd.pair ? {read_cmd.blocks, 1'b0} : 7'(read_cmd.blocks);
-  // A word holds one, two or four rows of a block, or two depthwise vectors, and a compressed
-  // block takes its words from the start of its own share of the bank.
+  // A word holds one, two or four rows of a block, and a compressed block takes its words from
+  // the start of its own share of the bank. Depthwise elements of 16, 8 or 4 bytes lie in the
+  // bank as in memory, two, four or eight to a word, from the compute's first position on.
   always_comb begin
     case (read_cmd.codebook)
       CodebookIndex4: read_rows_per_word = 2;
@@ -217,8 +220,9 @@ module kb_tile_seq_chk
     endcase
   end
 
+  assign read_elements_per_word = (WgtWordW / ByteW) / (ChanPerGroup / read_rows_per_word);
   assign read_slot = (int'(read_row_q) % read_rows_per_word) == 0;
-  assign read_addr = read_cmd.depthwise ? WgtAddrW'(read_unit[5:1]) :
+  assign read_addr = read_cmd.depthwise ? WgtAddrW'(int'(read_unit) / read_elements_per_word) :
       WgtAddrW'(int'(read_bank_block) * (ArrayRows / read_rows_per_word)
                 + int'(read_row_q) / read_rows_per_word);
   assign read_expected = feed_row_issue && !read_cmd.unit && read_slot;
@@ -244,7 +248,8 @@ module kb_tile_seq_chk
   // verilator lint_off UNUSEDSIGNAL
   // Expected shadow row from the word read for it. Field n of a compressed block is the index
   // of the weight that the INT8 block holds at byte n = 32r + c, low bits first; a depthwise
-  // vector holds the index of channel i in field i of its 16-byte half.
+  // element holds the index of channel i in its field i, and element k of a word starts at
+  // field 16k.
   function automatic logic [WgtWordW-1:0] expected_row(input write_ref_t w,
                                                        input logic [WgtWordW-1:0] word);
     logic [WgtWordW-1:0] row;
@@ -264,7 +269,7 @@ module kb_tile_seq_chk
     end else if (w.codebook == CodebookPlain) begin
       row = word;
     end else if (w.depthwise) begin
-      field = int'(w.element[0]) * (fields / 2) + int'(w.row);
+      field = (int'(w.element) % (fields / ChanPerGroup)) * ChanPerGroup + int'(w.row);
       index = int'(word >> (field * bits)) & ((1 << bits) - 1);
       row[ByteW*column+:ByteW] = w.entries[index];
     end else begin
@@ -340,7 +345,13 @@ module kb_tile_seq_chk
 
   a_compute_group_odd :
   assert property (loop_valid && (cmd_seq_compute_i.op != OpDwConv)
-                   |-> !cmd_seq_compute_i.group_odd);
+                   |-> !cmd_seq_compute_i.group_odd && (cmd_seq_compute_i.dw_position == '0));
+
+  // The tap count is odd, so a depthwise chunk's first position has the parity of its group
+  // in every width.
+  a_compute_dw_position :
+  assert property (loop_valid && (cmd_seq_compute_i.op == OpDwConv)
+                   |-> cmd_seq_compute_i.group_odd == cmd_seq_compute_i.dw_position[0]);
 
   // codebooks: an entry is never held, and a compute states the index width of its own weights
   a_codebook_entry_taken :
@@ -547,6 +558,11 @@ module kb_tile_seq_chk
   c_depthwise_odd :
   cover property (load_start && read_cmd.depthwise && read_cmd.group_odd);
 
+  // a 2-bit depthwise chunk that starts in the upper half of its word
+  c_depthwise_upper_position :
+  cover property (load_start && read_cmd.depthwise && (read_cmd.codebook == CodebookIndex2)
+                  && read_cmd.dw_position[2]);
+
   c_depthwise_second :
   cover property (load_start && read_cmd.depthwise && read_second_q);
 
@@ -677,6 +693,7 @@ module kb_tile_seq_chk
           cmd_seq_compute_i.first_group[0]
           :
           cmd_seq_compute_i.group_odd,
+          dw_position: cmd_seq_compute_i.dw_position,
           pair: cmd_seq_compute_i.pair,
           taps: 7'(cmd_seq_compute_i.kernel_h) * 7'(cmd_seq_compute_i.kernel_w),
           codebook:

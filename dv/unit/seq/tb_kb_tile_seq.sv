@@ -257,10 +257,10 @@ module tb_kb_tile_seq;
   endfunction
 
   // Expected row r of a pass's block from the bank words as the testbench serves them. A chunk
-  // packs its blocks from the bank's start, block k at byte 512k, 256k or 128k, and depthwise
-  // vector k in the 16 bytes from byte 16k, zero-padded. Field n of a block is the weight that
-  // an INT8 block holds at byte n = 32r + c, and field i of a vector the weight of channel i,
-  // low bits first.
+  // packs its blocks from the bank's start, block k at byte 512k, 256k or 128k. Depthwise
+  // elements of E = 16, 8 or 4 bytes lie as in memory, element k of the compute at byte
+  // E x (k + p) for its first position p. Field n of a block is the weight that an INT8 block
+  // holds at byte n = 32r + c, and field i of an element the weight of channel i, low bits first.
   function automatic logic [WgtWordW-1:0] expected_row(expect_t e, int r);
     logic [WgtWordW-1:0] row;
     logic [WgtWordW-1:0] word;
@@ -272,7 +272,7 @@ module tb_kb_tile_seq;
     row  = '0;
     for (int c = 0; c < ArrayCols; c++) begin
       if (e.depthwise) begin
-        position = e.element * ChanPerGroup * 8 + r * bits;
+        position = e.element * ChanPerGroup * bits + r * bits;
       end else begin
         position = e.block * BlockRows * ArrayCols * bits + (ArrayCols * r + c) * bits;
       end
@@ -388,7 +388,7 @@ module tb_kb_tile_seq;
             e.codebook = c.codebook;
             e.entries = tb_entries;
             e.depthwise = (c.op == OpDwConv);
-            e.element = b + int'(c.group_odd);
+            e.element = b + int'(c.dw_position);
             e.half = int'(c.group_odd) ^ ((b / taps) % 2);
             e.compute = accepted;
             e.group = {
@@ -493,6 +493,10 @@ module tb_kb_tile_seq;
     if ((kind inside {KindConvInt8, KindMatmul, KindDeformInt8, KindDeformInt8Pair, KindDepthwise})
         && !c.int4) begin
       c.codebook = kb_codebook_e'((forced_codebook >= 0) ? forced_codebook : $urandom_range(2));
+    end
+    // a depthwise chunk's first position has its group's parity, and 32 / E elements fit a word
+    if (kind == KindDepthwise) begin
+      c.dw_position = {2'($urandom_range(3) >> (2 - int'(c.codebook))), c.group_odd};
     end
 
     // tiles of one pixel in a sixth of the computes, else up to 128 pixels
