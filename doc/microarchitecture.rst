@@ -424,18 +424,24 @@ Before the first COMPUTE of a layer with a codebook, or before the first offset 
 
 Every COMPUTE carries ``codebook``, the index width of the weights that it reads. It is the layer's field for convolution, depthwise and matrix-multiply COMPUTEs and for the deformable convolution's own COMPUTEs, and ``CodebookPlain`` for offset COMPUTEs and for the unit-weight COMPUTEs of attention and ROI layers.
 
-The block size B is 512 bytes for plain weights, 256 (``Index4BlockBytes``) for 4-bit and 128 (``Index2BlockBytes``) for 2-bit indices. The decoder forms the output-group weight stride as IB x T x B, the walker steps its weight address by the chunk's blocks x B (elements x E in a depthwise layer) after each weight LOAD, and a weight LOAD reads blocks x B / 16 elements of 16 bytes. A depthwise LOAD reads elements of E = 16, 8 or 4 bytes, one per channel group and tap, and each element lands zero-padded in its own 16-byte half of a weight word, the half that address bit log2 E names, as an INT8 vector does. The offset phase of a deformable layer keeps 512-byte INT8 blocks from ``ofs_wgt_base``. The chunk split is the one of INT8 weights, so a compressed chunk fills half or a quarter of its bank.
+The block size B is 512 bytes for plain weights, 256 (``Index4BlockBytes``) for 4-bit and 128 (``Index2BlockBytes``) for 2-bit indices. The decoder forms the output-group weight stride as IB x T x B, the walker steps its weight address by the chunk's blocks x B (elements x E in a depthwise layer) after each weight LOAD, and a weight LOAD reads blocks x B / 16 elements of 16 bytes. A depthwise element is E = 16, 8 or 4 bytes, one per channel group and tap. A depthwise LOAD of n elements whose first element is at address A reads the whole 16-byte units that hold them, ceil(((A mod 16) + n x E) / 16) elements of 16 bytes from A with bits 3:0 cleared, with word base A[4]. The weight bank therefore mirrors memory in 32-byte windows in every width, as it does for INT8 vectors, and the beats hold only the units that contain bytes of the chunk. Element k of the chunk sits at element position p + k of the chunk's words, where p = (A mod 32) / E is the position of the first element in its word (0 or 1 for INT8, 0 to 3 for 4-bit and 0 to 7 for 2-bit indices). The COMPUTE carries p in ``dw_position``, and 0 when it is not depthwise. Because the tap count is odd, p[0] is the parity of the chunk's first group in every width, so ``group_odd`` equals p[0] and still selects the accumulator half. The offset phase of a deformable layer keeps 512-byte INT8 blocks from ``ofs_wgt_base``. The chunk split is the one of INT8 weights, so a compressed chunk fills half or a quarter of its bank.
 
 Weight feeder
 ~~~~~~~~~~~~~
 
-The tile sequencer keeps the codebook of the last entry that it took and attaches it, with the COMPUTE's width, to every COMPUTE that it hands to the feeder. It takes an entry as soon as it arrives, without waiting for the walks to drain, because every COMPUTE handed on already holds its own copy. The feeder's queue holds two COMPUTEs, each with a ready W buffer and its codebook.
+The tile sequencer keeps the codebook of the last entry that it took and hands it to the feeder with every COMPUTE. It takes an entry as soon as it arrives, without waiting for the walks to drain, because every COMPUTE already in the feeder holds its own copy. The feeder's queue holds two COMPUTEs, each with a ready W buffer. Each accepted COMPUTE writes its codebook into one of two codebook slots, which are used in turn and released when the COMPUTE's last row has been written into the shadow registers. The feeder accepts a COMPUTE only when the queue and the slots both have room.
 
-A 256-bit bank word holds one row of a plain block, two rows of a 4-bit block (eight words to the block) or four rows of a 2-bit block (four words). The feeder reads its bank every cycle for plain weights, every second cycle for 4-bit and every fourth cycle for 2-bit indices, and a block starts at its index in the chunk times 16, 8 or 4 words. The read data is registered together with the read's codebook, width, row and diagonal and unit tags. In the next cycle the lookup stage takes the row's 32 indices from the half or quarter of the registered word that holds them, and 32 lookup lanes, each a 16-to-1 byte select, replace every index by its codebook entry. A 2-bit index selects among entries 0 to 3. A plain row passes the lanes unchanged. The stage writes one row per cycle into the shadow write register, so a block still takes 16 cycles into the shadow registers in every mode.
+A 256-bit bank word holds one row of a plain block, two rows of a 4-bit block (eight words to the block) or four rows of a 2-bit block (four words). The feeder reads its bank every cycle for plain weights, every second cycle for 4-bit and every fourth cycle for 2-bit indices, and a block starts at its index in the chunk times 16, 8 or 4 words. Every row has a slot, one per cycle, and the tags of the slot (row, width, diagonal, unit, accumulator half, depthwise element position and last row) are registered in the slot's cycle. The bank word read in the slot is registered at the end of the next cycle and held for the rows that follow it in the same word. In the cycle after that the lookup stage takes the row's 32 indices from the half or quarter of the registered word that holds them, and 32 lookup lanes, each a 16-to-1 byte select, replace every index by its entry in the codebook of the oldest slot. A 2-bit index selects among entries 0 to 3. A plain row passes the lanes unchanged. The lookup stage writes its row straight into the array's shadow registers, one row per cycle, so a block still takes 16 cycles into the shadow registers in every mode.
 
-The codebook and the width travel with each read because the feeder pops its queue entry, and frees the W buffer, at the entry's last bank read. That word still holds rows 14 and 15 of a 4-bit block or rows 12 to 15 of a 2-bit block, and by the time they are expanded the head of the queue can be the next COMPUTE, which can be plain, INT4, an offset convolution or one with another codebook.
+The feeder frees the W buffer in the cycle after the COMPUTE's last bank read, which with 4-bit or 2-bit indices comes one or three row slots before the last row slot, and it pops the queue entry at the last row slot. The last word still holds rows 14 and 15 of a 4-bit block or rows 12 to 15 of a 2-bit block, and these rows are expanded two cycles after their slots, when the head of the queue can already be the next COMPUTE. That COMPUTE can be plain, INT4, an offset convolution or one with another codebook. The width therefore travels with each row, and the codebook stays in its slot until the COMPUTE's last row is written.
 
-A depthwise COMPUTE keeps the read cadence of its width. Every read returns the word whose half holds the element of the COMPUTE's channel group and tap, the lanes expand its 16 fields, and the diagonal row takes the weight of channel r for row r as with INT8 weights.
+A depthwise COMPUTE keeps the read cadence of its width. Its element k sits at position u = p + k of its words (p being ``dw_position``), in word u / (32 / E) at byte E x (u mod (32 / E)). The feeder reads that word, lanes 0 to 15 take the element's 16 fields, and the diagonal row takes the weight of channel r for row r as with INT8 weights. The fields are taken as follows:
+
+- INT8: the 16-byte half u[0] of the word;
+- 4-bit indices: nibbles 16 x u[1:0] to 16 x u[1:0] + 15;
+- 2-bit indices: 2-bit fields 16 x u[2:0] to 16 x u[2:0] + 15.
+
+The accumulator half of the row is ``group_odd`` for the chunk's first group and the other half for its second group.
 
 The scoreboard keeps two W tokens. A 4-bit chunk of 32 blocks loads in 512 beats after about 200 cycles of memory latency, while its 16-pixel passes keep the array busy for only 512 cycles, and with two tokens its load starts only when the chunk two before it has been fed. Such layers therefore wait about 200 cycles for every chunk (see the rates in the interface specification's section "Performance"). Half-bank tokens, which would let loads run several chunks ahead with the DMA's writes and the feeder's reads sharing each single-port bank, would remove that bound. They are not built, to keep the area and the scoreboard unchanged.
 
@@ -452,8 +458,10 @@ Checkers
      - The four codebook codes come after ``ErrReserved`` and before ``ErrAttnField``, in the order of the interface specification.
    * - ``kb_cmd_sched_chk``
      - A codebook entry takes no token and is no instruction of any buffer.
+   * - ``kb_cmd_walker_chk``
+     - Every weight LOAD reads the blocks of the COMPUTE that follows it, or, in a depthwise layer, the 16-byte units that hold its elements from the position that the COMPUTE names. A depthwise COMPUTE's ``group_odd`` equals ``dw_position[0]`` and the parity of its first group.
    * - ``kb_tile_seq_chk``
-     - Every row written into the shadow registers equals the row of the bank word that the feeder read for it, expanded with the codebook and width of its own COMPUTE. Row r of a block is written at the end of F + 2 + r, and the copy that a pass start causes comes one clock edge or more after row 15 is written (the copy latency).
+     - Every row written into the shadow registers equals the row of the bank word that the feeder read for it, expanded with the codebook and width of its own COMPUTE. A depthwise row takes the element at the position that its COMPUTE names. Row r of a block is written at the end of F + 2 + r, and the copy that a pass start causes comes one clock edge or more after row 15 is written (the copy latency).
 
 Activation scratchpad mapping
 -----------------------------
