@@ -16,6 +16,14 @@ unsigned output_size(unsigned input, unsigned pad, unsigned kernel, unsigned dil
   return span < 0 ? 1 : static_cast<unsigned>(span) / stride + 1;
 }
 
+unsigned index_bits(unsigned field) { return field == kCodebookIndex2 ? 2 : field == kCodebookIndex4 ? 4 : 8; }
+
+// field n of a run of packed indices, low bits first
+void put_index(uint8_t* bytes, unsigned field, unsigned bits, unsigned index) {
+  const unsigned per_byte = 8 / bits;
+  bytes[field / per_byte] |= static_cast<uint8_t>(index << (bits * (field % per_byte)));
+}
+
 }  // namespace
 
 void Stimulus::poke(uint64_t address, const void* data, uint64_t bytes) {
@@ -36,6 +44,22 @@ uint64_t Stimulus::allocate_tail(uint64_t bytes, uint64_t align, const std::stri
   const uint64_t end = (next_address_ + bytes + align + kPage - 1) / kPage * kPage;
   const uint64_t address = (end - bytes) / align * align;
   next_address_ = end + kPage;
+  for (Memory* image : images_) image->declare(address, bytes, name);
+  return address;
+}
+
+// as place(), without a draw from the data stream
+uint64_t Stimulus::place_quiet(bool tail, uint64_t bytes, uint64_t align, uint64_t offset, const std::string& name) {
+  constexpr uint64_t kPage = 4096;
+  uint64_t address = 0;
+  if (tail) {
+    const uint64_t end = (next_address_ + bytes + align + kPage - 1) / kPage * kPage;
+    address = (end - bytes) / align * align;
+    next_address_ = end + kPage;
+  } else {
+    address = (next_address_ + align - 1) / align * align + offset;
+    next_address_ = address + bytes + 64 + 16 * codebook_random_.below(8);
+  }
   for (Memory* image : images_) image->declare(address, bytes, name);
   return address;
 }
@@ -97,8 +121,12 @@ void Stimulus::fill_tensor(uint64_t base, unsigned width, unsigned height, unsig
       }
 }
 
+// A codebook layer takes one draw per real weight, as an INT8 layer does, and keeps its low bits as
+// the index, so a seed draws the same data whether a layer is coded or not.
 void Stimulus::write_weights(uint64_t base, const Descriptor& d, unsigned out_c, double* weight_rms) {
   const unsigned taps = d.taps();
+  const bool coded = d.codebook == kCodebookIndex4 || d.codebook == kCodebookIndex2;
+  const unsigned bits = index_bits(d.codebook);
   double sum = 0;
   uint64_t count = 0;
   auto draw = [&]() {
@@ -107,7 +135,47 @@ void Stimulus::write_weights(uint64_t base, const Descriptor& d, unsigned out_c,
     ++count;
     return value;
   };
-  if (d.mode() == Opcode::kDepthwise) {
+  auto draw_index = [&]() {
+    const unsigned index = random_.byte() % codebook_.usable;
+    const int value = codebook_.entries[index];
+    sum += double(value) * value;
+    ++count;
+    ++codebook_.uses[index];
+    return index;
+  };
+  auto padding_index = [&]() {
+    const unsigned index = zero_index();
+    ++codebook_.padding[index];
+    return index;
+  };
+
+  if (coded && d.mode() == Opcode::kDepthwise) {
+    const unsigned groups = (d.in_c + 15) / 16;
+    const unsigned element = 16 * bits / 8;
+    std::vector<uint8_t> bytes(uint64_t{element} * groups * taps, 0);
+    for (unsigned g = 0; g < groups; ++g)
+      for (unsigned t = 0; t < taps; ++t)
+        for (unsigned lane = 0; lane < 16; ++lane)
+          put_index(&bytes[uint64_t{element} * (g * taps + t)], lane, bits,
+                    16 * g + lane < d.in_c ? draw_index() : padding_index());
+    poke(base, bytes.data(), bytes.size());
+  } else if (coded) {
+    const unsigned output_groups = (out_c + 31) / 32;
+    const unsigned input_blocks = (d.in_c + 15) / 16;
+    const unsigned block_bytes = kWeightBlockBytes * bits / 8;
+    std::vector<uint8_t> bytes(uint64_t{block_bytes} * output_groups * input_blocks * taps, 0);
+    for (unsigned og = 0; og < output_groups; ++og)
+      for (unsigned ib = 0; ib < input_blocks; ++ib)
+        for (unsigned t = 0; t < taps; ++t) {
+          uint8_t* block = &bytes[block_bytes * ((uint64_t{og} * input_blocks + ib) * taps + t)];
+          for (unsigned row = 0; row < 16; ++row)
+            for (unsigned column = 0; column < 32; ++column) {
+              const bool real = 32 * og + column < out_c && 16 * ib + row < d.in_c;
+              put_index(block, 32 * row + column, bits, real ? draw_index() : padding_index());
+            }
+        }
+    poke(base, bytes.data(), bytes.size());
+  } else if (d.mode() == Opcode::kDepthwise) {
     const unsigned groups = (d.in_c + 15) / 16;
     std::vector<uint8_t> bytes(16ull * groups * taps, 0);
     for (unsigned g = 0; g < groups; ++g)
@@ -138,6 +206,47 @@ void Stimulus::write_weights(uint64_t base, const Descriptor& d, unsigned out_c,
     poke(base, bytes.data(), bytes.size());
   }
   *weight_rms = count ? std::sqrt(sum / count) : 1.0;
+}
+
+std::array<int8_t, kCodebookEntries> Stimulus::draw_codebook(const LayerShape& shape, unsigned usable) {
+  Random& random = codebook_random_;
+  std::array<int8_t, kCodebookEntries> entries{};
+  for (int8_t& entry : entries) entry = static_cast<int8_t>(random.byte());
+  std::array<unsigned, kCodebookEntries> order{};
+  for (unsigned index = 0; index < kCodebookEntries; ++index) order[index] = index;
+  for (unsigned index = usable; index > 1; --index) std::swap(order[index - 1], order[random.below(index)]);
+
+  switch (shape.codebook_table) {
+    case CodebookTable::kGiven:
+      entries = shape.codebook_entries;
+      break;
+    case CodebookTable::kRandom:
+      entries[order[0]] = 0;
+      if (usable >= 3 && random.chance(35)) {
+        entries[order[1]] = -128;
+        entries[order[2]] = 127;
+      }
+      break;
+    case CodebookTable::kExtremes: {
+      std::vector<int> values = {0, -128, 127};
+      while (values.size() < usable) {
+        const int value = static_cast<int8_t>(random.byte());
+        if (std::find(values.begin(), values.end(), value) == values.end()) values.push_back(value);
+      }
+      for (unsigned index = 0; index < usable; ++index) entries[order[index]] = static_cast<int8_t>(values[index]);
+      break;
+    }
+  }
+  return entries;
+}
+
+// one of the entries in use that hold 0, for a padding weight
+unsigned Stimulus::zero_index() {
+  unsigned zeros[kCodebookEntries];
+  unsigned count = 0;
+  for (unsigned index = 0; index < codebook_.usable; ++index)
+    if (codebook_.entries[index] == 0) zeros[count++] = index;
+  return count ? zeros[codebook_random_.below(count)] : 0;
 }
 
 void Stimulus::write_parameters(uint64_t base, unsigned out_c, double accumulator_rms, double spread,
@@ -231,12 +340,27 @@ Descriptor Stimulus::build(const LayerShape& shape) {
     d.out_base = place(tail, bytes, 16, shape.unaligned ? 1 + random_.below(15) : 0, "output");
   }
 
-  // weights and parameters
+  // weights, their codebook and parameters
   const unsigned taps = d.taps();
-  const uint64_t weight_bytes = shape.mode == Opcode::kDepthwise
-                                    ? 16ull * ((d.in_c + 15) / 16) * taps
-                                    : uint64_t{kWeightBlockBytes} * d.output_groups() * d.input_blocks() * taps;
+  d.codebook = shape.codebook;
+  const unsigned bits = index_bits(d.codebook);
+  const uint64_t weight_bytes =
+      shape.mode == Opcode::kDepthwise
+          ? uint64_t{16 * bits / 8} * ((d.in_c + 15) / 16) * taps
+          : uint64_t{kWeightBlockBytes * bits / 8} * d.output_groups() * d.input_blocks() * taps;
   d.wgt_base = place(tail, weight_bytes, 32, 32 * random_.below(4), "weights");
+  if (d.codebook != kCodebookPlain) {
+    codebook_ = CodebookUse{};
+    codebook_.field = d.codebook;
+    codebook_.usable = d.codebook == kCodebookIndex2 ? 4 : kCodebookEntries;
+    codebook_.entries = draw_codebook(shape, codebook_.usable);
+    d.codebook_base = place_quiet(tail, kCodebookBytes, kCodebookAlign, kCodebookAlign * codebook_random_.below(4),
+                                  "codebook");
+    uint8_t table[kCodebookBytes];
+    for (unsigned index = 0; index < kCodebookBytes; ++index)
+      table[index] = static_cast<uint8_t>(codebook_.entries[index]);
+    poke(d.codebook_base, table, kCodebookBytes);
+  }
   double weight_rms = 1;
   write_weights(d.wgt_base, d, d.out_c, &weight_rms);
   const double input_rms = 74.0;
@@ -275,6 +399,7 @@ Descriptor Stimulus::build(const LayerShape& shape) {
     Descriptor offset = d;
     offset.opcode = static_cast<unsigned>(Opcode::kConv);
     offset.out_c = 27 * d.groups();
+    offset.codebook = kCodebookPlain;
     const uint64_t offset_weight_bytes =
         uint64_t{kWeightBlockBytes} * offset.output_groups() * offset.input_blocks() * 9;
     d.ofs_wgt_base = place(tail, offset_weight_bytes, 32, 0, "offset weights");

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -15,6 +16,11 @@ enum class Layout { kPlanar, kInterleaved, kPadded };
 // where a layer's tensors sit in their regions: kTail ends each one at the last byte of a
 // 4 KiB page with nothing declared after it, kRandom picks kTail for one layer in four
 enum class Placement { kRandom, kPacked, kTail };
+
+// entries of a codebook: kRandom random bytes with one zero among the entries in use and, in about
+// a third of the layers, -128 and 127; kExtremes distinct entries in use, among them 0, -128 and
+// 127; kGiven the shape's own
+enum class CodebookTable { kRandom, kExtremes, kGiven };
 
 // a layer as a test asks for it; the session fills in tensors and strides
 struct LayerShape {
@@ -58,6 +64,21 @@ struct LayerShape {
   unsigned offset_pixels = 4;
   // output standard deviation the parameters aim at, in LSB
   double output_spread = 40.0;
+  // codebook field of word 0 (plain, 4-bit or 2-bit indices) and the table's entries
+  unsigned codebook = kCodebookPlain;
+  CodebookTable codebook_table = CodebookTable::kRandom;
+  std::array<int8_t, kCodebookEntries> codebook_entries{};
+};
+
+// the codebook of the layer built last and how often each entry was written: uses counts the
+// weights of real channels, padding those of channels at or beyond in_c or out_c
+struct CodebookUse {
+  unsigned field = kCodebookPlain;
+  // 16 with 4-bit indices, 4 with 2-bit indices
+  unsigned usable = 0;
+  std::array<int8_t, kCodebookEntries> entries{};
+  std::array<uint64_t, kCodebookEntries> uses{};
+  std::array<uint64_t, kCodebookEntries> padding{};
 };
 
 // attention sampling: reference points, attention weights and level values
@@ -183,9 +204,13 @@ void bounding_window(const Descriptor& d, RoiRecord& record, unsigned margin);
 // random tensors, weights and parameters for a layer, written into every image
 class Stimulus {
  public:
-  // placement draws come from their own stream, so they leave the data of a seed unchanged
+  // placement draws come from their own stream, so they leave the data of a seed unchanged; so do
+  // codebook tables, their placement and the indices of padding weights
   Stimulus(Random& random, std::vector<Memory*> images, uint64_t placement_seed = 1)
-      : random_(random), placement_random_(placement_seed), images_(std::move(images)) {}
+      : random_(random),
+        placement_random_(placement_seed),
+        codebook_random_(placement_seed ^ 0x6a09e667f3bcc909ull),
+        images_(std::move(images)) {}
 
   void poke(uint64_t address, const void* data, uint64_t bytes);
   // a new region of bytes at offset past an align boundary, declared in every image
@@ -194,6 +219,7 @@ class Stimulus {
   // bytes before it, with the next page left undeclared
   uint64_t allocate_tail(uint64_t bytes, uint64_t align, const std::string& name);
   Descriptor build(const LayerShape& shape);
+  const CodebookUse& last_codebook() const { return codebook_; }
 
   // unit multiplier and shift with the given bias for every channel of a group
   void uniform_parameters(uint64_t base, unsigned out_c, int32_t bias, uint16_t multiplier, uint8_t shift);
@@ -222,6 +248,9 @@ class Stimulus {
   void fill_tensor(uint64_t base, unsigned width, unsigned height, unsigned channels,
                    uint32_t pixel_stride, uint32_t row_stride, uint32_t group_stride);
   void write_weights(uint64_t base, const Descriptor& d, unsigned out_c, double* weight_rms);
+  std::array<int8_t, kCodebookEntries> draw_codebook(const LayerShape& shape, unsigned usable);
+  unsigned zero_index();
+  uint64_t place_quiet(bool tail, uint64_t bytes, uint64_t align, uint64_t offset, const std::string& name);
   void write_parameters(uint64_t base, unsigned out_c, double accumulator_rms, double spread,
                         bool small_bias);
   void strides(Layout layout, unsigned width, unsigned height, unsigned channels, bool unaligned,
@@ -231,6 +260,8 @@ class Stimulus {
 
   Random& random_;
   Random placement_random_;
+  Random codebook_random_;
+  CodebookUse codebook_;
   std::vector<Memory*> images_;
   uint64_t next_address_ = 0x8a'0010'0000ull;
 };
