@@ -60,9 +60,7 @@ ReadRegions roi_regions(const Descriptor& d) {
 ReadRegions read_regions(const Descriptor& d) {
   ReadRegions regions;
   const uint64_t input_groups = ceil_div(d.in_c, 16);
-  const uint64_t weight_bytes = d.mode() == Opcode::kDepthwise
-                                    ? 16 * input_groups * d.taps()
-                                    : uint64_t{kWeightBlockBytes} * d.output_groups() * d.input_blocks() * d.taps();
+  const uint64_t weight_bytes = d.weight_bytes();
   const uint64_t offset_groups = ceil_div(27 * d.groups(), 32);
   const uint64_t offset_blocks = d.wgt_int4 ? ceil_div(d.in_c, 32) : input_groups;
   regions.input = {d.in_base, d.in_base + uint64_t{d.in_w - 1} * d.in_pixel_stride +
@@ -75,6 +73,8 @@ ReadRegions read_regions(const Descriptor& d) {
   regions.offset_weights = {d.ofs_wgt_base,
                             d.ofs_wgt_base + uint64_t{kWeightBlockBytes} * offset_groups * offset_blocks * 9};
   regions.offset_parameters = {d.ofs_par_base, d.ofs_par_base + uint64_t{kParameterBytes} * 32 * offset_groups};
+  const uint64_t codebook = d.codebook_base & ~uint64_t{15};
+  if (d.coded()) regions.codebook = {codebook, codebook + kCodebookBytes};
   const bool deformable = d.mode() == Opcode::kDeformable;
   regions.memory_offsets = deformable && d.offset_src_mem;
   regions.fused = deformable && !d.offset_src_mem;
@@ -85,6 +85,7 @@ bool reads_region(const ReadRegions& regions, uint64_t low, uint64_t high) {
   for (const ByteRange& range : regions.attention)
     if (overlaps(range, low, high)) return true;
   return overlaps(regions.input, low, high) || overlaps(regions.weights, low, high) ||
+         overlaps(regions.codebook, low, high) ||
          overlaps(regions.parameters, low, high) || (regions.memory_offsets && overlaps(regions.records, low, high)) ||
          (regions.fused &&
           (overlaps(regions.offset_weights, low, high) || overlaps(regions.offset_parameters, low, high)));
@@ -126,6 +127,10 @@ CoverPoints::CoverPoints() {
   for (const char* mode : {"convolution", "matmul", "deformable"})
     for (const char* width : {"int8", "int4"}) define(std::string("layer.weights.") + mode + "." + width);
   define("layer.weights.depthwise.int8");
+  for (const char* mode : {"convolution", "depthwise", "deformable", "matmul"})
+    for (const char* width : {"index4", "index2"}) define(std::string("layer.codebook.") + mode + "." + width);
+  for (const char* change : {"codebook", "from_plain", "to_plain"})
+    define(std::string("layer.codebook.change.") + change);
   for (const char* pool : {"none", "1x2", "2x1", "2x2"}) define(std::string("layer.pool.") + pool);
   for (unsigned groups : {1u, 2u, 4u}) define("layer.offset_output.groups." + groups_name(groups));
   define("layer.offset_output.int8");
@@ -144,15 +149,16 @@ CoverPoints::CoverPoints() {
   define("layer.roi.load.group_by_group");
 
   // validity rules, the refused tail and AXI errors by request class
-  for (unsigned code = kErrOpcode; code <= kErrRoiRecord; ++code)
+  for (unsigned code = kErrOpcode; code <= kErrCodebookMode; ++code)
     define(std::string("error.code.") + error_name(code));
+  define(std::string("error.code.") + error_name(kErrCodebookAlign));
   define("error.roi_record.first");
   define("error.roi_record.later");
 
   define("error.tail_range");
   for (const char* request : {"descriptor_fetch", "activation_load", "weight_load", "parameter_load", "offset_load",
                               "gather_line", "level_table", "attention_window", "attention_record", "attention_line",
-                              "roi_record", "roi_window", "roi_line"})
+                              "roi_record", "roi_window", "roi_line", "codebook"})
     define(std::string("axi_read_error.") + request);
   define("axi_write_error.store");
 
@@ -208,6 +214,11 @@ bool CoverPoints::write(const std::string& path) const {
 void CoverTracker::count_layer(const Descriptor& d) {
   CoverPoints& points = CoverPoints::instance();
   const char* width = d.wgt_int4 ? "int4" : "int8";
+  if (d.coded() && d.opcode <= static_cast<unsigned>(Opcode::kMatmul)) {
+    static const char* const kModes[] = {"convolution", "depthwise", "deformable", "matmul"};
+    points.hit(std::string("layer.codebook.") + kModes[d.opcode] +
+               (d.codebook == kCodebookIndex4 ? ".index4" : ".index2"));
+  }
   switch (d.mode()) {
     case Opcode::kConv:
       points.hit("layer.mode.convolution");
@@ -257,9 +268,28 @@ DescriptorWords ring_entry(const Memory& memory, uint64_t address) {
   return words;
 }
 
+std::string CoverTracker::codebook_change(const Descriptor& d) const {
+  const auto weights = [](const Descriptor& layer) { return layer.opcode <= static_cast<unsigned>(Opcode::kMatmul); };
+  if (!previous_valid_ || d.fence || !weights(d) || !weights(previous_)) return "";
+  if (d.coded() && previous_.coded()) {
+    const Memory& memory = session_.expected;
+    bool same = d.codebook == previous_.codebook;
+    for (unsigned entry = 0; entry < kCodebookEntries && same; ++entry)
+      same = memory.read8(d.codebook_base + entry) == memory.read8(previous_.codebook_base + entry);
+    return same ? "" : "layer.codebook.change.codebook";
+  }
+  if (d.coded()) return "layer.codebook.change.from_plain";
+  if (previous_.coded()) return "layer.codebook.change.to_plain";
+  return "";
+}
+
 // an attention layer is classified while its inputs are as the model read them
 void CoverTracker::layer_completed(const Descriptor& descriptor) {
   completed_.push_back(descriptor);
+  const std::string change = codebook_change(descriptor);
+  if (!change.empty()) completed_changes_.push_back(change);
+  previous_ = descriptor;
+  previous_valid_ = true;
   if (descriptor.attention()) completed_attention_.push_back({descriptor, census(session_.expected, descriptor)});
   if (descriptor.roi()) {
     RoiCompleted roi{descriptor, roi_census(session_.expected, descriptor), 0, 0};
@@ -406,6 +436,7 @@ void CoverTracker::apb_done(const ApbTransfer& transfer) {
     const bool was_enabled = enable_;
     enable_ = transfer.data & reg::kCtrlEnable;
     if (transfer.data & reg::kCtrlErrClr) ++error_epoch_;
+    if (transfer.data & (reg::kCtrlErrClr | reg::kCtrlAbort)) previous_valid_ = false;
     if (transfer.data & reg::kCtrlAbort) {
       const std::string state = classify_abort();
       if (state.empty()) {
@@ -424,6 +455,7 @@ void CoverTracker::apb_done(const ApbTransfer& transfer) {
 
 void CoverTracker::reset_asserted() {
   ++error_epoch_;
+  previous_valid_ = false;
   fetched_ = false;
   enable_ = false;
   rung_ = false;
@@ -438,6 +470,7 @@ std::string CoverTracker::classify_read_error(const Descriptor& d, unsigned inde
   const bool deformable = d.mode() == Opcode::kDeformable;
   for (const ByteRange& range : ranges) {
     if (range.low < entry + kDescriptorBytes && entry < range.high) return "descriptor_fetch";
+    if (overlaps(regions.codebook, range.low, range.high)) return "codebook";
     if (overlaps(regions.weights, range.low, range.high) ||
         (regions.fused && overlaps(regions.offset_weights, range.low, range.high)))
       return "weight_load";
@@ -553,6 +586,8 @@ void CoverTracker::record_error() {
 
 void CoverTracker::checked(bool passed) {
   const std::vector<Descriptor> completed = std::move(completed_);
+  const std::vector<std::string> changes = std::move(completed_changes_);
+  completed_changes_.clear();
   const std::vector<std::pair<Descriptor, PointCensus>> attention = std::move(completed_attention_);
   const std::vector<RoiCompleted> roi = std::move(completed_roi_);
   completed_.clear();
@@ -560,6 +595,7 @@ void CoverTracker::checked(bool passed) {
   completed_roi_.clear();
   if (!passed || session_.log.failed()) return;
   for (const Descriptor& d : completed) count_layer(d);
+  for (const std::string& change : changes) CoverPoints::instance().hit(change);
   for (const auto& [d, points] : attention) count_attention(d, points);
   for (const RoiCompleted& layer : roi) count_roi(layer.d, layer.census, layer.all_groups, layer.group_by_group);
   record_error();

@@ -52,6 +52,8 @@ struct ReadRegions {
   ByteRange records{};
   ByteRange offset_weights{};
   ByteRange offset_parameters{};
+  // the codebook's beat, read with the descriptor
+  ByteRange codebook{};
   // the level table, value maps, records and reference points of an attention layer
   std::vector<ByteRange> attention;
   bool memory_offsets = false;
@@ -78,6 +80,8 @@ class CoverTracker {
   };
 
   void count_layer(const Descriptor& d);
+  // a weight layer right after another without a fence, with a codebook on one or both sides
+  std::string codebook_change(const Descriptor& d) const;
   void count_attention(const Descriptor& d, const PointCensus& points);
   void count_roi(const Descriptor& d, const RoiCensus& samples, unsigned all_groups, unsigned group_by_group);
   void record_error();
@@ -90,6 +94,10 @@ class CoverTracker {
 
   Session& session_;
   std::vector<Descriptor> completed_;
+  std::vector<std::string> completed_changes_;
+  // the layer completed last, for the codebook changes
+  Descriptor previous_{};
+  bool previous_valid_ = false;
   std::vector<std::pair<Descriptor, PointCensus>> completed_attention_;
   // an ROI layer with its census and its ROIs of two or more groups whose windows load at once or not
   struct RoiCompleted {
