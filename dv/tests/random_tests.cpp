@@ -309,10 +309,16 @@ const char* mode_name(const Descriptor& d) {
   return "unknown";
 }
 
+const char* weight_name(const Descriptor& d) {
+  if (d.codebook == kCodebookIndex4) return "4-bit indices";
+  if (d.codebook == kCodebookIndex2) return "2-bit indices";
+  return d.wgt_int4 ? "INT4" : "INT8";
+}
+
 std::string describe(const Descriptor& d) {
   char text[240];
   std::snprintf(text, sizeof text, "%s %s k%ux%u s%u/%u d%u/%u in %ux%ux%u out %ux%ux%u tile %ux%u G %u%s%s%s%s",
-                mode_name(d), d.wgt_int4 ? "INT4" : "INT8", d.kernel_h, d.kernel_w, d.stride_h, d.stride_w, d.dil_h,
+                mode_name(d), weight_name(d), d.kernel_h, d.kernel_w, d.stride_h, d.stride_w, d.dil_h,
                 d.dil_w, d.in_w, d.in_h, d.in_c, d.out_w, d.out_h, d.out_c, d.tile_w, d.tile_h, d.groups(),
                 d.mode() == Opcode::kDeformable ? (d.offset_src_mem ? " memory offsets" : " fused offsets") : "",
                 d.mask_en ? " mask" : "", d.fence ? " fence" : "", d.irq_en ? " irq" : "");
@@ -327,7 +333,10 @@ struct RingLayer {
 
 // builds a ring of up to limit layers; a chained deformable layer takes its offsets from the
 // record tensor of the layer before it. With with_roi set, the ring holds at least one ROI layer.
-std::vector<RingLayer> build_ring(Session& session, unsigned items, unsigned limit, bool record_limit, bool with_roi) {
+// A layer with INT8 weights becomes a codebook layer by draws of its own stream, so the other
+// draws of a seed stay as they were before codebook layers were drawn.
+std::vector<RingLayer> build_ring(Session& session, Random& codebook_random, unsigned items, unsigned limit,
+                                  bool record_limit, bool with_roi) {
   std::vector<RingLayer> ring;
   const unsigned roi_item = with_roi ? session.random.below(items) : items;
   for (unsigned item = 0; item < items; ++item) {
@@ -361,6 +370,8 @@ std::vector<RingLayer> build_ring(Session& session, unsigned items, unsigned lim
       LayerShape& shape = entry.shape;
       shape.irq_en = session.random.chance(50);
       shape.fence = shape.fence || session.random.chance(20);
+      if (!shape.int4 && codebook_random.chance(30))
+        shape.codebook = codebook_random.chance(50) ? kCodebookIndex4 : kCodebookIndex2;
       next.d = session.build(shape);
       if (shape.mode == Opcode::kDeformable && !ring.empty() && !ring.back().attention && ring.back().d.out_offsets &&
           shape.offset_src_mem && shape.fence) {
@@ -493,7 +504,8 @@ void pick_roi_fault(Session& session, Random& random, const Descriptor& d, uint6
 }
 
 // a byte range of the layer that the model says the layer certainly reads (or writes)
-bool pick_fault(Session& session, Random& random, const Descriptor& d, bool chained, uint64_t* low, bool* writes) {
+bool pick_fault(Session& session, Random& random, const Descriptor& d, bool chained, bool first_of_ring,
+                uint64_t* low, bool* writes) {
   const Layer layer(d, session.expected);
   std::vector<std::pair<uint64_t, bool>> candidates;
   const unsigned x = random.below(d.in_w);
@@ -505,8 +517,10 @@ bool pick_fault(Session& session, Random& random, const Descriptor& d, bool chai
     const uint64_t output = d.out_offsets ? d.ofs_base : d.out_base;
     candidates.push_back({output, true});
   }
-  candidates.push_back({d.wgt_base + kWeightBlockBytes * random.below(d.taps()), false});
+  candidates.push_back({d.wgt_base + uint64_t{d.block_bytes()} * random.below(d.taps()), false});
   candidates.push_back({d.par_base, false});
+  // the codebook is read ahead with its descriptor, so only the first layer of a ring takes a fault there
+  if (d.coded() && first_of_ring) candidates.push_back({d.codebook_base + random.below(kCodebookBytes), false});
   const unsigned first = random.below(static_cast<uint32_t>(candidates.size()));
   for (size_t index = 0; index < candidates.size(); ++index) {
     const auto& [address, write] = candidates[(first + index) % candidates.size()];
@@ -532,7 +546,7 @@ bool run_with_error(Session& session, Random& random, std::vector<RingLayer>& ri
     pick_roi_fault(session, random, d, &low, &writes);
   } else if (ring[faulty].attention) {
     pick_attention_fault(session, random, d, faulty == 0, &low, &writes);
-  } else if (!pick_fault(session, random, d, chained, &low, &writes)) {
+  } else if (!pick_fault(session, random, d, chained, faulty == 0, &low, &writes)) {
     session.log.note("%s: no byte of layer %u is certainly read, the ring runs without a fault", label, faulty);
     return run_ring(session, ring, label);
   }
@@ -608,6 +622,7 @@ void random_regression(TestContext& context, unsigned rings) {
   if (forced == "abort") fault = Fault::kAbort;
   const unsigned faulty_ring = draw.below(rings > 1 ? rings - 1 : 1);
   Random fault_random = draw.fork(1);
+  Random codebook_random = draw.fork(2);
   Session session(context, &memory);
   context.log.note("memory: read latency %u to %u, write latency %u to %u, ready AR %u%% AW %u%% W %u%%, gaps R %u%% "
                    "B %u%%",
@@ -616,7 +631,8 @@ void random_regression(TestContext& context, unsigned rings) {
                    memory.w_ready_percent, memory.r_gap_percent, memory.b_gap_percent);
   session.start(4);
   for (unsigned index = 0; index < rings && !context.log.failed(); ++index) {
-    std::vector<RingLayer> ring = build_ring(session, 2 + session.random.below(3), 8, record_limit, index == 0);
+    std::vector<RingLayer> ring =
+        build_ring(session, codebook_random, 2 + session.random.below(3), 8, record_limit, index == 0);
     char label[64];
     std::snprintf(label, sizeof label, "ring %u", index);
     bool good = false;
