@@ -6,6 +6,7 @@
 #include <numeric>
 
 #include "attention_layers.h"
+#include "codebook_layers.h"
 #include "common.h"
 #include "roi_layers.h"
 #include "sampler_monitor.h"
@@ -555,25 +556,38 @@ KB_TEST(perf_counters, "perf long") {
 
 namespace {
 
-// the deformable target layer with fused offsets within four pixels
-SeedResult deformable_fused(TestContext& context, const AxiMemoryConfig& config, bool hold_target) {
+// the deformable target layer with fused offsets within four pixels, its main weights plain or
+// codebook-coded
+SeedResult deformable_fused_weights(TestContext& context, const AxiMemoryConfig& config, bool hold_target,
+                                    unsigned codebook) {
   SeedResult result;
   Session session(context, &config);
   session.start();
-  const Descriptor d = session.build(deformable_target());
+  LayerShape shape = deformable_target();
+  shape.codebook = codebook;
+  const Descriptor d = session.build(shape);
   if (!bound_fused_offsets(context, session, d, 64 * 4)) return result;
   const OffsetSummary summary = summarize_offsets(d, model_offsets(session, d));
   context.log.note("test layer: %u samples, largest offset %.2f pixels, %u outside the window", summary.samples,
                    summary.largest / 64.0, summary.misses);
   if (summary.misses != 0) context.log.error("test layer: %u samples outside the window, expected none", summary.misses);
 
-  const char* label = "deformable 64 to 64, fused offsets";
+  const char* label = codebook == kCodebookIndex4 ? "deformable 64 to 64, fused offsets, 4-bit main weights"
+                                                  : "deformable 64 to 64, fused offsets";
   const Profile profile = run_profiled(session, {encode(d)}, label);
   if (!profile.valid) return result;
   report(context, session, profile, label);
   report_gaps(context, session, profile, label);
   report_deformable(context, profile, d, label, hold_target ? 0.75 : 0.0);
   return seed_result(profile);
+}
+
+SeedResult deformable_fused(TestContext& context, const AxiMemoryConfig& config, bool hold_target) {
+  return deformable_fused_weights(context, config, hold_target, kCodebookPlain);
+}
+
+SeedResult deformable_fused_codebook(TestContext& context, const AxiMemoryConfig& config, bool hold_target) {
+  return deformable_fused_weights(context, config, hold_target, kCodebookIndex4);
 }
 
 // the same layer with offsets from memory and exactly 5% of samples outside the window but inside the image
@@ -730,6 +744,64 @@ void over_seeds(TestContext& context, SeedBody body, double target) {
 KB_TEST(perf_deformable, "perf long") { over_seeds(context, deformable_fused, 0.75); }
 
 KB_TEST(perf_deformable_misses, "perf long") { over_seeds(context, deformable_misses, 0.65); }
+
+KB_TEST(perf_deformable_codebook, "perf long") { over_seeds(context, deformable_fused_codebook, 0.75); }
+
+// The recognition head's class layer, 16 rows of 512 inputs to 1,024 outputs: 32 output-channel
+// groups of one chunk of 32 blocks each, 512 array cycles a chunk. INT8 weights take twice the
+// array's cycles in weight beats alone and are reported only; 4-bit indices must reach 65% and
+// 2-bit indices 85%.
+KB_TEST(perf_codebook, "perf long") {
+  struct Width {
+    const char* label;
+    unsigned codebook;
+    double target;
+  };
+  const Width widths[] = {{"matmul 16x512x1024, INT8 weights", kCodebookPlain, 0.0},
+                          {"matmul 16x512x1024, 4-bit indices", kCodebookIndex4, 0.65},
+                          {"matmul 16x512x1024, 2-bit indices", kCodebookIndex2, 0.85}};
+  for (const Width& width : widths) {
+    const AxiMemoryConfig config = fixed_latency();
+    Session session(context, &config);
+    session.start();
+    LayerShape shape;
+    shape.mode = Opcode::kMatmul;
+    shape.kernel_h = shape.kernel_w = 1;
+    shape.pad_top = shape.pad_left = 0;
+    shape.in_w = 16;
+    shape.in_h = 1;
+    shape.in_c = 512;
+    shape.out_c = 1024;
+    shape.tile_w = 16;
+    shape.tile_h = 1;
+    shape.in_layout = Layout::kInterleaved;
+    shape.out_layout = Layout::kInterleaved;
+    shape.placement = Placement::kPacked;
+    shape.codebook = width.codebook;
+    const Descriptor d = session.build(shape);
+    const std::vector<WeightWatch> watches = watch_weights(session, {d});
+    const Profile profile = run_profiled(session, {encode(d)}, width.label);
+    if (!profile.valid) return;
+    report(context, session, profile, width.label);
+    report_gaps(context, session, profile, width.label);
+    check_weight_reads(session, watches, width.label);
+
+    const uint64_t chunks = d.output_groups() * ((d.input_blocks() + 31) / 32);
+    const uint64_t steps = uint64_t{d.out_w} * d.input_blocks() * d.output_groups();
+    const uint64_t idle = profile.window() > steps ? profile.window() - steps : 0;
+    const double utilization = profile.utilization(512);
+    char held[32] = "reported only";
+    if (width.target > 0) std::snprintf(held, sizeof held, "target %.0f%%", 100.0 * width.target);
+    context.log.note("%s: utilization %.1f%% (%s), PERF_STALL_WEIGHT %u, %" PRIu64 " chunks, idle array cycles %.0f "
+                     "per chunk from the first fetch to irq_o and %.0f per chunk change between the first and last "
+                     "step, first step %" PRIu64 " cycles after the first fetch",
+                     width.label, 100.0 * utilization, held, profile.counters.stall_weight, chunks,
+                     double(idle) / double(chunks), chunks > 1 ? double(profile.stepping_idle) / double(chunks - 1) : 0.0,
+                     profile.first_step - profile.first_fetch);
+    if (utilization < width.target)
+      context.log.error("%s: utilization %.1f%% below %.0f%%", width.label, 100.0 * utilization, 100.0 * width.target);
+  }
+}
 
 namespace {
 
