@@ -173,6 +173,8 @@ bool run_weight_ring(Session& session, const std::vector<Descriptor>& layers, co
     ring.push_back(words);
   }
   const std::vector<WeightWatch> watches = watch_weights(session, layers);
+  const unsigned first = session.model.tail();
+  session.tb.axi.clear_read_requests();
   session.submit(ring);
   if (!session.wait_idle()) return false;
   const uint32_t code = session.tb.read(reg::kErrCode);
@@ -182,7 +184,34 @@ bool run_weight_ring(Session& session, const std::vector<Descriptor>& layers, co
   const bool passed = session.check(label);
   const bool traffic = check_weight_reads(session, watches, label);
   session.tb.axi.clear_read_counters();
-  return passed && traffic;
+  return passed && traffic && check_codebook_order(session, layers, first, label);
+}
+
+bool check_codebook_order(Session& session, const std::vector<Descriptor>& layers, unsigned first, const char* label) {
+  const unsigned errors = session.log.errors();
+  const std::vector<AxiReadRequest>& requests = session.tb.axi.read_requests();
+  // index of the first request whose burst holds the address, or the request count
+  auto first_read = [&](uint64_t address) {
+    for (size_t index = 0; index < requests.size(); ++index)
+      if (requests[index].address <= address && address < requests[index].address + 16ull * (requests[index].length + 1))
+        return index;
+    return requests.size();
+  };
+  auto entry = [&](size_t index) {
+    return session.model.ring_base() + uint64_t{kDescriptorBytes} * ((first + index) % session.model.entries());
+  };
+  for (size_t index = 0; index < layers.size(); ++index) {
+    const Descriptor& d = layers[index];
+    if (!d.coded() || d.opcode > static_cast<unsigned>(Opcode::kMatmul)) continue;
+    const size_t descriptor = first_read(entry(index) + kDescriptorBytes - 1);
+    const size_t codebook = first_read(d.codebook_base & ~uint64_t{15});
+    const size_t next = index + 1 < layers.size() ? first_read(entry(index + 1)) : requests.size();
+    if (descriptor < codebook && codebook < requests.size() && codebook < next) continue;
+    session.log.error("%s, layer %zu: codebook read is request %zu, its descriptor's last beat request %zu and the "
+                      "next descriptor's first request %zu of %zu",
+                      label, index, codebook, descriptor, next, requests.size());
+  }
+  return session.log.errors() == errors;
 }
 
 }  // namespace kb

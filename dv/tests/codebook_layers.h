@@ -36,6 +36,11 @@ std::vector<WeightWatch> watch_weights(Session& session, const std::vector<Descr
 // burst of one beat. Call once the ring has completed without a fault.
 bool check_weight_reads(Session& session, const std::vector<WeightWatch>& watches, const char* label);
 
+// the codebook of each coded layer is read after its descriptor's last beat and before the next
+// descriptor's first, as requests on the read address channel; the ring started at entry first and
+// the memory's request log was cleared before it was submitted
+bool check_codebook_order(Session& session, const std::vector<Descriptor>& layers, unsigned first, const char* label);
+
 std::string describe_weights(const Descriptor& d);
 std::string describe_codebook(const CodebookUse& use);
 
