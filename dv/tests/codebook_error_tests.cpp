@@ -317,42 +317,78 @@ KB_TEST(cb_axi_error, "ci") {
   run_weight_ring(session, {session.build(depthwise), session.build(plain), session.build(last)}, "new ring");
 }
 
-// the memory holds every read response back once the first weight read is out, until all 16 read
-// IDs are in use, and the block is aborted in the codebook layer; a new ring runs after it
+// A deformable layer with 4-bit main weights whose samples all lie far right of their windows, so
+// they are read as gather lines: once the first line read is out the memory holds every response
+// until all 16 read IDs are in use, and the block is aborted. Bulk loads alone never take all 16
+// IDs, because some are kept for lines. A new ring of codebook layers runs after it.
 KB_TEST(cb_abort, "ci") {
   Session session(context);
   session.start(3);
   session.model.set_auto_run(false);
   LayerShape shape;
-  shape.in_w = 30;
-  shape.in_h = 16;
-  shape.in_c = 64;
-  shape.out_c = 64;
-  shape.tile_w = 16;
-  shape.tile_h = 8;
+  shape.mode = Opcode::kDeformable;
   shape.codebook = kCodebookIndex4;
+  shape.offset_src_mem = true;
+  shape.mask_en = true;
+  shape.in_w = 64;
+  shape.in_h = 16;
+  shape.in_c = 32;
+  shape.out_c = 96;
+  shape.out_w = 16;
+  shape.out_h = 8;
+  shape.tile_w = 8;
+  shape.tile_h = 4;
+  shape.margin = 0;
+  shape.offset_pixels = 1;
   const Descriptor d = session.build(shape);
-  const uint64_t weights_low = d.wgt_base;
-  const uint64_t weights_high = d.wgt_base + stored_weight_bytes(d);
-  auto weight_read = [&] {
-    for (const AxiReadRequest& request : session.tb.axi.read_requests())
-      if (request.address >= weights_low && request.address < weights_high) return true;
-    return false;
+
+  // every tap 30 pixels to the right, at a fraction that gives all four corners weight
+  constexpr unsigned kFarColumn = 24;
+  for (unsigned y = 0; y < d.out_h; ++y)
+    for (unsigned x = 0; x < d.out_w; ++x)
+      for (unsigned tap = 0; tap < 9; ++tap) {
+        const int dy = static_cast<int>(session.random.range(-192, 192));
+        const int dx = 64 * 30 + 1 + static_cast<int>(session.random.below(63));
+        const uint8_t offsets[4] = {static_cast<uint8_t>(dy), static_cast<uint8_t>(dy >> 8), static_cast<uint8_t>(dx),
+                                    static_cast<uint8_t>(dx >> 8)};
+        const uint64_t record = d.ofs_base + uint64_t{x} * d.ofs_pixel_stride + uint64_t{y} * d.ofs_row_stride;
+        session.poke(record + 4 * tap, offsets, 4);
+      }
+
+  const uint64_t tensor_bytes = uint64_t{d.in_group_stride} * ((d.in_c + 15) / 16);
+  auto line_read = [&](const AxiReadRequest& request) {
+    if (request.address < d.in_base || request.address >= d.in_base + tensor_bytes) return false;
+    const uint64_t within_row = (request.address - d.in_base) % d.in_group_stride % d.in_row_stride;
+    return within_row / d.in_pixel_stride >= kFarColumn;
+  };
+  auto lines_outstanding = [&]() {
+    const uint16_t in_use = session.tb.axi.read_ids_in_use();
+    std::vector<bool> counted(16, false);
+    unsigned count = 0;
+    const auto& requests = session.tb.axi.read_requests();
+    for (auto request = requests.rbegin(); request != requests.rend(); ++request) {
+      if (counted[request->id]) continue;
+      counted[request->id] = true;
+      if ((in_use >> request->id & 1) && line_read(*request)) ++count;
+    }
+    return count;
   };
 
   session.tb.axi.clear_read_requests();
   session.submit(d);
-  if (!session.tb.wait_until([&] { return weight_read() || session.tb.irq(); }, 400000, "the first weight read"))
+  if (!session.tb.wait_until([&] { return lines_outstanding() > 0 || session.tb.irq(); }, 400000,
+                             "the first gather line read"))
     return;
   if (session.tb.irq()) {
-    context.log.error("no weight read before the interrupt (ERR_CODE 0x%02x)", session.tb.read(reg::kErrCode));
+    context.log.error("no gather line read before the interrupt (ERR_CODE 0x%02x)", session.tb.read(reg::kErrCode));
     return;
   }
   bool released = false;
   session.tb.axi.hold_reads_until([&] { return released; });
   const bool full =
       session.tb.wait_until([&] { return session.tb.axi.read_ids_in_use() == 0xffff; }, 20000, "all 16 read IDs in use");
-  context.log.note("abort with %u reads outstanding", session.tb.axi.reads_in_flight());
+  context.log.note("abort with %u reads outstanding, %u of them gather lines", session.tb.axi.reads_in_flight(),
+                   lines_outstanding());
   if (!full) {
     released = true;
     return;
@@ -389,12 +425,17 @@ KB_TEST(cb_abort, "ci") {
   session.write(reg::kCtrl, 0);
   session.setup_ring(session.allocate(kDescriptorBytes * 4, 128, 0, "descriptor ring"), 2);
   session.write(reg::kCtrl, reg::kCtrlEnable);
-  LayerShape two = shape;
-  two.in_w = 12;
-  two.in_h = 6;
-  two.codebook = kCodebookIndex2;
-  LayerShape four = two;
-  four.codebook = kCodebookIndex4;
-  four.out_c = 40;
-  run_weight_ring(session, {session.build(two), session.build(four)}, "new ring after the abort");
+  LayerShape warped = shape;
+  warped.in_w = 12;
+  warped.in_h = 8;
+  warped.out_w = warped.out_h = 0;
+  warped.margin = 2;
+  warped.codebook = kCodebookIndex2;
+  LayerShape convolution = tiny();
+  convolution.in_w = 12;
+  convolution.in_h = 6;
+  convolution.out_c = 40;
+  convolution.codebook = kCodebookIndex4;
+  convolution.irq_en = true;
+  run_weight_ring(session, {session.build(warped), session.build(convolution)}, "new ring after the abort");
 }
