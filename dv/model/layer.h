@@ -78,6 +78,7 @@ struct LayerData {
   std::vector<int8_t> input;           // in_h x in_w x in_c
   std::vector<int8_t> weights;         // taps x in_c x out_c, or taps x in_c for depthwise
   std::vector<int8_t> codebook;        // the 16 entries of a codebook layer, else empty
+  std::vector<uint8_t> packed;         // a codebook layer's main weights as they sit in memory
   std::vector<ChannelParameters> parameters;
   std::vector<int32_t> accumulators;   // out_h x out_w x out_c
   std::vector<int8_t> output;          // out_h x out_w x out_c, before pooling
@@ -113,11 +114,15 @@ class Layer {
   // whether the layer certainly reads or writes a byte in [low, high)
   bool reads(uint64_t low, uint64_t high) const;
   bool writes(uint64_t low, uint64_t high) const;
+  // whether the layer may read a byte in [low, high) that the specification leaves to the block:
+  // the records of the two ROIs after a failing one
+  bool optional_reads(uint64_t low, uint64_t high) const { return d_.roi() && roi_optional_reads(low, high); }
 
   void set_sample_hook(std::function<void(const SampleRecord&)> hook) { sample_hook_ = std::move(hook); }
   const LayerData& data() const { return data_; }
 
-  // .npy files of input, weights, parameters and output under prefix
+  // .npy files of input, weights, parameters and output under prefix, and of a codebook layer's
+  // packed weights and codebook
   bool dump(const std::string& prefix) const;
 
  private:
@@ -155,6 +160,7 @@ class Layer {
   void write_roi(Memory& memory) const;
   std::vector<ByteRange> roi_output_ranges() const;
   bool roi_reads(uint64_t low, uint64_t high) const;
+  bool roi_optional_reads(uint64_t low, uint64_t high) const;
   bool dump_roi(const std::string& prefix) const;
 
   uint64_t input_address(unsigned x, unsigned y, unsigned group) const;
