@@ -193,7 +193,7 @@ KB_TEST(cb_conv_kernels, "ci") {
     shapes.push_back(odd);
 
     // kernel 7 at dilation 4: three channel groups fill a buffer, so 64 channels take two slices
-    LayerShape sliced = convolution(codebook, 7, 7, 12, 8, 64, four ? 20 : 40);
+    LayerShape sliced = convolution(codebook, 7, 7, 12, 8, 64, four ? 20 : 24);
     sliced.dil_h = sliced.dil_w = 4;
     sliced.pad_top = sliced.pad_left = 12;
     sliced.tile_w = 12;
@@ -256,12 +256,17 @@ KB_TEST(cb_deform, "ci deform") {
 
   // a margin of 13 leaves room for three channel groups per slice, 15 for two
   LayerShape four = deformable(kCodebookIndex4, 0, 64, 64);
+  four.in_w = 10;
+  four.in_h = 8;
   four.margin = 13;
   LayerShape two = deformable(kCodebookIndex2, 1, 96, 40);
+  two.in_w = 8;
   two.in_h = 8;
   two.mask_en = false;
   two.margin = 15;
   LayerShape memory = deformable(kCodebookIndex2, 0, 32, 50);
+  memory.in_w = 10;
+  memory.in_h = 8;
   memory.offset_src_mem = true;
   memory.margin = 1;
   LayerShape fused = deformable(kCodebookIndex4, 1, 32, 24);
