@@ -6,26 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-These tests are in the CI set of ``make test``, fail on both simulators, and are listed in ``dv/known_failures.txt`` so that they do not fail CI. No check of ``make formal`` is known to fail.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``cb_depthwise``
-     - Depthwise layers with codebook weights give wrong outputs with 4-bit and with 2-bit indices, while their weight reads match the specification. A single index of entry 3 at channel 13 and tap 0 of a 3 x 3 layer, every other index on a zero entry and every input 1, comes out as 6 at channel 13 (two taps take it), and one at channel 3 and tap 1 gives nonzero outputs on every channel. The model decodes the layout of the specification's section "Codebook weights", and ``cb_model_decode`` checks the stimulus against it.
-   * - ``cb_entries``
-     - Its 5 x 5 depthwise layer with 4-bit indices, as for ``cb_depthwise``.
-   * - ``cb_padding``
-     - Its depthwise layers, as for ``cb_depthwise``.
-   * - ``cb_back_to_back``
-     - Its 4-bit depthwise layer, as for ``cb_depthwise``.
-   * - ``cb_validity``
-     - Every case gives its code. The 2-bit depthwise layer of the valid ring at the end fails as for ``cb_depthwise``.
-   * - ``cb_axi_error``
-     - Both codebook read errors are recorded as specified. The 4-bit depthwise layer of the second ring fails its rerun as for ``cb_depthwise``.
+No check of ``make formal`` and no test of ``make test`` is known to fail, so ``dv/known_failures.txt`` lists no test.
 
 Targets not yet met or measured
 -------------------------------
