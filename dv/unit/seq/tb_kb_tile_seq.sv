@@ -156,6 +156,7 @@ module tb_kb_tile_seq;
   int odd_group_jobs;
   int weight_waits;
   kb_codebook_t tb_entries;
+  int position_seed;
   bit entry_pushed;
   int codebook_jobs[3];
   int depthwise_codebook_jobs;
@@ -494,9 +495,12 @@ module tb_kb_tile_seq;
         && !c.int4) begin
       c.codebook = kb_codebook_e'((forced_codebook >= 0) ? forced_codebook : $urandom_range(2));
     end
-    // a depthwise chunk's first position has its group's parity, and 32 / E elements fit a word
+    // A depthwise chunk's first position has its group's parity, and 32 / E elements fit a
+    // word. The position takes a stream of its own, so the other draws keep their values.
     if (kind == KindDepthwise) begin
-      c.dw_position = {2'($urandom_range(3) >> (2 - int'(c.codebook))), c.group_odd};
+      c.dw_position = {
+        2'($dist_uniform(position_seed, 0, 3) >> (2 - int'(c.codebook))), c.group_odd
+      };
     end
 
     // tiles of one pixel in a sixth of the computes, else up to 128 pixels
@@ -1347,6 +1351,7 @@ module tb_kb_tile_seq;
       seed = 1;
     end
     void'($urandom(seed));
+    position_seed = seed;
     rst_n = 1'b0;
     clear = 1'b0;
     cmd = '0;
