@@ -185,7 +185,7 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 35
      - A deformable layer with 4-bit main weights, or a codebook layer followed without a fence by a layer with another codebook or with plain or INT4 weights: the feeder pops its queue entry at the last bank read of a COMPUTE, but rows 14 and 15 of that word (rows 12 to 15 with 2-bit indices) are expanded after it, with the codebook or width of the next COMPUTE.
      - high
-     - The codebook and the width travel with each read into the lookup stage, so no row takes its fields from the head of the queue.
+     - The width travels with each read into the lookup stage, and each COMPUTE's codebook waits in a slot of its own (two slots, one per queue entry) that is released only when the COMPUTE's last row has been written, so no row takes its fields from the head of the queue. The slot costs fewer flops than carrying the codebook with every read.
      - ``cb_deform`` and ``cb_back_to_back`` (back-to-back layers with different codebooks, plain and INT4 weights, no fence) against the model, and the feeder assertion of ``kb_tile_seq_chk`` that checks every row written into the shadow registers against the codebook and width of its own COMPUTE
    * - 36
      - Any layer of 16-pixel passes: the register after the bank read makes row 15 land on the copy's clock edge, so every pass waits a cycle (about 1,024 cycles in the target matrix multiply, which takes the 2-bit figure down to about 85.5%), and plain layers wait too where their rows share the register.
