@@ -157,6 +157,8 @@ module tb_kb_tile_seq;
   int weight_waits;
   kb_codebook_t tb_entries;
   int position_seed;
+  int border_turn;
+  int scenario_turn;
   bit entry_pushed;
   int codebook_jobs[3];
   int depthwise_codebook_jobs;
@@ -914,10 +916,11 @@ module tb_kb_tile_seq;
   endfunction
 
   // a little below one of the positions -1, 0, size - 1 and size pixels, in 1/64 pixel
-  function automatic int border_start(int size);
-    case ($urandom_range(
-        3
-    ))
+  // ROIs take the scenarios in turn, and the sweeps take the four borders in turn on each axis,
+  // the y axis two turns behind the x axis, so that every case of the test plan is reached
+  // whatever the random stream gives.
+  function automatic int border_start(int size, int turn);
+    case (turn % 4)
       0: return -67;
       1: return -3;
       2: return 64 * (size - 1) - 3;
@@ -959,21 +962,23 @@ module tb_kb_tile_seq;
       end
       // sweeps in 1/64 pixel across a border, upward from just below it
       3: begin
-        a.p0_x = q16(border_start(width) + $urandom_range(3));
-        a.p0_y = q16(border_start(height) + $urandom_range(3));
-        a.u_x  = q16(1);
-        a.u_y  = q16(1);
-        a.v_x  = q16(1);
-        a.v_y  = q16(1);
+        a.p0_x = q16(border_start(width, border_turn) + $urandom_range(3));
+        a.p0_y = q16(border_start(height, border_turn + 2) + $urandom_range(3));
+        border_turn++;
+        a.u_x = q16(1);
+        a.u_y = q16(1);
+        a.v_x = q16(1);
+        a.v_y = q16(1);
       end
       // the same downward from just above it
       4: begin
-        a.p0_x = q16(border_start(width) + 8 - $urandom_range(3));
-        a.p0_y = q16(border_start(height) + 8 - $urandom_range(3));
-        a.u_x  = -q16(1);
-        a.u_y  = -q16(1);
-        a.v_x  = -q16(1);
-        a.v_y  = -q16(1);
+        a.p0_x = q16(border_start(width, border_turn) + 8 - $urandom_range(3));
+        a.p0_y = q16(border_start(height, border_turn + 2) + 8 - $urandom_range(3));
+        border_turn++;
+        a.u_x = -q16(1);
+        a.u_y = -q16(1);
+        a.v_x = -q16(1);
+        a.v_y = -q16(1);
       end
       // far outside on every side, with the largest steps
       5: begin
@@ -1049,8 +1054,9 @@ module tb_kb_tile_seq;
       int window_x;
       int window_y;
       bit one_load;
-      scenario = $urandom_range(9);
-      affine   = random_affine(scenario, width, height, cols, 1 << samples_log2);
+      scenario = scenario_turn % 10;
+      scenario_turn++;
+      affine = random_affine(scenario, width, height, cols, 1 << samples_log2);
       case ($urandom_range(
           4
       ))
@@ -1352,6 +1358,8 @@ module tb_kb_tile_seq;
     end
     void'($urandom(seed));
     position_seed = seed;
+    border_turn = 0;
+    scenario_turn = 0;
     rst_n = 1'b0;
     clear = 1'b0;
     cmd = '0;
