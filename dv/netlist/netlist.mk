@@ -6,8 +6,9 @@ NETLIST_RTL := $(shell mk/expand_list.sh rtl/kb_top.f 2> /dev/null)
 NETLIST_MACROS := rtl/lib/macros/macros.f
 
 # the shortest deformable and attention tests of the CI set, the latter with points on two
-# levels, and the ROI test with samples on every border case
-NETLIST_TESTS := conv_smoke,deform_corner_cases,attn_edge_points,roi_borders
+# levels, the ROI test with samples on every border case, and a short codebook test with
+# convolution, matrix-multiply, depthwise and deformable layers of both index widths
+NETLIST_TESTS := conv_smoke,deform_corner_cases,attn_edge_points,roi_borders,cb_padding
 
 .PHONY: netlist-sim netlist-xstart
 
