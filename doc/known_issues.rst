@@ -22,7 +22,7 @@ Targets not yet met or measured
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved. The ROI position generator is proved on narrowed coordinates (8-bit coordinates and 14-bit sums) for walks of up to 4 bins a row and 8 bin rows a pair (``formal-tile_seq_roi``). At full width the same proof was not decided within 15 minutes, so the generator at full width is covered only in simulation, by the assertions ``a_roi_gen_*`` and ``a_roi_step_position`` of ``kb_tile_seq_roi_chk`` in ``test-seq`` and in every top-level ROI test.
    * - Layout of the whole block
-     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. The nine units whose netlists changed with ROI alignment and the attention follow-ups passed ``make pnr-UNIT`` and ``make eq-UNIT`` on the shipped RTL, with every net routed, no router violation and no negative setup or hold slack at WC and BC. ``kb_act_spad``, ``kb_wgt_spad`` and ``kb_vpu`` did not change and keep their results of the previous revision (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC), and ``kb_act_spad`` met setup at WC only with a larger setup margin in its layout settings (113.6 ps). ``make pnr`` and ``make eq`` were not run as whole targets.
+     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Codebook weights changed the RTL of ``kb_cmd_proc`` and ``kb_tile_seq`` only, and those two units passed ``make pnr-UNIT`` and ``make eq-UNIT`` on the shipped RTL, with every net routed, no router violation and no negative setup or hold slack at WC and BC. The other ten units keep their results of the previous revisions (``syn/README.rst``), the nine whose netlists changed with ROI alignment and the attention follow-ups on the RTL of that revision, and ``kb_act_spad``, ``kb_wgt_spad`` and ``kb_vpu`` on an earlier one. The smallest hold margin is 0.6 ps (``kb_accum``, BC), and ``kb_act_spad`` met setup at WC only with a larger setup margin in its layout settings (113.6 ps). ``make pnr`` and ``make eq`` were not run as whole targets.
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
@@ -30,7 +30,7 @@ Targets not yet met or measured
    * - Idle cycles at attention group changes
      - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation
-     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points`` and ``roi_borders`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
+     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders`` and ``cb_padding`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 
 Known weaknesses
 ----------------
@@ -66,6 +66,8 @@ Known weaknesses
    * - ROI changes
      - The tile sequencer takes an ROI entry only when every step of the previous ROI has left it (about 3 cycles), and the next ROI's window load waits for the buffer that the ROI before the current one frees. ``perf_roi_align`` measures 409 to 683 idle array cycles on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group. The layer meets its target with these.
    * - ROI border cover points
-     - The checker of the ROI walk counts steps placed on the left and right edges of the map and at the far position on the x axis only (``c_roi_border_low``, ``c_roi_border_high``, ``c_roi_far``), and it counts a position on an edge whether the border rule moved it there or not. The other sides and the border regions themselves are counted by the testbench's port cover bins of ROI layers, not inside the RTL.
-   * - Model of an AXI error on a level table fetched ahead
-     - The reference model records an AXI read error on a descriptor or its level table when that descriptor comes to run. The block reads both ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.
+     - The checker of the ROI walk counts steps placed on each edge of the map, on both axes (``c_roi_border_low``, ``c_roi_border_high``, ``c_roi_border_low_y``, ``c_roi_border_high_y``), and at the far position below the low edge (``c_roi_far``, ``c_roi_far_y``), and it counts a position on an edge whether the border rule moved it there or not. The far position beyond the high edge and the border regions themselves are counted by the testbench's port cover bins of ROI layers, not inside the RTL.
+   * - Model of an AXI error on a level table or codebook fetched ahead
+     - The reference model records an AXI read error on a descriptor, its level table or its codebook when that descriptor comes to run. The block reads all three ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.
+   * - AXI error on a record read after a failing ROI record
+     - The specification lets the block read the records of ROIs r + 1 and r + 2 after a failing record of ROI r, or not, and an AXI error on such a read is recorded instead of the record error only when it happens. The reference model cannot predict whether the read was made, so ``roi_record_axi_error_later`` observes the bus and tells the model whether the failing read was answered before the record error was raised.
