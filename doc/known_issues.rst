@@ -67,5 +67,5 @@ Known weaknesses
      - The tile sequencer takes an ROI entry only when every step of the previous ROI has left it (about 3 cycles), and the next ROI's window load waits for the buffer that the ROI before the current one frees. ``perf_roi_align`` measures 409 to 683 idle array cycles on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group. The layer meets its target with these.
    * - ROI border cover points
      - The checker of the ROI walk counts steps placed on the left and right edges of the map and at the far position on the x axis only (``c_roi_border_low``, ``c_roi_border_high``, ``c_roi_far``), and it counts a position on an edge whether the border rule moved it there or not. The other sides and the border regions themselves are counted by the testbench's port cover bins of ROI layers, not inside the RTL.
-   * - Model of an AXI error on a level table fetched ahead
-     - The reference model records an AXI read error on a descriptor or its level table when that descriptor comes to run. The block reads both ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.
+   * - Model of an AXI error on a level table or codebook fetched ahead
+     - The reference model records an AXI read error on a descriptor, its level table or its codebook when that descriptor comes to run. The block reads all three ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.
