@@ -194,6 +194,15 @@ void Model::run(unsigned limit) {
         return;
       }
     }
+    // the codebook is read the same way, one beat, before any check
+    if (fetches_codebook(words)) {
+      const uint64_t codebook = codebook_address(words);
+      if (read_error(codebook, codebook + kCodebookBytes)) {
+        record_error(kErrAxiRead, head_);
+        halted_ = true;
+        return;
+      }
+    }
     const ErrorCode code = validate(words, memory_);
     if (code != kErrNone) {
       record_error(code, head_);
@@ -206,7 +215,9 @@ void Model::run(unsigned limit) {
 
     bool failed_read = false;
     for (const auto& range : error_ranges_)
-      if (range.reads && layer.reads(range.low, range.high)) failed_read = true;
+      if (range.reads && (layer.reads(range.low, range.high) ||
+                          (optional_reads_taken_ && layer.optional_reads(range.low, range.high))))
+        failed_read = true;
     if (failed_read || write_error(layer)) {
       record_error(failed_read ? kErrAxiRead : kErrAxiWrite, head_);
       halted_ = true;
