@@ -38,3 +38,4 @@ $(eval $(call kb_formal_job,gather_miss,gather_miss.sby,slots_4,$(FORMAL_GEN)/kb
 $(eval $(call kb_formal_job,cmd_sched,cmd_sched.sby,shipped,))
 $(eval $(call kb_formal_shrink,rtl/kb_pkg.sv,kb_pkg_roi.sv,'RoiCoordW = 32;=>RoiCoordW = 8;' 'RoiSumW = 42;=>RoiSumW = 14;'))
 $(eval $(call kb_formal_job,tile_seq_roi,tile_seq_roi.sby,coords_8,$(FORMAL_GEN)/kb_pkg_roi.sv))
+$(eval $(call kb_formal_job,tile_seq_feed,tile_seq_feed.sby,shipped,))
