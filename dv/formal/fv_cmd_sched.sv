@@ -178,11 +178,11 @@ module fv_cmd_sched
     assign load_last[k]  = u_dut.load_head[k].last;
   end
 
-  // what a COMPUTE reads: a level or ROI entry nothing, an attention tile one offset half and
-  // no weight bank, an ROI tile no weight bank, a deformable tile both halves
+  // what a COMPUTE reads: a level, ROI or codebook entry nothing, an attention tile one offset
+  // half and no weight bank, an ROI tile no weight bank, a deformable tile both halves
   assign compute_attn = (compute.op == OpAttn);
   assign compute_roi = (compute.op == OpRoi);
-  assign compute_level = compute.level_entry || compute.roi_entry;
+  assign compute_level = compute.level_entry || compute.roi_entry || compute.codebook_entry;
   assign compute_a = !compute_level && !compute.a_unused;
   assign compute_w = !compute_level && !compute_attn && !compute_roi;
   assign compute_o = compute_level ? 2'b00 : compute.deform_phase ? 2'b11
@@ -244,8 +244,8 @@ module fv_cmd_sched
           || compute_attn);
       assume (!(compute_fire && !compute_level) || !compute.a_unused || !compute.a_last);
       assume (!(compute_fire && compute_level) || ((compute.level_entry ? compute_attn
-          : compute_roi) && !compute.c_first && !compute.c_last && !compute.a_last
-          && !compute.o_last));
+          : compute.roi_entry ? compute_roi : !compute_attn && !compute_roi) && !compute.c_first
+          && !compute.c_last && !compute.a_last && !compute.o_last));
       assume (!(compute_fire && compute_roi) || (!compute.o_last && !compute.deform_phase
           && !compute.pair));
       assume (!load_fire[LoadAct] || (load_first[LoadAct]
