@@ -7,8 +7,10 @@ module fv_tile_seq_feed
     input logic                cmd_feed_valid_i,
     input logic                cmd_feed_w_buffer_i,
     input logic [         5:0] cmd_feed_blocks_i,
+    input logic                cmd_feed_depthwise_i,
     input logic                cmd_feed_unit_i,
     input logic                cmd_feed_group_odd_i,
+    input logic [DwPositionW-1:0] cmd_feed_dw_position_i,
     input logic                cmd_feed_pair_i,
     input logic [         2:0] cmd_feed_kernel_h_i,
     input logic [         2:0] cmd_feed_kernel_w_i,
@@ -30,21 +32,26 @@ module fv_tile_seq_feed
   localparam int unsigned CountW = 2;
 
   typedef struct packed {
-    logic         w_buffer;
-    logic [5:0]   blocks;
-    logic         unit;
-    logic         group_odd;
-    logic         pair;
-    kb_codebook_e codebook;
-    kb_codebook_t entries;
+    logic                   w_buffer;
+    logic [5:0]             blocks;
+    logic                   depthwise;
+    logic                   unit;
+    logic                   group_odd;
+    logic [DwPositionW-1:0] dw_position;
+    logic                   pair;
+    logic [TapW-1:0]        last_tap;
+    kb_codebook_e           codebook;
+    kb_codebook_t           entries;
   } compute_t;
 
   typedef struct packed {
-    logic            valid;
-    logic [SeqW-1:0] seq;
-    logic [RowW-1:0] row;
-    logic            read;
-    logic            last;
+    logic                   valid;
+    logic [SeqW-1:0]        seq;
+    logic [RowW-1:0]        row;
+    logic                   half;
+    logic [DwPositionW-1:0] element;
+    logic                   read;
+    logic                   last;
   } row_tag_t;
 
   logic                          init_q = 1'b1;
@@ -76,6 +83,9 @@ module fv_tile_seq_feed
   logic                          row_issue;
   logic         [     RowW-1:0]  read_row_q;
   logic         [    PassW-1:0]  read_pass_q;
+  logic         [     TapW-1:0]  read_tap_q;
+  logic                          read_second_q;
+  logic         [          5:0]  read_unit;
   logic         [    PassW-1:0]  read_passes;
   logic         [          1:0]  read_shift;
   logic         [     RowW-1:0]  read_mask;
@@ -101,9 +111,10 @@ module fv_tile_seq_feed
       .cmd_feed_valid_i       (cmd_feed_valid_i),
       .cmd_feed_w_buffer_i    (cmd_feed_w_buffer_i),
       .cmd_feed_blocks_i      (cmd_feed_blocks_i),
-      .cmd_feed_depthwise_i   (1'b0),
+      .cmd_feed_depthwise_i   (cmd_feed_depthwise_i),
       .cmd_feed_unit_i        (cmd_feed_unit_i),
       .cmd_feed_group_odd_i   (cmd_feed_group_odd_i),
+      .cmd_feed_dw_position_i (cmd_feed_dw_position_i),
       .cmd_feed_pair_i        (cmd_feed_pair_i),
       .cmd_feed_kernel_h_i    (cmd_feed_kernel_h_i),
       .cmd_feed_kernel_w_i    (cmd_feed_kernel_w_i),
@@ -125,15 +136,28 @@ module fv_tile_seq_feed
   );
 
   // Row r of a block is field 32r + c of its words, low bits first, so a 4-bit row takes the
-  // half r[0] and a 2-bit row the quarter r[1:0] of its word. A unit row holds 1 on the
-  // diagonal of its group's half.
-  function automatic logic [WgtWordW-1:0] expected_row(input compute_t c, input logic [RowW-1:0] row,
+  // half r[0] and a 2-bit row the quarter r[1:0] of its word. A depthwise element k of a word
+  // holds channel i in field 16k + i, and its row holds only the channel of the row, on the
+  // diagonal of the accumulator half. A unit row holds 1 there.
+  function automatic logic [WgtWordW-1:0] expected_row(input compute_t c, input row_tag_t tag,
                                                        input logic [WgtWordW-1:0] word);
     logic [WgtWordW-1:0] result;
+    logic [RowW-1:0] row;
     logic [3:0] index;
+    logic [7:0] column;
     result = '0;
+    row = tag.row;
+    column = 8'(ChanPerGroup * tag.half) + 8'(row);
     if (c.unit) begin
-      result[ByteW*(ChanPerGroup*c.group_odd+row)+:ByteW] = 8'd1;
+      result[ByteW*column+:ByteW] = 8'd1;
+    end else if (c.depthwise && c.codebook == CodebookIndex4) begin
+      index = word[4*(ChanPerGroup*tag.element[1:0]+row)+:4];
+      result[ByteW*column+:ByteW] = c.entries[index];
+    end else if (c.depthwise && c.codebook == CodebookIndex2) begin
+      index = {2'b00, word[2*(ChanPerGroup*tag.element+row)+:2]};
+      result[ByteW*column+:ByteW] = c.entries[index];
+    end else if (c.depthwise) begin
+      result[ByteW*column+:ByteW] = word[(WgtWordW / 2)*tag.element[0]+ByteW*row+:ByteW];
     end else if (c.codebook == CodebookIndex4) begin
       for (int unsigned lane = 0; lane < ArrayCols; lane++) begin
         index = word[4*(ArrayCols*row[0]+lane)+:4];
@@ -152,7 +176,9 @@ module fv_tile_seq_feed
 
   function automatic logic legal(input compute_t c);
     return (c.codebook != 2'd3) && (c.blocks != '0)
-        && (c.blocks <= 6'(c.pair ? BlocksMax / 2 : BlocksMax)) && (!c.unit || (c.blocks == 6'd1 && !c.pair));
+        && (c.blocks <= 6'(c.pair ? BlocksMax / 2 : BlocksMax))
+        && (!c.unit || (c.blocks == 6'd1 && !c.pair && !c.depthwise))
+        && (!c.depthwise || !c.pair);
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -162,16 +188,19 @@ module fv_tile_seq_feed
   assign accept_cmd = '{
           w_buffer: cmd_feed_w_buffer_i,
           blocks: cmd_feed_blocks_i,
+          depthwise: cmd_feed_depthwise_i,
           unit: cmd_feed_unit_i,
           group_odd: cmd_feed_group_odd_i,
+          dw_position: cmd_feed_dw_position_i,
           pair: cmd_feed_pair_i,
+          last_tap: TapW'(cmd_feed_kernel_h_i * cmd_feed_kernel_w_i) - 1'b1,
           codebook: kb_codebook_e'(cmd_feed_codebook_i),
           entries: cmd_feed_entries_i
       };
 
   // The sequencer hands a compute over only when the feeder takes it, and never in a clear. A
-  // unit compute is one block of a sampling mode, and the gather unit claims a block only when
-  // it is ready.
+  // unit compute is one block of a sampling mode, a depthwise compute is no pair, and the
+  // gather unit claims a block only when it is ready.
   always_comb begin
     assume (rst_ni == !init_q);
     assume (!cmd_feed_valid_i || (feed_ready && !cmd_all_clear_i && legal(accept_cmd)));
@@ -209,7 +238,12 @@ module fv_tile_seq_feed
   assign read_final_read = read_expected && read_last_pass && ((read_row_q | read_mask) == '1);
   assign read_bank_block = !read_cmd.pair ? BlockW'(read_pass_q)
       : read_pass_q[0] ? BlockW'(read_cmd.blocks) + BlockW'(read_pass_q >> 1) : BlockW'(read_pass_q >> 1);
-  assign read_addr = (WgtAddrW'(read_bank_block) << (RowW - read_shift)) | WgtAddrW'(read_row_q >> read_shift);
+
+  // Depthwise element u = k + p of the compute's pass k and first position p lies in word
+  // u / 2, u / 4 or u / 8, and the group's half turns over with the tap count.
+  assign read_unit = 6'(read_pass_q) + 6'(read_cmd.dw_position);
+  assign read_addr = read_cmd.depthwise ? WgtAddrW'(read_unit >> (read_shift + 1'b1))
+      : (WgtAddrW'(read_bank_block) << (RowW - read_shift)) | WgtAddrW'(read_row_q >> read_shift);
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -225,6 +259,8 @@ module fv_tile_seq_feed
       free_seq_q <= '0;
       read_row_q <= '0;
       read_pass_q <= '0;
+      read_tap_q <= '0;
+      read_second_q <= 1'b0;
       fetch_tag_q <= '0;
       lookup_tag_q <= '0;
       final_read_q <= 1'b0;
@@ -235,6 +271,8 @@ module fv_tile_seq_feed
       free_seq_q <= '0;
       read_row_q <= '0;
       read_pass_q <= '0;
+      read_tap_q <= '0;
+      read_second_q <= 1'b0;
       fetch_tag_q <= '0;
       lookup_tag_q <= '0;
       final_read_q <= 1'b0;
@@ -247,6 +285,12 @@ module fv_tile_seq_feed
       end
       if (row_issue && read_last_row) begin
         read_pass_q <= read_last_pass ? '0 : read_pass_q + 1'b1;
+        if (read_last_pass || read_tap_q == read_cmd.last_tap) begin
+          read_tap_q <= '0;
+          read_second_q <= !read_last_pass && !read_second_q;
+        end else begin
+          read_tap_q <= read_tap_q + 1'b1;
+        end
       end
       if (read_final) begin
         read_seq_q <= read_seq_q + 1'b1;
@@ -255,6 +299,8 @@ module fv_tile_seq_feed
           valid: row_issue,
           seq: read_seq_q,
           row: read_row_q,
+          half: read_cmd.group_odd ^ read_second_q,
+          element: read_unit[DwPositionW-1:0],
           read: read_expected,
           last: read_final
       };
@@ -276,7 +322,7 @@ module fv_tile_seq_feed
     end
   end
 
-  assign write_expect = expected_row(lookup_cmd, lookup_tag_q.row, word_q);
+  assign write_expect = expected_row(lookup_cmd, lookup_tag_q, word_q);
 
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
@@ -318,15 +364,23 @@ module fv_tile_seq_feed
       a_aux_queue :
       assert (u_dut.u_queue.g_flops.wr_ptr_q == (u_dut.u_queue.g_flops.rd_ptr_q ^ queued[0])
           && (queued == '0 || (u_dut.queue_head.w_buffer == read_cmd.w_buffer
-          && u_dut.queue_head.blocks == read_cmd.blocks && !u_dut.queue_head.depthwise
+          && u_dut.queue_head.blocks == read_cmd.blocks
+          && u_dut.queue_head.depthwise == read_cmd.depthwise
           && u_dut.queue_head.unit == read_cmd.unit && u_dut.queue_head.group_odd == read_cmd.group_odd
+          && u_dut.queue_head.dw_position == read_cmd.dw_position
+          && u_dut.queue_head.last_tap == read_cmd.last_tap
           && u_dut.queue_head.pair == read_cmd.pair && u_dut.queue_head.codebook == read_cmd.codebook))
           && (queued < SeqW'(2)
           || (u_dut.u_queue.g_flops.mem_q[!u_dut.u_queue.g_flops.rd_ptr_q].w_buffer
           == ref_q[read_seq_q+1'b1].w_buffer
           && u_dut.u_queue.g_flops.mem_q[!u_dut.u_queue.g_flops.rd_ptr_q].blocks
           == ref_q[read_seq_q+1'b1].blocks
-          && !u_dut.u_queue.g_flops.mem_q[!u_dut.u_queue.g_flops.rd_ptr_q].depthwise
+          && u_dut.u_queue.g_flops.mem_q[!u_dut.u_queue.g_flops.rd_ptr_q].depthwise
+          == ref_q[read_seq_q+1'b1].depthwise
+          && u_dut.u_queue.g_flops.mem_q[!u_dut.u_queue.g_flops.rd_ptr_q].dw_position
+          == ref_q[read_seq_q+1'b1].dw_position
+          && u_dut.u_queue.g_flops.mem_q[!u_dut.u_queue.g_flops.rd_ptr_q].last_tap
+          == ref_q[read_seq_q+1'b1].last_tap
           && u_dut.u_queue.g_flops.mem_q[!u_dut.u_queue.g_flops.rd_ptr_q].unit
           == ref_q[read_seq_q+1'b1].unit
           && u_dut.u_queue.g_flops.mem_q[!u_dut.u_queue.g_flops.rd_ptr_q].group_odd
@@ -348,16 +402,17 @@ module fv_tile_seq_feed
           && (read_cmd.pair ? (u_dut.rd_block_q == BlockW'(read_pass_q >> 1)
           && u_dut.rd_upper_q == read_pass_q[0])
           : (u_dut.rd_block_q == BlockW'(read_pass_q) && !u_dut.rd_upper_q))
-          && (read_pass_q != '0 || (u_dut.dw_tap_q == '0 && !u_dut.dw_second_q)));
+          && u_dut.dw_tap_q == read_tap_q && u_dut.dw_second_q == read_second_q);
 
       a_aux_fetch :
       assert (u_dut.fetch_valid_q == fetch_tag_q.valid
           && u_dut.fetch_read_q == (fetch_tag_q.valid && fetch_tag_q.read)
           && (!fetch_tag_q.valid || (u_dut.fetch_q.row == fetch_tag_q.row
           && u_dut.fetch_q.last == fetch_tag_q.last && u_dut.fetch_q.unit == fetch_cmd.unit
-          && u_dut.fetch_q.diagonal == fetch_cmd.unit
+          && u_dut.fetch_q.diagonal == (fetch_cmd.unit || fetch_cmd.depthwise)
           && u_dut.fetch_q.codebook == (fetch_cmd.unit ? CodebookPlain : fetch_cmd.codebook)
-          && (!fetch_cmd.unit || u_dut.fetch_q.half == fetch_cmd.group_odd)
+          && u_dut.fetch_q.half == fetch_tag_q.half
+          && (!fetch_cmd.depthwise || u_dut.fetch_q.element == fetch_tag_q.element)
           && fetch_tag_q.read == (!fetch_cmd.unit
           && (fetch_cmd.codebook == CodebookIndex4 ? !fetch_tag_q.row[0]
           : fetch_cmd.codebook == CodebookIndex2 ? fetch_tag_q.row[1:0] == '0 : 1'b1))
@@ -367,9 +422,10 @@ module fv_tile_seq_feed
       assert (u_dut.lookup_valid_q == lookup_tag_q.valid
           && (!lookup_tag_q.valid || (u_dut.lookup_q.row == lookup_tag_q.row
           && u_dut.lookup_q.last == lookup_tag_q.last && u_dut.lookup_q.unit == lookup_cmd.unit
-          && u_dut.lookup_q.diagonal == lookup_cmd.unit
+          && u_dut.lookup_q.diagonal == (lookup_cmd.unit || lookup_cmd.depthwise)
           && u_dut.lookup_q.codebook == (lookup_cmd.unit ? CodebookPlain : lookup_cmd.codebook)
-          && (!lookup_cmd.unit || u_dut.lookup_q.half == lookup_cmd.group_odd)
+          && u_dut.lookup_q.half == lookup_tag_q.half
+          && (!lookup_cmd.depthwise || u_dut.lookup_q.element == lookup_tag_q.element)
           && (!lookup_tag_q.last || lookup_tag_q.row == '1))));
 
       // the two stages hold consecutive rows of the oldest computes
