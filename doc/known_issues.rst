@@ -27,6 +27,8 @@ Targets not yet met or measured
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
      - Within its limits as measured, with no target missed. On clean clones of the current revision, ``.ci/run`` took 42.5 minutes restricted to two cores and 17.7 minutes restricted to the other six, both runs at the same time on one machine. The eight-core time was not measured.
+   * - Weight waits in layers of 16-pixel passes
+     - The plan asks that layers of 16-pixel passes report no weight-stall cycles in any weight mode. ``cb_pass16`` measures, in INT8, INT4, 4-bit and 2-bit convolution and matrix-multiply layers, 8 cycles of ``PERF_STALL_WEIGHT`` at the first pass of each layer, while its first block loads, and 16 more in each convolution at COMPUTE starts whose chunk was still loading, and no cycle at any other pass. The register after the bank read therefore costs no pass a cycle (design review row 36), but the counter of such a layer is not zero, because no weight mode can hide the first block's load or a chunk that arrives late.
    * - Idle cycles at attention group changes
      - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation
@@ -71,3 +73,7 @@ Known weaknesses
      - The reference model records an AXI read error on a descriptor, its level table or its codebook when that descriptor comes to run. The block reads all three ahead and records the error against the oldest descriptor not yet completed, so tests put such errors only on the first descriptor of a ring.
    * - AXI error on a record read after a failing ROI record
      - The specification lets the block read the records of ROIs r + 1 and r + 2 after a failing record of ROI r, or not, and an AXI error on such a read is recorded instead of the record error only when it happens. The reference model cannot predict whether the read was made, so ``roi_record_axi_error_later`` observes the bus and tells the model whether the failing read was answered before the record error was raised.
+   * - Codebook layers with 4-bit indices
+     - With two W tokens a chunk's load starts only when the chunk two before it has been fed, so a 4-bit chunk whose compute is shorter than its memory latency and beats leaves the array idle between chunks. The 16 x 512 x 1,024 matrix multiply of ``perf_codebook`` reaches 73.2% (target 65%) with 187 idle array cycles per chunk. Half-bank weight tokens would let loads run further ahead, at the cost of a larger scoreboard and of DMA writes and feeder reads sharing each single-port bank, and are not built.
+   * - Codebook held twice in the command processor
+     - The decoded layer and the walker's copy of it each hold the 16-byte codebook, about 128 flops more than one copy. Sending the codebook entry before the walker takes the layer would remove the walker's copy, but it would hold the next layer's early loads whenever the COMPUTE queue is full.
