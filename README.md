@@ -26,7 +26,7 @@ What runs end to end today, from descriptor fetch to the last write response, an
 - convolutions that write Q10.6 offsets and sigmoid masks in the offset-record format, for a later deformable layer;
 - multi-scale deformable attention sampling: 1 to 4 feature levels, 1 to 4 points per level and 1 to 16 heads of 16, 32, 48 or 64 channels, with reference points and attention records read from memory, each level's window held on chip and points outside it fetched as lines, the points of a query summed before one rounding and the result requantized as in a depthwise layer;
 - rotated region-of-interest alignment for text-line crops (RoIAlign of rotated boxes with the common frameworks' border rule): 1 to 1,024 ROIs per layer on one map of 16 to 256 channels, each described by an affine record in memory, out_w up to 128 and out_h up to 32 bins of s x s samples (s = 1, 2 or 4), with each ROI's window held on chip and samples outside it fetched as lines;
-- INT8 and INT4 weights;
+- INT8 and INT4 weights, and codebook weights with 4-bit or 2-bit indices into a per-layer table of 16 signed bytes, expanded on their way into the array, in convolution, depthwise, deformable and matrix-multiply layers;
 - requantization with bias, multiplier, rounding shift, zero point, ReLU and clip, and max pooling over 1 x 2, 2 x 1 and 2 x 2;
 - a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort, and performance counters that split the array's idle cycles by cause.
 
@@ -48,16 +48,22 @@ ROI alignment (opcode 5) is the second feature after release 1.0 and is complete
 
 Every ROI test of the test plan passes bit for bit against the reference model on both simulators, with the sampler monitor checking every bin. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on every unit whose netlist changed, `make netlist-sim` with an ROI test and `make netlist-xstart` on the synthesized netlist, and the performance and long random tests of `make test-top-long` in parallel pieces of its binary with the target's arguments.
 
+## Codebook weights
+
+Codebook (palettized) weights are the third feature after release 1.0 and are complete on the current revision. A layer stores each weight as a 4-bit or 2-bit index into a codebook of 16 signed bytes, so a weight block takes 256 or 128 bytes of memory and of its scratchpad bank instead of 512. The descriptor field, the codebook base, the memory layout of blocks and depthwise weights, the four new validity codes and the rate are in `doc/interface.rst`, and the units in `doc/microarchitecture.rst`. The command processor reads the codebook with its descriptor and sends it to the tile sequencer through the COMPUTE queue, the walker loads the compressed chunks, and the weight feeder reads its bank every cycle, every second or every fourth cycle and expands one row per cycle through 32 lookup lanes, so the array, the accumulator and the post-processor run an INT8 layer. The fused offset convolution of a deformable layer keeps plain INT8 weights.
+
+Every codebook test of the test plan passes bit for bit against the reference model on both simulators, and the memory model checks that the weight reads of every codebook layer equal the compressed size of the chunks it loads. The decoded weights of codebook convolution and matrix-multiply layers also pass through onnxruntime's QLinearConv and QLinearMatMul within 1 LSB of the model in `make test-refmodel`. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on `kb_cmd_proc` and `kb_tile_seq` (the only units whose RTL changed), `make netlist-sim` with a codebook test and `make netlist-xstart` on the synthesized netlist, and, of `make test-top-long`, `perf_codebook`, `perf_deformable_codebook`, the 40 seeds of `random_rings_long` and one seed of `perf_deformable` (89.6%) as single tests of its binary. The other performance and accuracy figures below were measured on the previous revision, whose weight feeder issued the first read of a block one cycle later, and were not measured again.
+
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 948 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, and 123 top-level tests on each of the two simulators | no unknown failure | `make test` |
+| Tests | 1,182 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, and 136 top-level tests on each of the two simulators | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 66.0%, median 66.0% over five seeds. On a random memory of each seed, 69.5% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,909,984 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
 | Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed, none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
-| Random regression | Seeds 1, 2, 5 and 10 in CI, and the 40 long seeds 1000 to 1039, whose rings draw attention and ROI layers beside the other modes, with injected AXI errors and aborts. Every seed passes on the current revision | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
+| Random regression | Seeds 1, 2, 5 and 10 in CI, and the 40 long seeds 1000 to 1039, whose rings draw attention, ROI and codebook layers beside the other modes (62 codebook layers over the long seeds), with injected AXI errors and aborts. Every seed passes on the current revision | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
 | MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
@@ -67,15 +73,18 @@ Every ROI test of the test plan passes bit for bit against the reference model o
 | Accuracy of attention sampling, reduced values against double-precision grid sampling at the specified positions | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
 | ROI alignment, text-line layer: 160 x 96 map of 64 channels, 48 ROIs of 8 x 32 bins, s = 2, tile_h 4, boxes 24 to 64 pixels long and 6 to 10 high within 20 degrees, w_r half the box length, windows the box's bounding rectangle widened by one pixel, memory latency 200 | Cycles from the first descriptor fetch to the interrupt are 1.092 to 1.146 times the sum over (ROI, group) pairs of max(point steps, AXI read beats), median 1.117, over five seeds. Highest-ratio seed: `PERF_CYCLES` 221,413 (bound 193,252), `PERF_MAC` 49,152, stalls empty 61,750, miss 0, weight 111, hazard 0, reads in flight 9.68 on average, 12 at the peak. Idle array cycles 409 to 683 on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group (0 where one load brings every group) | at most 1.25 on every seed | `make test-top-long` (`perf_roi_align`) |
 | Accuracy of ROI alignment, bins against a double-precision model of rotated RoIAlign at the specified positions | 100.0000% of the 786,432 bin values of every seed of the text-line layer within 1 LSB, none beyond 2 LSB, largest error 0.67 LSB; 100% on the layer with misses, empty windows and every border case of `make test-sampler` (largest 0.61 LSB). At the unrounded record positions, 99.94% to 99.99% within 1 LSB, with up to 403 values beyond 2 LSB (a known weakness) | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
-| Standard-cell and macro area | 54,905 µm² of standard cells (401,261 cells), 89,407 µm² of SRAM and register-file macros (92 macros). `kb_cmd_proc` 6,305 µm² (5,960 before, 5,412 with the level-table change alone), `kb_tile_seq` 1,621 µm² (1,044 before) | | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 13.9% (7,638 µm² of 54,905 µm²) | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | +47.8 ps with an ideal clock (the ROI walker's window-row product), +125 ps by the synthesis layout estimate | 0 or more | `make synth` |
-| Layout, unit by unit | Each of the nine units whose netlists changed (`kb_cmd_proc`, `kb_dma`, `kb_host_if`, `kb_tile_seq`, `kb_agen`, `kb_gather`, `kb_interp`, `kb_accum`, `kb_mac_array`) routed with no router violation and no negative setup or hold slack at WC and BC, and its routed netlist was proved equal to its RTL, on the shipped RTL. The other three units are unchanged and keep their clean results (`syn/README.rst`). The smallest margins are 113.6 ps of setup (`kb_act_spad`, WC, with a larger setup margin in the layout settings of that unit) and 0.6 ps of hold (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
-| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points` and `roi_borders` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
-| Line and branch coverage of the design | 99.8% of 3,551 line points and 99.5% of 2,155 branch points over the design, merged over the Verilator runs of `make test`; every unit at 97.9% or more of its branches. Of the new files, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches and `kb_tile_seq_roi.sv` at 95.0% of lines and 93.1% of branches, whose only holes are the early returns of its placement function, which the simulator does not count although the checker's border and far-coordinate cover points show them taken. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
-| Cover points of the test plan | 301 bins (168 counted by the testbench at the ports, 133 cover properties in the checkers), 299 hit, every bin of attention sampling and ROI alignment among them. The full line-request queue of each row pool is a listed gap | every bin hit or listed as a gap | `make coverage` |
-| Formal proofs | 103 properties of seven jobs proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (now with the ROI record error raised only after every earlier instruction has completed) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4). The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
-| Mutants | 44 rows, 43 killed, 1 waived. M044 to M053 were drawn from the lines of ROI alignment (position generator, border rule, record check, record fetch and window-load roles), and M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
+| Standard-cell and macro area | 56,008 µm² of standard cells (408,316 cells), 89,407 µm² of SRAM and register-file macros (92 macros). `kb_cmd_proc` 6,457 µm² and `kb_tile_seq` 1,966 µm², against 6,305 and 1,621 before codebook weights (`make synth` on both revisions the same day), so the feature adds 497 µm² | the feature at most 1,500 µm² | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 13.7% (7,653 µm² of 56,008 µm²) | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | +104.0 ps with an ideal clock (the gather buffer's line lookup), +184 ps by the synthesis layout estimate. The feeder's lookup lanes have 674.6 ps to spare | 0 or more | `make synth` |
+| Layout, unit by unit | `kb_cmd_proc` and `kb_tile_seq`, the two units whose RTL codebook weights changed, routed with no router violation and no negative setup or hold slack at WC and BC (setup 532.5 and 471.4 ps at WC, hold 11.5 and 12.7 ps at BC), and their routed netlists were proved equal to their RTL, on the shipped RTL. The other ten units keep their clean results of the previous revisions (`syn/README.rst`). The smallest margins are 113.6 ps of setup (`kb_act_spad`, WC, with a larger setup margin in the layout settings of that unit) and 0.6 ps of hold (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
+| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders` and `cb_padding` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
+| Line and branch coverage of the design | 99.8% of 3,611 line points and 99.5% of 2,225 branch points over the design, merged over the Verilator runs of `make test`. Of the files that codebook weights changed, `kb_tile_seq.sv` and every changed command-processor file are at 100% of lines and 99.1% or more of branches, and `kb_tile_seq_feed.sv` at 100% of lines and 98.9% of branches (87 of 88), whose one hole is the countdown of the copy wait, which starts from zero at the shipped pop-to-copy latency. `kb_tile_seq_roi.sv` keeps its holes in the early returns of its placement function, which the simulator does not count although the checker's border and far-coordinate cover points show them taken. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
+| Cover points of the test plan | 338 bins (184 counted by the testbench at the ports, 154 cover properties in the checkers), 336 hit, every bin of attention sampling, ROI alignment and codebook weights among them. The full line-request queue of each row pool is a listed gap | every bin hit or listed as a gap | `make coverage` |
+| Formal proofs | 120 properties of eight jobs proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (with the ROI record error raised only after every earlier instruction has completed, and codebook entries taking no token) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4), and the weight feeder (every row written into the shadow registers expanded with its own COMPUTE's codebook and index width, also after that COMPUTE has left the queue, bank reads only in the slots of the width, and one W release after the last read) by induction (depth 2) at the shipped size. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
+| Mutants | 48 rows, 47 killed, 1 waived. M044 to M053 were drawn from the lines of ROI alignment (position generator, border rule, record check, record fetch and window-load roles), and M054 to M057 from those of codebook weights (the feeder's read cadence, lookup lane select and codebook-slot release, and the walker's weight LOAD length). M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
+| MAC utilization, matrix multiply of 16 rows by 512 inputs to 1,024 outputs, memory latency 200 | 73.2% with 4-bit indices (`PERF_STALL_WEIGHT` 248, 187 idle array cycles per chunk from fetch to interrupt), 88.9% with 2-bit indices (`PERF_STALL_WEIGHT` 8, 64 per chunk). With INT8 weights 45.5% (`PERF_CYCLES` 36,038), bound by its 32,768 weight beats | at least 65% with 4-bit and 85% with 2-bit indices | `make test-top-long` (`perf_codebook`) |
+| The deformable target layer with 4-bit main weights (fused offset convolution in INT8) | 89.6% on each of five seeds (the deformable convolution's own share 63.0%). On a random memory of each seed 88.8% to 89.5% | at least 75% on every seed | `make test-top-long` (`perf_deformable_codebook`) |
+| Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
 
 ## Documents
@@ -102,17 +111,19 @@ make ci
 
 `make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` and the mutant runs of top-level tests all run its binary. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `mk/README.rst` describes the build rules.
 
-A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores. The times below were taken on clean clones of the current revision, as root with `CI=true` and an empty home folder, once with `taskset -c 0,1 bash .ci/run` (so `NPROC` was 2) and, at the same time, once with `taskset -c 2-7 bash .ci/run` on the other six cores. The two runs shared the machine's memory and caches, a protocol-model run overlapped their first minutes, and the eight-core time was not measured. Both runs passed all 948 tests and killed or waived all 44 mutants.
+A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores. The times below were taken on a clean clone of the current revision, whose later commits change only documents, as root with `CI=true` and an empty home folder, with `taskset -c 2-7 bash .ci/run` on six of the machine's eight cores. The run passed all 1,182 tests, proved all 120 properties and killed or waived all 48 mutants. For most of its `make test` the machine was also running a full test run, layouts and mutant runs of other trees (a load average of 20 to 34 on eight cores), so its times are upper bounds, not those of an idle machine. A two-core run (`taskset -c 0,1`) of the same revision, restarted once that other work had stopped, had finished `make lint` in 0.6 minutes and about half of the top-level tests of `make test` after 34 minutes, while it shared the machine with the six-core run for its first 30 minutes, and had not ended when these figures were written, so the two-core time of this revision was not measured. The previous revision took 42.5 minutes on two cores, and this one adds 13 top-level tests on each simulator (about 200 seconds on Verilator and 300 on the second simulator when run one at a time), four mutants and one proof job of about 30 seconds.
 
-| Stage | Two cores, minutes | Six cores, minutes |
-|---|---|---|
-| Installation (`.ci/run` before `make ci`) | 0.2 | 0.2 |
-| `make lint` | 0.3 | 0.2 |
-| `make test` | 28.3 | 11.0 |
-| `make elab` | under 0.1 | under 0.1 |
-| `make coverage` | under 0.1 | under 0.1 |
-| `make formal` | 2.2 | 1.3 |
-| `make mutants` | 11.6 | 5.0 |
-| Total, `.ci/run` | 42.5 | 17.7 |
+| Stage | Six cores, minutes |
+|---|---|
+| Installation (`.ci/run` before `make ci`) | 1.1 |
+| `make lint` | 1.0 |
+| `make test` | 37.4 |
+| `make elab` | under 0.1 |
+| `make coverage` | 0.1 |
+| `make formal` | 3.5 |
+| `make mutants` | 17.1 |
+| Total, `.ci/run` | 60.2 |
+
+On the previous revision, with 123 top-level tests on each simulator and 44 mutants, `.ci/run` took 42.5 minutes on two cores and 17.7 on six (28.3 and 11.0 of them in `make test`, 11.6 and 5.0 in `make mutants`).
 
 Before the top-level model was shared and compiled at -O1, the two-core measurement took 64.6 minutes on a revision with 101 top-level tests and 34 mutants, with 39.2 minutes in `make test` and 23.0 in `make mutants`.
