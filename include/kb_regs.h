@@ -26,6 +26,12 @@
 #define KB_REG_PERF_READS_PEAK      0x04Cu
 #define KB_REG_PERF_READS_SUM       0x050u
 #define KB_REG_ERR_ROI              0x054u
+#define KB_REG_ECC_STATUS           0x058u
+#define KB_REG_ECC_CE_LOC           0x05Cu
+#define KB_REG_ECC_UE_LOC           0x060u
+#define KB_REG_ECC_CE_COUNT         0x064u
+#define KB_REG_ECC_INJECT           0x068u
+#define KB_REG_ECC_INJECT_LOC       0x06Cu
 
 #define KB_ID_VALUE                 0x4B420100u
 
@@ -33,16 +39,19 @@
 #define KB_CTRL_ENABLE              (1u << 0)
 #define KB_CTRL_ABORT               (1u << 1)
 #define KB_CTRL_ERR_CLR             (1u << 2)
+#define KB_CTRL_ECC_CLR             (1u << 3)
 
 /* STATUS */
 #define KB_STATUS_BUSY              (1u << 0)
 #define KB_STATUS_HALTED            (1u << 1)
 #define KB_STATUS_ABORTING          (1u << 2)
+#define KB_STATUS_ECC_INIT          (1u << 3)
 
 /* INT_STATUS and INT_ENABLE */
 #define KB_INT_DONE                 (1u << 0)
 #define KB_INT_ERROR                (1u << 1)
 #define KB_INT_ABORTED              (1u << 2)
+#define KB_INT_ECC_CE               (1u << 3)
 
 /* PERF_CTRL */
 #define KB_PERF_CLEAR               (1u << 0)
@@ -52,6 +61,48 @@
 
 /* ERR_ROI */
 #define KB_ERR_ROI_MASK             0x3FFu
+
+/* ECC_STATUS, sticky until ECC_CLR */
+#define KB_ECC_STATUS_ACT_CE        (1u << 0)
+#define KB_ECC_STATUS_WGT_CE        (1u << 1)
+#define KB_ECC_STATUS_ACT_UE        (1u << 2)
+#define KB_ECC_STATUS_WGT_UE        (1u << 3)
+
+/* ECC_CE_LOC, ECC_UE_LOC and ECC_INJECT_LOC */
+#define KB_ECC_LOC_WORD_SHIFT       0u
+#define KB_ECC_LOC_WORD_MASK        0x3FFu
+#define KB_ECC_LOC_CODEWORD_SHIFT   12u
+#define KB_ECC_LOC_CODEWORD_MASK    0x3u
+#define KB_ECC_LOC_BANK_SHIFT       16u
+#define KB_ECC_LOC_BANK_MASK        0x7u
+#define KB_ECC_LOC_MEM_WGT          (1u << 20)
+#define KB_ECC_LOC_VALID            (1u << 31)
+
+/* ECC_CE_COUNT, each half saturating */
+#define KB_ECC_COUNT_ACT_SHIFT      0u
+#define KB_ECC_COUNT_WGT_SHIFT      16u
+#define KB_ECC_COUNT_MASK           0xFFFFu
+
+/* ECC_INJECT */
+#define KB_ECC_INJECT_ARM           (1u << 0)
+#define KB_ECC_INJECT_MEM_WGT       (1u << 1)
+#define KB_ECC_INJECT_CODEWORD_SHIFT 2u
+#define KB_ECC_INJECT_CODEWORD_MASK 0x3u
+#define KB_ECC_INJECT_DOUBLE        (1u << 4)
+#define KB_ECC_INJECT_BIT_A_SHIFT   8u
+#define KB_ECC_INJECT_BIT_B_SHIFT   16u
+#define KB_ECC_INJECT_BIT_MASK      0x7Fu
+
+/* Hsiao (72, 64) check matrix: check bit i is the even parity of data & KB_ECC_CHECK_ROW_i */
+#define KB_ECC_CHECK_ROW_0          0xF1000000001FFFFFull
+#define KB_ECC_CHECK_ROW_1          0xE300000FFFE0003Full
+#define KB_ECC_CHECK_ROW_2          0xC7003FF003E007C1ull
+#define KB_ECC_CHECK_ROW_3          0x8F0FC0F03C207842ull
+#define KB_ECC_CHECK_ROW_4          0x1F71C711C4438884ull
+#define KB_ECC_CHECK_ROW_5          0x3EB65926488C9108ull
+#define KB_ECC_CHECK_ROW_6          0x7CDAAA4A91152210ull
+#define KB_ECC_CHECK_ROW_7          0xF8ED348D221A4420ull
+#define KB_ECC_INIT_CYCLES          1024u
 
 /* error codes */
 #define KB_ERR_NONE                 0x00u
@@ -87,6 +138,8 @@
 #define KB_ERR_CODEBOOK_WIDTH       0x1Eu
 #define KB_ERR_CODEBOOK_MODE        0x1Fu
 #define KB_ERR_CODEBOOK_ALIGN       0x22u
+#define KB_ERR_ECC_ACT              0x23u
+#define KB_ERR_ECC_WGT              0x24u
 #define KB_ERR_AXI_READ             0x20u
 #define KB_ERR_AXI_WRITE            0x21u
 #define KB_ERR_TAIL_RANGE           0x30u

@@ -103,6 +103,32 @@ package kb_pkg;
   // depthwise element position in its weight word, up to eight 4-byte elements
   localparam int unsigned DwPositionW = 3;
 
+  // scratchpad ECC, Hsiao (72, 64) with the data in the low 64 positions of a codeword
+  localparam int unsigned EccDataW = 64;
+  localparam int unsigned EccCheckW = 8;
+  localparam int unsigned EccCodeW = EccDataW + EccCheckW;
+  localparam int unsigned EccBitW = 7;
+  localparam int unsigned EccCodewordW = 2;
+  localparam int unsigned ActCodewords = ActWordW / EccDataW;
+  localparam int unsigned WgtCodewords = WgtWordW / EccDataW;
+  localparam int unsigned ActCheckW = ActCodewords * EccCheckW;
+  localparam int unsigned WgtCheckW = WgtCodewords * EccCheckW;
+  localparam int unsigned EccCountW = 16;
+  localparam int unsigned EccEventCountW = 4;
+  localparam int unsigned EccInitCycles = ActBankWords;
+
+  // check bit i is the even parity of the data bits set in row i, row 7 first
+  localparam logic [EccCheckW-1:0][EccDataW-1:0] EccCheckRows = {
+      64'hf8ed_348d_221a_4420,
+      64'h7cda_aa4a_9115_2210,
+      64'h3eb6_5926_488c_9108,
+      64'h1f71_c711_c443_8884,
+      64'h8f0f_c0f0_3c20_7842,
+      64'hc700_3ff0_03e0_07c1,
+      64'he300_000f_ffe0_003f,
+      64'hf100_0000_001f_ffff
+  };
+
   typedef enum logic [3:0] {
     OpConv   = 4'd0,
     OpDwConv = 4'd1,
@@ -162,6 +188,8 @@ package kb_pkg;
     ErrCodebookWidth = 8'h1e,
     ErrCodebookMode  = 8'h1f,
     ErrCodebookAlign = 8'h22,
+    ErrEccAct        = 8'h23,
+    ErrEccWgt        = 8'h24,
     ErrAxiRead       = 8'h20,
     ErrAxiWrite      = 8'h21,
     ErrTailRange     = 8'h30
@@ -190,6 +218,12 @@ package kb_pkg;
   localparam logic [ApbAddrW-1:0] RegPerfReadsPeak = 12'h04c;
   localparam logic [ApbAddrW-1:0] RegPerfReadsSum = 12'h050;
   localparam logic [ApbAddrW-1:0] RegErrRoi = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegEccStatus = 12'h058;
+  localparam logic [ApbAddrW-1:0] RegEccCeLoc = 12'h05c;
+  localparam logic [ApbAddrW-1:0] RegEccUeLoc = 12'h060;
+  localparam logic [ApbAddrW-1:0] RegEccCeCount = 12'h064;
+  localparam logic [ApbAddrW-1:0] RegEccInject = 12'h068;
+  localparam logic [ApbAddrW-1:0] RegEccInjectLoc = 12'h06c;
   localparam logic [ApbDataW-1:0] IdValue = 32'h4b42_0100;
   localparam int unsigned RingSizeLog2Max = 12;
 
@@ -198,6 +232,7 @@ package kb_pkg;
   localparam int unsigned IntError = 1;
   localparam int unsigned IntAborted = 2;
   localparam int unsigned IntW = 3;
+  localparam int unsigned IntEccCe = 3;
 
   // descriptor, one 32-bit word each, listed from word 31 down to word 0
   typedef struct packed {
@@ -746,6 +781,44 @@ package kb_pkg;
     logic [RoiIdxW-1:0]  error_roi;
     logic                abort_event;
   } kb_cmd_status_t;
+
+  typedef enum logic {
+    EccMemAct = 1'b0,
+    EccMemWgt = 1'b1
+  } kb_ecc_mem_e;
+
+  // one codeword of a scratchpad word, as the location registers show it
+  typedef struct packed {
+    logic [ActBankW-1:0]     bank;
+    logic [EccCodewordW-1:0] codeword;
+    logic [ActAddrW-1:0]     word;
+  } kb_ecc_loc_t;
+
+  // decoded reads of one scratchpad in one cycle; the locations are those of the lowest bank,
+  // then the lowest codeword, in error
+  typedef struct packed {
+    logic                      ce;
+    logic [EccEventCountW-1:0] ce_count;
+    kb_ecc_loc_t               ce_loc;
+    logic                      ue;
+    kb_ecc_loc_t               ue_loc;
+    logic                      drain;
+  } kb_ecc_event_t;
+
+  // injection register, held by the host interface until a DMA write takes it
+  typedef struct packed {
+    logic                    arm;
+    kb_ecc_mem_e             mem;
+    logic [EccCodewordW-1:0] codeword;
+    logic                    double_bit;
+    logic [EccBitW-1:0]      bit_a;
+    logic [EccBitW-1:0]      bit_b;
+  } kb_ecc_inject_t;
+
+  typedef struct packed {
+    logic        valid;
+    kb_ecc_loc_t loc;
+  } kb_ecc_taken_t;
 
   typedef struct packed {
     logic [ActBankW-1:0] bank;
