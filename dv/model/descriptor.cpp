@@ -456,6 +456,8 @@ const char* error_name(unsigned code) {
     case kErrCodebookWidth: return "ErrCodebookWidth";
     case kErrCodebookMode: return "ErrCodebookMode";
     case kErrCodebookAlign: return "ErrCodebookAlign";
+    case kErrEccAct: return "ErrEccAct";
+    case kErrEccWgt: return "ErrEccWgt";
     case kErrAxiRead: return "ErrAxiRead";
     case kErrAxiWrite: return "ErrAxiWrite";
     case kErrTailRange: return "ErrTailRange";

@@ -48,6 +48,8 @@ enum ErrorCode : uint8_t {
   kErrAxiRead = 0x20,
   kErrAxiWrite = 0x21,
   kErrCodebookAlign = 0x22,
+  kErrEccAct = 0x23,
+  kErrEccWgt = 0x24,
   kErrTailRange = 0x30,
 };
 

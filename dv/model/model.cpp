@@ -1,5 +1,8 @@
 #include "model.h"
 
+#include <algorithm>
+#include <cstdio>
+
 namespace kb {
 
 namespace {
@@ -25,6 +28,21 @@ void Model::reset() {
   err_code_ = 0;
   err_index_ = 0;
   err_roi_ = 0;
+  cycles_out_of_reset_ = 0;
+  int_uncertain_ = 0;
+  clear_ecc();
+  inject_ = 0;
+  inject_location_ = 0;
+  site_known_ = true;
+  corrupt_reads_.clear();
+}
+
+void Model::clear_ecc() {
+  ecc_status_ = 0;
+  ecc_status_uncertain_ = 0;
+  ce_location_.options.clear();
+  ue_location_.options.clear();
+  for (unsigned memory = 0; memory < 2; ++memory) count_low_[memory] = count_high_[memory] = 0;
 }
 
 uint32_t Model::read(uint16_t address, bool* slverr) const {
@@ -33,7 +51,10 @@ uint32_t Model::read(uint16_t address, bool* slverr) const {
   switch (address & 0xffc) {
     case reg::kId: value = reg::kIdValue; break;
     case reg::kCtrl: value = enable_ ? reg::kCtrlEnable : 0; break;
-    case reg::kStatus: value = (busy() ? reg::kStatusBusy : 0) | (halted_ ? reg::kStatusHalted : 0); break;
+    case reg::kStatus:
+      value = (busy() ? reg::kStatusBusy : 0) | (halted_ ? reg::kStatusHalted : 0) |
+              (cycles_out_of_reset_ < kEccInitCycles ? reg::kStatusEccInit : 0);
+      break;
     case reg::kIntStatus: value = int_status_; break;
     case reg::kIntEnable: value = int_enable_; break;
     case reg::kRingBaseLo: value = static_cast<uint32_t>(ring_base_) & ~0x7fu; break;
@@ -44,6 +65,12 @@ uint32_t Model::read(uint16_t address, bool* slverr) const {
     case reg::kErrCode: value = err_code_; break;
     case reg::kErrIndex: value = err_index_; break;
     case reg::kErrRoi: value = err_roi_; break;
+    case reg::kEccStatus: value = ecc_status_; break;
+    case reg::kEccCeLoc: value = ce_location_.valid() ? location_value(ce_location_.options.front()) : 0; break;
+    case reg::kEccUeLoc: value = ue_location_.valid() ? location_value(ue_location_.options.front()) : 0; break;
+    case reg::kEccCeCount: value = count_low_[0] | count_low_[1] << 16; break;
+    case reg::kEccInject: value = inject_; break;
+    case reg::kEccInjectLoc: value = location_value({inject_location_, true}); break;
     // the counters depend on timing, so tests read them without comparing
     case reg::kPerfCycles:
     case reg::kPerfMac:
@@ -74,6 +101,7 @@ void Model::write(uint16_t address, uint32_t data, uint8_t strobe, bool* slverr)
           err_index_ = 0;
           err_roi_ = 0;
         }
+        if (data & reg::kCtrlEccClr) clear_ecc();
         if (data & reg::kCtrlAbort) {
           // descriptors not completed may have started, so their outputs are void
           mark_pending_undefined(head_);
@@ -82,8 +110,12 @@ void Model::write(uint16_t address, uint32_t data, uint8_t strobe, bool* slverr)
         }
       }
       break;
-    case reg::kIntStatus: int_status_ &= ~(data & mask & 7u); break;
-    case reg::kIntEnable: int_enable_ = merge(int_enable_) & 7u; break;
+    case reg::kIntStatus:
+      int_status_ &= ~(data & mask & reg::kIntAll);
+      int_uncertain_ &= ~(data & mask & reg::kIntAll);
+      break;
+    case reg::kIntEnable: int_enable_ = merge(int_enable_) & reg::kIntAll; break;
+    case reg::kEccInject: inject_ = merge(inject_) & ecc::kInjectFields; break;
     case reg::kRingBaseLo:
     case reg::kRingBaseHi:
     case reg::kRingSize: {
@@ -213,17 +245,43 @@ void Model::run(unsigned limit) {
     Layer layer(descriptor, memory_);
     if (layer_hook_) layer_hook_(head_, descriptor, layer);
 
+    // the loads take a pending injection, and the layer reads the words it loads
+    take_injection(descriptor);
+    std::vector<CorruptRead> reads;
+    bool activation_uncorrectable = false;
+    bool weight_uncorrectable = false;
+    for (auto read = corrupt_reads_.begin(); read != corrupt_reads_.end();) {
+      if (read->index != head_) {
+        ++read;
+        continue;
+      }
+      if (read->outcome == EccOutcome::kUncorrectable)
+        (read->location.memory == EccMemory::kWeight ? weight_uncorrectable : activation_uncorrectable) = true;
+      reads.push_back(*read);
+      read = corrupt_reads_.erase(read);
+    }
+
     bool failed_read = false;
     for (const auto& range : error_ranges_)
       if (range.reads && (layer.reads(range.low, range.high) ||
                           (optional_reads_taken_ && layer.optional_reads(range.low, range.high))))
         failed_read = true;
-    if (failed_read || write_error(layer)) {
-      record_error(failed_read ? kErrAxiRead : kErrAxiWrite, head_);
+    const bool uncorrectable = activation_uncorrectable || weight_uncorrectable;
+    if (failed_read || uncorrectable || write_error(layer)) {
+      // Which corrected words the layer reached before the drain depends on timing. A read error
+      // and an uncorrectable word of one layer are ordered by timing too; the model takes the
+      // read error, as the specification does for one cycle.
+      report(reads, false, !failed_read);
+      const ErrorCode code = failed_read                ? kErrAxiRead
+                             : activation_uncorrectable ? kErrEccAct
+                             : weight_uncorrectable     ? kErrEccWgt
+                                                        : kErrAxiWrite;
+      record_error(code, head_);
       halted_ = true;
       mark_pending_undefined(head_);
       return;
     }
+    report(reads, true, true);
 
     layer.execute(memory_);
     needed_macs_ += layer.needed_macs();
@@ -240,6 +298,198 @@ void Model::run(unsigned limit) {
     if (complete_hook_) complete_hook_(head_, descriptor);
     head_ = (head_ + 1) % entries();
     if (descriptor.irq_en) int_status_ |= reg::kIntDone;
+  }
+}
+
+void Model::add_corrupt_read(unsigned index, const EccLocation& location, const std::vector<unsigned>& positions) {
+  corrupt_reads_.push_back({index, location, false, ecc_outcome(positions)});
+}
+
+void Model::report_ecc_read(const EccLocation& location, EccOutcome outcome, bool certain) {
+  report({{head_, location, false, outcome}}, certain, certain);
+}
+
+void Model::report(const std::vector<CorruptRead>& reads, bool corrected_certain, bool uncorrectable_certain) {
+  std::vector<LocationRegister::Option> corrected;
+  std::vector<LocationRegister::Option> uncorrectable;
+  bool uncorrectable_kinds[2] = {false, false};
+  for (const CorruptRead& read : reads) {
+    if (read.outcome == EccOutcome::kNone) continue;
+    const unsigned memory = read.location.memory == EccMemory::kWeight ? 1 : 0;
+    const LocationRegister::Option option{read.location.value(), read.site};
+    if (read.outcome == EccOutcome::kUncorrectable) {
+      uncorrectable.push_back(option);
+      uncorrectable_kinds[memory] = true;
+      continue;
+    }
+    corrected.push_back(option);
+    const uint32_t bit = memory ? ecc::kStatusWgtCe : ecc::kStatusActCe;
+    if (corrected_certain) {
+      ecc_status_ |= bit;
+      ecc_status_uncertain_ &= ~bit;
+      count_low_[memory] = std::min(count_low_[memory] + 1, kEccCountMax);
+      int_status_ |= reg::kIntEccCe;
+      int_uncertain_ &= ~reg::kIntEccCe;
+      ++tally_.corrected_certain;
+    } else {
+      if (!(ecc_status_ & bit)) ecc_status_uncertain_ |= bit;
+      if (!(int_status_ & reg::kIntEccCe)) int_uncertain_ |= reg::kIntEccCe;
+    }
+    count_high_[memory] = kEccCountMax;
+    ++tally_.corrected_possible;
+  }
+
+  // with several uncorrectable words, at least one is read; one kind alone is certain
+  const bool one_kind = !(uncorrectable_kinds[0] && uncorrectable_kinds[1]);
+  for (unsigned memory = 0; memory < 2; ++memory) {
+    if (!uncorrectable_kinds[memory]) continue;
+    const uint32_t bit = memory ? ecc::kStatusWgtUe : ecc::kStatusActUe;
+    if (uncorrectable_certain && one_kind) {
+      ecc_status_ |= bit;
+      ecc_status_uncertain_ &= ~bit;
+    } else if (!(ecc_status_ & bit)) {
+      ecc_status_uncertain_ |= bit;
+    }
+  }
+  if (!uncorrectable.empty()) {
+    tally_.uncorrectable_certain += uncorrectable_certain;
+    tally_.uncorrectable_possible += static_cast<unsigned>(uncorrectable.size());
+  }
+  record_locations(ce_location_, corrected, corrected_certain);
+  record_locations(ue_location_, uncorrectable, uncorrectable_certain);
+}
+
+void Model::record_locations(LocationRegister& location, const std::vector<LocationRegister::Option>& reads,
+                             bool certain) {
+  if (reads.empty()) return;
+  bool may_be_clear = location.options.empty();
+  for (const auto& option : location.options) may_be_clear = may_be_clear || option.value == 0;
+  if (!may_be_clear) return;
+
+  // the first report since the clear is kept, so every read of the layer is a candidate
+  std::vector<LocationRegister::Option> options;
+  for (const auto& option : location.options)
+    if (option.value != 0) options.push_back(option);
+  for (const auto& option : reads) options.push_back(option);
+  if (!certain) options.push_back({0, false});
+  location.options = options;
+}
+
+uint32_t Model::location_value(const LocationRegister::Option& option) const {
+  if (option.value == 0 || !option.site) return option.value;
+  const uint32_t site = site_known_ ? (site_bank_ << ecc::kLocBankShift | site_word_) : 0;
+  return (option.value & ~ecc::kLocSiteMask) | site;
+}
+
+bool Model::location_accepts(const LocationRegister& location, uint32_t value) const {
+  if (location.options.empty()) return value == 0;
+  for (const auto& option : location.options) {
+    if (option.value == 0 ? value == 0
+        : option.site && !site_known_
+            ? (value & ~ecc::kLocSiteMask) == (option.value & ~ecc::kLocSiteMask)
+            : value == location_value(option))
+      return true;
+  }
+  return false;
+}
+
+void Model::take_injection(const Descriptor& descriptor) {
+  if (!(inject_ & ecc::kInjectArm)) return;
+  const bool weight = inject_ & ecc::kInjectMemWeight;
+  if (weight && (descriptor.attention() || descriptor.roi())) return;
+
+  // an earlier site stays with the reports that used it
+  set_injection_site(site_bank_, site_word_);
+  const unsigned codeword = inject_ >> ecc::kInjectCodewordShift & 3u;
+  const EccLocation location{weight ? EccMemory::kWeight : EccMemory::kActivation, 0, 0, codeword};
+  const EccOutcome outcome = ecc_outcome(ecc::inject_positions(inject_));
+  inject_ &= ~ecc::kInjectArm;
+  inject_location_ = location.value();
+  site_known_ = false;
+  if (outcome != EccOutcome::kNone) corrupt_reads_.push_back({head_, location, true, outcome});
+}
+
+void Model::set_injection_site(unsigned bank, unsigned word) {
+  site_bank_ = bank;
+  site_word_ = word;
+  site_known_ = true;
+  for (LocationRegister* location : {&ce_location_, &ue_location_})
+    for (auto& option : location->options) {
+      option.value = location_value(option);
+      option.site = false;
+    }
+}
+
+void Model::record_injection(const EccLocation& location) {
+  set_injection_site(site_bank_, site_word_);
+  inject_ &= ~ecc::kInjectArm;
+  inject_location_ = location.value();
+  set_injection_site(location.bank, location.word);
+}
+
+bool Model::accepts(uint16_t address, uint32_t value) const {
+  bool refused = false;
+  const uint32_t wanted = read(address, &refused);
+  switch (address & 0xffc) {
+    case reg::kStatus: {
+      // the last initialization write falls within a few cycles of the 1,024th
+      const bool edge = cycles_out_of_reset_ + kEccInitSlack >= kEccInitCycles &&
+                        cycles_out_of_reset_ < kEccInitCycles + kEccInitSlack;
+      const uint32_t free = edge ? reg::kStatusEccInit : 0;
+      return ((value ^ wanted) & ~free) == 0;
+    }
+    case reg::kIntStatus: return ((value ^ wanted) & ~int_uncertain_) == 0;
+    case reg::kEccStatus: return ((value ^ wanted) & ~ecc_status_uncertain_) == 0;
+    case reg::kEccCeLoc: return location_accepts(ce_location_, value);
+    case reg::kEccUeLoc: return location_accepts(ue_location_, value);
+    case reg::kEccInjectLoc: {
+      LocationRegister location;
+      if (inject_location_ != 0) location.options.push_back({inject_location_, true});
+      return location_accepts(location, value);
+    }
+    case reg::kEccCeCount:
+      for (unsigned memory = 0; memory < 2; ++memory) {
+        const uint32_t count = value >> (16 * memory) & 0xffff;
+        if (count < count_low_[memory] || count > count_high_[memory]) return false;
+      }
+      return true;
+    default: return value == wanted;
+  }
+}
+
+std::string Model::expectation(uint16_t address) const {
+  char text[200];
+  const uint32_t wanted = read(address);
+  auto locations = [&](const LocationRegister& location) {
+    if (location.options.empty()) return std::string("0x00000000");
+    std::string list;
+    for (const auto& option : location.options) {
+      char one[64];
+      std::snprintf(one, sizeof one, "%s0x%08x%s", list.empty() ? "" : " or ", location_value(option),
+                    option.site && !site_known_ && option.value != 0 ? " (bank and word of the injection)" : "");
+      list += one;
+    }
+    return list;
+  };
+  switch (address & 0xffc) {
+    case reg::kEccCeCount:
+      std::snprintf(text, sizeof text, "activation %u to %u, weight %u to %u", count_low_[0], count_high_[0],
+                    count_low_[1], count_high_[1]);
+      return text;
+    case reg::kEccCeLoc: return locations(ce_location_);
+    case reg::kEccUeLoc: return locations(ue_location_);
+    case reg::kEccInjectLoc: {
+      LocationRegister location;
+      if (inject_location_ != 0) location.options.push_back({inject_location_, true});
+      return locations(location);
+    }
+    case reg::kEccStatus:
+      std::snprintf(text, sizeof text, "0x%08x (bits 0x%x left to timing)", wanted, ecc_status_uncertain_);
+      return text;
+    case reg::kIntStatus:
+      std::snprintf(text, sizeof text, "0x%08x (bits 0x%x left to timing)", wanted, int_uncertain_);
+      return text;
+    default: std::snprintf(text, sizeof text, "0x%08x", wanted); return text;
   }
 }
 

@@ -2,9 +2,11 @@
 
 #include <cstdint>
 #include <functional>
+#include <string>
 #include <vector>
 
 #include "descriptor.h"
+#include "ecc.h"
 #include "layer.h"
 #include "memory.h"
 
@@ -33,23 +35,36 @@ constexpr uint16_t kPerfStallHazard = 0x048;
 constexpr uint16_t kPerfReadsPeak = 0x04c;
 constexpr uint16_t kPerfReadsSum = 0x050;
 constexpr uint16_t kErrRoi = 0x054;
+constexpr uint16_t kEccStatus = 0x058;
+constexpr uint16_t kEccCeLoc = 0x05c;
+constexpr uint16_t kEccUeLoc = 0x060;
+constexpr uint16_t kEccCeCount = 0x064;
+constexpr uint16_t kEccInject = 0x068;
+constexpr uint16_t kEccInjectLoc = 0x06c;
 
 constexpr uint32_t kIdValue = 0x4b420100;
 constexpr uint32_t kCtrlEnable = 1u << 0;
 constexpr uint32_t kCtrlAbort = 1u << 1;
 constexpr uint32_t kCtrlErrClr = 1u << 2;
+constexpr uint32_t kCtrlEccClr = 1u << 3;
 constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusHalted = 1u << 1;
 constexpr uint32_t kStatusAborting = 1u << 2;
+constexpr uint32_t kStatusEccInit = 1u << 3;
 constexpr uint32_t kIntDone = 1u << 0;
 constexpr uint32_t kIntError = 1u << 1;
 constexpr uint32_t kIntAborted = 1u << 2;
+constexpr uint32_t kIntEccCe = 1u << 3;
+constexpr uint32_t kIntAll = 0xfu;
 }  // namespace reg
 
 // registers and descriptor ring as they stand once the block is quiet: every
 // write is applied and the ring is run as far as it can go
 class Model {
  public:
+  // cycles on either side of the 1,024th after reset in which STATUS.ECC_INIT may read either way
+  static constexpr uint64_t kEccInitSlack = 4;
+
   explicit Model(Memory& memory) : memory_(memory) {}
 
   void reset();
@@ -61,6 +76,8 @@ class Model {
   void run(unsigned limit = ~0u);
 
   bool irq() const { return (int_status_ & int_enable_) != 0; }
+  // false while an enabled interrupt bit depends on reads the model cannot order
+  bool irq_known() const { return (int_uncertain_ & int_enable_) == 0; }
   unsigned head() const { return head_; }
   unsigned tail() const { return tail_; }
   unsigned entries() const { return 1u << ring_size_; }
@@ -96,6 +113,38 @@ class Model {
     executed_hook_ = std::move(hook);
   }
 
+  // Cycles from the block leaving reset to the setup phase of the next read, for STATUS.ECC_INIT.
+  void set_cycles_out_of_reset(uint64_t cycles) { cycles_out_of_reset_ = cycles; }
+  // Whether a value read from the block agrees with the model. Some bits are left to timing: the
+  // corrected counts are bounded, and a location taken from several reads of one layer may be
+  // any of them.
+  bool accepts(uint16_t address, uint32_t value) const;
+  // the accepted values, for a failure message
+  std::string expectation(uint16_t address) const;
+
+  // Scratchpad ECC. The next run of descriptor index reads a stored codeword with the bits at
+  // positions inverted (a check bit is 64 + i). The scratchpad layout belongs to the block, so
+  // the test finds the word and tells the model where it is.
+  void add_corrupt_read(unsigned index, const EccLocation& location, const std::vector<unsigned>& positions);
+  // a read whose report is due at once, without a halt, as for reads issued in a drain; certain
+  // clear leaves the report optional
+  void report_ecc_read(const EccLocation& location, EccOutcome outcome, bool certain = true);
+  // The word that took an injection, as ECC_INJECT_LOC shows it. The model predicts memory and
+  // codeword only; the test checks the stored word before it gives the site.
+  bool injection_site_pending() const { return !site_known_; }
+  void set_injection_site(unsigned bank, unsigned word);
+  // an injection whose DMA write the test placed itself: ARM clears and ECC_INJECT_LOC names the
+  // word; the reads of the flipped word are given with add_corrupt_read
+  void record_injection(const EccLocation& location);
+  // reads reported since construction, by kind: certain and possible
+  struct EccTally {
+    unsigned corrected_certain = 0;
+    unsigned corrected_possible = 0;
+    unsigned uncorrectable_certain = 0;
+    unsigned uncorrectable_possible = 0;
+  };
+  const EccTally& ecc_tally() const { return tally_; }
+
   // read and write ranges that answer with an error, as added
   std::vector<ByteRange> error_ranges(bool writes) const {
     std::vector<ByteRange> ranges;
@@ -112,7 +161,30 @@ class Model {
     bool writes;
   };
 
+  // a location register: its value and other values a read may show; site marks a value whose
+  // bank and word are those of the injection
+  struct LocationRegister {
+    struct Option {
+      uint32_t value;
+      bool site;
+    };
+    std::vector<Option> options;
+    bool valid() const { return !options.empty(); }
+  };
+  struct CorruptRead {
+    unsigned index;
+    EccLocation location;
+    bool site;
+    EccOutcome outcome;
+  };
+
   bool busy() const { return head_ != tail_ && enable_ && !halted_; }
+  uint32_t location_value(const LocationRegister::Option& option) const;
+  bool location_accepts(const LocationRegister& location, uint32_t value) const;
+  void record_locations(LocationRegister& location, const std::vector<LocationRegister::Option>& reads, bool certain);
+  void report(const std::vector<CorruptRead>& reads, bool corrected_certain, bool uncorrectable_certain);
+  void take_injection(const Descriptor& descriptor);
+  void clear_ecc();
   bool read_error(uint64_t low, uint64_t high) const;
   bool write_error(const Layer& layer) const;
   void record_error(unsigned code, unsigned index, unsigned roi = 0);
@@ -138,6 +210,21 @@ class Model {
   uint64_t needed_macs_ = 0;
   uint64_t point_samples_ = 0;
   unsigned completed_ = 0;
+  uint64_t cycles_out_of_reset_ = ~uint64_t{0};
+  uint32_t int_uncertain_ = 0;
+  uint32_t ecc_status_ = 0;
+  uint32_t ecc_status_uncertain_ = 0;
+  LocationRegister ce_location_;
+  LocationRegister ue_location_;
+  uint32_t count_low_[2] = {};
+  uint32_t count_high_[2] = {};
+  uint32_t inject_ = 0;
+  uint32_t inject_location_ = 0;
+  bool site_known_ = true;
+  unsigned site_bank_ = 0;
+  unsigned site_word_ = 0;
+  std::vector<CorruptRead> corrupt_reads_;
+  EccTally tally_;
   std::function<void(unsigned, const Descriptor&, Layer&)> layer_hook_;
   std::function<void(unsigned, const Descriptor&)> complete_hook_;
   std::function<void(unsigned, const Descriptor&, const Layer&)> executed_hook_;
