@@ -222,6 +222,17 @@ void AxiMemory::commit_write(WriteBurst& burst, uint64_t cycle) {
   const uint64_t start = burst.address & ~uint64_t{kBeatBytes - 1};
   const uint64_t end = start + uint64_t{burst.length + 1} * kBeatBytes;
   AxiResponse response = range_response(burst.address, end, false);
+  for (AxiWriteWatch& watch : write_watches_) {
+    for (unsigned beat = 0; beat <= burst.length; ++beat)
+      for (unsigned lane = 0; lane < kBeatBytes; ++lane) {
+        const uint64_t address = start + uint64_t{beat} * kBeatBytes + lane;
+        if (!(burst.strobes[beat] >> lane & 1) || address < watch.low || address >= watch.high) continue;
+        if (watch.bytes++ == 0) {
+          watch.first_address = address;
+          watch.first_cycle = cycle;
+        }
+      }
+  }
   if (response == kAxiOkay) {
     for (unsigned beat = 0; beat <= burst.length; ++beat) {
       for (unsigned lane = 0; lane < kBeatBytes; ++lane) {

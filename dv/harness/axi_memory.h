@@ -128,6 +128,15 @@ struct AxiReadCounter {
   std::vector<AxiCountedBurst> bursts;
 };
 
+// bytes written with their strobe on in [low, high), whatever the response
+struct AxiWriteWatch {
+  uint64_t low = 0;
+  uint64_t high = 0;
+  uint64_t bytes = 0;
+  uint64_t first_address = 0;
+  uint64_t first_cycle = 0;
+};
+
 class AxiMemory {
  public:
   AxiMemory(Memory& memory, Log& log, uint64_t seed);
@@ -169,6 +178,14 @@ class AxiMemory {
   unsigned count_reads(uint64_t low, uint64_t high);
   const AxiReadCounter& read_counter(unsigned handle) const { return read_counters_.at(handle); }
   void clear_read_counters() { read_counters_.clear(); }
+
+  // records the strobed bytes written in [low, high) from now on and returns the watch's handle
+  unsigned watch_writes(uint64_t low, uint64_t high) {
+    write_watches_.push_back({low, high});
+    return static_cast<unsigned>(write_watches_.size() - 1);
+  }
+  const AxiWriteWatch& write_watch(unsigned handle) const { return write_watches_.at(handle); }
+  void clear_write_watches() { write_watches_.clear(); }
 
   void reset();
   const AxiSubordinatePins& outputs() const { return out_; }
@@ -255,6 +272,7 @@ class AxiMemory {
   uint64_t hold_released_cycle_ = 0;
   std::vector<AxiReadRequest> read_requests_;
   std::vector<AxiReadCounter> read_counters_;
+  std::vector<AxiWriteWatch> write_watches_;
   uint64_t ar_request_cycle_ = 0;
   std::function<void(uint64_t, unsigned, unsigned)> read_observer_;
 

@@ -3,6 +3,7 @@
 #include <cinttypes>
 #include <cstdio>
 #include <string>
+#include <utility>
 
 #include "Vkb_top.h"
 #include "verilated.h"
@@ -29,6 +30,16 @@ void pack(VlWide<4>& wide, const AxiBeat& beat) {
     for (unsigned byte = 0; byte < 4; ++byte) value |= uint32_t{beat[word * 4 + byte]} << (8 * byte);
     wide[word] = value;
   }
+}
+
+// the fault outputs, read as low while the top level lacks them
+template <typename Top>
+auto fault_pins(const Top& top, int) -> decltype(top.ecc_ce_o, top.ecc_ue_o, std::pair<bool, bool>()) {
+  return {top.ecc_ce_o != 0, top.ecc_ue_o != 0};
+}
+template <typename Top>
+std::pair<bool, bool> fault_pins(const Top&, long) {
+  return {false, false};
 }
 
 }  // namespace
@@ -118,6 +129,20 @@ void Testbench::drive() {
   top_->apb_pprot_i = apb_pins.pprot;
 }
 
+void Testbench::sample_faults(bool resetting) {
+  const std::pair<bool, bool> pins = fault_pins(*top_, 0);
+  ecc_ce_ = pins.first;
+  ecc_ue_ = pins.second;
+  if (!ecc_ce_ && !ecc_ue_) return;
+  if (resetting || cycle_ < release_cycle_ + 2) {
+    log.error("reset: ecc_ce_o %d ecc_ue_o %d while the block is in reset", ecc_ce_, ecc_ue_);
+    return;
+  }
+  ecc_ce_cycles_ += ecc_ce_;
+  ecc_ue_cycles_ += ecc_ue_;
+  if (on_ecc_fault) on_ecc_fault(cycle_, ecc_ce_, ecc_ue_);
+}
+
 void Testbench::sample(AxiManagerPins& axi_pins, ApbSubordinatePins& apb_pins) const {
   axi_pins.awvalid = top_->axi_awvalid_o;
   axi_pins.awid = top_->axi_awid_o;
@@ -170,6 +195,7 @@ void Testbench::step(uint64_t cycles) {
     sample(axi_pins, apb_pins);
     const bool resetting = in_reset();
     check_reset_rules(apb_pins, resetting);
+    sample_faults(resetting);
     const AxiSubordinatePins axi_out = axi.outputs();
     watch_bus(axi_pins, axi_out, resetting);
     const bool handshake = (axi_pins.arvalid && axi_out.arready) ||
