@@ -82,14 +82,22 @@ void Session::setup_ring(uint64_t base, unsigned size_log2) {
 }
 
 uint32_t Session::read(uint16_t address, bool compare) {
-  bool dut_error = false;
-  const uint32_t value = tb.read(address, &dut_error);
+  const uint64_t ticket = tb.issue_read(address);
+  tb.wait_until([&] { return tb.apb_done(ticket); }, 1000, "APB read");
+  if (!tb.apb_done(ticket)) return 0;
+  const ApbTransfer& transfer = tb.apb_result(ticket);
+  const bool dut_error = transfer.slverr;
+  const uint32_t value = transfer.read_data;
+  // the read data is taken in the setup phase
+  const uint64_t out_of_reset = tb.release_cycle() + 2;
+  const uint64_t setup = transfer.setup_cycle;
+  model.set_cycles_out_of_reset(setup > out_of_reset ? setup - out_of_reset : 0);
   bool model_error = false;
-  const uint32_t wanted = model.read(address, &model_error);
+  model.read(address, &model_error);
   if (dut_error != model_error)
     log.error("apb: read 0x%03x pslverr %d, expected %d", address, dut_error, model_error);
-  else if (compare && value != wanted)
-    log.error("apb: read 0x%03x gave 0x%08x, expected 0x%08x", address, value, wanted);
+  else if (compare && !model.accepts(address, value))
+    log.error("apb: read 0x%03x gave 0x%08x, expected %s", address, value, model.expectation(address).c_str());
   return value;
 }
 
@@ -157,8 +165,23 @@ bool Session::check(const char* label) {
   bool roi = false;
   for (const auto& words : submitted_) roi = roi || decode(words).roi();
   if (roi) read(reg::kErrRoi);
+  for (uint16_t address : {reg::kEccStatus, reg::kEccCeLoc, reg::kEccUeLoc, reg::kEccCeCount, reg::kEccInject,
+                           reg::kEccInjectLoc})
+    read(address);
   tb.step(2);
-  if (tb.irq() != model.irq()) log.error("%s: irq_o %d, expected %d", label, tb.irq(), model.irq());
+  if (model.irq_known() && tb.irq() != model.irq())
+    log.error("%s: irq_o %d, expected %d", label, tb.irq(), model.irq());
+
+  // a fault output pulses for every cycle with an event, and never without a corrupted read
+  const Model::EccTally& tally = model.ecc_tally();
+  if (tb.ecc_ce_cycles() == 0 && tally.corrected_certain > 0)
+    log.error("%s: ecc_ce_o never high, but %u corrupted words were read", label, tally.corrected_certain);
+  if (tb.ecc_ce_cycles() > 0 && tally.corrected_possible == 0)
+    log.error("%s: ecc_ce_o high in %" PRIu64 " cycles without a corrected read", label, tb.ecc_ce_cycles());
+  if (tb.ecc_ue_cycles() == 0 && tally.uncorrectable_certain > 0)
+    log.error("%s: ecc_ue_o never high, but %u uncorrectable words were read", label, tally.uncorrectable_certain);
+  if (tb.ecc_ue_cycles() > 0 && tally.uncorrectable_possible == 0)
+    log.error("%s: ecc_ue_o high in %" PRIu64 " cycles without an uncorrectable read", label, tb.ecc_ue_cycles());
 
   // bytes the specification leaves undefined take the block's value
   for (const ByteRange& range : model.undefined_ranges())
