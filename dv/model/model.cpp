@@ -28,6 +28,7 @@ void Model::reset() {
   err_code_ = 0;
   err_index_ = 0;
   err_roi_ = 0;
+  err_code_other_ = 0;
   cycles_out_of_reset_ = 0;
   int_uncertain_ = 0;
   clear_ecc();
@@ -98,6 +99,7 @@ void Model::write(uint16_t address, uint32_t data, uint8_t strobe, bool* slverr)
         if (data & reg::kCtrlErrClr) {
           halted_ = false;
           err_code_ = 0;
+          err_code_other_ = 0;
           err_index_ = 0;
           err_roi_ = 0;
         }
@@ -276,7 +278,13 @@ void Model::run(unsigned limit) {
                              : activation_uncorrectable ? kErrEccAct
                              : weight_uncorrectable     ? kErrEccWgt
                                                         : kErrAxiWrite;
+      const bool recorded = err_code_ != 0;
       record_error(code, head_);
+      // the error that starts the drain gives the code
+      if (!recorded && failed_read && uncorrectable)
+        err_code_other_ = activation_uncorrectable ? kErrEccAct : kErrEccWgt;
+      else if (!recorded && activation_uncorrectable && weight_uncorrectable)
+        err_code_other_ = kErrEccWgt;
       halted_ = true;
       mark_pending_undefined(head_);
       return;
@@ -432,9 +440,7 @@ bool Model::accepts(uint16_t address, uint32_t value) const {
   const uint32_t wanted = read(address, &refused);
   switch (address & 0xffc) {
     case reg::kStatus: {
-      // the last initialization write falls within a few cycles of the 1,024th
-      const bool edge = cycles_out_of_reset_ + kEccInitSlack >= kEccInitCycles &&
-                        cycles_out_of_reset_ < kEccInitCycles + kEccInitSlack;
+      const bool edge = cycles_out_of_reset_ >= kEccInitCycles && cycles_out_of_reset_ < kEccInitLatest;
       const uint32_t free = edge ? reg::kStatusEccInit : 0;
       return ((value ^ wanted) & ~free) == 0;
     }
@@ -453,6 +459,7 @@ bool Model::accepts(uint16_t address, uint32_t value) const {
         if (count < count_low_[memory] || count > count_high_[memory]) return false;
       }
       return true;
+    case reg::kErrCode: return value == wanted || (err_code_other_ != 0 && value == err_code_other_);
     default: return value == wanted;
   }
 }

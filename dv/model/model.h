@@ -62,8 +62,8 @@ constexpr uint32_t kIntAll = 0xfu;
 // write is applied and the ring is run as far as it can go
 class Model {
  public:
-  // cycles on either side of the 1,024th after reset in which STATUS.ECC_INIT may read either way
-  static constexpr uint64_t kEccInitSlack = 4;
+  // STATUS.ECC_INIT reads 0 first in a cycle from the 1,024th to the 1,028th out of reset
+  static constexpr uint64_t kEccInitLatest = kEccInitCycles + 4;
 
   explicit Model(Memory& memory) : memory_(memory) {}
 
@@ -205,6 +205,9 @@ class Model {
   unsigned err_code_ = 0;
   unsigned err_index_ = 0;
   unsigned err_roi_ = 0;
+  // a second code ERR_CODE may hold when errors of one layer meet in one drain in an order left to
+  // timing, or 0
+  unsigned err_code_other_ = 0;
   std::vector<ErrorRange> error_ranges_;
   std::vector<ByteRange> undefined_;
   uint64_t needed_macs_ = 0;
