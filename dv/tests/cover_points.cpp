@@ -152,6 +152,8 @@ CoverPoints::CoverPoints() {
   for (unsigned code = kErrOpcode; code <= kErrCodebookMode; ++code)
     define(std::string("error.code.") + error_name(code));
   define(std::string("error.code.") + error_name(kErrCodebookAlign));
+  define(std::string("error.code.") + error_name(kErrEccAct));
+  define(std::string("error.code.") + error_name(kErrEccWgt));
   define("error.roi_record.first");
   define("error.roi_record.later");
 
@@ -168,6 +170,13 @@ CoverPoints::CoverPoints() {
   define("reset.mid_traffic");
   define("apb.setup_in_reset");
   define("apb.first_cycle_after_reset");
+
+  // scratchpad ECC reports, injections and a doorbell while the scratchpads initialize
+  for (const char* kind : {"corrected", "uncorrectable"})
+    for (const char* memory : {"activation", "weight"}) define(std::string("ecc.") + kind + "." + memory);
+  define("ecc.injection.activation");
+  define("ecc.injection.weight");
+  define("ecc.doorbell_during_init");
 
   // what the counters and the read port show
   for (const char* stall : kStallNames) define(std::string("perf.stall.") + stall);
@@ -430,6 +439,8 @@ void CoverTracker::apb_done(const ApbTransfer& transfer) {
   if (address == reg::kRingTail) {
     rung_ = true;
     if (enable_) known_idle_ = false;
+    if (transfer.setup_cycle >= first_cycle && transfer.setup_cycle < first_cycle + kEccInitCycles)
+      add_pending("ecc.doorbell_during_init", false);
   } else if (address == reg::kRingBaseLo || address == reg::kRingBaseHi || address == reg::kRingSize) {
     rung_ = false;
   } else if (address == reg::kCtrl && (transfer.strobe & 1)) {
@@ -599,6 +610,7 @@ void CoverTracker::checked(bool passed) {
   for (const auto& [d, points] : attention) count_attention(d, points);
   for (const RoiCompleted& layer : roi) count_roi(layer.d, layer.census, layer.all_groups, layer.group_by_group);
   record_error();
+  count_ecc();
 
   // an event counts once a layer after it has completed and matched, with the block not halted
   const unsigned now = session_.model.completed();
@@ -615,6 +627,22 @@ void CoverTracker::checked(bool passed) {
     }
   }
   pending_ = waiting;
+}
+
+void CoverTracker::count_ecc() {
+  const Model& model = session_.model;
+  const uint32_t status = model.read(reg::kEccStatus);
+  static const char* const kReports[] = {"ecc.corrected.activation", "ecc.corrected.weight",
+                                         "ecc.uncorrectable.activation", "ecc.uncorrectable.weight"};
+  for (unsigned bit = 0; bit < 4; ++bit)
+    if (status >> bit & 1) CoverPoints::instance().hit(kReports[bit]);
+
+  // each injection once, when its site is known
+  const uint32_t injected = model.read(reg::kEccInjectLoc);
+  if (injected != 0 && !model.injection_site_pending() && injected != injection_seen_) {
+    injection_seen_ = injected;
+    CoverPoints::instance().hit(injected & ecc::kLocMemWeight ? "ecc.injection.weight" : "ecc.injection.activation");
+  }
 }
 
 void CoverTracker::finish() {

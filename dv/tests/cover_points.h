@@ -85,6 +85,7 @@ class CoverTracker {
   void count_attention(const Descriptor& d, const PointCensus& points);
   void count_roi(const Descriptor& d, const RoiCensus& samples, unsigned all_groups, unsigned group_by_group);
   void record_error();
+  void count_ecc();
   std::string classify_read_error(const Descriptor& d, unsigned index) const;
   std::string classify_attention_error(const Descriptor& d, unsigned index) const;
   std::string classify_roi_error(const Descriptor& d, unsigned index) const;
@@ -125,6 +126,8 @@ class CoverTracker {
   unsigned recorded_code_ = 0;
   unsigned recorded_index_ = 0;
   unsigned recorded_epoch_ = ~0u;
+  // ECC_INJECT_LOC as last counted
+  uint32_t injection_seen_ = 0;
 };
 
 }  // namespace kb
