@@ -1,9 +1,9 @@
 Kobe-NPU interface specification
 ================================
 
-Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8, INT4 or codebook-coded weights, or one of the two sampling modes, attention sampling and ROI alignment.
+Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8, INT4 or codebook-coded weights, or one of the two sampling modes, attention sampling and ROI alignment. The activation and weight scratchpads carry an error-correcting code that corrects a single-bit error in the read path without a cycle of delay.
 
-This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, and the exact integer arithmetic of every mode. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt bit for bit, except the performance counters, whose values depend on timing.
+This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, the exact integer arithmetic of every mode and the scratchpad error protection. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt bit for bit, except for values that depend on timing: the performance counters, the count of corrected scratchpad reads, the ECC location registers when more than one stored word is in error, and the error code when an uncorrectable scratchpad error and an AXI error meet in one drain (see `Scratchpad ECC`_ and `Concurrent requests`_).
 
 Ports
 -----
@@ -190,13 +190,21 @@ All ports are synchronous to ``clk_i``. The block has one clock domain and one r
      - out
      - 1
      - Level interrupt, active high
+   * - ``ecc_ce_o``
+     - out
+     - 1
+     - Corrected scratchpad error, high for one cycle per cycle with a report (see `Scratchpad ECC`_)
+   * - ``ecc_ue_o``
+     - out
+     - 1
+     - Uncorrectable scratchpad error, high for one cycle per cycle with a report
 
 Reset
 ~~~~~
 
-``rst_ni`` low resets the whole block at once. Its release is synchronized inside the block, so the block leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. While the block is in reset, ``apb_pready_o``, ``apb_pslverr_o``, ``irq_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_arvalid_o``, ``axi_rready_o`` and ``axi_bready_o`` are low, so no port accepts or starts a transfer. From the first cycle after the block leaves reset every register holds its reset value and an APB access completes normally.
+``rst_ni`` low resets the whole block at once. Its release is synchronized inside the block, so the block leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. While the block is in reset, ``apb_pready_o``, ``apb_pslverr_o``, ``irq_o``, ``ecc_ce_o``, ``ecc_ue_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_arvalid_o``, ``axi_rready_o`` and ``axi_bready_o`` are low, so no port accepts or starts a transfer. From the first cycle after the block leaves reset every register holds its reset value and an APB access completes normally.
 
-A reset returns all control state to idle, clears the ring pointers, the error state and the interrupt status, and leaves the contents of the on-chip memories undefined. Nothing that was computed before the reset is kept.
+A reset returns all control state to idle and clears the ring pointers, the error state, the interrupt status, the ECC registers and a pending error injection. Nothing that was computed before the reset is kept. When the block leaves reset it writes zero into every word of both scratchpads (see `Scratchpad initialization`_), so they read as zero until they are loaded. The contents of every other on-chip memory are undefined after reset.
 
 The memory side must be reset together with the block. The block does not track transactions across a reset, so an AXI response to a request issued before the reset must never arrive after it. This is an integration rule: the interconnect and memory behind ``axi_*`` are reset whenever ``rst_ni`` is asserted.
 
@@ -208,7 +216,7 @@ The port is an APB4 completer with 32-bit data. Every access completes without w
 ``apb_pslverr_o`` is high in the access phase of an access that is refused. A refused write changes nothing, except that a refused ``RING_TAIL`` write records an error as described below. A refused read returns zero. The refused accesses are:
 
 - any access to an offset that is not in the register map;
-- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``ERR_ROI``, ``PERF_CYCLES``, ``PERF_MAC``, ``PERF_STALL_EMPTY``, ``PERF_STALL_MISS``, ``PERF_STALL_WEIGHT``, ``PERF_STALL_HAZARD``, ``PERF_READS_PEAK``, ``PERF_READS_SUM``);
+- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``ERR_ROI``, ``PERF_CYCLES``, ``PERF_MAC``, ``PERF_STALL_EMPTY``, ``PERF_STALL_MISS``, ``PERF_STALL_WEIGHT``, ``PERF_STALL_HAZARD``, ``PERF_READS_PEAK``, ``PERF_READS_SUM``, ``ECC_STATUS``, ``ECC_CE_LOC``, ``ECC_UE_LOC``, ``ECC_CE_COUNT``, ``ECC_INJECT_LOC``);
 - a write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` while ``STATUS.BUSY`` is set;
 - a write to ``RING_SIZE`` with a value above 12;
 - a write to ``RING_TAIL`` with a value not below the ring's entry count.
@@ -247,22 +255,22 @@ Registers
      - ``CTRL``
      - RW
      - 0
-     - Bit 0 ``ENABLE``, bit 1 ``ABORT``, bit 2 ``ERR_CLR``
+     - Bit 0 ``ENABLE``, bit 1 ``ABORT``, bit 2 ``ERR_CLR``, bit 3 ``ECC_CLR``
    * - 0x008
      - ``STATUS``
      - RO
-     - 0
-     - Bit 0 ``BUSY``, bit 1 ``HALTED``, bit 2 ``ABORTING``
+     - 0x8
+     - Bit 0 ``BUSY``, bit 1 ``HALTED``, bit 2 ``ABORTING``, bit 3 ``ECC_INIT``
    * - 0x00C
      - ``INT_STATUS``
      - W1C
      - 0
-     - Bit 0 ``DONE``, bit 1 ``ERROR``, bit 2 ``ABORTED``
+     - Bit 0 ``DONE``, bit 1 ``ERROR``, bit 2 ``ABORTED``, bit 3 ``ECC_CE``
    * - 0x010
      - ``INT_ENABLE``
      - RW
      - 0
-     - Bits 2:0, one enable for each ``INT_STATUS`` bit
+     - Bits 3:0, one enable for each ``INT_STATUS`` bit
    * - 0x014
      - ``RING_BASE_LO``
      - RW
@@ -348,12 +356,42 @@ Registers
      - RO
      - 0
      - Bits 9:0, ROI index of that error when it is a record error
+   * - 0x058
+     - ``ECC_STATUS``
+     - RO
+     - 0
+     - Bit 0 ``ACT_CE``, bit 1 ``WGT_CE``, bit 2 ``ACT_UE``, bit 3 ``WGT_UE``, sticky (see `ECC registers`_)
+   * - 0x05C
+     - ``ECC_CE_LOC``
+     - RO
+     - 0
+     - Location of the first corrected error since reset or ``ECC_CLR``
+   * - 0x060
+     - ``ECC_UE_LOC``
+     - RO
+     - 0
+     - Location of the first uncorrectable error since reset or ``ECC_CLR``
+   * - 0x064
+     - ``ECC_CE_COUNT``
+     - RO
+     - 0
+     - Bits 15:0 activation, bits 31:16 weight scratchpad, corrected codeword reads, each saturating at 0xFFFF
+   * - 0x068
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - Bit 0 ``ARM``, bit 1 ``MEM``, bits 3:2 ``CODEWORD``, bit 4 ``DOUBLE``, bits 14:8 ``BIT_A``, bits 22:16 ``BIT_B``
+   * - 0x06C
+     - ``ECC_INJECT_LOC``
+     - RO
+     - 0
+     - Location that took the last injection
 
 Bits not named read as zero and ignore writes.
 
-``CTRL.ENABLE`` lets the command processor start new descriptors. When it is cleared, descriptors that have already started run to completion and no further descriptor starts. ``CTRL.ABORT`` and ``CTRL.ERR_CLR`` act when written as 1 and always read as zero.
+``CTRL.ENABLE`` lets the command processor start new descriptors. When it is cleared, descriptors that have already started run to completion and no further descriptor starts. ``CTRL.ABORT``, ``CTRL.ERR_CLR`` and ``CTRL.ECC_CLR`` act when written as 1 and always read as zero.
 
-``STATUS.BUSY`` is set while a descriptor has started and not completed, while a descriptor fetch is outstanding, while the ring holds a descriptor and ``ENABLE`` is set and ``HALTED`` is clear, and while an abort or an error drain runs. A halted block is not busy, so software can set up a new ring. ``STATUS.HALTED`` is set from the moment an error halts the command processor until ``ERR_CLR`` is written. ``STATUS.ABORTING`` is set from an abort request until the abort completes.
+``STATUS.BUSY`` is set while a descriptor has started and not completed, while a descriptor fetch is outstanding, while the ring holds a descriptor and ``ENABLE`` is set and ``HALTED`` is clear, and while an abort or an error drain runs. A halted block is not busy, so software can set up a new ring. ``STATUS.HALTED`` is set from the moment an error halts the command processor until ``ERR_CLR`` is written. ``STATUS.ABORTING`` is set from an abort request until the abort completes. ``STATUS.ECC_INIT`` is set while the scratchpads are initialized after reset.
 
 ``INT_STATUS`` bits are set by events and cleared by writing 1. A bit that is set by an event in the same cycle as it is cleared stays set. ``irq_o`` is high while any bit of ``INT_STATUS`` and the same bit of ``INT_ENABLE`` are both set. It is a registered output.
 
@@ -1169,13 +1207,17 @@ Errors
    * - Invalid descriptor
      - Once every earlier descriptor has completed, the error code and the descriptor's index are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the invalid descriptor.
    * - Record of ROI r fails a rule of `ROI records`_
-     - The layer stops before ROI r. Once every earlier descriptor has completed and every write of ROIs 0 to r - 1 has received its response, code 0x1C, the descriptor's index and r are recorded in ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the descriptor. Nothing of ROI r or a later ROI is read or written, except that the records of ROIs r + 1 and r + 2 may have been read. An AXI error that occurs before the record error is recorded, also one on the read of a later record, is handled as below and recorded instead of it.
+     - The layer stops before ROI r. Once every earlier descriptor has completed and every write of ROIs 0 to r - 1 has received its response, code 0x1C, the descriptor's index and r are recorded in ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the descriptor. Nothing of ROI r or a later ROI is read or written, except that the records of ROIs r + 1 and r + 2 may have been read. An AXI error or an uncorrectable scratchpad error that occurs before the record error is recorded, also an AXI error on the read of a later record, is handled as below and recorded instead of it.
    * - AXI error on a read or write, including the read of a level table, a codebook or an ROI record
      - The data of the failing response is discarded and the block issues no new request. Every outstanding read is taken and its data discarded, every issued write burst is completed with strobes off for data not yet produced, and every write response is taken. Then all engines, queues and buffers are cleared. Code 0x20 (read) or 0x21 (write) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set. ``RING_HEAD`` stays at that descriptor.
+   * - Uncorrectable error in a scratchpad read issued outside a drain (see `Scratchpad ECC`_)
+     - Handled as an AXI read error: no new request, the same drain and clear, code 0x23 (activation scratchpad) or 0x24 (weight scratchpad) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and ``RING_HEAD`` stays at that descriptor. The drain starts before the tile that read the word can be post-processed, so no byte computed from the word is written with its strobe on. ``ECC_STATUS``, ``ECC_UE_LOC`` and ``ecc_ue_o`` report the error.
+   * - Uncorrectable error in a scratchpad read issued during an abort or error drain
+     - Reported in ``ECC_STATUS`` and ``ECC_UE_LOC`` and on ``ecc_ue_o`` only. No code is recorded, ``INT_STATUS.ERROR`` is not set, no drain starts and the block does not halt.
    * - ``RING_TAIL`` write at or beyond the entry count
      - The write is refused with ``apb_pslverr_o``, ``RING_TAIL`` keeps its value, code 0x30 is recorded with ``ERR_INDEX`` set to the refused value and ``INT_STATUS.ERROR`` is set. The block does not halt.
 
-Writing 1 to ``CTRL.ERR_CLR`` clears ``STATUS.HALTED``, ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``. It does not clear ``INT_STATUS.ERROR``. Processing then resumes at ``RING_HEAD``, so an invalid descriptor is fetched and checked again, and a descriptor stopped by a record error runs again from ROI 0. Software can also write ``RING_SIZE`` or the ring base while the block is not busy, to set up a new ring. Such a write does not clear ``STATUS.HALTED``, so the new ring starts only after ``ERR_CLR``. An ``ERR_CLR`` while not halted only clears ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``.
+Writing 1 to ``CTRL.ERR_CLR`` clears ``STATUS.HALTED``, ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``. It does not clear ``INT_STATUS.ERROR``. Processing then resumes at ``RING_HEAD``, so an invalid descriptor is fetched and checked again, and a descriptor stopped by a record error runs again from ROI 0. A layer reads only scratchpad words that its own loads have written, so after an uncorrectable error the resumed descriptor's loads write the word again with a correct codeword before it is read. A permanent fault in the word gives the same error again. Software can also write ``RING_SIZE`` or the ring base while the block is not busy, to set up a new ring. Such a write does not clear ``STATUS.HALTED``, so the new ring starts only after ``ERR_CLR``. An ``ERR_CLR`` while not halted only clears ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``.
 
 The output memory of a descriptor that did not complete is undefined, within the bytes of its output tensor. The one exception is a record error, after which the outputs of the ROIs before the failing one are complete.
 
@@ -1185,6 +1227,370 @@ Abort
 Writing 1 to ``CTRL.ABORT`` sets ``STATUS.ABORTING``. The block issues no new request (a request whose ``axi_arvalid_o`` or ``axi_awvalid_o`` rises later than two cycles after the write's access phase is an error, and a request already presented completes its handshake), takes every outstanding read and discards its data, completes every issued write burst with strobes off for data not yet produced, and takes every write response. It then clears all engines, queues and buffers, sets ``RING_TAIL`` equal to ``RING_HEAD``, clears ``STATUS.ABORTING`` and sets ``INT_STATUS.ABORTED``. ``RING_HEAD`` stays at the oldest descriptor that had not completed. Descriptors that completed before the abort are not affected.
 
 An abort while the block is idle completes in a few cycles with the same register effects. An abort during an error drain completes with that drain, and the error stays recorded and the block stays halted. An abort while halted clears nothing of the error state. Further ``ABORT`` writes while ``STATUS.ABORTING`` is set have no effect, except one in the cycle in which the drain finishes, which starts a second drain (see `Concurrent requests`_).
+
+Scratchpad ECC
+--------------
+
+Every 64 data bits of the activation and weight scratchpads are stored with 8 check bits of a Hsiao single-error-correcting, double-error-detecting code (72, 64). Every read that the block issues to a scratchpad is checked in the cycle in which its data is used. A single-bit error is corrected there, and the layer continues with exactly the data that was written and no added cycle. An uncorrectable error is handled as an AXI read error, and the drain starts before anything computed from the word can be written to memory. The word in the scratchpad is never rewritten by the check, and there is no scrubbing. No other on-chip memory is protected (see `Unprotected memories`_).
+
+Code
+~~~~
+
+A codeword has 72 positions. Positions 0 to 63 hold data bits 0 to 63 of the codeword's 64-bit slice of the word, and positions 64 to 71 hold the check bits c0 to c7. Check bit ci is the even parity of the data bits that row i of the check matrix selects:
+
+   ci = XOR over d = 0 to 63 of (data[d] AND row_i[d])
+
+.. list-table:: Check matrix
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Row
+     - Mask, data bits 63 to 0
+     - Check bit
+   * - 0
+     - 0xF1000000001FFFFF
+     - c0, position 64
+   * - 1
+     - 0xE300000FFFE0003F
+     - c1, position 65
+   * - 2
+     - 0xC7003FF003E007C1
+     - c2, position 66
+   * - 3
+     - 0x8F0FC0F03C207842
+     - c3, position 67
+   * - 4
+     - 0x1F71C711C4438884
+     - c4, position 68
+   * - 5
+     - 0x3EB65926488C9108
+     - c5, position 69
+   * - 6
+     - 0x7CDAAA4A91152210
+     - c6, position 70
+   * - 7
+     - 0xF8ED348D221A4420
+     - c7, position 71
+
+Every row has 26 ones. The column of a position is the 8-bit value whose bit i is that position's bit of row i. The column of check bit ci is 1 << i. The columns of the data bits are listed below in hexadecimal. Data bits 0 to 55 take the 56 columns with three ones, ordered as the triples i < j < k of their set bits are ordered lexicographically, and data bits 56 to 63 take eight columns with five ones. All 72 columns are distinct and of odd weight.
+
+.. code-block:: text
+
+   data bits   columns
+    0 to  7    07 0B 13 23 43 83 0D 15
+    8 to 15    25 45 85 19 29 49 89 31
+   16 to 23    51 91 61 A1 C1 0E 16 26
+   24 to 31    46 86 1A 2A 4A 8A 32 52
+   32 to 39    92 62 A2 C2 1C 2C 4C 8C
+   40 to 47    34 54 94 64 A4 C4 38 58
+   48 to 55    98 68 A8 C8 70 B0 D0 E0
+   56 to 63    1F 3E 7C F8 F1 E3 C7 8F
+
+The all-zero codeword, zero data with zero check bits, is valid.
+
+A read is decoded per codeword. The syndrome s is the 8-bit XOR of the check bits recomputed from the data read and the check bits read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Syndrome
+     - Outcome
+   * - 0
+     - No error. The data is used as read.
+   * - Equal to the column of exactly one position
+     - Corrected error. That position is inverted. An error in a check bit leaves the data as read.
+   * - Any other nonzero value (every value of even weight, and the odd-weight values that are no column)
+     - Uncorrectable error. The data is passed on as read.
+
+Every double-bit error in a codeword therefore gives an uncorrectable error and never changes the data silently.
+
+Stored words
+~~~~~~~~~~~~
+
+An activation word of 128 bits holds codewords 0 and 1, and a weight word of 256 bits holds codewords 0 to 3. Codeword k covers bits 64k to 64k + 63 of the word, that is bytes 8k to 8k + 7, with byte n in bits 8n + 7 to 8n. Byte n of an activation word is channel n of its pixel's channel group, so codeword 0 holds channels 0 to 7 of the group and codeword 1 channels 8 to 15. Byte n of a weight word is byte n of the 32-byte memory window that the word holds.
+
+A stored bit is named by its codeword k and its position p from 0 to 71. Position p below 64 is bit 64k + p of the word, and position 64 + i is check bit ci of codeword k. The injection register and the location registers use this numbering.
+
+Scratchpad organization
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The location registers name a stored word by its scratchpad, bank and word address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Scratchpad
+     - Banks
+     - Words per bank
+     - Codewords per word
+   * - Activation (``MEM`` 0)
+     - 8, numbered 0 to 7
+     - 1,024
+     - 2
+   * - Weight (``MEM`` 1)
+     - 2, numbered 0 (W0) and 1 (W1)
+     - 512
+     - 4
+
+The activation scratchpad holds two buffers. Banks 0 to 3 form buffer A0 and banks 4 to 7 buffer A1. A load places the pixel at (x, y) of a window, counted from the window's first column and row, and its channel group g, counted from the first group of the load, in bank {buffer, y[0], x[0] xor g[0]} at word
+
+   (base + g x plane + (y >> 1) x half_width + (x >> 1)) mod 1024
+
+where half_width = ceil(window width / 2) and plane = ceil(window height / 2) x half_width. The window is a tile's input window, an attention level's window or an ROI's window. The base is 0, except for the windows of an attention layer, which are packed one after another: the window of level l starts at the sum of the planes of the levels before it and is loaded as group 0. The four corners of a sample therefore lie in four different banks.
+
+A weight chunk is loaded from word 0 of its bank, and word w holds bytes 32w to 32w + 31 of the chunk as they lie in memory. With plain INT8 or INT4 weights, word 16b + r holds row r of block b of the chunk. A word holds two rows of a block with 4-bit codebook indices and four rows with 2-bit indices. A depthwise chunk starts with the 32-byte window that holds its first element.
+
+Scratchpad initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because a word that was never written can hold any pattern, both scratchpads write the all-zero codeword into every word when the block leaves reset, every bank at once and one word per bank and cycle. This takes 1,024 cycles, of which the weight banks need the first 512. ``STATUS.ECC_INIT`` reads 1 from the first cycle after the block leaves reset until the last word has been written. Counting the first cycle after the block leaves reset as cycle 0, it first reads 0 in a cycle from 1,024 to 1,028, and it stays 0 until the next reset.
+
+While ``STATUS.ECC_INIT`` is set:
+
+- every APB access completes as usual;
+- a ``RING_TAIL`` write is a doorbell and is accepted, and ``STATUS.BUSY`` follows its usual rule, so it can be set;
+- no descriptor is fetched, and the block presents no request on ``axi_ar*`` or ``axi_aw*``;
+- an abort completes as an abort of an idle block and does not stop the initialization;
+- an armed injection waits, because initialization writes never take one.
+
+A ring started by a doorbell during initialization fetches its first descriptor after ``STATUS.ECC_INIT`` has cleared. Every word of both scratchpads then reads as zero with no error until a load writes it. Aborts, error drains, ``ERR_CLR`` and ``ECC_CLR`` do not initialize the scratchpads again. A reset during initialization starts it again from word 0 when the block leaves reset.
+
+Checked reads
+~~~~~~~~~~~~~
+
+Only reads that the block issues are checked: the scratchpad reads of a sample's corners, one, two or four words of the activation scratchpad in one cycle, and the weight feeder's reads of the weight scratchpad. A word that no read reaches reports nothing. An error in a stored word is found only when the word is read, and it is found again at every later read, because the word is not written back. The next load of the word replaces it with a correct codeword.
+
+A corrected error is reported as follows, in the cycle in which it is found:
+
+- ``ECC_STATUS.ACT_CE`` or ``ECC_STATUS.WGT_CE`` is set;
+- when ``ECC_CE_LOC.VALID`` is clear, ``ECC_CE_LOC`` takes the codeword's location with ``VALID`` set;
+- the scratchpad's half of ``ECC_CE_COUNT`` adds the number of codewords corrected in the cycle, saturating at 0xFFFF;
+- ``INT_STATUS.ECC_CE`` is set;
+- ``ecc_ce_o`` is high for one cycle.
+
+The layer continues unchanged, and its results do not differ from those of a layer without the error.
+
+An uncorrectable error is reported as follows:
+
+- ``ECC_STATUS.ACT_UE`` or ``ECC_STATUS.WGT_UE`` is set;
+- when ``ECC_UE_LOC.VALID`` is clear, ``ECC_UE_LOC`` takes the codeword's location with ``VALID`` set;
+- ``ecc_ue_o`` is high for one cycle;
+- unless the read was issued during a drain, the error is handled as an AXI read error with code 0x23 for the activation scratchpad or 0x24 for the weight scratchpad (see `Errors`_).
+
+An APB read whose setup phase is in the cycle in which the fault output of a report is high, or later, sees the report in the ECC registers. ``irq_o`` follows ``INT_STATUS`` as for every other bit. An uncorrectable error sets no ``INT_STATUS`` bit of its own. Software learns of it through ``INT_STATUS.ERROR`` or, for a read during a drain, through ``ECC_STATUS``.
+
+Codewords of one cycle
+~~~~~~~~~~~~~~~~~~~~~~
+
+When several codewords report in one cycle (several lanes, several codewords of one word, corrected and uncorrectable errors together, or both scratchpads), each is reported by its kind. The fault outputs are high for one cycle at most, whatever the number of codewords. ``ECC_CE_COUNT`` adds every corrected codeword. A location register that is free takes, among the codewords of its kind in that cycle, the one in the lowest bank, then in the lowest codeword, and one of the activation scratchpad before one of the weight scratchpad.
+
+Reads during a drain
+~~~~~~~~~~~~~~~~~~~~
+
+During an abort or error drain the sampler keeps reading the scratchpad for the samples left in its queue, and their data is discarded. A drain runs as defined in `Performance`_, from the cycle after the ``ABORT`` write's access phase or from the cycle in which an error starts it, until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set. A read issued during a drain is checked and reported in ``ECC_STATUS``, ``ECC_CE_COUNT``, the location registers, ``INT_STATUS.ECC_CE``, ``ecc_ce_o`` and ``ecc_ue_o``. An uncorrectable error of such a read never records an error code, starts a drain, sets ``INT_STATUS.ERROR`` or halts the block, also when it is found after the drain has ended. A read issued before a drain started is handled as any other, so its uncorrectable error joins the drain and is recorded at its end (see `Concurrent requests`_).
+
+Timing-dependent values
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``ECC_CE_COUNT`` counts corrected codeword reads, not words in error, so it follows the read schedule. A word is read once for every sample corner, pass or feeder slot that needs it (a depthwise weight word is read once for each of the 16 rows of a pass, a replay pass reads no scratchpad, and a drain can read more). Like the performance counters the count is therefore timing-dependent. A model checks it against bounds: it stays 0 while no stored bit is in error, and it grows by at least 1 when a word with a single-bit error is read. The sticky bits of ``ECC_STATUS`` are exact. With one codeword in error, the location registers are exact. With several, each location register holds one of them, and which one depends on the order of the reads.
+
+ECC registers
+~~~~~~~~~~~~~
+
+``ECC_STATUS`` holds four sticky bits, set by reports and cleared only by reset or ``CTRL.ECC_CLR``.
+
+.. list-table:: ``ECC_STATUS``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bit
+     - Field
+     - Set by
+   * - 0
+     - ``ACT_CE``
+     - A corrected error in the activation scratchpad
+   * - 1
+     - ``WGT_CE``
+     - A corrected error in the weight scratchpad
+   * - 2
+     - ``ACT_UE``
+     - An uncorrectable error in the activation scratchpad
+   * - 3
+     - ``WGT_UE``
+     - An uncorrectable error in the weight scratchpad
+
+``ECC_CE_LOC``, ``ECC_UE_LOC`` and ``ECC_INJECT_LOC`` have one format. ``ECC_CE_LOC`` and ``ECC_UE_LOC`` hold the first location of their kind since reset or ``ECC_CLR`` and keep it until ``ECC_CLR`` clears them to 0. ``ECC_INJECT_LOC`` shows the location that took the last injection and is cleared only by reset.
+
+.. list-table:: Location registers
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 9:0
+     - ``WORD``
+     - Word address in the bank (0 to 1023, or 0 to 511 in a weight bank)
+   * - 13:12
+     - ``CODEWORD``
+     - Codeword in the word (0 or 1 in the activation scratchpad, 0 to 3 in the weight scratchpad). For ``ECC_INJECT_LOC``, the injected codeword as written
+   * - 18:16
+     - ``BANK``
+     - Bank (0 to 7, or 0 and 1 in the weight scratchpad)
+   * - 20
+     - ``MEM``
+     - 0 activation scratchpad, 1 weight scratchpad
+   * - 31
+     - ``VALID``
+     - A location is held
+
+``ECC_CE_COUNT`` bits 15:0 count the corrected codewords of activation reads and bits 31:16 those of weight reads, each saturating at 0xFFFF.
+
+Writing 1 to ``CTRL.ECC_CLR`` clears ``ECC_STATUS``, ``ECC_CE_LOC``, ``ECC_UE_LOC`` and ``ECC_CE_COUNT``. It does not change ``ECC_INJECT``, ``ECC_INJECT_LOC``, ``INT_STATUS`` or the error state. A report in the cycle of the clear wins (see `Concurrent requests`_).
+
+Error injection
+~~~~~~~~~~~~~~~
+
+For a start-up test of the decoders, software can make the next load into a scratchpad store one word with one or two bits inverted.
+
+.. list-table:: ``ECC_INJECT``
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``ARM``
+     - Written as 1, arms an injection. Reads 1 while the injection is pending
+   * - 1
+     - ``MEM``
+     - 0 activation scratchpad, 1 weight scratchpad
+   * - 3:2
+     - ``CODEWORD``
+     - Codeword of the word
+   * - 4
+     - ``DOUBLE``
+     - Invert ``BIT_B`` as well
+   * - 14:8
+     - ``BIT_A``
+     - Position 0 to 71 in the codeword
+   * - 22:16
+     - ``BIT_B``
+     - Second position 0 to 71, used when ``DOUBLE`` is set
+
+The rules are:
+
+- A write replaces every field in the bytes that it writes. A write with ``ARM`` 1 arms an injection with the fields that the register then holds, and a write with ``ARM`` 0 cancels a pending one. The fields other than ``ARM`` keep their values when the injection is taken.
+- The first DMA write into scratchpad ``MEM`` in a cycle after the arming write's access phase takes the injection. The check bits are computed from the true data, and then position ``BIT_A`` of codeword ``CODEWORD``, and with ``DOUBLE`` also position ``BIT_B``, are inverted in the stored word. In the same cycle ``ARM`` clears and ``ECC_INJECT_LOC`` takes the written word's location with ``VALID`` set.
+- A position above 71, or codeword 2 or 3 of the activation scratchpad, selects no bit. Such an injection is still taken and stores the word unchanged. ``DOUBLE`` with ``BIT_B`` equal to ``BIT_A`` inverts that one bit.
+- Only DMA writes take an injection, that is the writes of activation window loads and of weight chunk loads. Initialization writes never do, so an injection armed during initialization is taken by the first load after it.
+- A DMA write in the cycle of the arming write's access phase does not take the new injection. When an injection was already pending, that DMA write takes the old one, and the written value then arms again.
+- Aborts, error drains, ``ERR_CLR`` and ``ECC_CLR`` keep a pending injection, and the next DMA write into that scratchpad takes it. Data that a drain discards is never written to a scratchpad. Reset cancels a pending injection.
+
+The DMA writes the words of a load in the order in which its read data returns, so software reads ``ECC_INJECT_LOC`` to find the word that took the injection. A layer that reads that word then reports the error: a single-bit injection is corrected and counted, and a double-bit injection stops the ring with code 0x23 or 0x24.
+
+Unprotected memories
+~~~~~~~~~~~~~~~~~~~~
+
+Every other memory of the block holds data without a check. The table lists each array, RAM or flop, with its size, what an upset in it does, and how long its data lives. RAM macros are named with their wrapper instances. The queues of the DMA, the command processor and the post-processor are flops. The two-entry pipeline queues of the tile sequencer and the DMA, and pipeline and control registers in general, are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 12 27 27
+
+   * - Memory
+     - Instance and build
+     - Bits
+     - Effect of an upset
+     - Life of the data
+   * - Accumulator
+     - ``kb_accum`` ``u_bank``, 4 RAMs of 64 x 1,024 bits (16 macros)
+     - 262,144
+     - One partial sum of one pixel and output channel is wrong, so the output byte of that pixel and channel is wrong, or one offset or mask of an offset convolution
+     - One tile and output-channel group, from its first pass to the post-processor's read, at most taps x input blocks x pass length cycles
+   * - Offset buffer
+     - ``kb_agen_deform`` ``u_even_ram`` and ``u_odd_ram``, 8 RAMs of 256 x 32 bits (8 macros)
+     - 65,536
+     - One offset or mask of a deformable tap, or one point or reference point of an attention tile, is wrong, so the sample is taken at another position or weight. Reads stay within the input tensor, because corners outside the image are never fetched
+     - One tile, from its load or offset-mode POST to its last deformable or attention read
+   * - Sample queue
+     - ``kb_gather`` ``u_sample_queue``, a 512 x 119-bit RAM (16 macros) and a two-entry output buffer of 238 flop bits
+     - 61,166
+     - A bank address makes a hit read another, correctly coded word, which the ECC cannot see. A fraction, mask, corner flag or pad value changes the blend. A tag can move a step to another accumulator pixel or buffer, or release a buffer early or never, which can corrupt later tiles or stop the ring
+     - From the address generator to the array, up to 512 steps, about one memory latency when the window misses
+   * - Gather line RAM
+     - ``kb_gather_miss`` ``u_line_ram``, 4 RAMs of 32 x 128 bits (8 macros)
+     - 16,384
+     - One byte of a pixel of a window miss is wrong in every sample that shares the line
+     - From the line's arrival to the pop of the last miss that uses it
+   * - Replay RAM
+     - ``kb_interp`` ``u_replay_ram``, a 256 x 128-bit RAM (8 macros)
+     - 32,768
+     - One blended sample of the second group of a deformable pair is wrong
+     - One pass, from the live pass to its replay pass
+   * - Parameter buffers P0 and P1
+     - ``kb_vpu``, flops
+     - 4,096
+     - The bias, multiplier or shift of one output channel is wrong for every pixel of the tile
+     - From the parameter load to the end of the POST that frees it
+   * - Store queue
+     - ``kb_vpu`` ``u_store_fifo``, 10 x 129 flop bits
+     - 1,290
+     - One output byte or strobe is wrong
+     - A few cycles
+   * - Instruction queues
+     - ``kb_cmd_sched``, three LOAD queues of 2 x 318, COMPUTE 2 x 347, POST 2 x 63, STORE 2 x 245 and completion queues of 58 flop bits
+     - 3,276
+     - An address, stride, shape or role of one instruction is wrong. A load or a store can go to another address, also outside the descriptor's tensors, a COMPUTE can walk another shape, or a token can be set or freed wrongly, which can corrupt data or stop the ring
+     - From the walker to dispatch and completion, up to the compute time of a weight chunk
+   * - Descriptor and decoded layers
+     - ``kb_cmd_fetch`` 1,024, ``kb_cmd_decode`` 2,421 and ``kb_cmd_walker`` 2,421 flop bits
+     - 5,866
+     - A field of the layer is wrong for the rest of the layer, with the same effects as in an instruction
+     - One layer
+   * - ROI record slots
+     - ``kb_cmd_roi_fetch``, flops
+     - 530
+     - The position or window of one ROI is wrong
+     - One ROI
+   * - DMA read contexts
+     - ``kb_dma_rd_ctx``, 4,896 flop bits
+     - 4,896
+     - A beat's data or its destination is wrong before the scratchpad encodes it, so a wrong word is stored with a correct code
+     - One burst, about one memory latency
+   * - DMA request and write queues
+     - ``kb_dma_rd_arb``, ``kb_dma_walk`` and ``kb_dma_wr`` queues, flops
+     - 2,142
+     - A read or write address, length, write byte or strobe is wrong. A write can change memory outside the output tensor
+     - One burst
+   * - Weight registers of the array
+     - ``kb_mac_array``, active and shadow blocks, 2 x 16 x 256 flop bits
+     - 8,192
+     - One weight is wrong for the rest of a pass
+     - One block, one pass
+   * - Codebook slots
+     - ``kb_tile_seq_feed``, 2 x 128 flop bits
+     - 256
+     - One codebook entry is wrong for every weight of a COMPUTE that selects it
+     - One COMPUTE
+   * - Level table
+     - ``kb_tile_seq_attn``, flops
+     - 708
+     - The geometry of one attention level is wrong for a layer
+     - One attention layer
+   * - Line table and miss slots
+     - ``kb_gather_miss``, 3,232 flop bits and two request queues of 32 x 5
+     - 3,552
+     - A line key or user count is wrong, so a miss takes another line's data, or a line is freed early or never, which can stop the ring
+     - From allocation to the pop of the last miss that uses the line
+
+Safety mechanisms and their limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scratchpad code corrects one inverted bit in each codeword and detects every two inverted bits in one codeword. Three or more inverted bits in one codeword can be miscorrected or pass unseen. A word is checked only when it is read. Errors are neither scrubbed nor written back, so an error stays in the word until the next load writes it, and a second upset in the same codeword before then turns a corrected error into an uncorrectable one. The code covers the stored word from the encoder at the scratchpad's write port to the decoder after its read port. Data before the encoder, in the DMA, and after the decoder, in the sampler and the weight feeder, is not covered. A fault of a macro's address decoder that reads or writes another word returns a correctly coded word, so it is not seen, and only the faults that change the bits of the word read are found. The memories of `Unprotected memories`_ have no check. The fault outputs ``ecc_ce_o`` and ``ecc_ue_o`` allow the SoC to count and react to errors without reading registers. The block claims no certification under any functional-safety standard.
 
 Concurrent requests
 -------------------
@@ -1229,13 +1635,39 @@ Concurrent requests
      - Order free, as for every read of the layer. An earlier descriptor may write the ROI table only when the ROI-alignment descriptor has ``fence`` set.
    * - Reads and writes of the same descriptor to overlapping memory
      - Undefined. Inputs and outputs of a descriptor must not overlap.
+   * - An uncorrectable scratchpad error and an AXI error that meet in one drain
+     - One drain. ``ERR_CODE`` takes the code of the error that starts the drain. An AXI error starts it in the second cycle after the failing response and an uncorrectable error in the cycle in which ``ecc_ue_o`` is high. Of errors that would start it in the same cycle, the code is chosen in this order: AXI error (0x20 or 0x21), 0x23, 0x24, then the descriptor and record errors. ``ECC_STATUS`` and ``ECC_UE_LOC`` record the scratchpad error in every case.
+   * - Uncorrectable errors in both scratchpads in the same cycle
+     - One drain with code 0x23. ``ECC_STATUS`` shows both, and ``ECC_UE_LOC`` takes the activation location when it is free.
+   * - Several lanes or codewords report in the same cycle
+     - Each is reported by its kind, and each fault output is high for one cycle. ``ECC_CE_COUNT`` adds every corrected codeword. A free location register takes the codeword of its kind in the lowest bank, then the lowest codeword, activation before weight.
+   * - A corrected and an uncorrectable error in the same cycle
+     - Both are reported, each in its own bits and location register and on its own fault output. The uncorrectable error starts the drain unless the read was issued during one.
+   * - An uncorrectable error found by a read issued during an abort or error drain, also when it is found after the drain ended
+     - Reported in ``ECC_STATUS``, ``ECC_UE_LOC`` and on ``ecc_ue_o``. No code, no ``INT_STATUS.ERROR``, no new drain and no halt. An abort still completes with ``INT_STATUS.ABORTED``.
+   * - An uncorrectable error found by a read issued before an abort drain started
+     - One drain. At its end the abort completes and the error is recorded, as for any error during an abort drain.
+   * - ``ERR_CLR`` written in the cycle in which an uncorrectable error is recorded
+     - The error is recorded, as for every error.
+   * - ``ECC_CLR`` written in the cycle of a report
+     - The report wins: its sticky bit is set, a location of its kind is recorded with ``VALID``, and ``ECC_CE_COUNT`` holds the corrected codewords of that cycle. Bits and counts of other kinds are cleared.
+   * - ``INT_STATUS.ECC_CE`` cleared in the cycle of a corrected error
+     - The bit stays set.
+   * - ``ECC_INJECT`` written in the cycle of a DMA write into the selected scratchpad
+     - The write does not take the new value. It takes an injection that was already pending, and the written value is then pending. Otherwise the first DMA write into that scratchpad in a later cycle takes it.
+   * - ``ECC_INJECT`` written while initialization runs
+     - The injection waits and is taken by the first DMA write after initialization.
+   * - Abort, error drain or ``ERR_CLR`` with an injection pending
+     - The injection stays pending and is taken by the next DMA write into its scratchpad. Reset cancels it.
 
 Performance
 -----------
 
 ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
 
-The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, from the cycle after an invalid descriptor reaches the point where it would start, or from the cycle after every earlier descriptor and every earlier ROI of a failing record have completed (see `Errors`_), until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
+The scratchpad checks add no cycle to any layer. The initialization after reset ends before the first descriptor fetch request, so it lies outside the measured window of every layer. Cycles of the initialization in which ``STATUS.BUSY`` is set (a doorbell was rung during it) are counted cycles with an empty sample queue, so they advance ``PERF_CYCLES`` and ``PERF_STALL_EMPTY``.
+
+The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, from the cycle in which ``ecc_ue_o`` is high for an uncorrectable scratchpad error that starts a drain, from the cycle after an invalid descriptor reaches the point where it would start, or from the cycle after every earlier descriptor and every earlier ROI of a failing record have completed (see `Errors`_), until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
 
 The stall counters split the counted cycles in which no sample left the sample queue, the point after which every step reaches the array four cycles later. In each such cycle exactly one counter advances, chosen in this order: ``PERF_STALL_EMPTY`` when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding, ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_MAC`` counts a step of the array when the cycle in which its sample left the queue was counted, so it can still advance in the first four cycles of a drain and after the last counted cycle of a layer.
 
