@@ -191,6 +191,8 @@ KB_TEST(ecc_init_doorbell, "ci") {
   session.write(reg::kCtrl, reg::kCtrlEnable);
   session.tb.axi.clear_read_requests();
   const Descriptor d = session.build(plain_layer());
+  // the model holds the ring back, so that STATUS.BUSY shows the pending descriptor
+  session.model.set_auto_run(false);
   session.submit(d);
   const uint64_t doorbell = session.tb.cycle() - out_of_reset(session);
   session.read(reg::kStatus);
@@ -203,6 +205,8 @@ KB_TEST(ecc_init_doorbell, "ci") {
   expect_zero_scratchpads(session, "after the initialization");
 
   if (!session.wait_idle()) return;
+  session.model.set_auto_run(true);
+  session.model.run();
   const std::vector<AxiReadRequest>& requests = session.tb.axi.read_requests();
   if (requests.empty()) {
     context.log.error("no read request seen");
