@@ -3,7 +3,6 @@
 #include <cinttypes>
 #include <cstdio>
 #include <string>
-#include <utility>
 
 #include "Vkb_top.h"
 #include "verilated.h"
@@ -30,16 +29,6 @@ void pack(VlWide<4>& wide, const AxiBeat& beat) {
     for (unsigned byte = 0; byte < 4; ++byte) value |= uint32_t{beat[word * 4 + byte]} << (8 * byte);
     wide[word] = value;
   }
-}
-
-// the fault outputs, read as low while the top level lacks them
-template <typename Top>
-auto fault_pins(const Top& top, int) -> decltype(top.ecc_ce_o, top.ecc_ue_o, std::pair<bool, bool>()) {
-  return {top.ecc_ce_o != 0, top.ecc_ue_o != 0};
-}
-template <typename Top>
-std::pair<bool, bool> fault_pins(const Top&, long) {
-  return {false, false};
 }
 
 }  // namespace
@@ -105,6 +94,10 @@ bool Testbench::in_reset() const { return top_->rst_ni == 0; }
 
 bool Testbench::irq() const { return top_->irq_o != 0; }
 
+bool Testbench::ecc_ce() const { return top_->ecc_ce_o != 0; }
+
+bool Testbench::ecc_ue() const { return top_->ecc_ue_o != 0; }
+
 void Testbench::drive() {
   const AxiSubordinatePins& axi_pins = axi.outputs();
   top_->axi_awready_i = axi_pins.awready;
@@ -127,20 +120,6 @@ void Testbench::drive() {
   top_->apb_pwdata_i = apb_pins.pwdata;
   top_->apb_pstrb_i = apb_pins.pstrb;
   top_->apb_pprot_i = apb_pins.pprot;
-}
-
-void Testbench::sample_faults(bool resetting) {
-  const std::pair<bool, bool> pins = fault_pins(*top_, 0);
-  ecc_ce_ = pins.first;
-  ecc_ue_ = pins.second;
-  if (!ecc_ce_ && !ecc_ue_) return;
-  if (resetting || cycle_ < release_cycle_ + 2) {
-    log.error("reset: ecc_ce_o %d ecc_ue_o %d while the block is in reset", ecc_ce_, ecc_ue_);
-    return;
-  }
-  ecc_ce_cycles_ += ecc_ce_;
-  ecc_ue_cycles_ += ecc_ue_;
-  if (on_ecc_fault) on_ecc_fault(cycle_, ecc_ce_, ecc_ue_);
 }
 
 void Testbench::sample(AxiManagerPins& axi_pins, ApbSubordinatePins& apb_pins) const {
@@ -195,7 +174,9 @@ void Testbench::step(uint64_t cycles) {
     sample(axi_pins, apb_pins);
     const bool resetting = in_reset();
     check_reset_rules(apb_pins, resetting);
-    sample_faults(resetting);
+    if (ecc_ce() && !resetting && ecc_ce_cycles_++ == 0) ecc_ce_first_cycle_ = cycle_;
+    if (ecc_ue() && !resetting && ecc_ue_cycles_++ == 0) ecc_ue_first_cycle_ = cycle_;
+    if ((ecc_ce() || ecc_ue()) && !resetting && on_ecc_fault) on_ecc_fault(cycle_, ecc_ce(), ecc_ue());
     const AxiSubordinatePins axi_out = axi.outputs();
     watch_bus(axi_pins, axi_out, resetting);
     const bool handshake = (axi_pins.arvalid && axi_out.arready) ||
@@ -323,9 +304,9 @@ void Testbench::check_reset_rules(const ApbSubordinatePins& apb_pins, bool reset
   const bool access = request.psel && request.penable;
   if (block_in_reset) {
     if (!reset_seen_) return;
-    if (apb_pins.pready || apb_pins.pslverr || irq())
-      log.error("reset: pready %d pslverr %d irq %d while the block is in reset", apb_pins.pready,
-                apb_pins.pslverr, irq());
+    if (apb_pins.pready || apb_pins.pslverr || irq() || ecc_ce() || ecc_ue())
+      log.error("reset: pready %d pslverr %d irq %d ecc_ce %d ecc_ue %d while the block is in reset",
+                apb_pins.pready, apb_pins.pslverr, irq(), ecc_ce(), ecc_ue());
   } else if (access && cycle_ == release_cycle_ + 2 && apb_pins.pready) {
     log.error("apb: no wait state for a transfer set up in reset");
   } else if (access && cycle_ > release_cycle_ + 2 && !apb_pins.pready) {

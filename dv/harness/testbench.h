@@ -74,14 +74,24 @@ class Testbench {
   std::function<void()> on_reset;
 
   bool irq() const;
-  // ecc_ce_o and ecc_ue_o as sampled before the last edge, and the cycles in which each was high
-  // since construction
-  bool ecc_ce() const { return ecc_ce_; }
-  bool ecc_ue() const { return ecc_ue_; }
+
+  // ECC fault outputs as sampled before each rising edge: their level now, the cycles in which
+  // each was high and the cycle of its first rise since the last clear_ecc_faults()
+  bool ecc_ce() const;
+  bool ecc_ue() const;
   uint64_t ecc_ce_cycles() const { return ecc_ce_cycles_; }
   uint64_t ecc_ue_cycles() const { return ecc_ue_cycles_; }
+  uint64_t ecc_ce_first_cycle() const { return ecc_ce_first_cycle_; }
+  uint64_t ecc_ue_first_cycle() const { return ecc_ue_first_cycle_; }
   // told of every cycle in which either fault output is high: cycle, ecc_ce_o, ecc_ue_o
   std::function<void(uint64_t, bool, bool)> on_ecc_fault;
+  void clear_ecc_faults() {
+    ecc_ce_cycles_ = 0;
+    ecc_ue_cycles_ = 0;
+    ecc_ce_first_cycle_ = 0;
+    ecc_ue_first_cycle_ = 0;
+  }
+
   uint64_t cycle() const { return cycle_; }
   uint64_t release_cycle() const { return release_cycle_; }
   uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
@@ -98,7 +108,6 @@ class Testbench {
   void sample(AxiManagerPins& axi_pins, ApbSubordinatePins& apb_pins) const;
   void drive();
   void check_reset_rules(const ApbSubordinatePins& apb_pins, bool resetting);
-  void sample_faults(bool resetting);
   void watch_bus(const AxiManagerPins& manager, const AxiSubordinatePins& subordinate, bool resetting);
   void check_read_burst(uint64_t address, unsigned beats);
   void check_write_beat(uint16_t strobe);
@@ -112,10 +121,10 @@ class Testbench {
   uint64_t irq_rise_cycle_ = 0;
   uint64_t release_cycle_ = 0;
   bool irq_previous_ = false;
-  bool ecc_ce_ = false;
-  bool ecc_ue_ = false;
   uint64_t ecc_ce_cycles_ = 0;
   uint64_t ecc_ue_cycles_ = 0;
+  uint64_t ecc_ce_first_cycle_ = 0;
+  uint64_t ecc_ue_first_cycle_ = 0;
   bool halted_ = false;
   bool reset_seen_ = false;
 
