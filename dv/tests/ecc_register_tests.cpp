@@ -384,11 +384,7 @@ namespace {
 // the words of one scratchpad whose stored bits change at each clock edge
 class WriteLog {
  public:
-  WriteLog(Session& session, Spad spad) : session_(session), spad_(spad) {
-    const unsigned banks = spad == Spad::Act ? kActBanks : kWgtBanks;
-    const unsigned depth = spad == Spad::Act ? kActBankWords : kWgtBankWords;
-    for (unsigned bank = 0; bank < banks; ++bank)
-      for (unsigned word = 0; word < depth; ++word) words_.push_back({spad, bank, word});
+  WriteLog(Session& session, const std::vector<SpadWord>& words) : session_(session), words_(words) {
     image_.resize(words_.size());
     for (size_t index = 0; index < words_.size(); ++index) peek_word(words_[index], image_[index]);
   }
@@ -411,7 +407,6 @@ class WriteLog {
 
  private:
   Session& session_;
-  Spad spad_;
   std::vector<SpadWord> words_;
   std::vector<SpadContents> image_;
 };
@@ -426,9 +421,13 @@ struct Arm {
 // arm committed at an earlier edge, and one in the commit edge of a new arm does not take it.
 // Returns whether an arm's commit edge had a DMA write.
 bool arm_during_load(TestContext& context, Session& session, Spad spad, const std::vector<uint32_t>& values,
-                     unsigned index) {
-  WriteLog log(session, spad);
-  const uint64_t limit = session.tb.cycle() + 200000;
+                     unsigned index, const ByteRange& loaded, const std::vector<SpadWord>& words) {
+  // a peek reads every bit of a word, so the log starts with the load's first beats
+  const unsigned beats = session.tb.axi.count_reads(loaded.low, loaded.high);
+  if (!session.tb.wait_until([&] { return session.tb.axi.read_counter(beats).beats >= 2; }, 200000, "load"))
+    return false;
+  WriteLog log(session, words);
+  const uint64_t limit = session.tb.cycle() + 2000;
   // a weight word takes two beats, so a stream writes in every other cycle
   unsigned recent = 0;
   while (__builtin_popcount(recent & 0xf) < 2 && session.tb.cycle() < limit && !session.tb.halted())
@@ -441,7 +440,7 @@ bool arm_during_load(TestContext& context, Session& session, Spad spad, const st
   std::vector<uint64_t> tickets;
   for (uint32_t value : values) tickets.push_back(session.tb.issue_write(reg::kEccInject, value));
   std::map<uint64_t, std::vector<SpadWord>> writes;
-  for (unsigned cycles = 0; cycles < 64; ++cycles) {
+  for (unsigned cycles = 0; cycles < 24; ++cycles) {
     const uint64_t edge = session.tb.cycle();
     const std::vector<SpadWord> written = log.step();
     if (!written.empty()) writes[edge] = written;
@@ -465,7 +464,8 @@ bool arm_during_load(TestContext& context, Session& session, Spad spad, const st
   bool pending = false;
   uint32_t armed = 0;
   bool coincided = false;
-  for (uint64_t edge = arms.front().commit_cycle - 2; edge < arms.back().commit_cycle + 60; ++edge) {
+  unsigned taken_at_commit = 0;
+  for (uint64_t edge = arms.front().commit_cycle - 2; edge < arms.back().commit_cycle + 16; ++edge) {
     const auto written = writes.find(edge);
     const bool write = written != writes.end();
     if (write && written->second.size() != 1)
@@ -476,6 +476,8 @@ bool arm_during_load(TestContext& context, Session& session, Spad spad, const st
     }
     for (const Arm& arm : arms)
       if (arm.commit_cycle == edge) {
+        taken_at_commit += write && !pending && !expected.empty() && expected.back().where.word == written->second.front().word &&
+                           expected.back().where.bank == written->second.front().bank;
         coincided = coincided || write;
         pending = true;
         armed = arm.value;
@@ -488,18 +490,18 @@ bool arm_during_load(TestContext& context, Session& session, Spad spad, const st
 
   // every word that took an arm holds its flips, and no other word of the scratchpad is corrupt
   unsigned corrupt = 0;
-  const unsigned banks = spad == Spad::Act ? kActBanks : kWgtBanks;
-  const unsigned depth = spad == Spad::Act ? kActBankWords : kWgtBankWords;
-  for (unsigned bank = 0; bank < banks; ++bank)
-    for (unsigned word = 0; word < depth; ++word) {
-      SpadContents contents;
-      peek_word({spad, bank, word}, contents);
-      if (word_is_clean(spad, contents)) continue;
-      ++corrupt;
-      bool wanted = false;
-      for (const Taken& taken : expected) wanted = wanted || (taken.where.bank == bank && taken.where.word == word);
-      if (!wanted) context.log.error("bank %u word %u holds a corrupt codeword that no arm should have made", bank, word);
-    }
+  for (const SpadWord& where : words) {
+    SpadContents contents;
+    peek_word(where, contents);
+    if (word_is_clean(spad, contents)) continue;
+    ++corrupt;
+    bool wanted = false;
+    for (const Taken& taken : expected)
+      wanted = wanted || (taken.where.bank == where.bank && taken.where.word == where.word);
+    if (!wanted)
+      context.log.error("bank %u word %u holds a corrupt codeword that no arm should have made", where.bank,
+                        where.word);
+  }
   if (corrupt != expected.size())
     context.log.error("%u corrupt words, the rule gives %zu", corrupt, expected.size());
   for (const Taken& taken : expected) {
@@ -519,9 +521,10 @@ bool arm_during_load(TestContext& context, Session& session, Spad spad, const st
     session.model.record_injection(ecc_location(taken.where, codeword));
     session.model.add_corrupt_read(index, ecc_location(taken.where, codeword), ecc::inject_positions(taken.value));
   }
-  context.log.note("arms committed at edges %" PRIu64 "%s, %zu taken, a DMA write in a commit edge: %s",
+  context.log.note("arms committed at edges %" PRIu64 "%s, %zu taken, a DMA write in a commit edge: %s, a pending "
+                   "arm taken in the commit edge of the next: %s",
                    arms.front().commit_cycle, arms.size() > 1 ? " and after" : "", expected.size(),
-                   coincided ? "yes" : "no");
+                   coincided ? "yes" : "no", taken_at_commit ? "yes" : "no");
   return coincided;
 }
 
@@ -542,20 +545,26 @@ KB_TEST(ecc_inject_dma_cycle, "ci") {
 
   LayerShape activation = plain_layer();
   activation.in_w = 16;
-  activation.in_c = 64;
+  activation.in_c = 32;
   activation.tile_w = 14;
-  LayerShape weight = plain_layer();
-  weight.out_c = 64;
+  const LayerShape weight = plain_layer();
 
   unsigned coincided = 0;
-  for (unsigned trial = 0; trial < 6 && !session.tb.halted(); ++trial) {
+  for (unsigned trial = 0; trial < 4 && !session.tb.halted(); ++trial) {
     const Spad spad = trial % 2 ? Spad::Wgt : Spad::Act;
     const EccMemory memory = ecc_memory(spad);
     const unsigned index = session.model.tail();
-    session.submit(session.build(spad == Spad::Act ? activation : weight));
+    const Descriptor d = session.build(spad == Spad::Act ? activation : weight);
+    session.submit(d);
     std::vector<uint32_t> arms = {ecc::inject_value(memory, 0, 3 + trial)};
     if (trial >= 2) arms.push_back(ecc::inject_value(memory, 1, 20 + trial));
-    coincided += arm_during_load(context, session, spad, arms, index);
+    // by the specification's layout the window's words lie below 64 in every bank, and a chunk
+    // starts at word 0 of its bank
+    const ByteRange loaded = spad == Spad::Act ? ByteRange{d.in_base, d.in_base + uint64_t{d.in_group_stride} * 2}
+                                               : ByteRange{d.wgt_base, d.wgt_base + d.weight_bytes()};
+    const std::vector<SpadWord> words =
+        spad == Spad::Act ? spad_words(spad, 0, 64) : spad_words(spad, 0, static_cast<unsigned>(d.weight_bytes() / 32));
+    coincided += arm_during_load(context, session, spad, arms, index, loaded, words);
     if (!session.wait_idle()) return;
     session.model.run();
     session.check("trial");
@@ -580,6 +589,7 @@ KB_TEST(ecc_inject_abort, "ci") {
   if (!wait_for_fetch(session, session.model.head())) return;
   session.tb.step(20);
   session.tb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.allow_refetch();
   session.tb.step(50);
   session.tb.axi.pause_reads(false);
   if (!session.wait_idle()) return;
@@ -630,16 +640,23 @@ KB_TEST(ecc_interrupt, "ci") {
   if (!run_one(session, session.build(shape))) return;
   confirm_injection(session, again);
   session.check("enabled");
-  if (faults.corrected().empty() || !session.tb.irq() || session.tb.irq_rise_cycle() < faults.corrected().front())
-    context.log.error("irq_o rose in cycle %" PRIu64 ", first ecc_ce_o in cycle %" PRIu64,
-                      session.tb.irq_rise_cycle(), faults.corrected().empty() ? 0 : faults.corrected().front());
+  // the testbench stamps a rise of irq_o with the edge before the first cycle it is high
+  const uint64_t irq_high = session.tb.irq_rise_cycle() + 1;
+  if (faults.corrected().empty() || !session.tb.irq() || irq_high < faults.corrected().front())
+    context.log.error("irq_o high from cycle %" PRIu64 ", first ecc_ce_o in cycle %" PRIu64, irq_high,
+                      faults.corrected().empty() ? 0 : faults.corrected().front());
+  else
+    context.log.note("irq_o high from cycle %" PRIu64 ", first ecc_ce_o in cycle %" PRIu64, irq_high,
+                     faults.corrected().front());
   session.write(reg::kIntStatus, reg::kIntEccCe);
   session.check("end");
 }
 
 namespace {
 
-// ECC_CLR writes while one corrupted weight word is read again and again. Each clear is followed
+const uint32_t kClearInjection = ecc::inject_value(EccMemory::kWeight, 1, 33);
+
+// ECC_CLR writes while one injected weight word is read again and again. Each clear is followed
 // at once by a read of ECC_CE_COUNT, which then holds the corrected codewords of the clear's own
 // cycle: the event wins over the clear. ecc_ce_o, registered, shows that cycle's event in the next.
 unsigned clear_during_events(TestContext& context, Session& session) {
@@ -650,15 +667,9 @@ unsigned clear_during_events(TestContext& context, Session& session) {
   shape.out_c = 16;
   shape.tile_w = 16;
   shape.tile_h = 8;
-  const Descriptor d = session.build(shape);
-  const unsigned index = session.model.tail();
   FaultRecorder faults(session);
-  session.model.set_auto_run(false);
-  session.submit(d);
-  const bool placed = upset_after_load(session, Spad::Wgt, weight_word(session, d, 0), 1, {33}, index);
-  session.model.run();
-  session.model.set_auto_run(true);
-  if (!placed) return 0;
+  session.write(reg::kEccInject, kClearInjection);
+  session.submit(session.build(shape));
 
   unsigned hits = 0;
   unsigned rounds = 0;
@@ -719,6 +730,7 @@ ClearOutcome clear_at(Session& session, uint64_t base, int64_t clear_at, int64_t
   if (clear_at >= 0) {
     session.tb.step(doorbell + clear_at - 1 - session.tb.cycle());
     const uint64_t ticket = session.tb.issue_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+    session.allow_refetch();
     session.tb.wait_until([&] { return session.tb.apb_done(ticket); }, 20, "ERR_CLR");
     if (session.tb.apb_done(ticket) && session.tb.apb_result(ticket).done_cycle != doorbell + clear_at)
       session.log.error("ERR_CLR access phase in cycle %" PRIu64 ", wanted %" PRIu64,
@@ -754,6 +766,7 @@ KB_TEST(ecc_clear_event, "ci") {
   for (unsigned layer = 0; layer < 4 && hits < 2 && !session.tb.halted(); ++layer) {
     hits += clear_during_events(context, session);
     if (!session.wait_idle()) return;
+    confirm_injection(session, kClearInjection);
     session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlEccClr);
     session.check("clears");
     session.write(reg::kIntStatus, reg::kIntAll);

@@ -30,15 +30,21 @@ bool word_is_clean(Spad spad, const SpadContents& contents) {
   return true;
 }
 
-std::vector<SpadWord> find_words(Spad spad, const uint8_t* data) {
+std::vector<SpadWord> spad_words(Spad spad, unsigned first, unsigned count) {
+  std::vector<SpadWord> words;
+  for (unsigned bank = 0; bank < banks(spad); ++bank)
+    for (unsigned word = first; word < first + count && word < bank_words(spad); ++word)
+      words.push_back({spad, bank, word});
+  return words;
+}
+
+std::vector<SpadWord> find_words(Spad spad, const uint8_t* data, const std::vector<SpadWord>* candidates) {
   std::vector<SpadWord> found;
   const unsigned bytes = spad_word_bytes(spad);
+  const std::vector<SpadWord> every = candidates == nullptr ? spad_words(spad, 0, bank_words(spad)) : *candidates;
   SpadContents contents;
-  for (unsigned bank = 0; bank < banks(spad); ++bank)
-    for (unsigned word = 0; word < bank_words(spad); ++word) {
-      const SpadWord where{spad, bank, word};
-      if (peek_word(where, contents) && std::memcmp(contents.data, data, bytes) == 0) found.push_back(where);
-    }
+  for (const SpadWord& where : every)
+    if (peek_word(where, contents) && std::memcmp(contents.data, data, bytes) == 0) found.push_back(where);
   return found;
 }
 
@@ -71,7 +77,7 @@ bool place_upset(Session& session, const SpadWord& where, unsigned codeword, con
 
 bool upset_after_load(Session& session, Spad spad, const std::vector<uint8_t>& data, unsigned codeword,
                       const std::vector<unsigned>& positions, unsigned index, SpadWord* found, uint64_t limit,
-                      unsigned period) {
+                      unsigned period, const std::vector<SpadWord>* candidates) {
   if (data.size() != spad_word_bytes(spad)) {
     session.log.error("upset: %zu bytes given for a %s word", data.size(), spad_name(spad));
     return false;
@@ -85,7 +91,7 @@ bool upset_after_load(Session& session, Spad spad, const std::vector<uint8_t>& d
       return false;
     }
     session.tb.step(period);
-    words = find_words(spad, data.data());
+    words = find_words(spad, data.data(), candidates);
   }
   if (words.size() > 1)
     session.log.note("upset: %zu %s words hold the data, the first is taken", words.size(), spad_name(spad));

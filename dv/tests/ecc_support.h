@@ -34,8 +34,11 @@ bool peek_word(const SpadWord& where, SpadContents& contents);
 bool word_is_clean(Spad spad, const SpadContents& contents);
 
 // every word that holds these data bytes now (16 for activations, 32 for weights); the caller
-// makes the bytes unlikely elsewhere, since every word reads as zero until loaded
-std::vector<SpadWord> find_words(Spad spad, const uint8_t* data);
+// makes the bytes unlikely elsewhere, since every word reads as zero until loaded. A peek reads
+// every bit of a word, so a search can be kept to candidates.
+std::vector<SpadWord> find_words(Spad spad, const uint8_t* data, const std::vector<SpadWord>* candidates = nullptr);
+// words first to first + count - 1 of every bank of a scratchpad
+std::vector<SpadWord> spad_words(Spad spad, unsigned first, unsigned count);
 
 // the bytes of a layer's loads as a scratchpad word holds them: channels 16 g to 16 g + 15 of
 // input pixel (x, y), and 32-byte word k of a layer's weights from wgt_base
@@ -55,7 +58,8 @@ bool place_upset(Session& session, const SpadWord& where, unsigned codeword, con
 // model's auto run off, and run the model after this call.
 bool upset_after_load(Session& session, Spad spad, const std::vector<uint8_t>& data, unsigned codeword,
                       const std::vector<unsigned>& positions, unsigned index, SpadWord* found = nullptr,
-                      uint64_t limit = 400000, unsigned period = 2);
+                      uint64_t limit = 400000, unsigned period = 2,
+                      const std::vector<SpadWord>* candidates = nullptr);
 
 // steps until cycle, then places the upset; the caller tells the model who reads it
 bool upset_at_cycle(Session& session, uint64_t cycle, const SpadWord& where, unsigned codeword,

@@ -177,11 +177,13 @@ bool Session::check(const char* label) {
   if (tb.ecc_ce_cycles() == 0 && tally.corrected_certain > 0)
     log.error("%s: ecc_ce_o never high, but %u corrupted words were read", label, tally.corrected_certain);
   if (tb.ecc_ce_cycles() > 0 && tally.corrected_possible == 0)
-    log.error("%s: ecc_ce_o high in %" PRIu64 " cycles without a corrected read", label, tb.ecc_ce_cycles());
+    log.error("%s: ecc_ce_o high in %" PRIu64 " cycles without a corrected read, the first %" PRIu64, label,
+              tb.ecc_ce_cycles(), tb.ecc_ce_first_cycle());
   if (tb.ecc_ue_cycles() == 0 && tally.uncorrectable_certain > 0)
     log.error("%s: ecc_ue_o never high, but %u uncorrectable words were read", label, tally.uncorrectable_certain);
   if (tb.ecc_ue_cycles() > 0 && tally.uncorrectable_possible == 0)
-    log.error("%s: ecc_ue_o high in %" PRIu64 " cycles without an uncorrectable read", label, tb.ecc_ue_cycles());
+    log.error("%s: ecc_ue_o high in %" PRIu64 " cycles without an uncorrectable read, the first %" PRIu64, label,
+              tb.ecc_ue_cycles(), tb.ecc_ue_first_cycle());
 
   // bytes the specification leaves undefined take the block's value
   for (const ByteRange& range : model.undefined_ranges())

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -47,6 +48,10 @@ class Session {
   // writes descriptors from the tail on and rings the doorbell once
   void submit(const std::vector<DescriptorWords>& ring);
   void submit(const Descriptor& descriptor) { submit(std::vector<DescriptorWords>{encode(descriptor)}); }
+
+  // a CTRL write with ERR_CLR or ABORT that the test gave the block alone: every entry may be
+  // fetched again
+  void allow_refetch() { std::fill(fetch_count_.begin(), fetch_count_.end(), 0); }
 
   // polls STATUS until neither busy nor aborting
   bool wait_idle(uint64_t limit = 4000000);
