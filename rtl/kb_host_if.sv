@@ -19,7 +19,16 @@ module kb_host_if
     input  logic                          mac_host_fire_i,
     input  kb_stall_t                     gather_host_stall_i,
     input  logic           [         4:0] dma_host_reads_i,
-    output logic                          irq_o
+    input  logic                          spad_host_init_busy_i,
+    input  logic                          wspad_host_init_busy_i,
+    input  kb_ecc_event_t                 spad_host_ecc_event_i,
+    input  kb_ecc_event_t                 wspad_host_ecc_event_i,
+    output kb_ecc_inject_t                host_spad_inject_o,
+    input  kb_ecc_taken_t                 spad_host_inject_taken_i,
+    input  kb_ecc_taken_t                 wspad_host_inject_taken_i,
+    output logic                          irq_o,
+    output logic                          ecc_ce_o,
+    output logic                          ecc_ue_o
 );
 
   localparam int unsigned BaseLoW = AxiAddrW - 8 - 7;
@@ -36,6 +45,20 @@ module kb_host_if
   localparam int unsigned StallWeight = 1;
   localparam int unsigned StallMiss = 2;
   localparam int unsigned StallEmpty = 3;
+
+  // ECC_STATUS bits
+  localparam int unsigned EccActCe = 0;
+  localparam int unsigned EccWgtCe = 1;
+  localparam int unsigned EccActUe = 2;
+  localparam int unsigned EccWgtUe = 3;
+  localparam int unsigned EccStatusW = 4;
+
+  // location register as software reads it
+  typedef struct packed {
+    logic        valid;
+    kb_ecc_mem_e mem;
+    kb_ecc_loc_t loc;
+  } ecc_loc_reg_t;
 
   typedef enum logic [4:0] {
     SelNone,
@@ -60,77 +83,105 @@ module kb_host_if
     SelPerfStallWeight,
     SelPerfStallHazard,
     SelPerfReadsPeak,
-    SelPerfReadsSum
+    SelPerfReadsSum,
+    SelEccStatus,
+    SelEccCeLoc,
+    SelEccUeLoc,
+    SelEccCeCount,
+    SelEccInject,
+    SelEccInjectLoc
   } reg_sel_e;
 
   // access phases
-  logic                     setup;
-  logic                     access;
-  logic                     write_commit;
-  logic                     tail_refused;
-  reg_sel_e                 sel;
-  logic      [ApbDataW-1:0] byte_mask;
-  logic      [ApbDataW-1:0] read_value;
-  logic                     read_only;
-  logic                     ring_write;
-  logic                     access_error;
+  logic                            setup;
+  logic                            access;
+  logic                            write_commit;
+  logic                            tail_refused;
+  reg_sel_e                        sel;
+  logic           [  ApbDataW-1:0] byte_mask;
+  logic           [  ApbDataW-1:0] read_value;
+  logic                            read_only;
+  logic                            ring_write;
+  logic                            access_error;
 
   // response registers
-  logic                     ready_q;
-  logic                     slverr_q;
-  logic      [ApbDataW-1:0] rdata_q;
-  logic                     tail_range_q;
-  logic      [RingIdxW-1:0] tail_refused_index_q;
+  logic                            ready_q;
+  logic                            slverr_q;
+  logic           [  ApbDataW-1:0] rdata_q;
+  logic                            tail_range_q;
+  logic           [  RingIdxW-1:0] tail_refused_index_q;
 
   // register state
-  logic                     enable_q;
-  logic      [    IntW-1:0] int_status_q;
-  logic      [    IntW-1:0] int_status_d;
-  logic      [    IntW-1:0] int_enable_q;
-  logic      [    IntW-1:0] int_enable_d;
-  logic      [ BaseLoW-1:0] base_lo_q;
-  logic      [ BaseHiW-1:0] base_hi_q;
-  logic      [   SizeW-1:0] size_q;
-  logic      [RingIdxW-1:0] tail_q;
-  logic      [         7:0] err_code_q;
-  logic      [RingIdxW-1:0] err_index_q;
-  logic      [ RoiIdxW-1:0] err_roi_q;
-  logic      [ApbDataW-1:0] perf_cycles_q;
-  logic      [ApbDataW-1:0] perf_mac_q;
-  kb_stall_t                stall_cause;
-  logic      [ApbDataW-1:0] perf_stall_q         [StallCauses];
-  logic      [         4:0] perf_reads_peak_q;
-  logic      [ApbDataW-1:0] perf_reads_sum_q;
-  logic                     irq_q;
+  logic                            enable_q;
+  logic           [      IntW-1:0] int_status_q;
+  logic           [      IntW-1:0] int_status_d;
+  logic           [      IntW-1:0] int_enable_q;
+  logic           [      IntW-1:0] int_enable_d;
+  logic           [   BaseLoW-1:0] base_lo_q;
+  logic           [   BaseHiW-1:0] base_hi_q;
+  logic           [     SizeW-1:0] size_q;
+  logic           [  RingIdxW-1:0] tail_q;
+  logic           [           7:0] err_code_q;
+  logic           [  RingIdxW-1:0] err_index_q;
+  logic           [   RoiIdxW-1:0] err_roi_q;
+  logic           [  ApbDataW-1:0] perf_cycles_q;
+  logic           [  ApbDataW-1:0] perf_mac_q;
+  kb_stall_t                       stall_cause;
+  logic           [  ApbDataW-1:0] perf_stall_q         [StallCauses];
+  logic           [           4:0] perf_reads_peak_q;
+  logic           [  ApbDataW-1:0] perf_reads_sum_q;
+  logic                            irq_q;
+
+  // scratchpad ECC
+  logic           [EccStatusW-1:0] ecc_status_q;
+  logic           [EccStatusW-1:0] ecc_status_d;
+  ecc_loc_reg_t                    ecc_ce_loc_q;
+  ecc_loc_reg_t                    ecc_ue_loc_q;
+  ecc_loc_reg_t                    ecc_ce_loc_event;
+  ecc_loc_reg_t                    ecc_ue_loc_event;
+  logic           [ EccCountW-1:0] ecc_count_act_q;
+  logic           [ EccCountW-1:0] ecc_count_wgt_q;
+  kb_ecc_inject_t                  inject_q;
+  ecc_loc_reg_t                    inject_loc_q;
+  logic                            inject_taken;
+  kb_ecc_taken_t                   inject_taken_by;
+  logic           [  ApbDataW-1:0] inject_word;
+  logic           [  ApbDataW-1:0] inject_merged;
+  logic                            ecc_ce_any;
+  logic                            ecc_ue_any;
+  logic                            ecc_ce_q;
+  logic                            ecc_ue_q;
 
   // values after byte strobes
-  logic      [ApbDataW-1:0] base_lo_word;
-  logic      [ApbDataW-1:0] base_hi_word;
-  logic      [ApbDataW-1:0] size_word;
-  logic      [ApbDataW-1:0] tail_word;
-  logic      [ BaseLoW-1:0] base_lo_merged;
-  logic      [ApbDataW-1:0] size_merged;
-  logic      [ApbDataW-1:0] tail_merged;
-  logic      [EntriesW-1:0] entries;
-  logic                     busy;
-  logic                     counting;
-  logic      [ StepLag-1:0] counting_q;
+  logic           [  ApbDataW-1:0] base_lo_word;
+  logic           [  ApbDataW-1:0] base_hi_word;
+  logic           [  ApbDataW-1:0] size_word;
+  logic           [  ApbDataW-1:0] tail_word;
+  logic           [   BaseLoW-1:0] base_lo_merged;
+  logic           [  ApbDataW-1:0] size_merged;
+  logic           [  ApbDataW-1:0] tail_merged;
+  logic           [  EntriesW-1:0] entries;
+  logic                            busy;
+  logic                            counting;
+  logic           [   StepLag-1:0] counting_q;
 
   // register commits
-  logic                     ctrl_we;
-  logic                     int_status_we;
-  logic                     int_enable_we;
-  logic                     base_lo_we;
-  logic                     base_hi_we;
-  logic                     size_we;
-  logic                     tail_we;
-  logic                     perf_clear;
-  logic                     abort_request;
-  logic                     error_clear;
-  logic                     error_event;
-  logic      [         7:0] error_code;
-  logic      [RingIdxW-1:0] error_index;
-  logic      [ RoiIdxW-1:0] error_roi;
+  logic                            ctrl_we;
+  logic                            int_status_we;
+  logic                            int_enable_we;
+  logic                            base_lo_we;
+  logic                            base_hi_we;
+  logic                            size_we;
+  logic                            tail_we;
+  logic                            perf_clear;
+  logic                            ecc_clear;
+  logic                            inject_we;
+  logic                            abort_request;
+  logic                            error_clear;
+  logic                            error_event;
+  logic           [           7:0] error_code;
+  logic           [  RingIdxW-1:0] error_index;
+  logic           [   RoiIdxW-1:0] error_roi;
 
   // word address decode, the two low address bits are ignored
   always_comb begin
@@ -159,6 +210,12 @@ module kb_host_if
       RegPerfStallHazard: sel = SelPerfStallHazard;
       RegPerfReadsPeak:   sel = SelPerfReadsPeak;
       RegPerfReadsSum:    sel = SelPerfReadsSum;
+      RegEccStatus:       sel = SelEccStatus;
+      RegEccCeLoc:        sel = SelEccCeLoc;
+      RegEccUeLoc:        sel = SelEccUeLoc;
+      RegEccCeCount:      sel = SelEccCeCount;
+      RegEccInject:       sel = SelEccInject;
+      RegEccInjectLoc:    sel = SelEccInjectLoc;
       default:            sel = SelNone;
     endcase
   end
@@ -181,6 +238,29 @@ module kb_host_if
   assign size_merged = (size_word & ~byte_mask) | (apb_pwdata_i & byte_mask);
   assign tail_merged = (tail_word & ~byte_mask) | (apb_pwdata_i & byte_mask);
   assign entries = EntriesW'(1) << size_q;
+  assign inject_word = {
+    9'b0,
+    inject_q.bit_b,
+    1'b0,
+    inject_q.bit_a,
+    3'b0,
+    inject_q.double_bit,
+    inject_q.codeword,
+    inject_q.mem,
+    inject_q.arm
+  };
+  assign inject_merged = (inject_word & ~byte_mask) | (apb_pwdata_i & byte_mask);
+
+  function automatic logic [ApbDataW-1:0] loc_word(input ecc_loc_reg_t value);
+    logic [ApbDataW-1:0] word;
+    word = '0;
+    word[31] = value.valid;
+    word[20] = value.mem;
+    word[18:16] = value.loc.bank;
+    word[13:12] = value.loc.codeword;
+    word[ActAddrW-1:0] = value.loc.word;
+    return word;
+  endfunction
 
   always_comb begin
     read_value = '0;
@@ -191,6 +271,7 @@ module kb_host_if
         read_value[0] = busy;
         read_value[1] = cmd_host_status_i.halted;
         read_value[2] = cmd_host_status_i.aborting;
+        read_value[3] = spad_host_init_busy_i || wspad_host_init_busy_i;
       end
       SelIntStatus:       read_value[IntW-1:0] = int_status_q;
       SelIntEnable:       read_value[IntW-1:0] = int_enable_q;
@@ -210,6 +291,12 @@ module kb_host_if
       SelPerfStallHazard: read_value = perf_stall_q[StallHazard];
       SelPerfReadsPeak:   read_value[4:0] = perf_reads_peak_q;
       SelPerfReadsSum:    read_value = perf_reads_sum_q;
+      SelEccStatus:       read_value[EccStatusW-1:0] = ecc_status_q;
+      SelEccCeLoc:        read_value = loc_word(ecc_ce_loc_q);
+      SelEccUeLoc:        read_value = loc_word(ecc_ue_loc_q);
+      SelEccCeCount:      read_value = {ecc_count_wgt_q, ecc_count_act_q};
+      SelEccInject:       read_value = inject_word;
+      SelEccInjectLoc:    read_value = loc_word(inject_loc_q);
       default:            read_value = '0;
     endcase
   end
@@ -220,7 +307,8 @@ module kb_host_if
       || (sel == SelPerfCycles)
       || (sel == SelPerfMac) || (sel == SelPerfStallEmpty) || (sel == SelPerfStallMiss)
       || (sel == SelPerfStallWeight) || (sel == SelPerfStallHazard) || (sel == SelPerfReadsPeak)
-      || (sel == SelPerfReadsSum);
+      || (sel == SelPerfReadsSum) || (sel == SelEccStatus) || (sel == SelEccCeLoc)
+      || (sel == SelEccUeLoc) || (sel == SelEccCeCount) || (sel == SelEccInjectLoc);
   assign ring_write = (sel == SelRingBaseLo) || (sel == SelRingBaseHi) || (sel == SelRingSize);
   assign tail_refused = (sel == SelRingTail) && (tail_merged >= ApbDataW'(entries));
 
@@ -280,6 +368,8 @@ module kb_host_if
   assign size_we = write_commit && (sel == SelRingSize);
   assign tail_we = write_commit && (sel == SelRingTail);
   assign perf_clear = write_commit && (sel == SelPerfCtrl) && apb_pstrb_i[0] && apb_pwdata_i[0];
+  assign ecc_clear = ctrl_we && apb_pwdata_i[3];
+  assign inject_we = write_commit && (sel == SelEccInject);
   assign abort_request = ctrl_we && apb_pwdata_i[1];
   assign error_clear = ctrl_we && apb_pwdata_i[2];
 
@@ -383,6 +473,9 @@ module kb_host_if
     if (cmd_host_status_i.abort_event) begin
       int_status_d[IntAborted] = 1'b1;
     end
+    if (ecc_ce_any) begin
+      int_status_d[IntEccCe] = 1'b1;
+    end
   end
 
   assign int_enable_d = int_enable_we ? apb_pwdata_i[IntW-1:0] : int_enable_q;
@@ -400,6 +493,130 @@ module kb_host_if
   end
 
   assign irq_o = irq_q;
+
+  // ECC events of both scratchpads, reads issued in a drain included
+  assign ecc_ce_any = spad_host_ecc_event_i.ce || wspad_host_ecc_event_i.ce;
+  assign ecc_ue_any = spad_host_ecc_event_i.ue || wspad_host_ecc_event_i.ue;
+
+  // activation first when both scratchpads report in one cycle
+  always_comb begin
+    ecc_ce_loc_event = '{valid: 1'b1, mem: EccMemAct, loc: spad_host_ecc_event_i.ce_loc};
+    if (!spad_host_ecc_event_i.ce) begin
+      ecc_ce_loc_event = '{valid: 1'b1, mem: EccMemWgt, loc: wspad_host_ecc_event_i.ce_loc};
+    end
+    ecc_ue_loc_event = '{valid: 1'b1, mem: EccMemAct, loc: spad_host_ecc_event_i.ue_loc};
+    if (!spad_host_ecc_event_i.ue) begin
+      ecc_ue_loc_event = '{valid: 1'b1, mem: EccMemWgt, loc: wspad_host_ecc_event_i.ue_loc};
+    end
+  end
+
+  // sticky bits, an event wins over ECC_CLR in the same cycle
+  always_comb begin
+    ecc_status_d = ecc_clear ? '0 : ecc_status_q;
+    ecc_status_d[EccActCe] = ecc_status_d[EccActCe] || spad_host_ecc_event_i.ce;
+    ecc_status_d[EccWgtCe] = ecc_status_d[EccWgtCe] || wspad_host_ecc_event_i.ce;
+    ecc_status_d[EccActUe] = ecc_status_d[EccActUe] || spad_host_ecc_event_i.ue;
+    ecc_status_d[EccWgtUe] = ecc_status_d[EccWgtUe] || wspad_host_ecc_event_i.ue;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_status_q <= '0;
+    end else begin
+      ecc_status_q <= ecc_status_d;
+    end
+  end
+
+  // first locations since the last clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_ce_loc_q <= '0;
+    end else if (ecc_ce_any && (ecc_clear || !ecc_ce_loc_q.valid)) begin
+      ecc_ce_loc_q <= ecc_ce_loc_event;
+    end else if (ecc_clear) begin
+      ecc_ce_loc_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_ue_loc_q <= '0;
+    end else if (ecc_ue_any && (ecc_clear || !ecc_ue_loc_q.valid)) begin
+      ecc_ue_loc_q <= ecc_ue_loc_event;
+    end else if (ecc_clear) begin
+      ecc_ue_loc_q <= '0;
+    end
+  end
+
+  // corrected codeword reads, each half saturating
+  function automatic logic [EccCountW-1:0] count_add(
+      input logic [EccCountW-1:0] count, input logic ce, input logic [EccEventCountW-1:0] ce_count);
+    logic [EccCountW:0] sum;
+    sum = {1'b0, count} + (EccCountW + 1)'(ce ? ce_count : '0);
+    return sum[EccCountW] ? '1 : sum[EccCountW-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_count_act_q <= '0;
+      ecc_count_wgt_q <= '0;
+    end else if (ecc_clear || ecc_ce_any) begin
+      ecc_count_act_q <= count_add(
+          ecc_clear ? '0 : ecc_count_act_q, spad_host_ecc_event_i.ce, spad_host_ecc_event_i.ce_count
+      );
+      ecc_count_wgt_q <= count_add(
+          ecc_clear ? '0 : ecc_count_wgt_q,
+          wspad_host_ecc_event_i.ce,
+          wspad_host_ecc_event_i.ce_count
+      );
+    end
+  end
+
+  // fault outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_ce_q <= 1'b0;
+      ecc_ue_q <= 1'b0;
+    end else begin
+      ecc_ce_q <= ecc_ce_any;
+      ecc_ue_q <= ecc_ue_any;
+    end
+  end
+
+  assign ecc_ce_o = ecc_ce_q;
+  assign ecc_ue_o = ecc_ue_q;
+
+  // Injection. The scratchpad named by MEM takes a pending arm with a DMA write and reports it
+  // in the same cycle. A write of ECC_INJECT committing at that edge replaces the register, so
+  // its new arm stays pending.
+  assign inject_taken_by = (inject_q.mem == EccMemWgt) ? wspad_host_inject_taken_i
+      : spad_host_inject_taken_i;
+  assign inject_taken = inject_q.arm && inject_taken_by.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_q <= '0;
+    end else if (inject_we) begin
+      inject_q.arm        <= inject_merged[0];
+      inject_q.mem        <= kb_ecc_mem_e'(inject_merged[1]);
+      inject_q.codeword   <= inject_merged[3:2];
+      inject_q.double_bit <= inject_merged[4];
+      inject_q.bit_a      <= inject_merged[14:8];
+      inject_q.bit_b      <= inject_merged[22:16];
+    end else if (inject_taken) begin
+      inject_q.arm <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_loc_q <= '0;
+    end else if (inject_taken) begin
+      inject_loc_q <= '{valid: 1'b1, mem: inject_q.mem, loc: inject_taken_by.loc};
+    end
+  end
+
+  assign host_spad_inject_o = inject_q;
 
   // Performance counters count only while busy outside a drain. A step of the array is
   // counted when the cycle in which its sample left the queue was counted, so a drain's
@@ -475,7 +692,15 @@ module kb_host_if
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0]};
+  assign unused_inputs = ^{
+    apb_pprot_i,
+    apb_paddr_i[1:0],
+    spad_host_ecc_event_i.drain,
+    wspad_host_ecc_event_i.drain,
+    inject_merged[31:23],
+    inject_merged[15],
+    inject_merged[7:5]
+  };
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -231,7 +231,7 @@ package kb_pkg;
   localparam int unsigned IntDone = 0;
   localparam int unsigned IntError = 1;
   localparam int unsigned IntAborted = 2;
-  localparam int unsigned IntW = 3;
+  localparam int unsigned IntW = 4;
   localparam int unsigned IntEccCe = 3;
 
   // descriptor, one 32-bit word each, listed from word 31 down to word 0
