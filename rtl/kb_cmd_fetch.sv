@@ -7,6 +7,7 @@ module kb_cmd_fetch
     input  kb_host_cfg_t                   host_cmd_cfg_i,
     input  logic                           host_cmd_ring_reset_i,
     input  logic                           sched_fetch_run_i,
+    input  logic                           spad_fetch_init_busy_i,
     input  logic         [   RingIdxW-1:0] sched_fetch_head_i,
     output logic                           cmd_dma_desc_valid_o,
     output logic         [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
@@ -73,9 +74,10 @@ module kb_cmd_fetch
 
   assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_cfg_i.ring_size_log2) - 1'b1;
 
-  // one descriptor read at a time, into a free slot
+  // One descriptor read at a time, into a free slot. The first waits for the scratchpads to
+  // finish their initialization, so that the window of a layer never includes it.
   assign start = !request_q && !pending_q && !desc_valid_q && sched_fetch_run_i
-      && host_cmd_cfg_i.enable && (index_q != host_cmd_cfg_i.ring_tail);
+      && !spad_fetch_init_busy_i && host_cmd_cfg_i.enable && (index_q != host_cmd_cfg_i.ring_tail);
   assign accepted = request_q && !pick_record && cmd_dma_desc_ready_i;
   assign own_beat = dma_cmd_desc_valid_i && (dma_cmd_desc_tag_i == TagOwn);
   assign beat = own_beat && pending_q;

@@ -32,11 +32,20 @@ module kb_cmd_proc
     input  logic                             dma_cmd_error_i,
     input  logic                             dma_cmd_error_write_i,
     input  logic                             dma_cmd_idle_i,
+    input  kb_ecc_event_t                    spad_cmd_ecc_event_i,
+    input  kb_ecc_event_t                    wspad_cmd_ecc_event_i,
+    input  logic                             spad_cmd_init_busy_i,
+    input  logic                             wspad_cmd_init_busy_i,
     output logic                             cmd_all_abort_o,
     output logic                             cmd_all_clear_o
 );
 
   logic                            clear;
+
+  // scratchpad ECC
+  logic                            spad_sched_ue;
+  logic                            wspad_sched_ue;
+  logic                            spad_fetch_init_busy;
 
   // fetch to decode to walker
   logic                            fetch_decode_valid;
@@ -96,6 +105,12 @@ module kb_cmd_proc
 
   assign cmd_all_clear_o = clear;
 
+  // An uncorrectable read issued while a drain runs is reported by the host interface but
+  // never stops the block, because its data is already being discarded.
+  assign spad_sched_ue = spad_cmd_ecc_event_i.ue && !spad_cmd_ecc_event_i.drain;
+  assign wspad_sched_ue = wspad_cmd_ecc_event_i.ue && !wspad_cmd_ecc_event_i.drain;
+  assign spad_fetch_init_busy = spad_cmd_init_busy_i || wspad_cmd_init_busy_i;
+
   kb_cmd_fetch u_fetch (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
@@ -103,6 +118,7 @@ module kb_cmd_proc
       .host_cmd_cfg_i            (host_cmd_cfg_i),
       .host_cmd_ring_reset_i     (host_cmd_pulse_i.ring_reset),
       .sched_fetch_run_i         (sched_walk_run),
+      .spad_fetch_init_busy_i    (spad_fetch_init_busy),
       .sched_fetch_head_i        (sched_fetch_head),
       .cmd_dma_desc_valid_o      (cmd_dma_desc_valid_o),
       .cmd_dma_desc_addr_o       (cmd_dma_desc_addr_o),
@@ -252,8 +268,25 @@ module kb_cmd_proc
       .dma_cmd_error_i           (dma_cmd_error_i),
       .dma_cmd_error_write_i     (dma_cmd_error_write_i),
       .dma_cmd_idle_i            (dma_cmd_idle_i),
+      .spad_sched_ue_i           (spad_sched_ue),
+      .wspad_sched_ue_i          (wspad_sched_ue),
       .cmd_all_abort_o           (cmd_all_abort_o),
       .cmd_all_clear_o           (clear)
   );
+
+  // the host interface reports corrections and locations
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_events;
+  assign unused_events = ^{
+    spad_cmd_ecc_event_i.ce,
+    spad_cmd_ecc_event_i.ce_count,
+    spad_cmd_ecc_event_i.ce_loc,
+    spad_cmd_ecc_event_i.ue_loc,
+    wspad_cmd_ecc_event_i.ce,
+    wspad_cmd_ecc_event_i.ce_count,
+    wspad_cmd_ecc_event_i.ce_loc,
+    wspad_cmd_ecc_event_i.ue_loc
+  };
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

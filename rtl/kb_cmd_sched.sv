@@ -52,6 +52,8 @@ module kb_cmd_sched
     input  logic                             dma_cmd_error_i,
     input  logic                             dma_cmd_error_write_i,
     input  logic                             dma_cmd_idle_i,
+    input  logic                             spad_sched_ue_i,
+    input  logic                             wspad_sched_ue_i,
     output logic                             cmd_all_abort_o,
     output logic                             cmd_all_clear_o
 );
@@ -104,6 +106,7 @@ module kb_cmd_sched
   logic          [     RoiIdxW-1:0]                   roi_index_q;
   logic          [     RoiIdxW-1:0]                   error_roi_q;
   logic                                               issued_complete;
+  logic                                               ecc_error;
 
   // queue outputs
   kb_cmd_load_t                                       load_in;
@@ -834,12 +837,21 @@ module kb_cmd_sched
     end
   end
 
+  // uncorrectable scratchpad reads stop the ring as an AXI error does
+  assign ecc_error = spad_sched_ue_i || wspad_sched_ue_i;
+
   always_comb begin
     error_seen = 1'b0;
     error_seen_code = ErrNone;
     if (dma_cmd_error_i) begin
       error_seen = 1'b1;
       error_seen_code = dma_cmd_error_write_i ? ErrAxiWrite : ErrAxiRead;
+    end else if (spad_sched_ue_i) begin
+      error_seen = 1'b1;
+      error_seen_code = ErrEccAct;
+    end else if (wspad_sched_ue_i) begin
+      error_seen = 1'b1;
+      error_seen_code = ErrEccWgt;
     end else if (walk_sched_error_i) begin
       error_seen = 1'b1;
       error_seen_code = walk_sched_error_code_i;
@@ -910,7 +922,7 @@ module kb_cmd_sched
   assign cmd_all_clear_o = clear;
 
   // walker and fetch control
-  assign sched_walk_run_o   = (ctl_q == CtlRun) && !halted_q && !dma_cmd_error_i
+  assign sched_walk_run_o   = (ctl_q == CtlRun) && !halted_q && !dma_cmd_error_i && !ecc_error
       && !host_cmd_pulse_i.abort_request;
   assign sched_walk_idle_o = !desc_valid;
   assign sched_walk_room_o = desc_ready;

@@ -33,7 +33,9 @@ module fv_cmd_sched
     input kb_events_t                      unit_cmd_events_i,
     input logic                            dma_cmd_error_i,
     input logic                            dma_cmd_error_write_i,
-    input logic                            dma_cmd_idle_i
+    input logic                            dma_cmd_idle_i,
+    input logic                            spad_sched_ue_i,
+    input logic                            wspad_sched_ue_i
 );
 
   typedef struct packed {
@@ -158,6 +160,8 @@ module fv_cmd_sched
       .dma_cmd_error_i           (dma_cmd_error_i),
       .dma_cmd_error_write_i     (dma_cmd_error_write_i),
       .dma_cmd_idle_i            (dma_cmd_idle_i),
+      .spad_sched_ue_i           (spad_sched_ue_i),
+      .wspad_sched_ue_i          (wspad_sched_ue_i),
       .cmd_all_abort_o           (cmd_all_abort),
       .cmd_all_clear_o           (cmd_all_clear)
   );

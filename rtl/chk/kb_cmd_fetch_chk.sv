@@ -23,7 +23,9 @@ module kb_cmd_fetch_chk
     input logic                    table_phase_q,
     input logic                    codebook_phase_q,
     input logic                    decode_fetch_ready_i,
-    input kb_desc_t                fetch_decode_desc_o
+    input kb_desc_t                fetch_decode_desc_o,
+    input logic                    spad_fetch_init_busy_i,
+    input logic                    start
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -105,5 +107,9 @@ module kb_cmd_fetch_chk
 
   c_codebook_beat :
   cover property (own_beat && pending_q && codebook_phase_q);
+
+  // nothing is read from the ring while the scratchpads initialize
+  a_no_start_in_init :
+  assert property (spad_fetch_init_busy_i |-> !start && !request_q && !pending_q);
 
 endmodule

@@ -20,5 +20,14 @@ bind kb_cmd_proc kb_cmd_proc_chk u_kb_cmd_proc_chk (
     .cmd_all_clear_o        (cmd_all_clear_o),
     .dma_cmd_error_i        (dma_cmd_error_i),
     .dma_cmd_error_write_i  (dma_cmd_error_write_i),
-    .codebook_read_pending  (u_fetch.codebook_phase_q && u_fetch.pending_q)
+    .codebook_read_pending  (u_fetch.codebook_phase_q && u_fetch.pending_q),
+    .host_cmd_cfg_i         (host_cmd_cfg_i),
+    .host_cmd_pulse_i       (host_cmd_pulse_i),
+    .spad_cmd_ecc_event_i   (spad_cmd_ecc_event_i),
+    .wspad_cmd_ecc_event_i  (wspad_cmd_ecc_event_i),
+    .spad_cmd_init_busy_i   (spad_cmd_init_busy_i),
+    .wspad_cmd_init_busy_i  (wspad_cmd_init_busy_i),
+    .walk_sched_error       (walk_sched_error),
+    .roi_error_ready        (u_sched.roi_wait_q && u_sched.issued_complete),
+    .head                   (u_sched.head_q)
 );

@@ -3,30 +3,52 @@ module kb_cmd_proc_chk
 (
     // a checker reads only some fields of its wide ports
     // verilator lint_off UNUSEDSIGNAL
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          cmd_dma_desc_valid_o,
-    input logic        [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
-    input logic                          cmd_dma_desc_ready_i,
-    input logic        [LoadClasses-1:0] cmd_dma_load_valid_o,
-    input kb_load_t    [LoadClasses-1:0] cmd_dma_load_o,
-    input logic        [LoadClasses-1:0] cmd_dma_load_ready_i,
-    input logic                          cmd_dma_store_valid_o,
-    input kb_store_t                     cmd_dma_store_o,
-    input logic                          cmd_dma_store_ready_i,
-    input logic                          cmd_seq_compute_valid_o,
-    input kb_compute_t                   cmd_seq_compute_o,
-    input logic                          cmd_seq_compute_ready_i,
-    input logic                          cmd_vpu_post_valid_o,
-    input kb_post_t                      cmd_vpu_post_o,
-    input logic                          cmd_vpu_post_ready_i,
-    input logic                          cmd_all_abort_o,
-    input logic                          cmd_all_clear_o,
-    input logic                          dma_cmd_error_i,
-    input logic                          dma_cmd_error_write_i,
-    input logic                          codebook_read_pending
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            cmd_dma_desc_valid_o,
+    input logic          [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    input logic                            cmd_dma_desc_ready_i,
+    input logic          [LoadClasses-1:0] cmd_dma_load_valid_o,
+    input kb_load_t      [LoadClasses-1:0] cmd_dma_load_o,
+    input logic          [LoadClasses-1:0] cmd_dma_load_ready_i,
+    input logic                            cmd_dma_store_valid_o,
+    input kb_store_t                       cmd_dma_store_o,
+    input logic                            cmd_dma_store_ready_i,
+    input logic                            cmd_seq_compute_valid_o,
+    input kb_compute_t                     cmd_seq_compute_o,
+    input logic                            cmd_seq_compute_ready_i,
+    input logic                            cmd_vpu_post_valid_o,
+    input kb_post_t                        cmd_vpu_post_o,
+    input logic                            cmd_vpu_post_ready_i,
+    input logic                            cmd_all_abort_o,
+    input logic                            cmd_all_clear_o,
+    input logic                            dma_cmd_error_i,
+    input logic                            dma_cmd_error_write_i,
+    input logic                            codebook_read_pending,
+    input kb_host_cfg_t                    host_cmd_cfg_i,
+    input kb_host_cmd_t                    host_cmd_pulse_i,
+    input kb_ecc_event_t                   spad_cmd_ecc_event_i,
+    input kb_ecc_event_t                   wspad_cmd_ecc_event_i,
+    input logic                            spad_cmd_init_busy_i,
+    input logic                            wspad_cmd_init_busy_i,
+    input logic                            walk_sched_error,
+    input logic                            roi_error_ready,
+    input logic          [   RingIdxW-1:0] head
     // verilator lint_on UNUSEDSIGNAL
 );
+
+  logic init_busy;
+  logic ecc_ue_any;
+  logic drain_cause;
+
+  assign init_busy = spad_cmd_init_busy_i || wspad_cmd_init_busy_i;
+  assign ecc_ue_any = spad_cmd_ecc_event_i.ue || wspad_cmd_ecc_event_i.ue;
+
+  // Every cause of a drain. An uncorrectable read counts only when it was issued outside a
+  // drain, so a bad word read while the block drains can never halt it afterwards.
+  assign drain_cause = host_cmd_pulse_i.abort_request || dma_cmd_error_i || walk_sched_error
+      || roi_error_ready || (spad_cmd_ecc_event_i.ue && !spad_cmd_ecc_event_i.drain)
+      || (wspad_cmd_ecc_event_i.ue && !wspad_cmd_ecc_event_i.drain);
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -114,6 +136,19 @@ module kb_cmd_proc_chk
 
   a_post_groups :
   assert property (cmd_vpu_post_valid_o |-> cmd_vpu_post_o.groups inside {2'd1, 2'd2});
+
+  a_drain_has_cause :
+  assert property (!cmd_all_abort_o ##1 cmd_all_abort_o |-> $past(drain_cause));
+
+  // no descriptor or record read while the scratchpads initialize
+  a_no_fetch_in_init :
+  assert property (init_busy |-> !cmd_dma_desc_valid_o);
+
+  c_ecc_ue_in_drain :
+  cover property (cmd_all_abort_o && ecc_ue_any);
+
+  c_ring_waits_for_init :
+  cover property (init_busy && host_cmd_cfg_i.enable && (host_cmd_cfg_i.ring_tail != head));
 
   a_outputs_known :
   assert property (!$isunknown(

@@ -44,5 +44,9 @@ bind kb_cmd_sched kb_cmd_sched_chk u_kb_cmd_sched_chk (
     .roi_wait_q          (roi_wait_q),
     .dma_cmd_idle_i      (dma_cmd_idle_i),
     .cmd_all_abort_o     (cmd_all_abort_o),
-    .cmd_all_clear_o     (cmd_all_clear_o)
+    .cmd_all_clear_o     (cmd_all_clear_o),
+    .spad_sched_ue_i     (spad_sched_ue_i),
+    .wspad_sched_ue_i    (wspad_sched_ue_i),
+    .dma_cmd_error_i     (dma_cmd_error_i),
+    .sched_walk_run_o    (sched_walk_run_o)
 );

@@ -49,7 +49,11 @@ module kb_cmd_sched_chk
     input logic                              roi_wait_q,
     input logic                              dma_cmd_idle_i,
     input logic                              cmd_all_abort_o,
-    input logic                              cmd_all_clear_o
+    input logic                              cmd_all_clear_o,
+    input logic                              spad_sched_ue_i,
+    input logic                              wspad_sched_ue_i,
+    input logic                              dma_cmd_error_i,
+    input logic                              sched_walk_run_o
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -431,6 +435,32 @@ module kb_cmd_sched_chk
   a_roi_error_after_complete :
   assert property (error_seen && (error_seen_code == ErrRoiRecord)
       |-> issued_complete && !store_expect_valid);
+
+  // an uncorrectable read stops the walker at once and starts the drain in the next cycle
+  a_ecc_error_stops_walker :
+  assert property (spad_sched_ue_i || wspad_sched_ue_i |-> !sched_walk_run_o);
+
+  a_ecc_error_drains :
+  assert property ((spad_sched_ue_i || wspad_sched_ue_i) && !stop |=> cmd_all_abort_o);
+
+  // code order: AXI error, activation, weight, then the walker's and ROI record errors
+  a_ecc_act_code :
+  assert property (error_seen && (error_seen_code == ErrEccAct)
+      |-> spad_sched_ue_i && !dma_cmd_error_i);
+
+  a_ecc_wgt_code :
+  assert property (error_seen && (error_seen_code == ErrEccWgt)
+      |-> wspad_sched_ue_i && !spad_sched_ue_i && !dma_cmd_error_i);
+
+  a_ecc_code_taken :
+  assert property (spad_sched_ue_i || wspad_sched_ue_i |-> error_seen
+      && (error_seen_code inside {ErrEccAct, ErrEccWgt, ErrAxiRead, ErrAxiWrite}));
+
+  c_ecc_act_and_wgt :
+  cover property (spad_sched_ue_i && wspad_sched_ue_i);
+
+  c_ecc_and_axi_error :
+  cover property ((spad_sched_ue_i || wspad_sched_ue_i) && dma_cmd_error_i);
 
   a_clear_when_idle :
   assert property (cmd_all_clear_o |-> dma_cmd_idle_i && cmd_all_abort_o);

@@ -209,6 +209,8 @@ module tb_kb_cmd_roi;
       .dma_cmd_error_i           (1'b0),
       .dma_cmd_error_write_i     (1'b0),
       .dma_cmd_idle_i            (1'b1),
+      .spad_sched_ue_i           (1'b0),
+      .wspad_sched_ue_i          (1'b0),
       .cmd_all_abort_o           (abort),
       .cmd_all_clear_o           (clear)
   );
