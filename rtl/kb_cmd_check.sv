@@ -170,8 +170,7 @@ module kb_cmd_check
 
   // A plain layer leaves words 30 and 31 reserved, a codebook layer only the upper bits of
   // word 31. Field value 3 takes the codebook rules, so its base is read as a base here.
-  assign codebook_used = (desc.ctrl.codebook == CodebookIndex4)
-      || (desc.ctrl.codebook == CodebookIndex2);
+  assign codebook_used = kb_codebook_indexed(desc.ctrl.codebook);
   assign codebook_base_reserved = (desc.ctrl.codebook == CodebookPlain) ?
       ((|desc.codebook_base_lo) || (|desc.codebook_base_hi)) : (|desc.codebook_base_hi.reserved);
 

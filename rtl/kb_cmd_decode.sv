@@ -224,8 +224,7 @@ module kb_cmd_decode
   assign table_last = (table_beat_q == 3'(LevelTableBeats - 1));
 
   // The fetch unit reads a codebook for the same descriptors, whatever their rules give.
-  assign codebook_read = (op <= OpMatmul)
-      && ((desc.ctrl.codebook == CodebookIndex4) || (desc.ctrl.codebook == CodebookIndex2));
+  assign codebook_read = kb_codebook_read(op, desc.ctrl.codebook);
   assign codebook_beat = codebook_wait_q && fetch_decode_table_valid_i;
 
   // The block size scales the weight stride's operand, which keeps the shift after the product

@@ -1,5 +1,6 @@
 module kb_cmd_fetch
   import kb_pkg::*;
+  import kb_cmd_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -39,7 +40,6 @@ module kb_cmd_fetch
   localparam int unsigned InBaseBeat = 2;
   localparam int unsigned CodebookBeat = 7;
   localparam int unsigned CodebookLsb = 64;
-  localparam int unsigned CodebookFieldLsb = 25;
   localparam logic [CmdReadTagW-1:0] TagOwn = CmdReadTagW'(0);
   localparam logic [CmdReadTagW-1:0] TagRecord = CmdReadTagW'(1);
 
@@ -58,7 +58,6 @@ module kb_cmd_fetch
   logic                               table_start;
   logic                               table_done;
   logic                               codebook;
-  logic [          1:0]               codebook_field;
   logic [LineAddrW-1:0]               codebook_line;
   logic                               codebook_start;
   logic                               read_done;
@@ -97,9 +96,9 @@ module kb_cmd_fetch
   // A codebook is one beat from its base aligned down to 16 bytes, read when the decoder takes
   // a descriptor of a weighted mode with a codebook, before any rule is applied. Its beat goes
   // to the decoder on the table port.
-  assign codebook_field = desc_q[0][CodebookFieldLsb+:2];
-  assign codebook = (desc_q[0][OpcodeW-1:0] <= OpcodeW'(OpMatmul))
-      && ((codebook_field == CodebookIndex4) || (codebook_field == CodebookIndex2));
+  assign codebook = kb_codebook_read(
+      fetch_decode_desc_o.ctrl.opcode, fetch_decode_desc_o.ctrl.codebook
+  );
   assign codebook_line = {
     desc_q[CodebookBeat][CodebookLsb+32+:8],
     desc_q[CodebookBeat][CodebookLsb+LineAlignW+:32-LineAlignW]

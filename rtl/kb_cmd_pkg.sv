@@ -183,6 +183,17 @@ package kb_cmd_pkg;
     RuleRoiLayout
   } kb_rule_e;
 
+  // The fetch unit reads a codebook, the decoder waits for its beat and the checker applies the
+  // codebook rules on these conditions alone. They must agree, or the decoder waits for a beat
+  // that never comes.
+  function automatic logic kb_codebook_indexed(input kb_codebook_e field);
+    return (field == CodebookIndex4) || (field == CodebookIndex2);
+  endfunction
+
+  function automatic logic kb_codebook_read(input kb_op_e opcode, input kb_codebook_e field);
+    return (opcode <= OpMatmul) && kb_codebook_indexed(field);
+  endfunction
+
   // The first failing rule gives the code. The attention fit rules, checked later by the
   // decoder, fall between the attention window and the ROI layout, which never meet in one
   // layer.
