@@ -51,7 +51,9 @@ module kb_top
     input  logic                axi_rvalid_i,
     output logic                axi_rready_o,
 
-    output logic irq_o
+    output logic irq_o,
+    output logic ecc_ce_o,
+    output logic ecc_ue_o
 );
 
   logic                                                           rst_n;
@@ -126,6 +128,15 @@ module kb_top
   kb_stall_t                                                      gather_host_stall;
   logic                           [            4:0]               dma_host_reads;
 
+  // scratchpad ECC
+  kb_ecc_inject_t                                                 host_spad_inject;
+  kb_ecc_taken_t                                                  spad_host_inject_taken;
+  kb_ecc_taken_t                                                  wspad_host_inject_taken;
+  kb_ecc_event_t                                                  spad_all_ecc_event;
+  kb_ecc_event_t                                                  wspad_all_ecc_event;
+  logic                                                           spad_all_init_busy;
+  logic                                                           wspad_all_init_busy;
+
   // on-chip writes from the DMA
   logic                                                           dma_spad_wr_valid;
   kb_dma_wr_t                                                     dma_spad_wr;
@@ -193,25 +204,34 @@ module kb_top
   );
 
   kb_host_if u_host_if (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .apb_psel_i         (apb_psel_i),
-      .apb_penable_i      (apb_penable_i),
-      .apb_pwrite_i       (apb_pwrite_i),
-      .apb_paddr_i        (apb_paddr_i),
-      .apb_pwdata_i       (apb_pwdata_i),
-      .apb_pstrb_i        (apb_pstrb_i),
-      .apb_pprot_i        (apb_pprot_i),
-      .apb_prdata_o       (apb_prdata_o),
-      .apb_pready_o       (apb_pready_o),
-      .apb_pslverr_o      (apb_pslverr_o),
-      .host_cmd_cfg_o     (host_cmd_cfg),
-      .host_cmd_pulse_o   (host_cmd_pulse),
-      .cmd_host_status_i  (cmd_host_status),
-      .mac_host_fire_i    (mac_host_fire),
-      .gather_host_stall_i(gather_host_stall),
-      .dma_host_reads_i   (dma_host_reads),
-      .irq_o              (irq_o)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .apb_psel_i               (apb_psel_i),
+      .apb_penable_i            (apb_penable_i),
+      .apb_pwrite_i             (apb_pwrite_i),
+      .apb_paddr_i              (apb_paddr_i),
+      .apb_pwdata_i             (apb_pwdata_i),
+      .apb_pstrb_i              (apb_pstrb_i),
+      .apb_pprot_i              (apb_pprot_i),
+      .apb_prdata_o             (apb_prdata_o),
+      .apb_pready_o             (apb_pready_o),
+      .apb_pslverr_o            (apb_pslverr_o),
+      .host_cmd_cfg_o           (host_cmd_cfg),
+      .host_cmd_pulse_o         (host_cmd_pulse),
+      .cmd_host_status_i        (cmd_host_status),
+      .mac_host_fire_i          (mac_host_fire),
+      .gather_host_stall_i      (gather_host_stall),
+      .dma_host_reads_i         (dma_host_reads),
+      .spad_host_init_busy_i    (spad_all_init_busy),
+      .wspad_host_init_busy_i   (wspad_all_init_busy),
+      .spad_host_ecc_event_i    (spad_all_ecc_event),
+      .wspad_host_ecc_event_i   (wspad_all_ecc_event),
+      .host_spad_inject_o       (host_spad_inject),
+      .spad_host_inject_taken_i (spad_host_inject_taken),
+      .wspad_host_inject_taken_i(wspad_host_inject_taken),
+      .irq_o                    (irq_o),
+      .ecc_ce_o                 (ecc_ce_o),
+      .ecc_ue_o                 (ecc_ue_o)
   );
 
   // token events
@@ -265,6 +285,10 @@ module kb_top
       .dma_cmd_error_i        (dma_cmd_error),
       .dma_cmd_error_write_i  (dma_cmd_error_write),
       .dma_cmd_idle_i         (dma_cmd_idle),
+      .spad_cmd_ecc_event_i   (spad_all_ecc_event),
+      .wspad_cmd_ecc_event_i  (wspad_all_ecc_event),
+      .spad_cmd_init_busy_i   (spad_all_init_busy),
+      .wspad_cmd_init_busy_i  (wspad_all_init_busy),
       .cmd_all_abort_o        (cmd_all_abort),
       .cmd_all_clear_o        (cmd_all_clear)
   );
@@ -347,25 +371,35 @@ module kb_top
   );
 
   kb_act_spad u_act_spad (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_n),
-      .dma_spad_wr_valid_i    (dma_spad_wr_valid),
-      .dma_spad_wr_i          (dma_spad_wr),
-      .gather_spad_rd_valid_i (gather_spad_rd_valid),
-      .gather_spad_rd_buffer_i(gather_spad_rd_buffer),
-      .gather_spad_rd_lane_i  (gather_spad_rd_lane),
-      .spad_gather_rd_data_o  (spad_gather_rd_data)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .dma_spad_wr_valid_i     (dma_spad_wr_valid),
+      .dma_spad_wr_i           (dma_spad_wr),
+      .gather_spad_rd_valid_i  (gather_spad_rd_valid),
+      .gather_spad_rd_buffer_i (gather_spad_rd_buffer),
+      .gather_spad_rd_lane_i   (gather_spad_rd_lane),
+      .spad_gather_rd_data_o   (spad_gather_rd_data),
+      .cmd_spad_draining_i     (cmd_all_abort),
+      .host_spad_inject_i      (host_spad_inject),
+      .spad_host_inject_taken_o(spad_host_inject_taken),
+      .spad_all_ecc_event_o    (spad_all_ecc_event),
+      .spad_all_init_busy_o    (spad_all_init_busy)
   );
 
   kb_wgt_spad u_wgt_spad (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_n),
-      .dma_spad_wr_valid_i  (dma_spad_wr_valid),
-      .dma_spad_wr_i        (dma_spad_wr),
-      .seq_wspad_rd_valid_i (seq_wspad_rd_valid),
-      .seq_wspad_rd_buffer_i(seq_wspad_rd_buffer),
-      .seq_wspad_rd_addr_i  (seq_wspad_rd_addr),
-      .wspad_seq_rd_data_o  (wspad_seq_rd_data)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_n),
+      .dma_spad_wr_valid_i      (dma_spad_wr_valid),
+      .dma_spad_wr_i            (dma_spad_wr),
+      .seq_wspad_rd_valid_i     (seq_wspad_rd_valid),
+      .seq_wspad_rd_buffer_i    (seq_wspad_rd_buffer),
+      .seq_wspad_rd_addr_i      (seq_wspad_rd_addr),
+      .wspad_seq_rd_data_o      (wspad_seq_rd_data),
+      .cmd_wspad_draining_i     (cmd_all_abort),
+      .host_wspad_inject_i      (host_spad_inject),
+      .wspad_host_inject_taken_o(wspad_host_inject_taken),
+      .wspad_all_ecc_event_o    (wspad_all_ecc_event),
+      .wspad_all_init_busy_o    (wspad_all_init_busy)
   );
 
   kb_tile_seq u_tile_seq (

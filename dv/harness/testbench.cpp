@@ -94,6 +94,10 @@ bool Testbench::in_reset() const { return top_->rst_ni == 0; }
 
 bool Testbench::irq() const { return top_->irq_o != 0; }
 
+bool Testbench::ecc_ce() const { return top_->ecc_ce_o != 0; }
+
+bool Testbench::ecc_ue() const { return top_->ecc_ue_o != 0; }
+
 void Testbench::drive() {
   const AxiSubordinatePins& axi_pins = axi.outputs();
   top_->axi_awready_i = axi_pins.awready;
@@ -170,6 +174,8 @@ void Testbench::step(uint64_t cycles) {
     sample(axi_pins, apb_pins);
     const bool resetting = in_reset();
     check_reset_rules(apb_pins, resetting);
+    if (ecc_ce() && ecc_ce_cycles_++ == 0) ecc_ce_first_cycle_ = cycle_;
+    if (ecc_ue() && ecc_ue_cycles_++ == 0) ecc_ue_first_cycle_ = cycle_;
     const AxiSubordinatePins axi_out = axi.outputs();
     watch_bus(axi_pins, axi_out, resetting);
     const bool handshake = (axi_pins.arvalid && axi_out.arready) ||
@@ -297,9 +303,9 @@ void Testbench::check_reset_rules(const ApbSubordinatePins& apb_pins, bool reset
   const bool access = request.psel && request.penable;
   if (block_in_reset) {
     if (!reset_seen_) return;
-    if (apb_pins.pready || apb_pins.pslverr || irq())
-      log.error("reset: pready %d pslverr %d irq %d while the block is in reset", apb_pins.pready,
-                apb_pins.pslverr, irq());
+    if (apb_pins.pready || apb_pins.pslverr || irq() || ecc_ce() || ecc_ue())
+      log.error("reset: pready %d pslverr %d irq %d ecc_ce %d ecc_ue %d while the block is in reset",
+                apb_pins.pready, apb_pins.pslverr, irq(), ecc_ce(), ecc_ue());
   } else if (access && cycle_ == release_cycle_ + 2 && apb_pins.pready) {
     log.error("apb: no wait state for a transfer set up in reset");
   } else if (access && cycle_ > release_cycle_ + 2 && !apb_pins.pready) {

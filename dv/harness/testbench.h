@@ -74,6 +74,22 @@ class Testbench {
   std::function<void()> on_reset;
 
   bool irq() const;
+
+  // ECC fault outputs as sampled before each rising edge: their level now, the cycles in which
+  // each was high and the cycle of its first rise since the last clear_ecc_faults()
+  bool ecc_ce() const;
+  bool ecc_ue() const;
+  uint64_t ecc_ce_cycles() const { return ecc_ce_cycles_; }
+  uint64_t ecc_ue_cycles() const { return ecc_ue_cycles_; }
+  uint64_t ecc_ce_first_cycle() const { return ecc_ce_first_cycle_; }
+  uint64_t ecc_ue_first_cycle() const { return ecc_ue_first_cycle_; }
+  void clear_ecc_faults() {
+    ecc_ce_cycles_ = 0;
+    ecc_ue_cycles_ = 0;
+    ecc_ce_first_cycle_ = 0;
+    ecc_ue_first_cycle_ = 0;
+  }
+
   uint64_t cycle() const { return cycle_; }
   uint64_t release_cycle() const { return release_cycle_; }
   uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
@@ -103,6 +119,10 @@ class Testbench {
   uint64_t irq_rise_cycle_ = 0;
   uint64_t release_cycle_ = 0;
   bool irq_previous_ = false;
+  uint64_t ecc_ce_cycles_ = 0;
+  uint64_t ecc_ue_cycles_ = 0;
+  uint64_t ecc_ce_first_cycle_ = 0;
+  uint64_t ecc_ue_first_cycle_ = 0;
   bool halted_ = false;
   bool reset_seen_ = false;
 

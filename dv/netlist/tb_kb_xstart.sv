@@ -2,19 +2,20 @@ module tb_kb_xstart;
 
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned IdleCycles = 64;
-  localparam int unsigned RegisterCount = 22;
-  localparam logic [11:0] UnmappedOffset = 12'h058;
+  localparam int unsigned RegisterCount = 28;
+  localparam logic [11:0] UnmappedOffset = 12'h070;
 
   typedef struct packed {
     logic [11:0] offset;
     logic [31:0] value;
   } reset_value_t;
 
-  // offsets and reset values of the register map
+  // Offsets and reset values of the register map. STATUS shows ECC_INIT, because the
+  // scratchpads initialize for far longer than the idle cycles before the reads.
   localparam reset_value_t ResetValues[RegisterCount] = '{
       '{12'h000, 32'h4b42_0100},
       '{12'h004, 32'h0},
-      '{12'h008, 32'h0},
+      '{12'h008, 32'h8},
       '{12'h00c, 32'h0},
       '{12'h010, 32'h0},
       '{12'h014, 32'h0},
@@ -33,7 +34,13 @@ module tb_kb_xstart;
       '{12'h048, 32'h0},
       '{12'h04c, 32'h0},
       '{12'h050, 32'h0},
-      '{12'h054, 32'h0}
+      '{12'h054, 32'h0},
+      '{12'h058, 32'h0},
+      '{12'h05c, 32'h0},
+      '{12'h060, 32'h0},
+      '{12'h064, 32'h0},
+      '{12'h068, 32'h0},
+      '{12'h06c, 32'h0}
   };
 
   logic                clk;
@@ -87,6 +94,8 @@ module tb_kb_xstart;
   logic                axi_rready;
 
   logic                irq;
+  logic                ecc_ce;
+  logic                ecc_ue;
 
   bit                  checking;
   int unsigned         errors;
@@ -140,7 +149,9 @@ module tb_kb_xstart;
       .axi_rlast_i  (axi_rlast),
       .axi_rvalid_i (axi_rvalid),
       .axi_rready_o (axi_rready),
-      .irq_o        (irq)
+      .irq_o        (irq),
+      .ecc_ce_o     (ecc_ce),
+      .ecc_ue_o     (ecc_ue)
   );
 
   initial begin
@@ -172,14 +183,17 @@ module tb_kb_xstart;
       if ($isunknown({apb_pready, apb_pslverr})) begin
         fail($sformatf("pready %b pslverr %b", apb_pready, apb_pslverr));
       end
-      if ($isunknown(irq)) begin
-        fail("irq unknown");
+      if ($isunknown({irq, ecc_ce, ecc_ue})) begin
+        fail($sformatf("irq %b ecc_ce %b ecc_ue %b", irq, ecc_ce, ecc_ue));
       end
       if (axi_awvalid === 1'b1 || axi_wvalid === 1'b1 || axi_arvalid === 1'b1) begin
         fail("AXI request while idle");
       end
       if (irq === 1'b1) begin
         fail("irq raised while idle");
+      end
+      if (ecc_ce === 1'b1 || ecc_ue === 1'b1) begin
+        fail("ECC fault raised while idle");
       end
     end
   end
