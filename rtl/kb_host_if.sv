@@ -249,7 +249,9 @@ module kb_host_if
     inject_q.mem,
     inject_q.arm
   };
-  assign inject_merged = (inject_word & ~byte_mask) | (apb_pwdata_i & byte_mask);
+  // bytes without strobe keep their value, an arm taken in this cycle already cleared
+  assign inject_merged = (inject_word & ~ApbDataW'(inject_taken) & ~byte_mask)
+      | (apb_pwdata_i & byte_mask);
 
   function automatic logic [ApbDataW-1:0] loc_word(input ecc_loc_reg_t value);
     logic [ApbDataW-1:0] word;
