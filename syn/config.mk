@@ -6,7 +6,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))kb_top.sdc
 
 # every macro that the RAM wrapper can choose
-KB_MACROS = fakeram_256x128 fakeram_256x64 fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+KB_MACROS = fakeram_256x128 fakeram_256x64 fakeram_512x8 fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
   fakeram7_2048x39 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(KB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(KB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -15,11 +15,12 @@ package kb_ram_macro_pkg;
     MacroRam7_128x64,
     MacroRam7_256x32,
     MacroRam7_2048x39,
+    MacroRam512x8,
     MacroRegfile64x64,
     MacroRegfile32x46
   } macro_e;
 
-  localparam int unsigned NumSinglePort = 7;
+  localparam int unsigned NumSinglePort = 8;
   localparam int unsigned NumTwoPort = 2;
 
   localparam macro_e SinglePortMacros[NumSinglePort] = '{
@@ -29,59 +30,60 @@ package kb_ram_macro_pkg;
       MacroRam256x64,
       MacroRam7_128x64,
       MacroRam7_256x32,
-      MacroRam7_2048x39
+      MacroRam7_2048x39,
+      MacroRam512x8
   };
 
   // fakeregfile_128x64 is not offered: its M4 supply stripes end closer to its pins than the M4
   // spacing rule allows, so the router cannot connect it without violations
-  localparam macro_e TwoPortMacros[NumTwoPort] = '{
-      MacroRegfile64x64,
-      MacroRegfile32x46
-  };
+  localparam macro_e TwoPortMacros[NumTwoPort] = '{MacroRegfile64x64, MacroRegfile32x46};
 
   function automatic int unsigned macro_depth(macro_e macro);
     case (macro)
-      MacroRam256x128:    return 256;
-      MacroRam256x64:     return 256;
-      MacroRam7_256x256:  return 256;
-      MacroRam7_64x256:   return 64;
-      MacroRam7_128x64:   return 128;
-      MacroRam7_256x32:   return 256;
-      MacroRam7_2048x39:  return 2048;
-      MacroRegfile64x64:  return 64;
-      MacroRegfile32x46:  return 32;
-      default:            return 1;
+      MacroRam256x128:   return 256;
+      MacroRam256x64:    return 256;
+      MacroRam7_256x256: return 256;
+      MacroRam7_64x256:  return 64;
+      MacroRam7_128x64:  return 128;
+      MacroRam7_256x32:  return 256;
+      MacroRam7_2048x39: return 2048;
+      MacroRam512x8:     return 512;
+      MacroRegfile64x64: return 64;
+      MacroRegfile32x46: return 32;
+      default:           return 1;
     endcase
   endfunction
 
   function automatic int unsigned macro_width(macro_e macro);
     case (macro)
-      MacroRam256x128:    return 128;
-      MacroRam256x64:     return 64;
-      MacroRam7_256x256:  return 256;
-      MacroRam7_64x256:   return 256;
-      MacroRam7_128x64:   return 64;
-      MacroRam7_256x32:   return 32;
-      MacroRam7_2048x39:  return 39;
-      MacroRegfile64x64:  return 64;
-      MacroRegfile32x46:  return 46;
-      default:            return 1;
+      MacroRam256x128:   return 128;
+      MacroRam256x64:    return 64;
+      MacroRam7_256x256: return 256;
+      MacroRam7_64x256:  return 256;
+      MacroRam7_128x64:  return 64;
+      MacroRam7_256x32:  return 32;
+      MacroRam7_2048x39: return 39;
+      MacroRam512x8:     return 8;
+      MacroRegfile64x64: return 64;
+      MacroRegfile32x46: return 46;
+      default:           return 1;
     endcase
   endfunction
 
   // cell area from the slow-corner Liberty, rounded to um^2
   function automatic int unsigned macro_area(macro_e macro);
     case (macro)
-      MacroRam256x128:    return 1376;
-      MacroRam256x64:     return 688;
-      MacroRam7_256x256:  return 2752;
-      MacroRam7_64x256:   return 1517;
-      MacroRam7_128x64:   return 344;
-      MacroRam7_256x32:   return 344;
-      MacroRam7_2048x39:  return 3354;
-      MacroRegfile64x64:  return 229;
-      MacroRegfile32x46:  return 82;
-      default:            return 0;
+      MacroRam256x128:   return 1376;
+      MacroRam256x64:    return 688;
+      MacroRam7_256x256: return 2752;
+      MacroRam7_64x256:  return 1517;
+      MacroRam7_128x64:  return 344;
+      MacroRam7_256x32:  return 344;
+      MacroRam7_2048x39: return 3354;
+      MacroRam512x8:     return 172;
+      MacroRegfile64x64: return 229;
+      MacroRegfile32x46: return 82;
+      default:           return 0;
     endcase
   endfunction
 

@@ -85,6 +85,16 @@ module kb_ram_sp_macro
           .rd_out (rdata_o)
       );
     end
+    MacroRam512x8: begin : g_ram_512x8
+      fakeram_512x8 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
     default:
     begin : g_unknown
       $error("kb_ram_sp_macro: no single-port macro for this selection");

@@ -178,6 +178,8 @@ module kb_lib_tb_core (
     if (choose_single_port(64, 1024, FlopBitsMax) != MacroRam7_64x256) mismatches++;
     if (choose_single_port(64, 32, FlopBitsMax) != MacroNone) mismatches++;
     if (choose_single_port(600, 40, FlopBitsMax) != MacroRam256x64) mismatches++;
+    if (choose_single_port(1024, 16, FlopBitsMax) != MacroRam512x8) mismatches++;
+    if (choose_single_port(512, 32, FlopBitsMax) != MacroRam7_256x32) mismatches++;
     if (choose_two_port(512, 112, FlopBitsMax) != MacroRegfile64x64) mismatches++;
     if (choose_two_port(512, 128, FlopBitsMax) != MacroRegfile64x64) mismatches++;
     if (choose_two_port(16, 128, FlopBitsMax) != MacroNone) mismatches++;

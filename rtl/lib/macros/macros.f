@@ -2,6 +2,7 @@ rtl/lib/macros/kb_fakeram_model.sv
 rtl/lib/macros/kb_fakeregfile_model.sv
 rtl/lib/macros/fakeram_256x128.sv
 rtl/lib/macros/fakeram_256x64.sv
+rtl/lib/macros/fakeram_512x8.sv
 rtl/lib/macros/fakeram7_256x256.sv
 rtl/lib/macros/fakeram7_64x256.sv
 rtl/lib/macros/fakeram7_128x64.sv
