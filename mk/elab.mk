@@ -6,7 +6,7 @@ elab: $(ELAB_TARGETS)
 
 elab-kb_lib_top:
 	@$(SYNTH_ELAB) kb_lib_top $(BUILD)/elab/kb_lib_top.rpt rtl/lib/macros/macros.f \
-	  rtl/lib/kb_lib.f syn/kb_lib_top.sv
+	  rtl/kb_pkg.sv rtl/lib/kb_lib.f syn/kb_lib_top.sv
 
 define kb_elab_rule
 elab-$(1):

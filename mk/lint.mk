@@ -4,9 +4,9 @@ SIM_LIST := $(if $(wildcard rtl/kb_sim.f),rtl/kb_sim.f,rtl/kb_lib_sim.f)
 DESIGN_LISTS := $(if $(wildcard rtl/kb_top.f),rtl/kb_top.f,\
   $(filter-out rtl/kb_sim.f rtl/kb_lib_sim.f,$(wildcard rtl/*.f)))
 DESIGN_TOPS := $(notdir $(basename $(DESIGN_LISTS)))
-LIB_BUILD := rtl/lib/kb_lib.f rtl/lib/macros/macros.f syn/kb_lib_top.sv
+LIB_BUILD := rtl/kb_pkg.sv rtl/lib/kb_lib.f rtl/lib/macros/macros.f syn/kb_lib_top.sv
 
-kb_lint_sources = $(if $(filter kb_lib_top,$(1)),-f rtl/lib/kb_lib.f -f rtl/kb_lib_sim.f \
+kb_lint_sources = $(if $(filter kb_lib_top,$(1)),rtl/kb_pkg.sv -f rtl/lib/kb_lib.f -f rtl/kb_lib_sim.f \
   syn/kb_lib_top.sv,-f rtl/$(1).f -f $(SIM_LIST))
 
 LINT_TARGETS += $(foreach top,$(DESIGN_TOPS) kb_lib_top,lint-verilator-$(top) lint-slang-$(top))

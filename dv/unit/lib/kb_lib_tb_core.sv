@@ -3,7 +3,7 @@ module kb_lib_tb_core (
 );
   import kb_ram_macro_pkg::*;
 
-  localparam int NumUnits = 12;
+  localparam int NumUnits = 13;
   localparam int CycleLimit = 200000;
 
   logic                 rst_n;
@@ -154,6 +154,15 @@ module kb_lib_tb_core (
       .errors_o(errors[11])
   );
 
+  kb_lib_ecc_test #(
+      .Name("ecc")
+  ) u_ecc (
+      .clk_i   (clk_i),
+      .start_i (start),
+      .done_o  (done[12]),
+      .errors_o(errors[12])
+  );
+
   kb_reset_sync u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(sync_rst_n),
@@ -231,7 +240,8 @@ module kb_lib_tb_core (
         "fifo_flops_4x16",
         "fifo_flops_1x40",
         "fifo_ram_512x112",
-        "fifo_ram_40x120"
+        "fifo_ram_40x120",
+        "ecc"
     };
 
     repeat (4) @(negedge clk_i);
