@@ -2,17 +2,29 @@ module kb_act_spad_chk
   import kb_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               dma_spad_wr_valid_i,
-    input kb_dma_wr_t         dma_spad_wr_i,
-    input logic               gather_spad_rd_valid_i,
-    input logic               gather_spad_rd_buffer_i,
-    input kb_act_lane_t [3:0] gather_spad_rd_lane_i
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input logic                                             dma_spad_wr_valid_i,
+    input kb_dma_wr_t                                       dma_spad_wr_i,
+    input logic                                             gather_spad_rd_valid_i,
+    input logic                                             gather_spad_rd_buffer_i,
+    input kb_act_lane_t   [          3:0]                   gather_spad_rd_lane_i,
+    input logic           [          3:0][    ActWordW-1:0] spad_gather_rd_data_o,
+    input logic                                             cmd_spad_draining_i,
+    input kb_ecc_inject_t                                   host_spad_inject_i,
+    input kb_ecc_taken_t                                    spad_host_inject_taken_o,
+    input kb_ecc_event_t                                    spad_all_ecc_event_o,
+    input logic                                             spad_all_init_busy_o,
+    input logic           [ ActAddrW-1:0]                   init_addr_q,
+    input logic           [ ActWordW-1:0]                   write_data,
+    input logic           [ActCheckW-1:0]                   write_check,
+    input logic           [          3:0][ActCodewords-1:0] lane_ce_read,
+    input logic           [          3:0][ActCodewords-1:0] lane_ue_read
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Lanes = 4;
+  localparam int unsigned InitCountW = $clog2(ActBankWords + 1);
 
   logic act_write;
 
@@ -66,5 +78,145 @@ module kb_act_spad_chk
 
   c_write_during_read :
   cover property (act_write && gather_spad_rd_valid_i);
+
+  // initialization: word n in cycle n after reset, every bank, zero data and check bits
+  logic [InitCountW-1:0] init_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_cycles_q <= '0;
+    end else if (init_cycles_q < InitCountW'(ActBankWords)) begin
+      init_cycles_q <= init_cycles_q + 1'b1;
+    end
+  end
+
+  a_init_length :
+  assert property (spad_all_init_busy_o == (init_cycles_q < InitCountW'(ActBankWords)));
+
+  a_init_address :
+  assert property (spad_all_init_busy_o |-> init_addr_q == init_cycles_q[ActAddrW-1:0]);
+
+  a_init_zero :
+  assert property (spad_all_init_busy_o |-> write_data == '0 && write_check == '0);
+
+  // no descriptor is fetched before the initialization ends, so no load or compute runs
+  a_idle_during_init :
+  assert property (spad_all_init_busy_o |-> !act_write && !(gather_spad_rd_valid_i && read_any));
+
+  // injection
+  logic inject_due;
+
+  assign inject_due = act_write && !spad_all_init_busy_o && host_spad_inject_i.arm
+      && (host_spad_inject_i.mem == EccMemAct);
+
+  a_inject_taken :
+  assert property (spad_host_inject_taken_o.valid == inject_due);
+
+  a_inject_location :
+  assert property (spad_host_inject_taken_o.valid
+                   |-> spad_host_inject_taken_o.loc.bank == dma_spad_wr_i.bank
+                   && spad_host_inject_taken_o.loc.word == dma_spad_wr_i.addr[ActAddrW-1:0]
+                   && spad_host_inject_taken_o.loc.codeword == host_spad_inject_i.codeword);
+
+  // Shadow of every written word. A read returns it, corrected, in every codeword that is not
+  // flagged uncorrectable.
+  logic [ActWordW-1:0] shadow[ActBanks][ActBankWords];
+  logic [Lanes-1:0] expect_valid_q;
+  logic [Lanes-1:0][ActWordW-1:0] expect_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (spad_all_init_busy_o) begin
+      for (int unsigned b = 0; b < ActBanks; b++) begin
+        shadow[b][init_addr_q] <= '0;
+      end
+    end else if (act_write) begin
+      shadow[dma_spad_wr_i.bank][dma_spad_wr_i.addr[ActAddrW-1:0]] <=
+          dma_spad_wr_i.data[ActWordW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_valid_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        expect_valid_q[l] <= gather_spad_rd_valid_i && gather_spad_rd_lane_i[l].en;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (gather_spad_rd_valid_i && gather_spad_rd_lane_i[l].en) begin
+        expect_data_q[l] <= shadow[{
+          gather_spad_rd_buffer_i, gather_spad_rd_lane_i[l].bank
+        }][gather_spad_rd_lane_i[l].addr];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_read
+    for (genvar k = 0; k < ActCodewords; k++) begin : g_codeword
+      a_read_corrected :
+      assert property (expect_valid_q[l] && !lane_ue_read[l][k]
+                       |-> spad_gather_rd_data_o[l][k*EccDataW+:EccDataW]
+                       == expect_data_q[l][k*EccDataW+:EccDataW]);
+    end
+
+    a_flags_issued :
+    assert property ((lane_ce_read[l] != '0 || lane_ue_read[l] != '0) |-> expect_valid_q[l]);
+  end
+
+  // error events
+  logic ecc_error;
+
+  assign ecc_error = spad_all_ecc_event_o.ce || spad_all_ecc_event_o.ue;
+
+  a_event_issued :
+  assert property (ecc_error |-> $past(gather_spad_rd_valid_i && read_any, 2));
+
+  a_event_count :
+  assert property (spad_all_ecc_event_o.ce == (spad_all_ecc_event_o.ce_count != '0)
+                   && spad_all_ecc_event_o.ce_count <= EccEventCountW'(Lanes * ActCodewords));
+
+  a_event_drain :
+  assert property (spad_all_ecc_event_o.drain == (ecc_error && $past(cmd_spad_draining_i, 2)));
+
+  a_event_buffer :
+  assert property (ecc_error |-> (spad_all_ecc_event_o.ce ? spad_all_ecc_event_o.ce_loc.bank[ActBankW-1]
+                   : spad_all_ecc_event_o.ue_loc.bank[ActBankW-1]) == $past(
+      gather_spad_rd_buffer_i, 2
+  ));
+
+  c_ce :
+  cover property (spad_all_ecc_event_o.ce);
+
+  c_ue :
+  cover property (spad_all_ecc_event_o.ue);
+
+  c_ce_and_ue :
+  cover property (spad_all_ecc_event_o.ce && spad_all_ecc_event_o.ue);
+
+  c_lane0_error :
+  cover property (lane_ce_read[0] != '0 || lane_ue_read[0] != '0);
+
+  c_lane1_error :
+  cover property (lane_ce_read[1] != '0 || lane_ue_read[1] != '0);
+
+  c_lane2_error :
+  cover property (lane_ce_read[2] != '0 || lane_ue_read[2] != '0);
+
+  c_lane3_error :
+  cover property (lane_ce_read[3] != '0 || lane_ue_read[3] != '0);
+
+  c_error_draining :
+  cover property (ecc_error && spad_all_ecc_event_o.drain);
+
+  c_arm_during_init :
+  cover property (spad_all_init_busy_o && host_spad_inject_i.arm
+                  && host_spad_inject_i.mem == EccMemAct);
+
+  c_inject_taken :
+  cover property (spad_host_inject_taken_o.valid);
 
 endmodule
