@@ -27,15 +27,15 @@ Units
    * - Unit
      - Function
    * - ``kb_host_if``
-     - APB4 registers, ring pointers, interrupt status and performance counters
+     - APB4 registers, ring pointers, interrupt status, performance counters, ECC status, locations, counts and injection register
    * - ``kb_cmd_proc``
-     - Descriptor fetch and decode, codebook read, ROI record fetch, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery
+     - Descriptor fetch and decode, codebook read, ROI record fetch, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery, including uncorrectable scratchpad errors
    * - ``kb_dma``
      - AXI4 manager: descriptor, level-table, codebook and ROI record reads, 4-D box loads into the on-chip buffers, gather line reads, 4-D box stores from the store stream
    * - ``kb_act_spad``
-     - Activation scratchpad, 128 KiB in eight single-port banks of 1024 x 128 bits, two buffers of four banks
+     - Activation scratchpad, 128 KiB in eight single-port banks of 1024 x 128 bits, two buffers of four banks, with check arrays, ECC encoders and decoders, initialization and injection
    * - ``kb_wgt_spad``
-     - Weight scratchpad, 32 KiB in two single-port banks of 512 x 256 bits
+     - Weight scratchpad, 32 KiB in two single-port banks of 512 x 256 bits, with check arrays, ECC encoders and decoders, initialization and injection
    * - ``kb_tile_seq``
      - Loop walker that emits one step per cycle, the level table of attention layers, the position generator of ROI alignment, and the weight feeder that expands codebook indices and loads the array's shadow registers
    * - ``kb_agen``
@@ -142,7 +142,7 @@ Every step that leaves the sample queue is in the interpolator's output register
      - The pop is decided from registers only: the queue's output buffer, the line flags of the head's miss slot, the hazard rule's record of the two steps issued before, the feeder's weight readiness and the clear. A hit issues its scratchpad read, and a miss its line RAM read and the release of its slot and lines. The head's fractions, corner flags and mask go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits), zeroes the product of a corner outside the image and registers the products with the mask scale (the mask, or 256 without one).
    * - P + 1
      - ``kb_gather``, ``kb_interp``
-     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad or the line RAM returns the corner words. The interpolator multiplies each registered product by the registered mask scale, adds 128 and keeps bits 8 to 20, so every operand of this multiply comes from a register. It zeroes the corner word of a corner outside the image, because the scratchpad and the line RAM return an undefined word for such a corner. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
+     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad, through its decoders, or the line RAM returns the corner words. The interpolator multiplies each registered product by the registered mask scale, adds 128 and keeps bits 8 to 20, so every operand of this multiply comes from a register. It zeroes the corner word of a corner outside the image, because the scratchpad and the line RAM return an undefined word for such a corner. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
    * - P + 2
      - ``kb_interp``
      - The blend of 16 channels, or the bypass, pad or replay word, is registered in the output register. A stage_low step loads only the low half and sends nothing, and so does an attention point before the last of its query, which stores its partial sums instead.
@@ -463,6 +463,110 @@ Checkers
    * - ``kb_tile_seq_chk``
      - Every row written into the shadow registers equals the row of the bank word that the feeder read for it, expanded with the codebook and width of its own COMPUTE. A depthwise row takes the element at the position that its COMPUTE names. Row r of a block is written at the end of F + 2 + r, and the copy that a pass start causes comes one clock edge or more after row 15 is written (the copy latency).
 
+Scratchpad ECC
+--------------
+
+Both scratchpads store a Hsiao (72, 64) code with every 64 data bits, as the interface specification defines it in its section "Scratchpad ECC". One encoder, ``kb_ecc_enc``, and one decoder, ``kb_ecc_dec``, sit in ``rtl/lib`` and serve both scratchpads. Both are combinational and parameter-free, and take the widths and the check rows (``EccCheckRows``) from ``kb_pkg``. The encoder is the eight parity trees of the rows. The decoder forms the same trees over the data read, XORs them with the check bits read, matches the syndrome against the 72 columns and inverts the one position that matches. It flags ``ce_o`` for a match and ``ue_o`` for any other nonzero syndrome. The DMA, the sampler, the array, the accumulator and the post-processor are unchanged.
+
+Check arrays
+~~~~~~~~~~~~
+
+Each bank keeps its data array as before and holds its check bits in a second RAM-wrapper instance of the same depth, which takes the data array's request, write enable and address, so that every access reads or writes both. The check byte of codeword k is bits 8k + 7 to 8k of the check word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Bank
+     - Data array
+     - Check array
+     - Check macros
+   * - Activation, 8 banks
+     - 1,024 x 128 bits, 4 ``fakeram_256x128``
+     - 1,024 x 16 bits
+     - 4 ``fakeram_512x8``, 2 deep by 2 wide
+   * - Weight, 2 banks
+     - 512 x 256 bits, 2 ``fakeram7_256x256``
+     - 512 x 32 bits
+     - 2 ``fakeram7_256x32``
+
+The check arrays add 131,072 bits to the activation scratchpad (32 ``fakeram_512x8``, 5,504 um2) and 32,768 bits to the weight scratchpad (4 ``fakeram7_256x32``, 1,376 um2), 6,880 um2 of macros in all, and the block's macro count goes from 92 to 128. ``fakeram_512x8`` is a new entry of the wrapper's macro list, with a simulation model of its own. A 137-bit code over the whole activation word would need 9 check bits, which no macro of the kit holds more cheaply than 16, so the (72, 64) code costs no more and corrects one error in each half of the word. A pair of ``fakeram_512x8`` is as tall as one ``fakeram_256x128`` (42 um against 84 um), so a bank's check macros are placed beside its data macros, and the activation scratchpad's layout grows from 32 macros to 64.
+
+Encoders and injection
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every scratchpad write is a whole word, so each scratchpad encodes its own write data and no write reads first. The activation scratchpad has two encoders and the weight scratchpad four, one per codeword of the DMA's write word. The injection is applied after the encoders. The host interface drives the pending injection (``kb_ecc_inject_t``, with ``arm`` as the pending bit) to both scratchpads. The scratchpad whose ``mem`` matches builds a 72-bit mask per codeword from ``codeword``, ``bit_a``, ``bit_b`` and ``double_bit``, XORs it into the data and check words of a DMA write in the same cycle, and asserts ``kb_ecc_taken_t.valid`` with the bank, word and codeword combinationally in that cycle. The host interface clears ``ARM`` at that clock edge and records ``ECC_INJECT_LOC``, unless an APB write of ``ECC_INJECT`` commits at the same edge, which wins. A position above 71, or codeword 2 or 3 in the activation scratchpad, sets no mask bit, and the injection is still taken. Initialization writes bypass the injection.
+
+Initialization
+~~~~~~~~~~~~~~
+
+Each scratchpad has an initialization engine, a word counter that starts at 0 when reset is released and writes the all-zero codeword into that word of every bank at once, one word per cycle. The weight scratchpad finishes after 512 cycles and the activation scratchpad after 1,024. Each drives its ``init_busy`` output from a flop that is set by reset and cleared after the last write. The host interface shows the OR of both as ``STATUS.ECC_INIT``, and the command processor's fetch unit raises no descriptor read while either is set. The bank ports therefore see no DMA write and no compute read during initialization, and the engine needs no arbitration. It does not run again after an abort, an error drain or ``ERR_CLR``.
+
+Decoders
+~~~~~~~~
+
+The decoders sit after the read-port multiplexers, not behind every bank. The activation scratchpad has eight, two for each of the four read lanes. A lane selects its bank's data and check words by the bank that it registered with the read, the decoders correct the two codewords, and the lane's AND with its read enable follows, so a lane without a read still returns zero and reports nothing. The corrected words go to the interpolator's stage-1 register in the cycle after the read, P + 1 in the sampler timing, in place of the raw words. The weight scratchpad has four decoders on the word of the bank that the feeder read, and the corrected word goes into the feeder's bank-read register. A weight cycle reports only when the feeder issued a read in the cycle before.
+
+The path from the RAM output through the lane multiplexer, the syndrome trees, the column match and the correcting XOR to the stage-1 register or the bank-read register adds about 250 ps to the RAM's read access in the same cycle. If synthesis shows that it does not fit the 2.5 ns cycle, a register is placed after the decoders, and every fixed latency that crosses the scratchpad port moves by one cycle with it: the pop-to-array latency of the sampler, the feeder's row timing and copy latency, the accumulator hazard distances and the drain's count of steps. The rates and targets stay as they are.
+
+Error events
+~~~~~~~~~~~~
+
+Each scratchpad reduces its decoders' flags in the decode cycle to one event per cycle (``kb_ecc_event_t``) and registers it, so the event is seen in the cycle after the decode. The event carries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Content
+   * - ``ce``
+     - At least one codeword of the cycle was corrected
+   * - ``ce_count``
+     - The number of corrected codewords of the cycle, up to 8 in the activation scratchpad and 4 in the weight scratchpad
+   * - ``ce_loc``
+     - Bank, word and codeword of the corrected codeword in the lowest bank, then the lowest codeword
+   * - ``ue``
+     - At least one codeword of the cycle was uncorrectable
+   * - ``ue_loc``
+     - Location of the uncorrectable codeword in the lowest bank, then the lowest codeword
+   * - ``drain``
+     - The read was issued while the command processor's drain signal ``cmd_all_abort`` was high
+
+The scratchpad registers ``cmd_all_abort`` (``cmd_spad_draining_i``, ``cmd_wspad_draining_i``) with each read and carries it to the event, so the tag belongs to the read and not to the cycle of the report. A read issued in the last cycle of a drain is tagged even though its event arrives after the clear.
+
+``kb_top`` feeds both events to ``kb_host_if`` and ``kb_cmd_proc`` and both ``init_busy`` outputs to both units. It registers ``ecc_ce_o`` as the OR of the two ``ce`` flags and ``ecc_ue_o`` as the OR of the two ``ue`` flags, so a fault output is high in the cycle after the event and for one cycle per event cycle, also for reads tagged ``drain``. Both flops are reset low.
+
+The host interface sets the sticky bits of ``ECC_STATUS``, writes a free location register from the activation event before the weight event, adds ``ce_count`` to each half of ``ECC_CE_COUNT`` with saturation, and sets ``INT_STATUS.ECC_CE``. An event in the cycle of an ``ECC_CLR`` write is applied after the clear, so it wins. Reads of the event registers see an event from the cycle in which its fault output is high.
+
+The command processor takes a ``ue`` event whose ``drain`` bit is clear as a read error of its own kind. It enters the error priority with the DMA's AXI errors, in the order AXI error, activation (0x23), weight (0x24), then the walker's descriptor errors and the ROI record error. The error is registered like the DMA's error flag, so ``cmd_all_abort`` rises in the cycle after the event, which is the cycle in which ``ecc_ue_o`` is high and at most two cycles after the read data left the RAM. From there the drain, the clear and the halt are those of an AXI error, with the index of the oldest descriptor not yet completed. A tile's last read is followed by at least the three-cycle pop-to-array latency, the accumulator write, the completion of its COMPUTE and the whole POST before any store of the tile is issued, so the drain is under way long before any byte computed from the word reaches the store stream. Events whose ``drain`` bit is set are ignored by the command processor and reported by the host interface only.
+
+Scratchpad ports
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 52
+
+   * - Port of ``kb_act_spad`` (``kb_wgt_spad``)
+     - Dir
+     - Function
+   * - ``cmd_spad_draining_i`` (``cmd_wspad_draining_i``)
+     - in
+     - ``cmd_all_abort`` of the command processor, registered with each read
+   * - ``host_spad_inject_i`` (``host_wspad_inject_i``)
+     - in
+     - Pending injection, ``kb_ecc_inject_t``
+   * - ``spad_host_inject_taken_o`` (``wspad_host_inject_taken_o``)
+     - out
+     - Injection taken by a DMA write, with its location, combinational in the cycle of the write
+   * - ``spad_all_ecc_event_o`` (``wspad_all_ecc_event_o``)
+     - out
+     - Registered event of the decode cycle, ``kb_ecc_event_t``
+   * - ``spad_all_init_busy_o`` (``wspad_all_init_busy_o``)
+     - out
+     - Registered, high from reset until the last initialization write
+
 Activation scratchpad mapping
 -----------------------------
 
@@ -480,10 +584,10 @@ Memories
      - Organization
    * - Activation scratchpad
      - 128 KiB
-     - 8 single-port banks of 1024 x 128 bits
+     - 8 single-port banks of 1024 x 128 bits, each with a 1024 x 16-bit check array
    * - Weight scratchpad
      - 32 KiB
-     - 2 single-port banks of 512 x 256 bits
+     - 2 single-port banks of 512 x 256 bits, each with a 512 x 32-bit check array
    * - Accumulator
      - 32 KiB
      - 2 buffers x 2 banks of 64 x 1024 bits
@@ -500,4 +604,4 @@ Memories
      - 2 KiB
      - 4 x 32 x 128 bits in eight 64 x 64 register files. These instances lower the wrapper's flop limit to 2,048 bits, because as flops they would take a large part of the standard-cell area
 
-Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops. Two-port arrays map onto the 64 x 64 and 32 x 46 register files. The 128 x 64 register file is not used, because its M4 supply stripes end closer to its pins than the M4 spacing rule allows and no route to it is clean.
+Every memory sits behind the ``kb_ram_sp`` or ``kb_ram_1r1w`` wrapper, which maps arrays above 4,096 bits onto the ASAP7 SRAM macros and smaller ones onto flops. Two-port arrays map onto the 64 x 64 and 32 x 46 register files. The 128 x 64 register file is not used, because its M4 supply stripes end closer to its pins than the M4 spacing rule allows and no route to it is clean. Only the two scratchpads carry a code. The interface specification lists every other memory, with the effect of an upset in it, in its section "Unprotected memories".
