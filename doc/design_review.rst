@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, rows 30 to 33 from the review of ROI alignment, and rows 34 to 37 from the review of codebook weights. The tests of rows 34 to 37 were named before the codebook RTL was written and have not been run yet.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, rows 30 to 33 from the review of ROI alignment, rows 34 to 37 from the review of codebook weights, and rows 38 to 42 from the review of scratchpad ECC. The tests of rows 34 to 37 were named before the codebook RTL was written and have not been run yet. The tests and the run of rows 38 to 42 were named before the ECC RTL was written and have not been run yet.
 
 .. list-table::
    :header-rows: 1
@@ -197,6 +197,31 @@ The architecture was reviewed before design work by working concrete cases throu
      - medium
      - The field is placed at bits 26:25. Bit 24, bits 31:8 of word 31 and every bit of words 30 and 31 in a plain layer stay reserved and give ``ErrReserved`` in its place. New codes, right after it, cover only field value 3, a codebook with INT4 weights, a codebook in attention sampling or ROI alignment, and a codebook base that is not a multiple of 16.
      - The shipped validity tests, unchanged, and ``cb_validity`` (each new code)
+   * - 38
+     - Every performance test starts a fresh block, rings the doorbell a few tens of cycles after reset and measures from the first descriptor fetch. If the fetch went ahead and only the layer's start waited for the 1,024-cycle scratchpad initialization, the measured window would grow by about 1,000 cycles, and the 2-bit matrix multiply of ``perf_codebook`` would fall from 88.9% to about 84.3%, below its 85% target.
+     - high
+     - No descriptor is fetched while ``STATUS.ECC_INIT`` is set, and a doorbell during the initialization is accepted and held. The measured window therefore opens after the initialization.
+     - Every test of ``make test-top-long`` at its target with its cycle count unchanged, ``ecc_init_doorbell`` (a doorbell during initialization, the first fetch after ``ECC_INIT`` clears, both scratchpads read as zero), ``ecc_reset_during_init``
+   * - 39
+     - The safety start-up test arms an injection right after reset. An initialization write, which goes to every bank at once, takes it, the test layer's loads overwrite that word, no error is seen, and software concludes that the decoders are broken.
+     - medium
+     - Only DMA writes take an injection, so an injection armed during initialization waits for the first load. The interface specification gives the outcome of an arm written in the cycle of a DMA write: that write takes only an injection already pending, and the first DMA write in a later cycle takes the new one.
+     - ``ecc_inject_during_init``, ``ecc_inject_dma_cycle``, ``ecc_inject_act`` and ``ecc_inject_wgt`` (one and two bits), ``ecc_inject_abort``
+   * - 40
+     - One flipped bit in a weight word of a depthwise layer. The feeder reads the word in 16 row slots a pass, codebook layers in 8 or 4, replay passes not at all, and hits keep reading during a drain, so the number of corrected reads follows the read schedule and a model written from the specification cannot predict it.
+     - medium
+     - The sticky corrected-error bit of each scratchpad is exact. The count of corrected codeword reads is specified as timing-dependent, like the performance counters, and is checked against bounds: zero without an upset, at least one when a corrupted word is read. With one corrupted word the location is exact.
+     - ``ecc_single_conv``, ``ecc_single_depthwise``, ``ecc_single_deform``, ``ecc_single_matmul``, ``ecc_single_int4``, ``ecc_single_codebook``, ``ecc_single_attention`` and ``ecc_single_roi`` (single-bit upsets in data and check bits of both scratchpads, outputs exact against the model, sticky bits and locations exact, counts within their bounds)
+   * - 41
+     - An abort or AXI error in mid-tile. Hits keep reading the scratchpad until the clear, and an uncorrectable word read in the last cycle of the drain is flagged after ``INT_STATUS.ABORTED`` is set. It starts a second drain and halts the idle block at random.
+     - medium
+     - Every scratchpad read carries the command processor's drain signal from the cycle of its issue. A read issued during a drain is checked and reported in the ECC registers and on the fault outputs, but never records an error code, starts a drain or halts the block. The concurrency table of the interface specification states the rule.
+     - ``ecc_drain_reads`` (an abort and an AXI error whose drains read words with double-bit errors, each followed by a new ring that runs), ``ecc_ue_axi_same_cycle``
+   * - 42
+     - An upset in the sample queue, which holds the bank addresses of each hit for hundreds of cycles, makes the hit read another, correctly encoded word. The result is a silent wrong value that the scratchpad ECC cannot see, and the first list of unprotected memories left the queue out.
+     - medium
+     - The interface specification lists every memory without a code, RAM or flops, the sample queue among them, with its bits, the effect of an upset and the life of its data. Protecting them is not part of the scratchpad ECC.
+     - A check run with ``make synth`` that compares the specification's list with the RAM-wrapper instances of the synthesis report
 
 Decisions recorded with the review
 ----------------------------------
