@@ -1338,7 +1338,7 @@ The activation scratchpad holds two buffers. Banks 0 to 3 form buffer A0 and ban
 
    (base + g x plane + (y >> 1) x half_width + (x >> 1)) mod 1024
 
-where half_width = ceil(window width / 2) and plane = ceil(window height / 2) x half_width. The window is a tile's input window, an attention level's window or an ROI's window. The base is 0, except for the windows of an attention layer, which are packed one after another: the window of level l starts at the sum of the planes of the levels before it and is loaded as group 0. The four corners of a sample therefore lie in four different banks.
+where half_width = ceil(window width / 2) and plane = ceil(window height / 2) x half_width. The window is a tile's input window, an attention level's window or an ROI's window. The base is 0, except for the windows of an attention layer, which are packed one after another: the window of level l starts at the sum of the planes of the levels before it and is loaded as group 0. The four corners of a sample lie in four different banks.
 
 A weight chunk is loaded from word 0 of its bank, and word w holds bytes 32w to 32w + 31 of the chunk as they lie in memory. With plain INT8 or INT4 weights, word 16b + r holds row r of block b of the chunk. A word holds two rows of a block with 4-bit codebook indices and four rows with 2-bit indices. A depthwise chunk starts with the 32-byte window that holds its first element.
 
@@ -1362,7 +1362,7 @@ Checked reads
 
 Only reads that the block issues are checked: the scratchpad reads of a sample's corners, one, two or four words of the activation scratchpad in one cycle, and the weight feeder's reads of the weight scratchpad. A word that no read reaches reports nothing. An error in a stored word is found only when the word is read, and it is found again at every later read, because the word is not written back. The next load of the word replaces it with a correct codeword.
 
-A corrected error is reported as follows, in the cycle in which it is found:
+A corrected error is reported as follows:
 
 - ``ECC_STATUS.ACT_CE`` or ``ECC_STATUS.WGT_CE`` is set;
 - when ``ECC_CE_LOC.VALID`` is clear, ``ECC_CE_LOC`` takes the codeword's location with ``VALID`` set;
@@ -1394,7 +1394,7 @@ During an abort or error drain the sampler keeps reading the scratchpad for the 
 Timing-dependent values
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``ECC_CE_COUNT`` counts corrected codeword reads, not words in error, so it follows the read schedule. A word is read once for every sample corner, pass or feeder slot that needs it (a depthwise weight word is read once for each of the 16 rows of a pass, a replay pass reads no scratchpad, and a drain can read more). Like the performance counters the count is therefore timing-dependent. A model checks it against bounds: it stays 0 while no stored bit is in error, and it grows by at least 1 when a word with a single-bit error is read. The sticky bits of ``ECC_STATUS`` are exact. With one codeword in error, the location registers are exact. With several, each location register holds one of them, and which one depends on the order of the reads.
+``ECC_CE_COUNT`` counts corrected codeword reads, not words in error, so it follows the read schedule. A word is read once for every sample corner, pass or feeder slot that needs it (a depthwise weight word is read once for each of the 16 rows of a pass, a replay pass reads no scratchpad, and a drain can read more). Like the performance counters the count is therefore timing-dependent. A model checks it against bounds: it stays 0 while no stored bit is in error, and it grows by at least 1, until it saturates, when a word with a single-bit error is read. The sticky bits of ``ECC_STATUS`` are exact. With one codeword in error, the location registers are exact. With several, each location register holds one of them, and which one depends on the order of the reads.
 
 ECC registers
 ~~~~~~~~~~~~~
@@ -1495,7 +1495,7 @@ The DMA writes the words of a load in the order in which its read data returns, 
 Unprotected memories
 ~~~~~~~~~~~~~~~~~~~~
 
-Every other memory of the block holds data without a check. The table lists each array, RAM or flop, with its size, what an upset in it does, and how long its data lives. RAM macros are named with their wrapper instances. The queues of the DMA, the command processor and the post-processor are flops. The two-entry pipeline queues of the tile sequencer and the DMA, and pipeline and control registers in general, are not listed.
+Every other memory of the block holds data without a check. The table lists each array, RAM or flop, with its size, what an upset in it does, and how long its data lives. RAM macros are named with their wrapper instances. The queues of the DMA, the command processor and the post-processor are flops. The two-entry pipeline queues of the tile sequencer, and pipeline and control registers in general, are not listed.
 
 .. list-table::
    :header-rows: 1
