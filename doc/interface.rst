@@ -1495,7 +1495,7 @@ The DMA writes the words of a load in the order in which its read data returns, 
 Unprotected memories
 ~~~~~~~~~~~~~~~~~~~~
 
-Every other memory of the block holds data without a check. The table lists each array, RAM or flop, with its size, what an upset in it does, and how long its data lives. RAM macros are named with their wrapper instances. The queues of the DMA, the command processor and the post-processor are flops. The two-entry pipeline queues of the tile sequencer, and pipeline and control registers in general, are not listed.
+Every other memory of the block holds data without a check. The table lists each array, RAM or flop, with its size, what an upset in it does, and how long its data lives. RAM macros are named with their wrapper instances. The data and check arrays of ``kb_act_spad`` and ``kb_wgt_spad`` are the only RAM-wrapper instances that carry the code, and every other one is in the table. The queues of the DMA, the command processor and the post-processor are flops. The two-entry pipeline queues of the tile sequencer, and pipeline and control registers in general, are not listed.
 
 .. list-table::
    :header-rows: 1
