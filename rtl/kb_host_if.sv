@@ -614,7 +614,15 @@ module kb_host_if
     if (!rst_ni) begin
       inject_loc_q <= '0;
     end else if (inject_taken) begin
-      inject_loc_q <= '{valid: 1'b1, mem: inject_q.mem, loc: inject_taken_by.loc};
+      inject_loc_q <= '{
+          valid: 1'b1,
+          mem: inject_q.mem,
+          loc: '{
+              bank: inject_taken_by.loc.bank,
+              codeword: inject_q.codeword,
+              word: inject_taken_by.loc.word
+          }
+      };
     end
   end
 

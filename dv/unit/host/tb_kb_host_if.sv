@@ -424,12 +424,14 @@ module tb_kb_host_if;
     write_reg(RegEccInject, 32'h0000_0301);
     apb(1'b1, RegEccInject, 32'h0000_0901, 4'hf, '0, '0, taken(6, 0, 12), '0, read_data, error);
     expect_reg(RegEccInject, 32'h0000_0901, "write in the cycle of a taken pulse wins");
-    expect_reg(RegEccInjectLoc, loc_value(0, 6, 0, 12), "location of the taken arm");
+    expect_reg(RegEccInjectLoc, loc_value(0, 6, 0, 12),
+               "location of the taken arm, codeword as written");
     apb(1'b1, RegEccInject, 32'h0012_0000, 4'h4, '0, '0, taken(3, 1, 4), '0, read_data, error);
     expect_reg(RegEccInject, 32'h0012_0900, "upper byte written, arm taken in the same cycle");
-    expect_reg(RegEccInjectLoc, loc_value(0, 3, 1, 4), "location of the taken arm");
+    expect_reg(RegEccInjectLoc, loc_value(0, 3, 0, 4),
+               "location of the taken arm, codeword as written");
     ecc_clear();
-    expect_reg(RegEccInjectLoc, loc_value(0, 3, 1, 4), "kept through ECC_CLR");
+    expect_reg(RegEccInjectLoc, loc_value(0, 3, 0, 4), "kept through ECC_CLR");
     do_reset();
     expect_reg(RegEccInjectLoc, 32'h0, "cleared by reset");
     expect_reg(RegEccInject, 32'h0, "cleared by reset");
