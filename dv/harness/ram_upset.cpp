@@ -49,7 +49,7 @@ std::string macro_path(const SpadShape& shape, unsigned bank, bool check, unsign
                        unsigned column) {
   return array_path(shape, bank, check) + ".g_row[" + std::to_string(row) + "].g_column[" +
          std::to_string(column) + "].u_macro." + (check ? shape.check_macro : shape.data_macro) +
-         ".u_model";
+         ".u_macro.u_model";
 }
 
 svScope find_scope(const std::string& path) {

@@ -135,6 +135,8 @@ void Testbench::sample_faults(bool resetting) {
   ecc_ue_ = pins.second;
   if (!ecc_ce_ && !ecc_ue_) return;
   if (resetting || cycle_ < release_cycle_ + 2) {
+    // flops start random and take the power-on reset at the first clock edge, as for irq_o
+    if (!reset_seen_) return;
     log.error("reset: ecc_ce_o %d ecc_ue_o %d while the block is in reset", ecc_ce_, ecc_ue_);
     return;
   }
