@@ -11,6 +11,11 @@ extern "C" int kb_fakeram_width();
 extern "C" int kb_fakeram_read_bit(unsigned int word, unsigned int position);
 extern "C" int kb_fakeram_flip_bit(unsigned int word, unsigned int position);
 
+// Exported by the RAM wrapper's checker, which keeps its own image of every written word. It is
+// weak because a netlist build binds no checker.
+extern "C" int kb_ram_sp_chk_flip_bit(unsigned int word, unsigned int position)
+    __attribute__((weak));
+
 namespace kb {
 
 namespace {
@@ -42,14 +47,14 @@ std::string& scope_prefix() {
 
 std::string array_path(const SpadShape& shape, unsigned bank, bool check) {
   return std::string(shape.instance) + ".g_bank[" + std::to_string(bank) + "]." +
-         (check ? "u_check_ram" : "u_ram") + ".g_macros";
+         (check ? "u_check_ram" : "u_ram");
 }
 
 std::string macro_path(const SpadShape& shape, unsigned bank, bool check, unsigned row,
                        unsigned column) {
-  return array_path(shape, bank, check) + ".g_row[" + std::to_string(row) + "].g_column[" +
+  return array_path(shape, bank, check) + ".g_macros.g_row[" + std::to_string(row) + "].g_column[" +
          std::to_string(column) + "].u_macro." + (check ? shape.check_macro : shape.data_macro) +
-         ".u_model";
+         ".u_macro.u_model";
 }
 
 svScope find_scope(const std::string& path) {
@@ -128,7 +133,21 @@ bool spad_upset(Spad spad, unsigned bank, unsigned word, unsigned bit) {
   svScope previous = svSetScope(location.scope);
   const int flipped = kb_fakeram_flip_bit(location.word, location.bit);
   svSetScope(previous);
-  return flipped == 1;
+  if (flipped != 1) return false;
+
+  // the wrapper checker's image of the array follows the upset
+  const SpadShape& shape = shape_of(spad);
+  const unsigned position = bit % kCodeBits;
+  const bool check = position >= kDataBits;
+  const unsigned array_bit = check ? (bit / kCodeBits) * 8 + position - kDataBits
+                                   : (bit / kCodeBits) * kDataBits + position;
+  svScope checker = find_scope(array_path(shape, bank, check) + ".u_kb_ram_sp_chk");
+  if (checker != nullptr && kb_ram_sp_chk_flip_bit != nullptr) {
+    previous = svSetScope(checker);
+    kb_ram_sp_chk_flip_bit(word, array_bit);
+    svSetScope(previous);
+  }
+  return true;
 }
 
 bool spad_peek(Spad spad, unsigned bank, unsigned word, uint8_t* data, uint8_t* check) {

@@ -44,6 +44,17 @@ module kb_ram_sp_chk #(
     end
   end
 
+  // A soft-error test inverts a stored bit of the RAM model from the testbench and the same bit
+  // here, so that the check follows the upset.
+  export "DPI-C" function kb_ram_sp_chk_flip_bit;
+
+  function automatic int kb_ram_sp_chk_flip_bit(input int unsigned word,
+                                                input int unsigned position);
+    if (word >= Depth || position >= Width) return 0;
+    model_mem[AddrW'(word)] = model_mem[AddrW'(word)] ^ (Width'(1) << position);
+    return 1;
+  endfunction
+
   a_read_last_write :
   assert property (read_q |-> rdata_o === expected_q);
 
