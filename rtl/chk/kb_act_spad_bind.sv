@@ -16,5 +16,7 @@ bind kb_act_spad kb_act_spad_chk u_kb_act_spad_chk (
     .write_data              (write_data),
     .write_check             (write_check),
     .lane_ce_read            (lane_ce_read),
-    .lane_ue_read            (lane_ue_read)
+    .lane_ue_read            (lane_ue_read),
+    .lane_raw_data           (lane_raw_data),
+    .lane_raw_check          (lane_raw_check)
 );

@@ -19,7 +19,9 @@ module kb_act_spad_chk
     input logic           [ ActWordW-1:0]                   write_data,
     input logic           [ActCheckW-1:0]                   write_check,
     input logic           [          3:0][ActCodewords-1:0] lane_ce_read,
-    input logic           [          3:0][ActCodewords-1:0] lane_ue_read
+    input logic           [          3:0][ActCodewords-1:0] lane_ue_read,
+    input logic           [          3:0][    ActWordW-1:0] lane_raw_data,
+    input logic           [          3:0][   ActCheckW-1:0] lane_raw_check
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -155,12 +157,44 @@ module kb_act_spad_chk
     end
   end
 
+  function automatic logic [EccCheckW-1:0] code_of(logic [EccDataW-1:0] data);
+    for (int unsigned i = 0; i < EccCheckW; i++) begin
+      code_of[i] = ^(data & EccCheckRows[i]);
+    end
+  endfunction
+
+  // Stored bits that differ from the codeword of the written word decide the outcome. Beyond two
+  // the code promises nothing, so such reads are not checked.
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_read
     for (genvar k = 0; k < ActCodewords; k++) begin : g_codeword
+      logic        [EccDataW-1:0] written;
+      logic        [EccDataW-1:0] read_data;
+      logic        [EccCodeW-1:0] upset;
+      int unsigned                upsets;
+
+      assign written = expect_data_q[l][k*EccDataW+:EccDataW];
+      assign read_data = lane_raw_data[l][k*EccDataW+:EccDataW];
+      assign upset = {lane_raw_check[l][k*EccCheckW+:EccCheckW], read_data} ^ {code_of(
+          written
+      ), written};
+      assign upsets = $countones(upset);
+
       a_read_corrected :
-      assert property (expect_valid_q[l] && !lane_ue_read[l][k]
-                       |-> spad_gather_rd_data_o[l][k*EccDataW+:EccDataW]
-                       == expect_data_q[l][k*EccDataW+:EccDataW]);
+      assert property (expect_valid_q[l] && upsets <= 2 && !lane_ue_read[l][k]
+                       |-> spad_gather_rd_data_o[l][k*EccDataW+:EccDataW] == written);
+
+      a_clean_read :
+      assert property (expect_valid_q[l] && upsets == 0
+                       |-> !lane_ce_read[l][k] && !lane_ue_read[l][k]);
+
+      a_single_corrected :
+      assert property (expect_valid_q[l] && upsets == 1
+                       |-> lane_ce_read[l][k] && !lane_ue_read[l][k]);
+
+      a_double_flagged :
+      assert property (expect_valid_q[l] && upsets == 2
+                       |-> lane_ue_read[l][k] && !lane_ce_read[l][k]
+                       && spad_gather_rd_data_o[l][k*EccDataW+:EccDataW] == read_data);
     end
 
     a_flags_issued :

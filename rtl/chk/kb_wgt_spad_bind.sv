@@ -16,5 +16,7 @@ bind kb_wgt_spad kb_wgt_spad_chk u_kb_wgt_spad_chk (
     .write_data               (write_data),
     .write_check              (write_check),
     .word_ce_read             (word_ce_read),
-    .word_ue_read             (word_ue_read)
+    .word_ue_read             (word_ue_read),
+    .raw_data                 (raw_data),
+    .raw_check                (raw_check)
 );

@@ -19,7 +19,9 @@ module kb_wgt_spad_chk
     input logic           [    WgtWordW-1:0] write_data,
     input logic           [   WgtCheckW-1:0] write_check,
     input logic           [WgtCodewords-1:0] word_ce_read,
-    input logic           [WgtCodewords-1:0] word_ue_read
+    input logic           [WgtCodewords-1:0] word_ue_read,
+    input logic           [    WgtWordW-1:0] raw_data,
+    input logic           [   WgtCheckW-1:0] raw_check
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -123,11 +125,39 @@ module kb_wgt_spad_chk
     end
   end
 
+  function automatic logic [EccCheckW-1:0] code_of(logic [EccDataW-1:0] data);
+    for (int unsigned i = 0; i < EccCheckW; i++) begin
+      code_of[i] = ^(data & EccCheckRows[i]);
+    end
+  endfunction
+
+  // Stored bits that differ from the codeword of the written word decide the outcome. Beyond two
+  // the code promises nothing, so such reads are not checked.
   for (genvar k = 0; k < WgtCodewords; k++) begin : g_codeword
+    logic        [EccDataW-1:0] written;
+    logic        [EccDataW-1:0] read_data;
+    logic        [EccCodeW-1:0] upset;
+    int unsigned                upsets;
+
+    assign written = expect_data_q[k*EccDataW+:EccDataW];
+    assign read_data = raw_data[k*EccDataW+:EccDataW];
+    assign upset = {raw_check[k*EccCheckW+:EccCheckW], read_data} ^ {code_of(written), written};
+    assign upsets = $countones(upset);
+
     a_read_corrected :
-    assert property (expect_valid_q && !word_ue_read[k]
-                     |-> wspad_seq_rd_data_o[k*EccDataW+:EccDataW]
-                     == expect_data_q[k*EccDataW+:EccDataW]);
+    assert property (expect_valid_q && upsets <= 2 && !word_ue_read[k]
+                     |-> wspad_seq_rd_data_o[k*EccDataW+:EccDataW] == written);
+
+    a_clean_read :
+    assert property (expect_valid_q && upsets == 0 |-> !word_ce_read[k] && !word_ue_read[k]);
+
+    a_single_corrected :
+    assert property (expect_valid_q && upsets == 1 |-> word_ce_read[k] && !word_ue_read[k]);
+
+    a_double_flagged :
+    assert property (expect_valid_q && upsets == 2
+                     |-> word_ue_read[k] && !word_ce_read[k]
+                     && wspad_seq_rd_data_o[k*EccDataW+:EccDataW] == read_data);
   end
 
   a_flags_issued :
