@@ -232,12 +232,7 @@ module kb_act_spad
   // error event: the lowest bank, then the lowest codeword, of each kind
   always_comb begin
     ecc_event_d = '0;
-    ce_count = '0;
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      for (int unsigned k = 0; k < ActCodewords; k++) begin
-        ce_count = ce_count + CountW'(lane_ce_read[l][k]);
-      end
-    end
+    ce_count = CountW'($countones(lane_ce_read));
     ecc_event_d.ce_count = EccEventCountW'(ce_count);
     for (int b = ActBanksPerBuf - 1; b >= 0; b--) begin
       for (int k = ActCodewords - 1; k >= 0; k--) begin

@@ -191,10 +191,7 @@ module kb_wgt_spad
   // error event: the lowest codeword of each kind
   always_comb begin
     ecc_event_d = '0;
-    ce_count = '0;
-    for (int unsigned k = 0; k < WgtCodewords; k++) begin
-      ce_count = ce_count + CountW'(word_ce_read[k]);
-    end
+    ce_count = CountW'($countones(word_ce_read));
     ecc_event_d.ce_count = EccEventCountW'(ce_count);
     for (int k = WgtCodewords - 1; k >= 0; k--) begin
       if (word_ce_read[k]) begin
