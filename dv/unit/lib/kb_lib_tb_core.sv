@@ -3,7 +3,7 @@ module kb_lib_tb_core (
 );
   import kb_ram_macro_pkg::*;
 
-  localparam int NumUnits = 12;
+  localparam int NumUnits = 13;
   localparam int CycleLimit = 200000;
 
   logic                 rst_n;
@@ -154,6 +154,15 @@ module kb_lib_tb_core (
       .errors_o(errors[11])
   );
 
+  kb_lib_ecc_test #(
+      .Name("ecc")
+  ) u_ecc (
+      .clk_i   (clk_i),
+      .start_i (start),
+      .done_o  (done[12]),
+      .errors_o(errors[12])
+  );
+
   kb_reset_sync u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(sync_rst_n),
@@ -178,6 +187,8 @@ module kb_lib_tb_core (
     if (choose_single_port(64, 1024, FlopBitsMax) != MacroRam7_64x256) mismatches++;
     if (choose_single_port(64, 32, FlopBitsMax) != MacroNone) mismatches++;
     if (choose_single_port(600, 40, FlopBitsMax) != MacroRam256x64) mismatches++;
+    if (choose_single_port(1024, 16, FlopBitsMax) != MacroRam512x8) mismatches++;
+    if (choose_single_port(512, 32, FlopBitsMax) != MacroRam7_256x32) mismatches++;
     if (choose_two_port(512, 112, FlopBitsMax) != MacroRegfile64x64) mismatches++;
     if (choose_two_port(512, 128, FlopBitsMax) != MacroRegfile64x64) mismatches++;
     if (choose_two_port(16, 128, FlopBitsMax) != MacroNone) mismatches++;
@@ -229,7 +240,8 @@ module kb_lib_tb_core (
         "fifo_flops_4x16",
         "fifo_flops_1x40",
         "fifo_ram_512x112",
-        "fifo_ram_40x120"
+        "fifo_ram_40x120",
+        "ecc"
     };
 
     repeat (4) @(negedge clk_i);
