@@ -1,7 +1,9 @@
 #include "ram_upset.h"
 
 #include <cstdio>
+#include <map>
 #include <string>
+#include <utility>
 
 #include "svdpi.h"
 
@@ -79,23 +81,42 @@ struct Location {
   unsigned bit = 0;
 };
 
+// A peek reads every bit of a word, so each macro's scope is looked up by name once.
+svScope macro_scope(Spad spad, unsigned bank, bool check, unsigned row, unsigned column) {
+  static std::map<uint32_t, svScope> scopes;
+  const uint32_t key = (((spad == Spad::Wgt ? 1u : 0u) << 4 | bank) << 1 | (check ? 1u : 0u)) << 16 | row << 8 | column;
+  const auto found = scopes.find(key);
+  if (found != scopes.end()) return found->second;
+  const svScope scope = find_scope(macro_path(shape_of(spad), bank, check, row, column));
+  if (scope != nullptr) scopes[key] = scope;
+  return scope;
+}
+
 bool locate(Spad spad, unsigned bank, unsigned word, bool check, unsigned array_bit,
             Location& location) {
   const SpadShape& shape = shape_of(spad);
-  svScope first = find_scope(macro_path(shape, bank, check, 0, 0));
+  svScope first = macro_scope(spad, bank, check, 0, 0);
   if (first == nullptr) {
     std::fprintf(stderr, "ram_upset: no RAM model at %s\n",
                  macro_path(shape, bank, check, 0, 0).c_str());
     return false;
   }
-  svScope previous = svSetScope(first);
-  const unsigned depth = static_cast<unsigned>(kb_fakeram_depth());
-  const unsigned width = static_cast<unsigned>(kb_fakeram_width());
-  svSetScope(previous);
+  // every macro of one array has the same shape
+  static std::map<svScope, std::pair<unsigned, unsigned>> shapes;
+  auto known = shapes.find(first);
+  if (known == shapes.end()) {
+    svScope previous = svSetScope(first);
+    const unsigned macro_depth = static_cast<unsigned>(kb_fakeram_depth());
+    const unsigned macro_width = static_cast<unsigned>(kb_fakeram_width());
+    svSetScope(previous);
+    known = shapes.emplace(first, std::make_pair(macro_depth, macro_width)).first;
+  }
+  const unsigned depth = known->second.first;
+  const unsigned width = known->second.second;
 
   const unsigned row = word / depth;
   const unsigned column = array_bit / width;
-  location.scope = find_scope(macro_path(shape, bank, check, row, column));
+  location.scope = macro_scope(spad, bank, check, row, column);
   location.word = word % depth;
   location.bit = array_bit % width;
   if (location.scope == nullptr) {
