@@ -31,7 +31,8 @@ kb_coverage_arguments = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(
 # NPROC at a time, each with every SHARDS-th test, and {shard} in its arguments names the shard.
 # SHARDS=each gives every registered test its own shard.
 kb_shard_runner = $(if $(2),python3 mk/run_shards.py --shards $(2) --jobs $(NPROC) \
-  --logs $(BUILD)/$(1)/shards --cover $(BUILD)/$(1)/cover_points.txt --)
+  --logs $(BUILD)/$(1)/shards --cover $(BUILD)/$(1)/cover_points.txt \
+  --times $(BUILD)/$(1)/times.csv --)
 
 # $(call kb_check_log,NAME): the last closing line of the test's log shows no failure
 kb_check_log = python3 mk/summary.py --check $(BUILD)/logs/$(1).log

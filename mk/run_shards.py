@@ -7,9 +7,11 @@ import os
 import re
 import subprocess
 import sys
+import time
 
 CLOSING = re.compile(r"^(\w+): (\d+) passed, (\d+) failed\s*$")
 SHARD = re.compile(r"^shard \d+ of \d+: (\d+) of (\d+) tests\s*$")
+TEST = re.compile(r"^test (\S+) seed")
 
 
 def read_points(path):
@@ -26,30 +28,52 @@ def read_points(path):
     return points
 
 
-def registered_tests(command):
-    """Number of tests the binary holds, from its --list output."""
+def argument(command, name, fallback):
+    prefix = "+%s=" % name
+    values = [word[len(prefix):] for word in command if word.startswith(prefix)]
+    return values[-1] if values else fallback
+
+
+def selected(test, items):
+    name, groups = test
+    return any(item == "all" or item == name or (item.startswith("@") and item[1:] in groups)
+               for item in items)
+
+
+def selected_tests(command):
+    """Number of tests that the binary's +test= and +skip= select, from its --list output. A count
+    that is off only leaves shards empty or gives one shard two tests, and the run still checks
+    that each test of the selection ran once."""
     result = subprocess.run([command[0], "--list"], capture_output=True, text=True, check=False)
-    names = [line for line in result.stdout.splitlines() if line.strip()]
-    if result.returncode != 0 or not names:
+    tests = [(line.split()[0], line.split()[1:]) for line in result.stdout.splitlines() if line.strip()]
+    if result.returncode != 0 or not tests:
         raise RuntimeError("%s --list ended with status %d and %d tests"
-                           % (command[0], result.returncode, len(names)))
-    return len(names)
+                           % (command[0], result.returncode, len(tests)))
+    chosen = [item for item in argument(command, "test", "@ci").split(",") if item]
+    skipped = [item for item in argument(command, "skip", "").split(",") if item]
+    return max(1, sum(1 for test in tests if selected(test, chosen) and not selected(test, skipped)))
 
 
 def run_shard(command, shard, shards, log_path):
+    """Exit status, wall seconds and CPU seconds (user and system) of one shard."""
     arguments = [word.replace("{shard}", str(shard)) for word in command]
     arguments.append("+shard=%d/%d" % (shard, shards))
+    start = time.monotonic()
     with open(log_path, "w") as log:
-        return subprocess.run(arguments, stdout=log, stderr=subprocess.STDOUT, check=False).returncode
+        process = subprocess.Popen(arguments, stdout=log, stderr=subprocess.STDOUT)
+        _, wait_status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
+    return process.returncode, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--shards", required=True,
-                        help="number of shards, or 'each' for one shard per registered test")
+                        help="number of shards, or 'each' for one shard per selected test")
     parser.add_argument("--jobs", type=int, help="shards that run at once, by default all")
     parser.add_argument("--logs", required=True, help="folder for the shard logs")
     parser.add_argument("--cover", help="cover-point file that sums the shards' files")
+    parser.add_argument("--times", help="file for the wall and CPU time of each shard, longest first")
     parser.add_argument("command", nargs=argparse.REMAINDER,
                         help="-- then the binary and its arguments; {shard} stands for the index")
     args = parser.parse_args()
@@ -58,7 +82,7 @@ def main():
         parser.error("needs a command")
     if args.shards == "each":
         try:
-            shards = registered_tests(command)
+            shards = selected_tests(command)
         except (OSError, RuntimeError) as error:
             print("FAIL shards: %s" % error)
             print("top: 0 passed, 1 failed")
@@ -73,17 +97,19 @@ def main():
     os.makedirs(args.logs, exist_ok=True)
     log_paths = [os.path.join(args.logs, "shard%d.log" % shard) for shard in range(shards)]
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(jobs, 1)) as pool:
-        statuses = list(pool.map(lambda shard: run_shard(command, shard, shards, log_paths[shard]),
-                                 range(shards)))
+        results = list(pool.map(lambda shard: run_shard(command, shard, shards, log_paths[shard]),
+                                range(shards)))
 
     passed = failed = 0
     prefix = "top"
     ran = 0
     selections = set()
-    for shard, (log_path, status) in enumerate(zip(log_paths, statuses)):
+    times = []
+    for shard, (log_path, (status, wall, cpu)) in enumerate(zip(log_paths, results)):
         counts = None
         empty = False
         lines = []
+        names = []
         with open(log_path, errors="replace") as text:
             for line in text:
                 match = CLOSING.match(line)
@@ -95,11 +121,16 @@ def main():
                     ran += int(match.group(1))
                     selections.add(int(match.group(2)))
                     empty = match.group(1) == "0"
+                match = TEST.match(line)
+                if match:
+                    names.append(match.group(1))
                 lines.append(line)
 
         # a shard left without a test of the selection stays out of the log
         if not (empty and counts == (0, 0) and status == 0):
             sys.stdout.write("".join(lines))
+            print("time of shard %d: %.1f s wall, %.1f s cpu (%s)" % (shard, wall, cpu, " ".join(names)))
+            times.append((" ".join(names) or "shard%d" % shard, wall, cpu))
         if counts is None:
             print("FAIL shard %d: ended with status %d and no closing line" % (shard, status))
             failed += 1
@@ -135,6 +166,12 @@ def main():
             with open(args.cover, "w") as output:
                 for name in order:
                     output.write("%s %d\n" % (name, totals[name]))
+
+    if args.times:
+        with open(args.times, "w") as output:
+            output.write("# tests, wall seconds, cpu seconds (user and system)\n")
+            for names, wall, cpu in sorted(times, key=lambda item: -item[2]):
+                output.write("%s,%.1f,%.1f\n" % (names, wall, cpu))
 
     print("%s: %d passed, %d failed" % (prefix, passed, failed))
     return 0 if failed == 0 else 1
