@@ -10,7 +10,7 @@ MUTANT_TARGETS += mutants-table
 mutants-table:
 	@mkdir -p $(BUILD)/logs
 	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --waivers $(MUTANT_WAIVERS) \
-	  --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --prebuilt $(BUILD) \
+	  --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --build $(BUILD) \
 	  2>&1 | tee $(BUILD)/logs/mutants.log
 
 # One test of the top-level testbench, test-top-one-NAME running +test=NAME, for the mutant

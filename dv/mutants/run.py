@@ -6,10 +6,15 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 MAX_WAIVERS = 2
+
+# make test's runs of the top-level Verilator model, whose logs hold one PASS line per test
+TOP_LEVEL_LOGS = ["test-top", "test-sampler"]
 
 
 def read_csv(path):
@@ -34,18 +39,32 @@ def make_copy(root, files, destination):
 
 
 def run_test(copy, test, timeout, log_path):
-    """Run one make target in a copy: passed, failed, build-error or timeout."""
+    """Run one make target in a copy: passed, failed, build-error or timeout, with the wall and CPU
+    seconds of the whole run and the wall seconds until the model's build log was last written."""
     # a fault often leaves a signal unused, and a lint warning is not a test failure
     command = ["make", "--no-print-directory", "-C", copy, test, "BUILD=build",
                "VERILATOR=verilator -Wno-fatal"]
+    start = time.time()
     with open(log_path, "w", encoding="utf-8") as log:
-        try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return "timeout"
-    if result.returncode == 0:
-        return "passed"
-    return "failed" if test_started(copy, test) else "build-error"
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() - start > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                os.wait4(process.pid, 0)
+                return "timeout", time.time() - start, None, None
+            time.sleep(0.5)
+    returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    wall = time.time() - start
+    model = "top-model" if test.startswith("test-top-one-") else test
+    build_log = os.path.join(copy, "build", "logs", f"{model}.build.log")
+    build = os.stat(build_log).st_mtime - start if os.path.exists(build_log) else None
+    if returncode == 0:
+        return "passed", wall, cpu, build
+    return ("failed" if test_started(copy, test) else "build-error"), wall, cpu, build
 
 
 def test_started(copy, test):
@@ -54,11 +73,11 @@ def test_started(copy, test):
     return os.path.exists(run_log) and os.path.getsize(run_log) > 0
 
 
-def test_passed(copy, test):
-    if not test_started(copy, test):
+def test_passed(root, log_path):
+    if not os.path.exists(log_path) or os.path.getsize(log_path) == 0:
         return False
-    result = subprocess.run([sys.executable, "mk/summary.py", "--check", f"build/logs/{test}.log"],
-                            cwd=copy, capture_output=True, check=False)
+    result = subprocess.run([sys.executable, "mk/summary.py", "--check", log_path],
+                            cwd=root, capture_output=True, check=False)
     return result.returncode == 0
 
 
@@ -68,7 +87,7 @@ def build_folders(test):
 
 
 def copy_build(source_build, test, copy):
-    """Start a copy from another tree's build folder of the test, when there is one."""
+    """Start a copy from the unchanged tree's build folder of the test, when there is one."""
     for folder in build_folders(test):
         source = os.path.join(source_build, folder)
         target = os.path.join(copy, "build", folder)
@@ -77,28 +96,55 @@ def copy_build(source_build, test, copy):
             return
 
 
-def run_baseline(root, files, tests, work, jobs, timeout, prebuilt):
-    """Every named test on one unchanged copy, which is kept as the source of prebuilt objects."""
-    copy = os.path.join(work, "baseline")
-    make_copy(root, files, copy)
-    if prebuilt:
-        for test in tests:
-            copy_build(prebuilt, test, copy)
-    command = ["make", "--no-print-directory", "-k", "-j", str(jobs), "-C", copy, *tests, "BUILD=build",
-               "VERILATOR=verilator -Wno-fatal"]
-    outcome = {}
-    with open(os.path.join(work, "baseline.log"), "w", encoding="utf-8") as log:
-        try:
-            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout, check=False)
-        except subprocess.TimeoutExpired:
-            outcome = {test: "timeout" for test in tests}
-    for test in tests:
-        if test not in outcome:
-            if test_passed(copy, test):
-                outcome[test] = "passed"
-            else:
-                outcome[test] = "failed" if test_started(copy, test) else "build-error"
-    return copy, outcome
+def newest_source(root, files):
+    return max(os.stat(os.path.join(root, path)).st_mtime for path in files)
+
+
+def fresh_log(path, newer_than):
+    return os.path.exists(path) and os.stat(path).st_mtime >= newer_than
+
+
+def passed_in_logs(root, logs, test, newer_than):
+    """Whether a log written after every file of the tree changed shows the test passing: its own
+    log, or for a top-level test the PASS line of a run of the Verilator model under make test."""
+    own = os.path.join(logs, f"{test}.log")
+    if fresh_log(own, newer_than) and test_passed(root, own):
+        return True
+    if not test.startswith("test-top-one-"):
+        return False
+    name = test[len("test-top-one-"):]
+    for target in TOP_LEVEL_LOGS:
+        path = os.path.join(logs, f"{target}.log")
+        if fresh_log(path, newer_than):
+            with open(path, encoding="utf-8", errors="replace") as log:
+                if f"PASS {name}" in log.read().splitlines():
+                    return True
+    return False
+
+
+def run_baseline(root, files, tests, work, jobs, timeout, build):
+    """Every named test must pass on the unchanged tree. A test that make test has already run
+    there is taken from its log, and the others run once in the tree itself."""
+    logs = os.path.join(build, "logs")
+    newer_than = newest_source(root, files)
+    outcome = {test: "passed" for test in tests if passed_in_logs(root, logs, test, newer_than)}
+    missing = [test for test in tests if test not in outcome]
+    if missing:
+        command = ["make", "--no-print-directory", "-k", "-j", str(jobs), "-C", root, *missing,
+                   f"BUILD={build}"]
+        with open(os.path.join(work, "baseline.log"), "w", encoding="utf-8") as log:
+            try:
+                subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout, check=False)
+            except subprocess.TimeoutExpired:
+                outcome.update({test: "timeout" for test in missing})
+        for test in missing:
+            if test not in outcome:
+                log_path = os.path.join(logs, f"{test}.log")
+                if test_passed(root, log_path):
+                    outcome[test] = "passed"
+                else:
+                    outcome[test] = "failed" if os.path.exists(log_path) else "build-error"
+    return {test: (result, test in missing) for test, result in outcome.items()}
 
 
 def find_line(lines, text, recorded):
@@ -110,13 +156,13 @@ def find_line(lines, text, recorded):
     return found[0] if len(found) == 1 else None
 
 
-def apply_row(root, files, row, work, timeout, keep, baseline):
+def apply_row(root, files, row, work, timeout, keep, build):
     copy = os.path.join(work, row["id"])
     log_path = os.path.join(work, f"{row['id']}.log")
     make_copy(root, files, copy)
 
     # the unchanged build's objects, so that only what the mutant changes is compiled again
-    copy_build(os.path.join(baseline, "build"), row["test"], copy)
+    copy_build(build, row["test"], copy)
 
     target = os.path.join(copy, row["file"])
     with open(target, encoding="utf-8") as handle:
@@ -124,16 +170,33 @@ def apply_row(root, files, row, work, timeout, keep, baseline):
     number = find_line(lines, row["old"], int(row["line"]))
     if number is None:
         shutil.rmtree(copy, ignore_errors=True)
-        return "line-gone" if row["old"] not in lines else "line-ambiguous"
+        return ("line-gone" if row["old"] not in lines else "line-ambiguous"), None
     lines[number - 1] = row["new"]
     with open(target, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
 
-    outcome = run_test(copy, row["test"], timeout, log_path)
+    outcome, wall, cpu, build = run_test(copy, row["test"], timeout, log_path)
     status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     if status == "killed" and not keep:
         shutil.rmtree(copy, ignore_errors=True)
-    return status
+    return status, (wall, cpu, build)
+
+
+def seconds(value):
+    return "" if value is None else f"{value:.1f}"
+
+
+def describe_times(measured):
+    """The wall and CPU time of a row's make run, and the wall time of its build."""
+    if not measured:
+        return ""
+    wall, cpu, build = measured
+    text = f" ({seconds(wall)} s wall"
+    if cpu is not None:
+        text += f", {seconds(cpu)} s CPU"
+    if build is not None:
+        text += f", build {seconds(build)} s wall"
+    return text + ")"
 
 
 def main():
@@ -145,7 +208,9 @@ def main():
     parser.add_argument("--timeout", type=float, default=900, help="wall-clock limit of one run, s")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
-    parser.add_argument("--prebuilt", help="build folder of the unchanged tree, to start the baseline from")
+    parser.add_argument("--build", default="build",
+                        help="build folder of the unchanged tree, whose objects start each copy and whose "
+                             "test logs stand for the baseline")
     args = parser.parse_args()
 
     root = os.getcwd()
@@ -174,40 +239,42 @@ def main():
              if not os.path.abspath(os.path.join(root, path)).startswith(work + os.sep)]
 
     # every test must pass on the unchanged tree, or its kills mean nothing
+    build = os.path.abspath(args.build)
     tests = sorted({row["test"] for row in rows})
-    baseline_copy, baseline = run_baseline(root, files, tests, work, args.jobs, args.timeout * len(tests),
-                                             args.prebuilt and os.path.abspath(args.prebuilt))
+    baseline = run_baseline(root, files, tests, work, args.jobs, args.timeout * len(tests), build)
     for test in tests:
-        print(f"baseline {test}: {baseline[test]}", flush=True)
+        result, ran = baseline[test]
+        print(f"baseline {test}: {result}{' (run now)' if ran else ' (make test)'}", flush=True)
 
     # rows of top-level tests first, as they take longest, so that none is left to run alone at the end
-    runnable = [row for row in rows if baseline[row["test"]] == "passed"]
+    runnable = [row for row in rows if baseline[row["test"]][0] == "passed"]
     runnable.sort(key=lambda row: not row["test"].startswith("test-top-one-"))
-    status = {row["id"]: f"baseline-{baseline[row['test']]}" for row in rows
-              if baseline[row["test"]] != "passed"}
+    status = {row["id"]: f"baseline-{baseline[row['test']][0]}" for row in rows
+              if baseline[row["test"]][0] != "passed"}
+    times = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {
-            pool.submit(apply_row, root, files, row, work, args.timeout, args.keep, baseline_copy): row
+            pool.submit(apply_row, root, files, row, work, args.timeout, args.keep, build): row
             for row in runnable
         }
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status[row["id"]] = future.result()
-            print(f"{row['id']} {row['unit']} {row['operator']} {row['test']}: {status[row['id']]}",
-                  flush=True)
-    if not args.keep:
-        shutil.rmtree(baseline_copy, ignore_errors=True)
+            status[row["id"]], times[row["id"]] = future.result()
+            print(f"{row['id']} {row['unit']} {row['operator']} {row['test']}: {status[row['id']]}"
+                  f"{describe_times(times[row['id']])}", flush=True)
 
     results = os.path.join(work, "results.csv")
     passed = failed = 0
     with open(results, "w", encoding="utf-8", newline="") as handle:
         writer = csv.writer(handle)
-        writer.writerow(["id", "unit", "class", "operator", "test", "status", "waiver"])
+        writer.writerow(["id", "unit", "class", "operator", "test", "status", "waiver", "wall_s", "cpu_s",
+                         "build_wall_s"])
         for row in rows:
             result = status[row["id"]]
             waived = result == "survived" and row["id"] in waivers
             writer.writerow([row["id"], row["unit"], row["class"], row["operator"], row["test"],
-                             result, waivers.get(row["id"], "") if waived else ""])
+                             result, waivers.get(row["id"], "") if waived else "",
+                             *(seconds(value) for value in times.get(row["id"]) or (None, None, None))])
             if result == "killed" or waived:
                 passed += 1
             else:
