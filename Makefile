@@ -42,15 +42,15 @@ help:
 	@echo "make formal     formal proofs of ordering, ownership and progress at small sizes"
 	@echo "make clean      remove $(BUILD)/"
 
-# every stage runs, and the test summary is printed last
+# Every stage runs, and the test summary is printed last. A stage's CPU time is the user and
+# system time of every process that it ran.
 ci:
 	@status=0; \
 	for goal in lint test elab coverage formal mutants; do \
 	  echo "=== make $$goal"; \
-	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$goal || { echo "=== make $$goal failed"; status=1; }; \
-	  echo "=== make $$goal took $$((SECONDS - start)) s"; \
-	done; \
+	  TIMEFORMAT="=== make $$goal took %0R s, CPU %0U s user and %0S s system"; \
+	  time { $(MAKE) --no-print-directory $$goal || { echo "=== make $$goal failed"; status=1; }; }; \
+	done 2>&1; \
 	if [[ -f $(BUILD)/logs/test-summary.txt ]]; then tail -n 1 $(BUILD)/logs/test-summary.txt; fi; \
 	exit $$status
 
