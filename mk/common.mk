@@ -54,6 +54,10 @@ python3 mk/keep_times.py save $(BUILD)/$(1)/obj; \
   > $(BUILD)/logs/$(1).build.log 2>&1 || { tail -n 40 $(BUILD)/logs/$(1).build.log; false; }
 endef
 
+# Unit testbenches compile without optimization, because at the default -Os their builds take
+# 20 to 60 times the CPU time of their runs. At -O0 a build takes about a third of that.
+VERILATOR_UNIT_MAKE_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
 # $(eval $(call kb_verilator_test,NAME,TOP,FILE_LISTS,SOURCES,OPTIONS,RUN_ARGUMENTS))
 define kb_verilator_test
 TEST_TARGETS += $(1)
@@ -64,7 +68,7 @@ $(1):
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "verilator $(1)"
 	@$(call kb_verilate,$(1),$(2),--main --exe --cc $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
-	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
+	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(VERILATOR_UNIT_MAKE_FLAGS) $(5))
 	@$(call kb_coverage_clear,$(1))
 	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,$(1)) $(6) 2>&1 \
 	  | tee $(BUILD)/logs/$(1).log
@@ -81,7 +85,7 @@ $(1):
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "verilator $(1)"
 	@$(call kb_verilate,$(1),$(2),--cc --exe $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
-	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
+	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(VERILATOR_UNIT_MAKE_FLAGS) $(5))
 	@$(call kb_coverage_clear,$(1))
 	@$(call kb_shard_runner,$(1),$(7)) $(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) \
 	  $(call kb_coverage_arguments,$(1),$(7)) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log
