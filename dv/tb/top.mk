@@ -16,9 +16,10 @@ TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases +cover_out=$(BUILD)/$(1)/cover_
 # one Verilator model for test-top, test-sampler and the mutant runs
 $(eval $(call kb_verilator_model,top-model,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_MODEL_OPTIONS)))
 
-# the CI set runs one test per shard, on both simulators; the long set on Verilator only
+# Group ci runs one test per shard, on both simulators, and on Verilator group sampler runs in
+# test-sampler; the long set on Verilator only
 TOP_SHARDS ?= each
-$(eval $(call kb_verilator_model_test,test-top,top-model,+test=@ci $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
+$(eval $(call kb_verilator_model_test,test-top,top-model,+test=@ci +skip=@sampler $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
 $(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
 
 # $(call kb_check_accuracy,DIR,STATUS): the blended samples and the attention and ROI layers that
@@ -63,22 +64,27 @@ test-refmodel:
 	  | tee $(BUILD)/logs/test-refmodel.log
 	@python3 mk/summary.py --check $(BUILD)/logs/test-refmodel.log
 
-# the deformable tests with the interpolator's samples kept, against double precision
+# The tests of group sampler, with the samples that leave the interpolator checked against double
+# precision. They run here and not in test-top, and the tables of the shards are joined so that
+# the limits apply to the whole run.
 SAMPLER_DIR := $(BUILD)/test-sampler
 TEST_TARGETS += test-sampler
 COVERAGE_TESTS += test-sampler
 .PHONY: test-sampler
 test-sampler: top-model
 	@mkdir -p $(BUILD)/logs $(SAMPLER_DIR)
-	@rm -rf $(BUILD)/logs/test-sampler.log $(SAMPLER_DIR)/samples.npy $(SAMPLER_DIR)/attention
+	@rm -rf $(BUILD)/logs/test-sampler.log $(SAMPLER_DIR)/*samples*.npy $(SAMPLER_DIR)/attention
 	@echo "run test-sampler"
 	@$(call kb_model_link,test-sampler,top-model)
 	@$(call kb_coverage_clear,test-sampler)
 	@# the accuracy is reported also when a test fails, and the check counts the failure
-	@status=0; $(BUILD)/top-model/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,test-sampler) \
-	  +test=@sampler \
-	  +sampler_out=$(SAMPLER_DIR)/samples.npy +attention_out=$(SAMPLER_DIR)/attention \
-	  $(call TOP_TB_ARGUMENTS,test-sampler) > $(SAMPLER_DIR)/tests.log 2>&1 || status=$$?; \
-	  { cat $(SAMPLER_DIR)/tests.log; $(call kb_check_accuracy,$(SAMPLER_DIR),$$status) \
-	  $(SAMPLER_DIR)/samples.npy; } 2>&1 | tee $(BUILD)/logs/test-sampler.log
+	@status=0; $(call kb_shard_runner,test-sampler,$(TOP_SHARDS)) $(BUILD)/top-model/obj/sim $(VERILATOR_RUN_FLAGS) \
+	  $(call kb_coverage_arguments,test-sampler,$(TOP_SHARDS)) +test=@sampler \
+	  +sampler_out=$(SAMPLER_DIR)/samples.{shard}.npy +attention_out=$(SAMPLER_DIR)/attention \
+	  $(call TOP_TB_ARGUMENTS,test-sampler,.{shard}) > $(SAMPLER_DIR)/tests.log 2>&1 || status=$$?; \
+	  { cat $(SAMPLER_DIR)/tests.log; \
+	  python3 mk/join_tables.py $(SAMPLER_DIR)/samples.npy $(SAMPLER_DIR)/samples.*.npy; \
+	  python3 mk/join_tables.py $(SAMPLER_DIR)/attention_samples.npy $(SAMPLER_DIR)/attention_samples.*.npy; \
+	  $(call kb_check_accuracy,$(SAMPLER_DIR),$$status) $(SAMPLER_DIR)/samples.npy; } 2>&1 \
+	  | tee $(BUILD)/logs/test-sampler.log
 	@python3 mk/summary.py --check $(BUILD)/logs/test-sampler.log
