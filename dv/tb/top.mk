@@ -16,11 +16,26 @@ TOP_TB_ARGUMENTS = +case_dir=$(BUILD)/$(1)/cases +cover_out=$(BUILD)/$(1)/cover_
 # one Verilator model for test-top, test-sampler and the mutant runs
 $(eval $(call kb_verilator_model,top-model,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_MODEL_OPTIONS)))
 
-# Group ci runs one test per shard, on both simulators, and on Verilator group sampler runs in
-# test-sampler; the long set on Verilator only
+# Group ci runs one test per shard on Verilator, in test-top and, for group sampler, in test-sampler.
+# The second simulator runs in CI only the tests named in dv/tests/alt_tests.txt, and
+# test-top-alt-full runs group ci on it.
 TOP_SHARDS ?= each
+TOP_ALT_LIST := dv/tests/alt_tests.txt
+kb_comma := ,
+kb_space := $(subst ,, )
+TOP_ALT_TESTS := $(subst $(kb_space),$(kb_comma),$(strip $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' \
+  $(TOP_ALT_LIST) 2> /dev/null)))
 $(eval $(call kb_verilator_model_test,test-top,top-model,+test=@ci +skip=@sampler $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
-$(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=@ci $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
+$(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=$(TOP_ALT_TESTS) $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
+
+# an empty or missing list fails the target before anything is built
+test-top-alt: top-alt-list
+.PHONY: top-alt-list test-top-alt-full
+top-alt-list:
+	@[[ -n "$(TOP_ALT_TESTS)" ]] || { echo "FAIL test-top-alt: $(TOP_ALT_LIST) names no test"; false; }
+
+test-top-alt-full:
+	@$(MAKE) --no-print-directory test-top-alt TOP_ALT_TESTS=@ci
 
 # $(call kb_check_accuracy,DIR,STATUS): the blended samples and the attention and ROI layers that
 # a run wrote, against double precision. A failed attention or ROI check turns the run's status
