@@ -177,6 +177,8 @@ CoverPoints::CoverPoints() {
   define("ecc.injection.activation");
   define("ecc.injection.weight");
   define("ecc.doorbell_during_init");
+  define("ecc.both_one_cycle");
+  define("ecc.drain_read");
 
   // what the counters and the read port show
   for (const char* stall : kStallNames) define(std::string("perf.stall.") + stall);
