@@ -1,0 +1,465 @@
+#include <algorithm>
+#include <cinttypes>
+#include <string>
+
+#include "common.h"
+#include "ecc_upsets.h"
+
+using namespace kb;
+
+namespace {
+
+bool valid(Session& session, const Descriptor& d, const char* label) {
+  const ErrorCode code = validate(encode(d));
+  if (code == kErrNone) return true;
+  session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
+  return false;
+}
+
+LayerShape small_layer() {
+  LayerShape shape;
+  shape.in_w = 9;
+  shape.in_h = 6;
+  shape.in_c = 24;
+  shape.out_c = 40;
+  shape.tile_w = 16;
+  shape.tile_h = 8;
+  return shape;
+}
+
+// the block halted on the word; ERR_CLR resumes at RING_HEAD, whose loads write it again
+bool resume(Session& session, FaultPulses& baseline) {
+  session.write(reg::kIntStatus, reg::kIntError);
+  session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+  if (!session.wait_idle()) return false;
+  session.model.clear_undefined();
+  bool good = session.check("resumed");
+  return check_ecc(session, EccExpected{}, baseline, "resumed") && good;
+}
+
+// An uncorrectable word in the second layer of a ring of two. The second layer is fenced unless
+// overlap is set; then the first is a larger layer whose weights are held back while the second
+// layer's window loads, so the second layer reads the word right behind the first one's compute.
+void double_upset(TestContext& context, Spad spad, bool overlap) {
+  Session session(context);
+  session.start(3);
+  FaultPulses baseline = fault_pulses(session);
+  const char* label = spad == Spad::Act ? "activation" : "weight";
+
+  LayerShape first_shape = small_layer();
+  if (overlap) {
+    first_shape.in_c = 64;
+    first_shape.out_c = 64;
+    first_shape.in_w = 12;
+  }
+  LayerShape faulty_shape = small_layer();
+  faulty_shape.fence = !overlap;
+  const Descriptor first = session.build(first_shape);
+  const Descriptor faulty = session.build(faulty_shape);
+  if (!valid(session, first, label) || !valid(session, faulty, label)) return;
+
+  WordTarget target;
+  std::vector<ByteRange> held;
+  if (spad == Spad::Act) {
+    if (!certain_input_target(session, faulty, &target)) {
+      context.log.error("no input word of the faulty layer is certainly read");
+      return;
+    }
+    held = overlap ? weight_ranges(first) : weight_ranges(faulty);
+  } else {
+    target = first_weight_target(session, faulty);
+    held = overlap ? weight_ranges(first) : input_ranges(faulty);
+  }
+  target.upsets = {draw_double(session.random, spad)};
+  // without a fence the block records the error at the oldest descriptor not completed, which the
+  // model learns from RING_HEAD once the block has halted
+  if (!overlap) target.reader = (session.model.tail() + 1) % session.model.entries();
+  std::vector<WordTarget> targets = {target};
+  const unsigned watch = watch_output(session, faulty);
+  if (!submit_with_upsets(session, {encode(first), encode(faulty)}, held, targets, overlap ? 4000 : 3000)) return;
+  if (!overlap) {
+    session.model.set_auto_run(true);
+    session.model.run();
+  }
+  if (!session.wait_idle()) return;
+
+  const unsigned head = session.tb.read(reg::kRingHead);
+  if (overlap) {
+    if (head != 0) context.log.error("RING_HEAD %u at the halt: the first layer had completed, no overlap", head);
+    session.model.run((head + session.model.entries() - session.model.head()) % session.model.entries());
+    const Upset& upset = targets.front().upsets.front();
+    session.model.add_corrupt_read(head, ecc_location(targets.front().found, upset.codeword), upset.positions);
+    session.model.set_auto_run(true);
+    session.model.run();
+  } else if (head != 1) {
+    context.log.error("RING_HEAD %u at the halt, expected 1", head);
+  }
+  const uint32_t code = spad == Spad::Act ? kErrEccAct : kErrEccWgt;
+  if (session.tb.read(reg::kErrCode) != code || session.tb.read(reg::kErrIndex) != head)
+    context.log.error("ERR_CODE 0x%02x at ERR_INDEX %u, expected 0x%02x at RING_HEAD %u",
+                      session.tb.read(reg::kErrCode), session.tb.read(reg::kErrIndex), code, head);
+  session.check("halted");
+  EccExpected expected;
+  expected.status = spad == Spad::Act ? ecc::kStatusActUe : ecc::kStatusWgtUe;
+  expected.ue_location = ecc_location(targets.front().found, targets.front().upsets.front().codeword).value();
+  expected.uncorrectable_pulse = true;
+  check_ecc(session, expected, baseline, "halted");
+  expect_no_output(session, watch, "halted");
+  if (!resume(session, baseline)) return;
+
+  LayerShape next = small_layer();
+  next.out_c = 20;
+  run_layers(session, {next}, "next layer");
+  check_ecc(session, EccExpected{}, baseline, "next layer");
+}
+
+}  // namespace
+
+KB_TEST(ecc_double_act, "ci") { double_upset(context, Spad::Act, false); }
+KB_TEST(ecc_double_wgt, "ci") { double_upset(context, Spad::Wgt, false); }
+KB_TEST(ecc_double_no_fence, "ci") { double_upset(context, Spad::Act, true); }
+
+namespace {
+
+// a deformable layer on a 2 x 2 image whose every sample lies at (0.5, 0.5), so every sample
+// reads the same four words in one cycle
+Descriptor corner_layer(Session& session) {
+  LayerShape shape;
+  shape.mode = Opcode::kDeformable;
+  shape.offset_src_mem = true;
+  shape.in_w = 2;
+  shape.in_h = 2;
+  shape.in_c = 16;
+  shape.out_c = 32;
+  shape.tile_w = 2;
+  shape.tile_h = 2;
+  const Descriptor d = session.build(shape);
+  for (unsigned oy = 0; oy < d.out_h; ++oy)
+    for (unsigned ox = 0; ox < d.out_w; ++ox)
+      for (unsigned tap = 0; tap < 9; ++tap) {
+        const int py = static_cast<int>(oy * d.stride_h + (tap / 3) * d.dil_h) - static_cast<int>(d.pad_top);
+        const int px = static_cast<int>(ox * d.stride_w + (tap % 3) * d.dil_w) - static_cast<int>(d.pad_left);
+        const uint64_t at = d.ofs_base + uint64_t{ox} * d.ofs_pixel_stride + uint64_t{oy} * d.ofs_row_stride;
+        const int16_t dy = static_cast<int16_t>(32 - 64 * py);
+        const int16_t dx = static_cast<int16_t>(32 - 64 * px);
+        const uint8_t bytes[4] = {static_cast<uint8_t>(dy), static_cast<uint8_t>(dy >> 8), static_cast<uint8_t>(dx),
+                                  static_cast<uint8_t>(dx >> 8)};
+        session.poke(at + 4 * tap, bytes, 4);
+      }
+  return d;
+}
+
+}  // namespace
+
+// corrected codewords on three lanes, two of them in one word, and an uncorrectable one on the
+// fourth, all found in one cycle
+KB_TEST(ecc_ce_ue_lanes, "ci") {
+  Session session(context);
+  session.start(3);
+  FaultPulses baseline = fault_pulses(session);
+  const Descriptor d = corner_layer(session);
+  if (!valid(session, d, "corner layer")) return;
+
+  std::vector<WordTarget> targets;
+  for (unsigned corner = 0; corner < 4; ++corner) {
+    targets.push_back(input_target(session, d, corner & 1, corner >> 1, 0));
+    targets.back().reader = session.model.tail();
+  }
+  Random& random = session.random;
+  targets[0].upsets = {{1, {random.below(64)}}};
+  targets[1].upsets = {{0, {random.below(64)}}, {1, {64 + random.below(8)}}};
+  targets[2].upsets = {draw_double(random, Spad::Act)};
+  targets[3].upsets = {{0, {64 + random.below(8)}}};
+  const unsigned watch = watch_output(session, d);
+  FaultRecorder faults(session);
+  if (!submit_with_upsets(session, {encode(d)}, weight_ranges(d), targets)) return;
+  session.model.set_auto_run(true);
+  session.model.run();
+  if (!session.wait_idle()) return;
+  session.check("halted");
+
+  // a free location takes the lowest bank, then the lowest codeword, of its kind
+  EccExpected expected;
+  expected.status = ecc::kStatusActCe | ecc::kStatusActUe;
+  uint32_t lowest = ~0u;
+  for (const unsigned index : {0u, 1u, 3u})
+    for (const Upset& upset : targets[index].upsets) {
+      const uint32_t location = ecc_location(targets[index].found, upset.codeword).value();
+      if ((location & ~ecc::kLocValid) < (lowest & ~ecc::kLocValid)) lowest = location;
+    }
+  expected.ce_location = lowest;
+  expected.ue_location = ecc_location(targets[2].found, targets[2].upsets.front().codeword).value();
+  expected.act_count_min = 4;
+  expected.corrected_pulse = true;
+  expected.uncorrectable_pulse = true;
+  const bool one_cycle = !faults.corrected().empty() && !faults.uncorrectable().empty() &&
+                         faults.corrected().front() == faults.uncorrectable().front();
+  if (!one_cycle)
+    context.log.error("the first cycles of ecc_ce_o and ecc_ue_o differ (%" PRIu64 " and %" PRIu64 ")",
+                      faults.corrected().empty() ? 0 : faults.corrected().front(),
+                      faults.uncorrectable().empty() ? 0 : faults.uncorrectable().front());
+  if (session.tb.read(reg::kErrCode) != kErrEccAct) context.log.error("ERR_CODE is not 0x23");
+  if (check_ecc(session, expected, baseline, "four lanes") && one_cycle) cover_reports(expected.status, true, false);
+  expect_no_output(session, watch, "four lanes");
+  resume(session, baseline);
+}
+
+namespace {
+
+// a 3 x 3 layer of eight output-channel groups on one input group, so every pass reads the word of
+// every inner pixel and the sample queue holds reads of it whenever the layer computes
+LayerShape pass_layer(unsigned in_w) {
+  LayerShape shape;
+  shape.in_w = in_w;
+  shape.in_h = 8;
+  shape.in_c = 16;
+  shape.out_c = 256;
+  shape.tile_w = 8;
+  shape.tile_h = 8;
+  return shape;
+}
+
+constexpr uint32_t kFirstTileSteps = 9 * 8 * 64;
+
+// the word of input pixel (x, y), group 0, which must be in the scratchpad exactly once
+bool locate(Session& session, WordTarget& target) {
+  const std::vector<SpadWord> words = find_words(target.spad, target.bytes.data());
+  if (words.size() != 1) {
+    session.log.error("the word of 0x%010" PRIx64 " is held %zu times", target.address, words.size());
+    return false;
+  }
+  target.found = words.front();
+  return true;
+}
+
+// an uncorrectable word read only by a drain: reported, and the model told so, with no code of its own
+bool drain_report(Session& session, FaultPulses& baseline, const WordTarget& target, const char* label) {
+  const EccLocation location = ecc_location(target.found, target.upsets.front().codeword);
+  if (!(session.tb.read(reg::kEccStatus) & ecc::kStatusActUe)) {
+    session.log.error("%s: the drain read no corrupted word, so the test did not reach its case", label);
+    return false;
+  }
+  session.model.report_ecc_read(location, EccOutcome::kUncorrectable);
+  bool good = session.check(label);
+  EccExpected expected;
+  expected.status = ecc::kStatusActUe;
+  expected.ue_location = location.value();
+  expected.uncorrectable_pulse = true;
+  expected.drain = true;
+  return check_ecc(session, expected, baseline, label) && good;
+}
+
+}  // namespace
+
+// an abort and an AXI error whose drains read an uncorrectable word, then a new ring
+KB_TEST(ecc_drain_reads, "ci") {
+  Session session(context);
+  session.start(3);
+  FaultPulses baseline = fault_pulses(session);
+
+  // abort in mid-layer, the word flipped from the second cycle of the drain on
+  const Descriptor aborted = session.build(pass_layer(8));
+  if (!valid(session, aborted, "abort layer")) return;
+  session.model.set_auto_run(false);
+  session.submit(aborted);
+  if (!session.tb.wait_until([&] { return session.tb.read(reg::kPerfMac) >= 1200; }, 200000, "a part of the layer"))
+    return;
+  WordTarget word = input_target(session, aborted, 4, 4, 0);
+  word.upsets = {draw_double(session.random, Spad::Act)};
+  const uint64_t ticket = session.tb.issue_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  if (!session.tb.wait_until([&] { return session.tb.apb_done(ticket); }, 50, "the abort write")) return;
+  session.tb.step(1);
+  if (!locate(session, word)) return;
+  place_upset(session, word.found, word.upsets.front().codeword, word.upsets.front().positions);
+  if (!session.wait_idle()) return;
+  const unsigned head = session.tb.read(reg::kRingHead);
+  session.model.run((head + session.model.entries() - session.model.head()) % session.model.entries());
+  session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.model.set_auto_run(true);
+  if (!drain_report(session, baseline, word, "abort drain")) return;
+  session.write(reg::kIntStatus, reg::kIntAborted);
+  session.tb.step(2000);
+  session.check("idle after the abort");
+
+  // an AXI error on a pixel that only the second tile reads, answered while the first computes
+  const Descriptor failing = session.build(pass_layer(16));
+  if (!valid(session, failing, "error layer")) return;
+  const WordTarget error_pixel = input_target(session, failing, 15, 4, 0);
+  const uint64_t low = error_pixel.address;
+  session.tb.axi.add_error_range(low, low + 16, true, false, kAxiSlverr);
+  session.tb.axi.add_delay_range(low, low + 16, 1500);
+  session.model.add_error_range(low, low + 16, true, false);
+  const unsigned error_counter = session.tb.axi.count_reads(low, low + 16);
+  session.submit(failing);
+  if (!session.tb.wait_until([&] { return session.tb.axi.read_counter(error_counter).beats > 0; }, 200000,
+                             "the failing response"))
+    return;
+  session.tb.step(3);
+  WordTarget centre = input_target(session, failing, 4, 4, 0);
+  centre.upsets = {draw_double(session.random, Spad::Act)};
+  if (!locate(session, centre)) return;
+  place_upset(session, centre.found, centre.upsets.front().codeword, centre.upsets.front().positions);
+  const uint32_t steps = session.tb.read(reg::kPerfMac);
+  if (steps == 0 || steps >= kFirstTileSteps)
+    context.log.error("the failing response came outside the first tile's compute (PERF_MAC %u)", steps);
+  if (!session.wait_idle()) return;
+  if (session.tb.read(reg::kErrCode) != kErrAxiRead)
+    context.log.error("ERR_CODE 0x%02x after the AXI error drain, expected 0x20", session.tb.read(reg::kErrCode));
+  if (!drain_report(session, baseline, centre, "error drain")) return;
+
+  session.tb.axi.clear_error_ranges();
+  session.tb.axi.clear_delay_ranges();
+  session.model.clear_error_ranges();
+  if (!resume(session, baseline)) return;
+
+  // a new ring runs, and nothing of the drains halts it
+  session.write(reg::kCtrl, 0);
+  const uint64_t base = session.allocate(kDescriptorBytes * 8, 128, 0, "descriptor ring");
+  session.setup_ring(base, 3);
+  session.write(reg::kCtrl, reg::kCtrlEnable);
+  run_layers(session, {small_layer(), small_layer()}, "new ring");
+  check_ecc(session, EccExpected{}, baseline, "new ring");
+}
+
+namespace {
+
+// one run of the two-tile layer; aim is the failing response's cycle less the cycle of ecc_ue_o,
+// plus 2, or kRehearsal for a run without the AXI error
+struct SameCycleRun {
+  bool good = false;
+  uint64_t uncorrectable_cycle = 0;
+  uint64_t response_cycle = 0;
+  uint64_t burst_address = 0;
+  uint64_t burst_accept = 0;
+  uint32_t code = 0;
+  // the failing response's cycle less that of ecc_ue_o, and whether it missed the aim
+  int64_t offset = 0;
+  bool missed = false;
+};
+
+constexpr int kRehearsal = 1000;
+constexpr unsigned kFixedLatency = 200;
+
+SameCycleRun same_cycle_run(TestContext& context, int aim, int correction, const SameCycleRun& rehearsal) {
+  SameCycleRun result;
+  AxiMemoryConfig memory;
+  memory.fixed = true;
+  memory.fixed_latency = kFixedLatency;
+  Session session(context, &memory);
+  session.start(3);
+  FaultPulses baseline = fault_pulses(session);
+  const Descriptor d = session.build(pass_layer(16));
+  if (!valid(session, d, "same-cycle layer")) return result;
+  const WordTarget error_pixel = input_target(session, d, 15, 4, 0);
+
+  // the rehearsal finds the burst that carries the error pixel and the cycle of ecc_ue_o
+  unsigned error_counter = 0;
+  if (aim != kRehearsal) {
+    const uint64_t low = rehearsal.burst_address & ~uint64_t{15};
+    if (!Layer(d, session.expected).reads(low, low + 16))
+      context.log.error("the first beat of the burst is not certainly read by the layer");
+    const int64_t delay = static_cast<int64_t>(rehearsal.uncorrectable_cycle) - 2 + aim + correction -
+                          static_cast<int64_t>(rehearsal.burst_accept) - kFixedLatency;
+    if (delay < 0) {
+      context.log.error("the burst is accepted too late to aim its response (delay %" PRId64 ")", delay);
+      return result;
+    }
+    session.tb.axi.add_error_range(low, low + 16, true, false, kAxiSlverr);
+    session.tb.axi.add_delay_range(low, low + 16, static_cast<unsigned>(delay));
+    session.model.add_error_range(low, low + 16, true, false);
+    error_counter = session.tb.axi.count_reads(low, low + 16);
+  }
+  WordTarget centre = input_target(session, d, 4, 4, 0);
+  centre.upsets = {{1, {3, 66}}};
+  centre.reader = session.model.tail();
+  std::vector<WordTarget> targets = {centre};
+  session.tb.axi.clear_read_requests();
+  if (!submit_with_upsets(session, {encode(d)}, weight_ranges(d), targets)) return result;
+  session.model.set_auto_run(true);
+  session.model.run();
+
+  // cycle by cycle until both are seen
+  const uint64_t start = session.tb.cycle();
+  const uint64_t ue_before = session.tb.ecc_ue_cycles();
+  while (session.tb.cycle() - start < 100000 && !session.tb.halted()) {
+    session.tb.step(1);
+    if (result.uncorrectable_cycle == 0 && session.tb.ecc_ue_cycles() != ue_before)
+      result.uncorrectable_cycle = session.tb.cycle();
+    if (aim != kRehearsal && result.response_cycle == 0 && session.tb.axi.read_counter(error_counter).beats != 0)
+      result.response_cycle = session.tb.cycle();
+    if (result.uncorrectable_cycle != 0 && (aim == kRehearsal || result.response_cycle != 0)) break;
+  }
+  if (result.uncorrectable_cycle == 0) {
+    context.log.error("ecc_ue_o never rose");
+    return result;
+  }
+  if (!session.wait_idle()) return result;
+  if (aim == kRehearsal) {
+    for (const AxiReadRequest& request : session.tb.axi.read_requests())
+      if (request.address <= error_pixel.address &&
+          error_pixel.address < request.address + 16ull * (request.length + 1)) {
+        result.burst_address = request.address;
+        result.burst_accept = request.accept_cycle;
+      }
+    if (result.burst_address == 0) context.log.error("the rehearsal saw no read of the error pixel");
+    result.good = result.burst_address != 0 && session.check("rehearsal");
+    return result;
+  }
+
+  result.code = session.tb.read(reg::kErrCode);
+  result.offset = static_cast<int64_t>(result.response_cycle) - static_cast<int64_t>(result.uncorrectable_cycle);
+  context.log.note("aim %d: failing response in cycle %" PRIu64 ", ecc_ue_o in cycle %" PRIu64 " (rehearsal %" PRIu64
+                   "), ERR_CODE 0x%02x",
+                   aim, result.response_cycle, result.uncorrectable_cycle, rehearsal.uncorrectable_cycle, result.code);
+  if (result.uncorrectable_cycle != rehearsal.uncorrectable_cycle) {
+    context.log.error("aim %d: ecc_ue_o rose in another cycle than in the rehearsal, the test did not reach its case",
+                      aim);
+    return result;
+  }
+  if (result.offset != aim - 2) {
+    result.missed = true;
+    return result;
+  }
+
+  // the error that starts the drain gives the code, and the AXI error wins in one cycle
+  const uint32_t expected_code = aim <= 0 ? uint32_t{kErrAxiRead} : uint32_t{kErrEccAct};
+  if (result.code != expected_code)
+    context.log.error("aim %d: ERR_CODE 0x%02x, expected 0x%02x", aim, result.code, expected_code);
+  session.check("one drain");
+  EccExpected expected;
+  expected.status = ecc::kStatusActUe;
+  expected.ue_location = ecc_location(targets.front().found, 1).value();
+  expected.uncorrectable_pulse = true;
+  check_ecc(session, expected, baseline, "one drain");
+
+  session.tb.axi.clear_error_ranges();
+  session.tb.axi.clear_delay_ranges();
+  session.model.clear_error_ranges();
+  result.good = resume(session, baseline) && !context.log.failed();
+  return result;
+}
+
+}  // namespace
+
+// The failing AXI response is aimed two cycles before ecc_ue_o, so that both errors would start
+// the drain in one cycle, and one cycle either side. With the memory's fixed latency a rehearsal
+// without the AXI error gives both cycles, and each run confirms them at the ports.
+KB_TEST(ecc_ue_axi_same_cycle, "ci") {
+  const SameCycleRun rehearsal = same_cycle_run(context, kRehearsal, 0, SameCycleRun{});
+  if (!rehearsal.good) return;
+  // the first run corrects the aim once, for the cycle in which the memory counts the handshake
+  int correction = 0;
+  for (const int aim : {0, -1, 1}) {
+    SameCycleRun run = same_cycle_run(context, aim, correction, rehearsal);
+    if (run.missed && aim == 0) {
+      correction = static_cast<int>(aim - 2 - run.offset);
+      context.log.note("aim corrected by %d cycles", correction);
+      run = same_cycle_run(context, aim, correction, rehearsal);
+    }
+    if (run.missed)
+      context.log.error("aim %d: the failing response came %" PRId64
+                        " cycles from ecc_ue_o, the test did not reach its case",
+                        aim, run.offset);
+    if (!run.good) return;
+  }
+}
