@@ -4,6 +4,7 @@
 
 #include "attention_layers.h"
 #include "common.h"
+#include "ecc_upsets.h"
 #include "roi_layers.h"
 #include "sampler_monitor.h"
 
@@ -433,8 +434,17 @@ void report_model_refusal(Session& session, const char* label) {
                       session.model.read(reg::kErrIndex), error_name(code), code);
 }
 
-bool run_ring(Session& session, const std::vector<RingLayer>& ring, const char* label) {
-  if (!submit_ring(session, ring, label) || !session.wait_idle()) return false;
+// a double-bit upset that was read halts the ring, which ERR_CLR then resumes
+bool run_ring(Session& session, RandomUpsets& upsets, const std::vector<RingLayer>& ring, const char* label) {
+  if (!submit_ring(session, ring, label) || !upsets.wait_idle()) return false;
+  upsets.check(label);
+  if (upsets.halted_by_double()) {
+    if (!session.check("halted by an uncorrectable word")) return false;
+    session.write(reg::kIntStatus, reg::kIntError);
+    session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+    if (!session.wait_idle()) return false;
+    session.model.clear_undefined();
+  }
   report_refusal(session);
   report_model_refusal(session, label);
   return session.check(label);
@@ -534,7 +544,8 @@ bool pick_fault(Session& session, Random& random, const Descriptor& d, bool chai
 }
 
 // an AXI error on a fenced layer of the ring, then ERR_CLR reruns the ring from that layer
-bool run_with_error(Session& session, Random& random, std::vector<RingLayer>& ring, const char* label) {
+bool run_with_error(Session& session, RandomUpsets& upsets, Random& random, std::vector<RingLayer>& ring,
+                    const char* label) {
   const unsigned faulty = random.below(static_cast<uint32_t>(ring.size()));
   Descriptor& d = ring[faulty].d;
   const bool chained = faulty > 0 && !ring[faulty - 1].attention && ring[faulty - 1].d.out_offsets &&
@@ -548,15 +559,16 @@ bool run_with_error(Session& session, Random& random, std::vector<RingLayer>& ri
     pick_attention_fault(session, random, d, faulty == 0, &low, &writes);
   } else if (!pick_fault(session, random, d, chained, faulty == 0, &low, &writes)) {
     session.log.note("%s: no byte of layer %u is certainly read, the ring runs without a fault", label, faulty);
-    return run_ring(session, ring, label);
+    return run_ring(session, upsets, ring, label);
   }
   const AxiResponse response = random.chance(50) ? kAxiSlverr : kAxiDecerr;
   session.log.note("%s: %s on the %s of 0x%010" PRIx64 " in layer %u", label,
                    response == kAxiSlverr ? "SLVERR" : "DECERR", writes ? "write" : "read", low, faulty);
   session.tb.axi.add_error_range(low, low + 1, !writes, writes, response);
   session.model.add_error_range(low, low + 1, !writes, writes);
-  if (!submit_ring(session, ring, label) || !session.wait_idle()) return false;
+  if (!submit_ring(session, ring, label) || !upsets.wait_idle()) return false;
   report_refusal(session);
+  upsets.check(label);
   if (!session.check("after the error")) return false;
   if (!session.tb.axi.idle()) session.log.error("%s: memory still has transactions after the drain", label);
   const uint32_t expected_code = writes ? kErrAxiWrite : kErrAxiRead;
@@ -574,7 +586,8 @@ bool run_with_error(Session& session, Random& random, std::vector<RingLayer>& ri
 }
 
 // an abort at a random point of a random layer; the model then runs the layers the block completed
-bool run_with_abort(Session& session, Random& random, const std::vector<RingLayer>& ring, const char* label) {
+bool run_with_abort(Session& session, RandomUpsets& upsets, Random& random, const std::vector<RingLayer>& ring,
+                    const char* label) {
   const unsigned target = random.below(static_cast<uint32_t>(ring.size()));
   const uint64_t delay = random.below(4000);
   session.model.set_auto_run(false);
@@ -583,6 +596,7 @@ bool run_with_abort(Session& session, Random& random, const std::vector<RingLaye
   const uint64_t start = session.tb.cycle();
   while (!session.tb.halted() && session.tb.cycle() - start < 2000000) {
     session.tb.step(32);
+    upsets.poll();
     const unsigned done = (session.tb.read(reg::kRingHead) + session.model.entries() - start_head) %
                           session.model.entries();
     if (done >= target || !(session.tb.read(reg::kStatus) & reg::kStatusBusy)) break;
@@ -601,6 +615,7 @@ bool run_with_abort(Session& session, Random& random, const std::vector<RingLaye
   session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
   session.model.set_auto_run(true);
   report_refusal(session);
+  upsets.check(label);
   if (!session.check("after the abort")) return false;
   if (!(session.tb.read(reg::kIntStatus) & reg::kIntAborted)) session.log.error("%s: INT_STATUS.ABORTED not set", label);
   session.write(reg::kIntStatus, reg::kIntAborted);
@@ -623,6 +638,7 @@ void random_regression(TestContext& context, unsigned rings) {
   const unsigned faulty_ring = draw.below(rings > 1 ? rings - 1 : 1);
   Random fault_random = draw.fork(1);
   Random codebook_random = draw.fork(2);
+  Random upset_random = draw.fork(3);
   Session session(context, &memory);
   context.log.note("memory: read latency %u to %u, write latency %u to %u, ready AR %u%% AW %u%% W %u%%, gaps R %u%% "
                    "B %u%%",
@@ -630,15 +646,20 @@ void random_regression(TestContext& context, unsigned rings) {
                    memory.write_latency_max, memory.ar_ready_percent, memory.aw_ready_percent,
                    memory.w_ready_percent, memory.r_gap_percent, memory.b_gap_percent);
   session.start(4);
+  // single-bit upsets in every ring, and a double-bit upset in one ring without a fault in half the seeds
+  RandomUpsets upsets(session, upset_random);
+  const unsigned double_ring = upset_random.below(2 * rings);
   for (unsigned index = 0; index < rings && !context.log.failed(); ++index) {
     std::vector<RingLayer> ring =
         build_ring(session, codebook_random, 2 + session.random.below(3), 8, record_limit, index == 0);
     char label[64];
     std::snprintf(label, sizeof label, "ring %u", index);
     bool good = false;
-    if (fault == Fault::kError && index == faulty_ring) good = run_with_error(session, fault_random, ring, label);
-    else if (fault == Fault::kAbort && index == faulty_ring) good = run_with_abort(session, fault_random, ring, label);
-    else good = run_ring(session, ring, label);
+    const bool faulty = fault != Fault::kNone && index == faulty_ring;
+    upsets.arm(!faulty && index == double_ring);
+    if (fault == Fault::kError && faulty) good = run_with_error(session, upsets, fault_random, ring, label);
+    else if (fault == Fault::kAbort && faulty) good = run_with_abort(session, upsets, fault_random, ring, label);
+    else good = run_ring(session, upsets, ring, label);
     if (!good) return;
     // the fault draws have a stream of their own, so a seed builds the same layers with any fault
     if (index == faulty_ring) new_ring(session);
