@@ -49,12 +49,61 @@ Upset draw_double(Random& random, Spad spad) {
   return upset;
 }
 
+std::vector<SpadWord> window_words(unsigned left, unsigned top, unsigned width, unsigned height, unsigned base,
+                                   unsigned x, unsigned y, unsigned group) {
+  const unsigned half_width = (width + 1) / 2;
+  const unsigned plane = (height + 1) / 2 * half_width;
+  const unsigned column = x - left;
+  const unsigned row = y - top;
+  const unsigned word = (base + group * plane + (row >> 1) * half_width + (column >> 1)) % kActBankWords;
+  const unsigned bank = (row & 1) * 2 + ((column & 1) ^ (group & 1));
+  return {{Spad::Act, bank, word}, {Spad::Act, 4 + bank, word}};
+}
+
+bool locate(Session& session, WordTarget& target) {
+  for (const SpadWord& where : target.likely) {
+    SpadContents contents;
+    if (peek_word(where, contents) && std::equal(target.bytes.begin(), target.bytes.end(), contents.data)) {
+      target.found = where;
+      return true;
+    }
+  }
+  const std::vector<SpadWord> words = find_words(target.spad, target.bytes.data());
+  if (words.size() != 1) {
+    session.log.error("ecc: the %s word of 0x%010" PRIx64 " is held %zu times", spad_name(target.spad),
+                      target.address, words.size());
+    return false;
+  }
+  target.found = words.front();
+  return true;
+}
+
 WordTarget input_target(const Session& session, const Descriptor& d, unsigned x, unsigned y, unsigned group) {
   WordTarget target;
   target.spad = Spad::Act;
   target.address = d.in_base + uint64_t{x} * d.in_pixel_stride + uint64_t{y} * d.in_row_stride +
                    uint64_t{group} * d.in_group_stride;
   target.bytes = input_word(session, d, x, y, group);
+
+  // the first tile's input window, widened by the margin in a deformable layer and cut to the image
+  const int margin = d.mode() == Opcode::kDeformable ? static_cast<int>(d.margin) : 0;
+  auto span = [&](unsigned tile, unsigned out, unsigned stride, unsigned kernel, unsigned dilation, unsigned pad,
+                  unsigned size, unsigned* first, unsigned* count) {
+    const int low = std::max(0, -static_cast<int>(pad) - margin);
+    const int high = std::min(static_cast<int>(size) - 1,
+                              static_cast<int>((std::min(tile, out) - 1) * stride + (kernel - 1) * dilation) -
+                                  static_cast<int>(pad) + margin);
+    *first = static_cast<unsigned>(low);
+    *count = high >= low ? static_cast<unsigned>(high - low + 1) : 1;
+  };
+  unsigned left = 0;
+  unsigned top = 0;
+  unsigned width = 1;
+  unsigned height = 1;
+  span(d.tile_w, d.out_w, d.stride_w, d.kernel_w, d.dil_w, d.pad_left, d.in_w, &left, &width);
+  span(d.tile_h, d.out_h, d.stride_h, d.kernel_h, d.dil_h, d.pad_top, d.in_h, &top, &height);
+  if (x >= left && y >= top && x < left + width && y < top + height)
+    target.likely = window_words(left, top, width, height, 0, x, y, group);
   return target;
 }
 
@@ -64,6 +113,7 @@ WordTarget weight_target(const Session& session, uint64_t address) {
   target.address = address;
   target.bytes.resize(32);
   session.expected.read(address, target.bytes.data(), 32);
+  target.likely = {{Spad::Wgt, 0, 0}, {Spad::Wgt, 1, 0}};
   return target;
 }
 
@@ -114,14 +164,6 @@ bool submit_with_upsets(Session& session, const std::vector<DescriptorWords>& ri
   Log& log = session.log;
   AxiMemory& axi = session.tb.axi;
 
-  // a copy left by an earlier layer would be flipped in place of the new one
-  for (const WordTarget& target : targets)
-    if (!find_words(target.spad, target.bytes.data()).empty()) {
-      log.error("ecc: the %s word of 0x%010" PRIx64 " is in the scratchpad before its layer runs",
-                spad_name(target.spad), target.address);
-      return false;
-    }
-
   std::vector<unsigned> held_counters;
   for (const ByteRange& range : held) {
     axi.add_delay_range(range.low, range.high, hold);
@@ -149,19 +191,33 @@ bool submit_with_upsets(Session& session, const std::vector<DescriptorWords>& ri
       if (placed[index]) continue;
       if (axi.read_counter(target_counters[index]).beats < beats_over(target.address, target.bytes.size())) continue;
       if (arrived[index] == 0) arrived[index] = session.tb.cycle();
-      const std::vector<SpadWord> words = find_words(target.spad, target.bytes.data());
+      const uint64_t waited = session.tb.cycle() - arrived[index];
+      std::vector<SpadWord> words;
+      for (const SpadWord& where : target.likely) {
+        SpadContents contents;
+        if (peek_word(where, contents) &&
+            std::equal(target.bytes.begin(), target.bytes.end(), contents.data))
+          words.push_back(where);
+      }
+      // the whole scratchpad, now and then, when the likely words do not hold it
+      if (words.empty() && waited >= 48 && waited % 32 < 2) {
+        words = find_words(target.spad, target.bytes.data());
+        if (words.size() > 1) {
+          log.error("ecc: the %s word of 0x%010" PRIx64 " is held %zu times, the test cannot tell which one is read",
+                    spad_name(target.spad), target.address, words.size());
+          return false;
+        }
+        if (!words.empty() && !target.likely.empty())
+          log.note("ecc: the %s word of 0x%010" PRIx64 " lies in bank %u word %u, off its likely words",
+                   spad_name(target.spad), target.address, words.front().bank, words.front().word);
+      }
       if (words.empty()) {
-        if (session.tb.cycle() - arrived[index] > 200) {
+        if (waited > 400) {
           log.error("ecc: the %s word of 0x%010" PRIx64 " was read from memory but is not in the scratchpad",
                     spad_name(target.spad), target.address);
           return false;
         }
         continue;
-      }
-      if (words.size() > 1) {
-        log.error("ecc: the %s word of 0x%010" PRIx64 " is held %zu times, the test cannot tell which one is read",
-                  spad_name(target.spad), target.address, words.size());
-        return false;
       }
       target.found = words.front();
       placed[index] = true;

@@ -29,13 +29,25 @@ struct WordTarget {
   std::vector<Upset> upsets;
   // ring index of the descriptor that reads it, or kNoReader when the test tells the model itself
   unsigned reader = kNoReader;
+  // where the specification's scratchpad organization puts the word, looked at first because a
+  // search of a whole scratchpad is slow; the search runs when none of them holds it
+  std::vector<SpadWord> likely;
   // set once the word has been found in the scratchpad
   SpadWord found;
 };
 
-// channel group g of input pixel (x, y), and 32 bytes of weights from an address
+// channel group g of input pixel (x, y), likely where the first tile's window puts it, and the
+// first 32 bytes of a chunk, likely in word 0 of either weight bank
 WordTarget input_target(const Session& session, const Descriptor& d, unsigned x, unsigned y, unsigned group);
 WordTarget weight_target(const Session& session, uint64_t address);
+
+// finds a target that is in the scratchpad now, in its likely words or else exactly once anywhere
+bool locate(Session& session, WordTarget& target);
+
+// the words of both activation buffers that hold pixel (x, y) of channel group g of a window whose
+// first column and row are (left, top), of the given width and height, loaded at word base
+std::vector<SpadWord> window_words(unsigned left, unsigned top, unsigned width, unsigned height, unsigned base,
+                                   unsigned x, unsigned y, unsigned group);
 
 // An input word that a hit certainly reads: the first element that the model marks as read, in
 // raster order from the top-left pixel, channel group 0, whose bytes are not all alike.
@@ -57,7 +69,7 @@ std::vector<ByteRange> record_ranges(const Descriptor& d);
 // the caller can tell it more before it runs.
 bool submit_with_upsets(Session& session, const std::vector<DescriptorWords>& ring,
                         const std::vector<ByteRange>& held, std::vector<WordTarget>& targets,
-                        unsigned hold = 3000);
+                        unsigned hold = 1200);
 
 // cycles with ecc_ce_o and ecc_ue_o high since the session started
 struct FaultPulses {
