@@ -244,6 +244,7 @@ KB_TEST(ecc_single_attention, "ci") {
     target.address = table[0].pixel_address(x, y, 0);
     target.bytes.resize(16);
     session.expected.read(target.address, target.bytes.data(), 16);
+    target.likely = window_words(0, 0, table[0].width, table[0].height, 0, x, y, 0);
     const std::string label = std::string("attention, ") + (index ? "check bit" : "data bit");
     if (!run_upset(run, d, target, record_ranges(d), index != 0, label)) return;
   }
@@ -282,7 +283,9 @@ KB_TEST(ecc_single_roi, "ci") {
       session.log.error("roi: the test drew a box whose first sample reads no window word");
       return;
     }
-    const WordTarget target = input_target(session, d, static_cast<unsigned>(x), static_cast<unsigned>(y), 0);
+    WordTarget target = input_target(session, d, static_cast<unsigned>(x), static_cast<unsigned>(y), 0);
+    target.likely = window_words(record.window_x, record.window_y, record.window_w, record.window_h, 0,
+                                 static_cast<unsigned>(x), static_cast<unsigned>(y), 0);
     const unsigned other = static_cast<unsigned>(y) == record.window_y ? record.window_y + 1 : record.window_y;
     const uint64_t row = d.in_base + 16ull * record.window_x + uint64_t{other} * d.in_row_stride;
     const std::string label = std::string("ROI, ") + (index ? "check bit" : "data bit");
