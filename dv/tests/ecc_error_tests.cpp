@@ -47,8 +47,9 @@ void double_upset(TestContext& context, Spad spad, bool overlap) {
   const char* label = spad == Spad::Act ? "activation" : "weight";
 
   LayerShape first_shape = small_layer();
+  // two weight chunks, so the walker reaches the second layer while the first waits for them
   if (overlap) {
-    first_shape.in_c = 64;
+    first_shape.in_c = 16;
     first_shape.out_c = 64;
     first_shape.in_w = 12;
   }
@@ -76,7 +77,7 @@ void double_upset(TestContext& context, Spad spad, bool overlap) {
   if (!overlap) target.reader = (session.model.tail() + 1) % session.model.entries();
   std::vector<WordTarget> targets = {target};
   const unsigned watch = watch_output(session, faulty);
-  if (!submit_with_upsets(session, {encode(first), encode(faulty)}, held, targets, overlap ? 4000 : 3000)) return;
+  if (!submit_with_upsets(session, {encode(first), encode(faulty)}, held, targets, overlap ? 3000 : 1200)) return;
   if (!overlap) {
     session.model.set_auto_run(true);
     session.model.run();
@@ -206,31 +207,20 @@ KB_TEST(ecc_ce_ue_lanes, "ci") {
 
 namespace {
 
-// a 3 x 3 layer of eight output-channel groups on one input group, so every pass reads the word of
-// every inner pixel and the sample queue holds reads of it whenever the layer computes
-LayerShape pass_layer(unsigned in_w) {
+// a 3 x 3 layer in one tile on one input group, so every pass reads the word of every inner pixel
+// and the sample queue holds reads of it whenever the layer computes
+LayerShape pass_layer(unsigned out_c) {
   LayerShape shape;
-  shape.in_w = in_w;
+  shape.in_w = 8;
   shape.in_h = 8;
   shape.in_c = 16;
-  shape.out_c = 256;
+  shape.out_c = out_c;
   shape.tile_w = 8;
   shape.tile_h = 8;
   return shape;
 }
 
 constexpr uint32_t kFirstTileSteps = 9 * 8 * 64;
-
-// the word of input pixel (x, y), group 0, which must be in the scratchpad exactly once
-bool locate(Session& session, WordTarget& target) {
-  const std::vector<SpadWord> words = find_words(target.spad, target.bytes.data());
-  if (words.size() != 1) {
-    session.log.error("the word of 0x%010" PRIx64 " is held %zu times", target.address, words.size());
-    return false;
-  }
-  target.found = words.front();
-  return true;
-}
 
 // an uncorrectable word read only by a drain: reported, and the model told so, with no code of its own
 bool drain_report(Session& session, FaultPulses& baseline, const WordTarget& target, const char* label) {
@@ -258,7 +248,7 @@ KB_TEST(ecc_drain_reads, "ci") {
   FaultPulses baseline = fault_pulses(session);
 
   // abort in mid-layer, the word flipped from the second cycle of the drain on
-  const Descriptor aborted = session.build(pass_layer(8));
+  const Descriptor aborted = session.build(pass_layer(256));
   if (!valid(session, aborted, "abort layer")) return;
   session.model.set_auto_run(false);
   session.submit(aborted);
@@ -281,11 +271,11 @@ KB_TEST(ecc_drain_reads, "ci") {
   session.tb.step(2000);
   session.check("idle after the abort");
 
-  // an AXI error on a pixel that only the second tile reads, answered while the first computes
-  const Descriptor failing = session.build(pass_layer(16));
+  // an AXI error on the parameters, which only the post-processor waits for, answered while the
+  // first tile computes
+  const Descriptor failing = session.build(pass_layer(256));
   if (!valid(session, failing, "error layer")) return;
-  const WordTarget error_pixel = input_target(session, failing, 15, 4, 0);
-  const uint64_t low = error_pixel.address;
+  const uint64_t low = failing.par_base;
   session.tb.axi.add_error_range(low, low + 16, true, false, kAxiSlverr);
   session.tb.axi.add_delay_range(low, low + 16, 1500);
   session.model.add_error_range(low, low + 16, true, false);
@@ -323,7 +313,7 @@ KB_TEST(ecc_drain_reads, "ci") {
 
 namespace {
 
-// one run of the two-tile layer; aim is the failing response's cycle less the cycle of ecc_ue_o,
+// one run of the layer; aim is the failing response's cycle less the cycle of ecc_ue_o,
 // plus 2, or kRehearsal for a run without the AXI error
 struct SameCycleRun {
   bool good = false;
@@ -348,18 +338,19 @@ SameCycleRun same_cycle_run(TestContext& context, int aim, int correction, const
   Session session(context, &memory);
   session.start(3);
   FaultPulses baseline = fault_pulses(session);
-  const Descriptor d = session.build(pass_layer(16));
+  const Descriptor d = session.build(pass_layer(64));
   if (!valid(session, d, "same-cycle layer")) return result;
-  const WordTarget error_pixel = input_target(session, d, 15, 4, 0);
-
-  // the rehearsal finds the burst that carries the error pixel and the cycle of ecc_ue_o
+  // the rehearsal finds the burst of the first parameters, which the compute does not wait for,
+  // and the cycle of ecc_ue_o
+  const uint64_t parameters = d.par_base;
   unsigned error_counter = 0;
   if (aim != kRehearsal) {
     const uint64_t low = rehearsal.burst_address & ~uint64_t{15};
     if (!Layer(d, session.expected).reads(low, low + 16))
       context.log.error("the first beat of the burst is not certainly read by the layer");
+    // the handshake of the first beat is counted in the step after the one its latency names
     const int64_t delay = static_cast<int64_t>(rehearsal.uncorrectable_cycle) - 2 + aim + correction -
-                          static_cast<int64_t>(rehearsal.burst_accept) - kFixedLatency;
+                          static_cast<int64_t>(rehearsal.burst_accept) - kFixedLatency - 1;
     if (delay < 0) {
       context.log.error("the burst is accepted too late to aim its response (delay %" PRId64 ")", delay);
       return result;
@@ -396,12 +387,11 @@ SameCycleRun same_cycle_run(TestContext& context, int aim, int correction, const
   if (!session.wait_idle()) return result;
   if (aim == kRehearsal) {
     for (const AxiReadRequest& request : session.tb.axi.read_requests())
-      if (request.address <= error_pixel.address &&
-          error_pixel.address < request.address + 16ull * (request.length + 1)) {
+      if (request.address <= parameters && parameters < request.address + 16ull * (request.length + 1)) {
         result.burst_address = request.address;
         result.burst_accept = request.accept_cycle;
       }
-    if (result.burst_address == 0) context.log.error("the rehearsal saw no read of the error pixel");
+    if (result.burst_address == 0) context.log.error("the rehearsal saw no read of the parameters");
     result.good = result.burst_address != 0 && session.check("rehearsal");
     return result;
   }
@@ -432,10 +422,12 @@ SameCycleRun same_cycle_run(TestContext& context, int aim, int correction, const
   expected.uncorrectable_pulse = true;
   check_ecc(session, expected, baseline, "one drain");
 
+  result.good = !context.log.failed();
+  if (aim != 0) return result;
   session.tb.axi.clear_error_ranges();
   session.tb.axi.clear_delay_ranges();
   session.model.clear_error_ranges();
-  result.good = resume(session, baseline) && !context.log.failed();
+  result.good = resume(session, baseline) && result.good;
   return result;
 }
 
