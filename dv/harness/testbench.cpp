@@ -133,7 +133,8 @@ void Testbench::sample_faults(bool resetting) {
   const std::pair<bool, bool> pins = fault_pins(*top_, 0);
   ecc_ce_ = pins.first;
   ecc_ue_ = pins.second;
-  if (!ecc_ce_ && !ecc_ue_) return;
+  // flops that start random take the power-on reset only at the first clock edge
+  if ((!ecc_ce_ && !ecc_ue_) || !reset_seen_) return;
   if (resetting || cycle_ < release_cycle_ + 2) {
     log.error("reset: ecc_ce_o %d ecc_ue_o %d while the block is in reset", ecc_ce_, ecc_ue_);
     return;
