@@ -136,6 +136,8 @@ void Testbench::sample_faults(bool resetting) {
   // flops that start random take the power-on reset only at the first clock edge
   if ((!ecc_ce_ && !ecc_ue_) || !reset_seen_) return;
   if (resetting || cycle_ < release_cycle_ + 2) {
+    // flops start random and take the power-on reset at the first clock edge, as for irq_o
+    if (!reset_seen_) return;
     log.error("reset: ecc_ce_o %d ecc_ue_o %d while the block is in reset", ecc_ce_, ecc_ue_);
     return;
   }
