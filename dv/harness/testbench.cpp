@@ -133,8 +133,7 @@ void Testbench::sample_faults(bool resetting) {
   const std::pair<bool, bool> pins = fault_pins(*top_, 0);
   ecc_ce_ = pins.first;
   ecc_ue_ = pins.second;
-  // flops that start random take the power-on reset only at the first clock edge
-  if ((!ecc_ce_ && !ecc_ue_) || !reset_seen_) return;
+  if (!ecc_ce_ && !ecc_ue_) return;
   if (resetting || cycle_ < release_cycle_ + 2) {
     // flops start random and take the power-on reset at the first clock edge, as for irq_o
     if (!reset_seen_) return;
