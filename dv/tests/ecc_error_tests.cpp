@@ -258,6 +258,7 @@ KB_TEST(ecc_drain_reads, "ci") {
   word.upsets = {draw_double(session.random, Spad::Act)};
   const uint64_t ticket = session.tb.issue_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
   if (!session.tb.wait_until([&] { return session.tb.apb_done(ticket); }, 50, "the abort write")) return;
+  session.allow_refetch();
   session.tb.step(1);
   if (!locate(session, word)) return;
   place_upset(session, word.found, word.upsets.front().codeword, word.upsets.front().positions);
