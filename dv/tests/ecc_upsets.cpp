@@ -336,7 +336,7 @@ bool expect_no_output(Session& session, unsigned watch, const char* label) {
   return false;
 }
 
-void RandomUpsets::arm(bool with_double) {
+void RandomUpsets::arm(bool with_double, const WordTarget* double_target) {
   session_.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlEccClr);
   session_.write(reg::kIntStatus, reg::kIntEccCe);
   baseline_ = fault_pulses(session_);
@@ -347,7 +347,10 @@ void RandomUpsets::arm(bool with_double) {
   session_.model.set_auto_run(!with_double);
   const unsigned singles = 2 + random_.below(3);
   for (unsigned index = 0; index < singles; ++index) due_.push_back(random_.below(60));
-  double_due_ = with_double ? static_cast<int>(random_.below(60)) : -1;
+  double_armed_ = with_double;
+  double_targeted_ = with_double && double_target != nullptr;
+  if (double_targeted_) double_target_ = *double_target;
+  double_due_ = with_double && !double_targeted_ ? static_cast<int>(random_.below(60)) : -1;
 }
 
 void RandomUpsets::flip(bool twice) {
@@ -379,6 +382,23 @@ void RandomUpsets::poll() {
     if (due == polls_) flip(false);
   if (double_due_ >= 0 && static_cast<unsigned>(double_due_) == polls_) flip(true);
   ++polls_;
+
+  // a targeted double goes in once the word is loaded, before the layer has all its data
+  if (!double_targeted_) return;
+  for (const SpadWord& where : double_target_.likely) {
+    SpadContents contents;
+    if (!peek_word(where, contents) ||
+        !std::equal(double_target_.bytes.begin(), double_target_.bytes.end(), contents.data))
+      continue;
+    const Upset upset = draw_double(random_, where.spad);
+    used_.push_back((uint64_t{where.spad == Spad::Wgt} << 32) | (where.bank << 16) | where.word);
+    flips_.push_back({where, upset});
+    session_.log.note("random upset: 2 bits in %s, the first weight word of the ring",
+                      describe_location(ecc_location(where, upset.codeword).value()).c_str());
+    place_upset(session_, where, upset.codeword, upset.positions);
+    double_targeted_ = false;
+    return;
+  }
 }
 
 bool RandomUpsets::wait_idle() {
@@ -387,7 +407,7 @@ bool RandomUpsets::wait_idle() {
     poll();
     const uint32_t status = session_.tb.read(reg::kStatus);
     if ((status & (reg::kStatusBusy | reg::kStatusAborting)) == 0) break;
-    session_.tb.step(60);
+    session_.tb.step(double_targeted_ ? 8 : 60);
   }
   return session_.wait_idle();
 }
@@ -440,7 +460,7 @@ bool RandomUpsets::check(const char* label) {
 
   // a double-bit upset that was read stops the ring at the oldest descriptor not completed
   halted_by_double_ = (status & kUncorrectableBits) != 0;
-  const bool armed_double = double_due_ >= 0;
+  const bool armed_double = double_armed_;
   if (halted_by_double_) {
     const unsigned head = session_.tb.read(reg::kRingHead);
     const uint32_t code = status & ecc::kStatusActUe ? kErrEccAct : kErrEccWgt;

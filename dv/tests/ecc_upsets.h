@@ -121,8 +121,9 @@ class RandomUpsets {
   }
 
   // ECC_CLR, then the flips of the next ring: singles always, a double when asked, with the
-  // model's auto run off until the block shows whether the double was read
-  void arm(bool with_double);
+  // model's auto run off until the block shows whether the double was read. A double given a
+  // target goes into that word as soon as its load is seen, else into a random loaded word.
+  void arm(bool with_double, const WordTarget* double_target = nullptr);
   // steps like Session::wait_idle and flips bits on the way
   bool wait_idle();
   // a flip due at this point of a polling loop of the caller
@@ -147,6 +148,9 @@ class RandomUpsets {
   std::vector<uint64_t> used_;
   std::vector<unsigned> due_;
   int double_due_ = -1;
+  bool double_armed_ = false;
+  WordTarget double_target_;
+  bool double_targeted_ = false;
   unsigned polls_ = 0;
   bool halted_by_double_ = false;
 };
