@@ -656,7 +656,15 @@ void random_regression(TestContext& context, unsigned rings) {
     std::snprintf(label, sizeof label, "ring %u", index);
     bool good = false;
     const bool faulty = fault != Fault::kNone && index == faulty_ring;
-    upsets.arm(!faulty && index == double_ring);
+    // the double goes into the first weight word of the ring's first layer with weights
+    WordTarget weights;
+    bool weighted = false;
+    for (const RingLayer& layer : ring)
+      if (!weighted && !layer.attention && !layer.d.roi()) {
+        weights = first_weight_target(session, layer.d);
+        weighted = true;
+      }
+    upsets.arm(!faulty && index == double_ring, weighted ? &weights : nullptr);
     if (fault == Fault::kError && faulty) good = run_with_error(session, upsets, fault_random, ring, label);
     else if (fault == Fault::kAbort && faulty) good = run_with_abort(session, upsets, fault_random, ring, label);
     else good = run_ring(session, upsets, ring, label);
