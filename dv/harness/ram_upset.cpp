@@ -81,9 +81,19 @@ struct Location {
   unsigned bit = 0;
 };
 
-// A peek reads every bit of a word, so each macro's scope is looked up by name once.
-svScope macro_scope(Spad spad, unsigned bank, bool check, unsigned row, unsigned column) {
+// A peek reads every bit of a word, so each macro's scope is looked up by name once per model.
+std::map<uint32_t, svScope>& scope_cache() {
   static std::map<uint32_t, svScope> scopes;
+  return scopes;
+}
+
+std::map<svScope, std::pair<unsigned, unsigned>>& shape_cache() {
+  static std::map<svScope, std::pair<unsigned, unsigned>> shapes;
+  return shapes;
+}
+
+svScope macro_scope(Spad spad, unsigned bank, bool check, unsigned row, unsigned column) {
+  std::map<uint32_t, svScope>& scopes = scope_cache();
   const uint32_t key = (((spad == Spad::Wgt ? 1u : 0u) << 4 | bank) << 1 | (check ? 1u : 0u)) << 16 | row << 8 | column;
   const auto found = scopes.find(key);
   if (found != scopes.end()) return found->second;
@@ -102,7 +112,7 @@ bool locate(Spad spad, unsigned bank, unsigned word, bool check, unsigned array_
     return false;
   }
   // every macro of one array has the same shape
-  static std::map<svScope, std::pair<unsigned, unsigned>> shapes;
+  std::map<svScope, std::pair<unsigned, unsigned>>& shapes = shape_cache();
   auto known = shapes.find(first);
   if (known == shapes.end()) {
     svScope previous = svSetScope(first);
@@ -188,6 +198,11 @@ bool spad_peek(Spad spad, unsigned bank, unsigned word, uint8_t* data, uint8_t* 
     }
   }
   return true;
+}
+
+void spad_forget_models() {
+  scope_cache().clear();
+  shape_cache().clear();
 }
 
 }  // namespace kb

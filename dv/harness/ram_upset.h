@@ -17,4 +17,8 @@ bool spad_upset(Spad spad, unsigned bank, unsigned word, unsigned bit);
 // holds as unknown read as 0. Returns false as above.
 bool spad_peek(Spad spad, unsigned bank, unsigned word, uint8_t* data, uint8_t* check);
 
+// Forgets the RAM models found so far. Every test builds a model of its own, whose scopes
+// replace those of the last one, so the testbench calls this whenever it builds one.
+void spad_forget_models();
+
 }  // namespace kb
