@@ -51,7 +51,7 @@ export KB_SYNTH_FILES=$design_files
 export KB_SYNTH_DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*"
 
 # reports of an earlier run must not outlive a failed one
-rm -f "$out/netlist.v" "$out/area.rpt" "$out/timing.rpt"
+rm -f "$out/netlist.v" "$out/area.rpt" "$out/timing.rpt" "$out/rams.rpt"
 
 # the equivalence check reads the same libraries
 printf '%s\n' "${cell_libs[@]}" "${macro_libs[@]}" > "$out/libs.txt"
@@ -65,4 +65,4 @@ gatesyn "$tools_dir/synth.tcl" > "$out/synth.log" 2>&1 || {
 echo "synth: $top took $((SECONDS - start)) s on $KB_SYNTH_THREADS threads"
 
 python3 "$tools_dir/synth_report.py" --log "$out/synth.log" --netlist "$out/netlist.v" \
-  --top "$top" --area "$out/area.rpt" --timing "$out/timing.rpt"
+  --top "$top" --area "$out/area.rpt" --timing "$out/timing.rpt" --rams "$out/rams.rpt"

@@ -8,6 +8,9 @@ from collections import defaultdict
 
 WORST_ENDPOINTS = 20
 
+# the RAM wrappers of rtl/lib, whatever macro or flops each instance maps to
+RAM_WRAPPERS = ("kb_ram_sp", "kb_ram_1r1w")
+
 # the progress note that gatesyn prints while a long command runs can land inside a section
 PROGRESS_NOTE = re.compile(r"^Note: \[BASE-010\] ")
 
@@ -102,6 +105,82 @@ def top_instances(netlist, top, modules):
     return instances
 
 
+def rtl_module(module):
+    """The RTL name of a module that synthesis uniquified by its parameters or its copies."""
+    return re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", module)
+
+
+def module_instances(netlist, modules):
+    """The instances of every module of the netlist that are modules themselves, as
+    (module, instance) pairs."""
+    text = open(netlist).read()
+    instances = {}
+    for found in re.finditer(r"^module (\S+?)\s*\(.*?^endmodule", text, re.S | re.M):
+        children = []
+        for child in re.finditer(r"^\s*(\S+)\s+(\\\S+|\w+)\s*\(", found.group(0), re.M):
+            module, instance = child.groups()
+            if module in modules:
+                children.append((module, instance.lstrip("\\")))
+        instances[found.group(1)] = children
+    return instances
+
+
+def ram_instances(instances, top):
+    """Every RAM-wrapper instance below the top, by hierarchical path."""
+    found = []
+
+    def walk(module, path):
+        if module not in instances:
+            sys.exit("synth_report: module %s is not in the netlist" % module)
+        for child, instance in instances[module]:
+            child_path = path + [instance]
+            if rtl_module(child) in RAM_WRAPPERS:
+                found.append(("/".join(child_path), child))
+            else:
+                walk(child, child_path)
+
+    walk(top, [])
+    return found
+
+
+def ram_cells(modules, name, cache):
+    """Macros by type, flop count and standard-cell area below a module."""
+    if name in cache:
+        return cache[name]
+    cells, submodules, _ = modules[name]
+    macros = defaultdict(int)
+    flops = 0
+    standard = 0.0
+    for cell, (count, area) in cells.items():
+        if is_macro(cell):
+            macros[cell] += count
+        else:
+            standard += area
+            if cell.startswith("DFF") or cell.startswith("ASYNC_DFF"):
+                flops += count
+    for child, count in submodules.items():
+        child_macros, child_flops, child_standard = ram_cells(modules, child, cache)
+        for cell, macro_count in child_macros.items():
+            macros[cell] += count * macro_count
+        flops += count * child_flops
+        standard += count * child_standard
+    cache[name] = (dict(macros), flops, standard)
+    return cache[name]
+
+
+def write_rams(path, rams, modules):
+    cache = {}
+    with open(path, "w") as report:
+        report.write("%-56s %-12s %-28s %8s %14s\n"
+                     % ("instance", "wrapper", "macros", "flops", "std_cell_um2"))
+        for instance, module in sorted(rams):
+            macros, flops, standard = ram_cells(modules, module, cache)
+            listed = ",".join("%s*%d" % item for item in sorted(macros.items())) or "-"
+            report.write("%-56s %-12s %-28s %8d %14.1f\n"
+                         % (instance, rtl_module(module), listed, flops, standard))
+        report.write("ram_instances %d\n" % len(rams))
+
+
 def layout_estimate(log):
     """Slack of the synthesis note that estimates wires, clock tree and port buffers."""
     note = re.search(r"\[FLOW-040\][^\n]*", log)
@@ -191,6 +270,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--area", required=True)
     parser.add_argument("--timing", required=True)
+    parser.add_argument("--rams", help="RAM-wrapper instances and what each maps to")
     args = parser.parse_args()
 
     log = open(args.log).read()
@@ -204,7 +284,7 @@ def main():
     instances = top_instances(args.netlist, args.top, modules)
     for instance, module in instances:
         standard, macro, _, _ = totals(modules, module, cache)
-        rows.append((instance, re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", module), standard, macro))
+        rows.append((instance, rtl_module(module), standard, macro))
     grouped = defaultdict(lambda: [0.0, 0.0])
     for instance, module, standard, macro in rows:
         grouped[(instance, module)][0] += standard
@@ -265,6 +345,9 @@ def main():
         report.write(endpoint_table(unit_rows))
         report.write("\n")
         report.write(section(log, "checks"))
+
+    if args.rams:
+        write_rams(args.rams, ram_instances(module_instances(args.netlist, modules), args.top), modules)
 
     print(open(args.area).read(), end="")
     print("standard cells: %d, macros: %d" % (standard_count, macro_count))
