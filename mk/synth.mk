@@ -7,6 +7,7 @@ synth:
 	@$(SYNTH_RUN) kb_top $(SYNTH_SDC) $(BUILD)/synth rtl/kb_top.f rtl/lib/macros/macros.f
 	@python3 syn/area_share.py $(BUILD)/synth/area.rpt
 	@python3 syn/timing_check.py $(BUILD)/synth/timing.rpt
+	@python3 syn/ram_check.py --rams $(BUILD)/synth/rams.rpt --spec doc/interface.rst
 
 synth-lib:
 	@$(SYNTH_RUN) kb_lib_top $(SYNTH_SDC) $(BUILD)/synth-lib $(LIB_BUILD)
