@@ -45,4 +45,11 @@ export HOLD_SLACK_MARGIN = 10
 ifeq ($(DESIGN_NAME),kb_act_spad)
 export SETUP_SLACK_MARGIN = 60
 endif
+
+# The 64 macros of the activation scratchpad spread over a 512 um die at 20, where the clock
+# reached its read-select registers 892 ps late and the decoded read data missed its output
+# budget by 702 ps. At 35 the die is 388 um.
+ifeq ($(DESIGN_NAME),kb_act_spad)
+export CORE_UTILIZATION = 35
+endif
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))post_cts.tcl

@@ -125,8 +125,8 @@ def module_instances(netlist, modules):
     return instances
 
 
-def ram_instances(instances, top):
-    """Every RAM-wrapper instance below the top, by hierarchical path."""
+def hierarchy(instances, top):
+    """Every module instance below the top, as (path, module) in depth-first order."""
     found = []
 
     def walk(module, path):
@@ -134,10 +134,8 @@ def ram_instances(instances, top):
             sys.exit("synth_report: module %s is not in the netlist" % module)
         for child, instance in instances[module]:
             child_path = path + [instance]
-            if rtl_module(child) in RAM_WRAPPERS:
-                found.append(("/".join(child_path), child))
-            else:
-                walk(child, child_path)
+            found.append(("/".join(child_path), child))
+            walk(child, child_path)
 
     walk(top, [])
     return found
@@ -168,8 +166,10 @@ def ram_cells(modules, name, cache):
     return cache[name]
 
 
-def write_rams(path, rams, modules):
+def write_rams(path, tree, modules):
+    """The RAM-wrapper instances, then the module of every instance of the design."""
     cache = {}
+    rams = [(instance, module) for instance, module in tree if rtl_module(module) in RAM_WRAPPERS]
     with open(path, "w") as report:
         report.write("%-56s %-12s %-28s %8s %14s\n"
                      % ("instance", "wrapper", "macros", "flops", "std_cell_um2"))
@@ -178,7 +178,11 @@ def write_rams(path, rams, modules):
             listed = ",".join("%s*%d" % item for item in sorted(macros.items())) or "-"
             report.write("%-56s %-12s %-28s %8d %14.1f\n"
                          % (instance, rtl_module(module), listed, flops, standard))
-        report.write("ram_instances %d\n" % len(rams))
+        report.write("ram_instances %d\n\n" % len(rams))
+        report.write("hierarchy\n")
+        for instance, module in sorted(tree):
+            report.write("%-72s %s\n" % (instance, rtl_module(module)))
+        report.write("module_instances %d\n" % len(tree))
 
 
 def layout_estimate(log):
@@ -347,7 +351,7 @@ def main():
         report.write(section(log, "checks"))
 
     if args.rams:
-        write_rams(args.rams, ram_instances(module_instances(args.netlist, modules), args.top), modules)
+        write_rams(args.rams, hierarchy(module_instances(args.netlist, modules), args.top), modules)
 
     print(open(args.area).read(), end="")
     print("standard cells: %d, macros: %d" % (standard_count, macro_count))
