@@ -1,5 +1,6 @@
 module kb_cmd_fetch
   import kb_pkg::*;
+  import kb_cmd_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -7,6 +8,7 @@ module kb_cmd_fetch
     input  kb_host_cfg_t                   host_cmd_cfg_i,
     input  logic                           host_cmd_ring_reset_i,
     input  logic                           sched_fetch_run_i,
+    input  logic                           spad_fetch_init_busy_i,
     input  logic         [   RingIdxW-1:0] sched_fetch_head_i,
     output logic                           cmd_dma_desc_valid_o,
     output logic         [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
@@ -38,7 +40,6 @@ module kb_cmd_fetch
   localparam int unsigned InBaseBeat = 2;
   localparam int unsigned CodebookBeat = 7;
   localparam int unsigned CodebookLsb = 64;
-  localparam int unsigned CodebookFieldLsb = 25;
   localparam logic [CmdReadTagW-1:0] TagOwn = CmdReadTagW'(0);
   localparam logic [CmdReadTagW-1:0] TagRecord = CmdReadTagW'(1);
 
@@ -57,7 +58,6 @@ module kb_cmd_fetch
   logic                               table_start;
   logic                               table_done;
   logic                               codebook;
-  logic [          1:0]               codebook_field;
   logic [LineAddrW-1:0]               codebook_line;
   logic                               codebook_start;
   logic                               read_done;
@@ -73,9 +73,10 @@ module kb_cmd_fetch
 
   assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_cfg_i.ring_size_log2) - 1'b1;
 
-  // one descriptor read at a time, into a free slot
+  // One descriptor read at a time, into a free slot. The first waits for the scratchpads to
+  // finish their initialization, so that the window of a layer never includes it.
   assign start = !request_q && !pending_q && !desc_valid_q && sched_fetch_run_i
-      && host_cmd_cfg_i.enable && (index_q != host_cmd_cfg_i.ring_tail);
+      && !spad_fetch_init_busy_i && host_cmd_cfg_i.enable && (index_q != host_cmd_cfg_i.ring_tail);
   assign accepted = request_q && !pick_record && cmd_dma_desc_ready_i;
   assign own_beat = dma_cmd_desc_valid_i && (dma_cmd_desc_tag_i == TagOwn);
   assign beat = own_beat && pending_q;
@@ -95,9 +96,9 @@ module kb_cmd_fetch
   // A codebook is one beat from its base aligned down to 16 bytes, read when the decoder takes
   // a descriptor of a weighted mode with a codebook, before any rule is applied. Its beat goes
   // to the decoder on the table port.
-  assign codebook_field = desc_q[0][CodebookFieldLsb+:2];
-  assign codebook = (desc_q[0][OpcodeW-1:0] <= OpcodeW'(OpMatmul))
-      && ((codebook_field == CodebookIndex4) || (codebook_field == CodebookIndex2));
+  assign codebook = kb_codebook_read(
+      fetch_decode_desc_o.ctrl.opcode, fetch_decode_desc_o.ctrl.codebook
+  );
   assign codebook_line = {
     desc_q[CodebookBeat][CodebookLsb+32+:8],
     desc_q[CodebookBeat][CodebookLsb+LineAlignW+:32-LineAlignW]
