@@ -47,9 +47,11 @@ export SETUP_SLACK_MARGIN = 60
 endif
 
 # The 64 macros of the activation scratchpad spread over a 512 um die at 20, where the clock
-# reached its read-select registers 892 ps late and the decoded read data missed its output
-# budget by 702 ps. At 35 the die is 388 um.
+# reached the read-select register about 890 ps late and the decoded read data missed its
+# output budget by 702 ps. A denser floorplan shortens the tree, but the unit still misses setup
+# at WC (see syn/README.rst), and at 35 the power grid left rows between macros unconnected.
 ifeq ($(DESIGN_NAME),kb_act_spad)
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION = 33
 endif
+
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))post_cts.tcl
