@@ -35,7 +35,7 @@ help:
 	@echo "make synth      full-design synthesis, area by unit and worst slack"
 	@echo "make pnr        layout of every unit, sign-off at both corners"
 	@echo "make eq         netlists of every unit proved equal to their RTL"
-	@echo "make netlist-sim       kb_top netlist on the C++ testbench (conv_smoke, a deformable, an attention, an ROI and a codebook test)"
+	@echo "make netlist-sim       kb_top netlist on the C++ testbench (conv_smoke, a deformable, an attention, an ROI, a codebook and an ECC test)"
 	@echo "make netlist-xstart    kb_top netlist from unknown values through reset and the first reads"
 	@echo "make model      protocol models"
 	@echo "make coverage   line, branch and cover-point coverage of the runs of make test"

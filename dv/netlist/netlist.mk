@@ -6,9 +6,10 @@ NETLIST_RTL := $(shell mk/expand_list.sh rtl/kb_top.f 2> /dev/null)
 NETLIST_MACROS := rtl/lib/macros/macros.f
 
 # the shortest deformable and attention tests of the CI set, the latter with points on two
-# levels, the ROI test with samples on every border case, and a short codebook test with
-# convolution, matrix-multiply, depthwise and deformable layers of both index widths
-NETLIST_TESTS := conv_smoke,deform_corner_cases,attn_edge_points,roi_borders,cb_padding
+# levels, the ROI test with samples on every border case, a short codebook test with
+# convolution, matrix-multiply, depthwise and deformable layers of both index widths, and
+# single-bit and double-bit injections into the activation scratchpad
+NETLIST_TESTS := conv_smoke,deform_corner_cases,attn_edge_points,roi_borders,cb_padding,ecc_inject_act
 
 .PHONY: netlist-sim netlist-xstart
 
