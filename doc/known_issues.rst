@@ -22,7 +22,9 @@ Targets not yet met or measured
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved. The ROI position generator is proved on narrowed coordinates (8-bit coordinates and 14-bit sums) for walks of up to 4 bins a row and 8 bin rows a pair (``formal-tile_seq_roi``). At full width the same proof was not decided within 15 minutes, so the generator at full width is covered only in simulation, by the assertions ``a_roi_gen_*`` and ``a_roi_step_position`` of ``kb_tile_seq_roi_chk`` in ``test-seq`` and in every top-level ROI test.
    * - Layout of the whole block
-     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Codebook weights changed the RTL of ``kb_cmd_proc`` and ``kb_tile_seq`` only, and those two units passed ``make pnr-UNIT`` and ``make eq-UNIT`` on the shipped RTL, with every net routed, no router violation and no negative setup or hold slack at WC and BC. The other ten units keep their results of the previous revisions (``syn/README.rst``), the nine whose netlists changed with ROI alignment and the attention follow-ups on the RTL of that revision, and ``kb_act_spad``, ``kb_wgt_spad`` and ``kb_vpu`` on an earlier one. The smallest hold margin is 0.6 ps (``kb_accum``, BC), and ``kb_act_spad`` met setup at WC only with a larger setup margin in its layout settings (113.6 ps). ``make pnr`` and ``make eq`` were not run as whole targets.
+     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Scratchpad ECC changed the RTL of ``kb_act_spad``, ``kb_wgt_spad``, ``kb_host_if`` and ``kb_cmd_proc``, and those four units were laid out and proved again on the shipped RTL. All but ``kb_act_spad`` (see below) passed ``make pnr-UNIT`` and ``make eq-UNIT``, with every net routed, no router violation and no negative setup or hold slack at WC and BC. The other eight units keep their results of the previous revisions (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC). ``make pnr`` and ``make eq`` were not run as whole targets.
+   * - Layout of the activation scratchpad
+     - With its check macros, ``kb_act_spad`` laid out alone misses setup at WC by 186.1 ps (``make pnr-kb_act_spad``, core utilization 33), on the paths from its read-select and row registers through the read multiplexers and the decoders to the read-data outputs, which carry the 500 ps output budget of a block port. Every net is routed, the router leaves no violation, hold and the BC corner pass and the routed netlist is proved equal to the RTL. Five floorplans from a utilization of 20 to 40 were tried, and the best, -27.5 ps at 35, was on the RTL before the last scratchpad change; at 35 the current RTL stops in the power grid step. Inside ``kb_top`` the same data reaches the interpolator's first register within the clock in ``make synth``. A register after the decoders would take the decoders out of the path.
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
@@ -32,7 +34,7 @@ Targets not yet met or measured
    * - Idle cycles at attention group changes
      - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation
-     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders`` and ``cb_padding`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
+     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders``, ``cb_padding`` and ``ecc_inject_act`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
 
 Known weaknesses
 ----------------
