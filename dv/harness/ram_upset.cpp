@@ -81,9 +81,20 @@ struct Location {
   unsigned bit = 0;
 };
 
-// A peek reads every bit of a word, so each macro's scope is looked up by name once.
-svScope macro_scope(Spad spad, unsigned bank, bool check, unsigned row, unsigned column) {
+// A peek reads every bit of a word, so each macro's scope is looked up by name once per design.
+std::map<uint32_t, svScope>& scope_cache() {
   static std::map<uint32_t, svScope> scopes;
+  return scopes;
+}
+
+// depth and width of the macros of the array whose first macro has this scope
+std::map<svScope, std::pair<unsigned, unsigned>>& shape_cache() {
+  static std::map<svScope, std::pair<unsigned, unsigned>> shapes;
+  return shapes;
+}
+
+svScope macro_scope(Spad spad, unsigned bank, bool check, unsigned row, unsigned column) {
+  std::map<uint32_t, svScope>& scopes = scope_cache();
   const uint32_t key = (((spad == Spad::Wgt ? 1u : 0u) << 4 | bank) << 1 | (check ? 1u : 0u)) << 16 | row << 8 | column;
   const auto found = scopes.find(key);
   if (found != scopes.end()) return found->second;
@@ -102,7 +113,7 @@ bool locate(Spad spad, unsigned bank, unsigned word, bool check, unsigned array_
     return false;
   }
   // every macro of one array has the same shape
-  static std::map<svScope, std::pair<unsigned, unsigned>> shapes;
+  std::map<svScope, std::pair<unsigned, unsigned>>& shapes = shape_cache();
   auto known = shapes.find(first);
   if (known == shapes.end()) {
     svScope previous = svSetScope(first);
@@ -147,6 +158,12 @@ int read_bit(const Location& location) {
 }
 
 }  // namespace
+
+void spad_forget_scopes() {
+  scope_cache().clear();
+  shape_cache().clear();
+  scope_prefix().clear();
+}
 
 bool spad_upset(Spad spad, unsigned bank, unsigned word, unsigned bit) {
   Location location;

@@ -17,4 +17,8 @@ bool spad_upset(Spad spad, unsigned bank, unsigned word, unsigned bit);
 // holds as unknown read as 0. Returns false as above.
 bool spad_peek(Spad spad, unsigned bank, unsigned word, uint8_t* data, uint8_t* check);
 
+// Drops the RAM models' scopes found so far. The testbench calls it for every new simulated
+// design, since the scopes of the one before are gone with it.
+void spad_forget_scopes();
+
 }  // namespace kb

@@ -6,6 +6,7 @@
 #include <utility>
 
 #include "Vkb_top.h"
+#include "ram_upset.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -62,6 +63,7 @@ Testbench::Testbench(const TestOptions& options, Log& log_in)
   if (!options.trace_file.empty()) context_->traceEverOn(true);
 #endif
   top_ = std::make_unique<Vkb_top>(context_.get(), "kb_top");
+  spad_forget_scopes();
 #if VM_TRACE_FST
   if (!options.trace_file.empty()) {
     trace_ = new VerilatedFstC;
