@@ -535,7 +535,7 @@ Each scratchpad reduces its decoders' flags in the decode cycle to one event per
 
 The scratchpad registers ``cmd_all_abort`` (``cmd_spad_draining_i``, ``cmd_wspad_draining_i``) with each read and carries it to the event, so the tag belongs to the read and not to the cycle of the report. A read issued in the last cycle of a drain is tagged even though its event arrives after the clear.
 
-``kb_top`` feeds both events to ``kb_host_if`` and ``kb_cmd_proc`` and both ``init_busy`` outputs to both units. It registers ``ecc_ce_o`` as the OR of the two ``ce`` flags and ``ecc_ue_o`` as the OR of the two ``ue`` flags, so a fault output is high in the cycle after the event and for one cycle per event cycle, also for reads tagged ``drain``. Both flops are reset low.
+``kb_top`` feeds both events to ``kb_host_if`` and ``kb_cmd_proc`` and both ``init_busy`` outputs to both units. The host interface registers ``ecc_ce_o`` as the OR of the two ``ce`` flags and ``ecc_ue_o`` as the OR of the two ``ue`` flags, so a fault output is high in the cycle after the event and for one cycle per event cycle, also for reads tagged ``drain``. Both flops are reset low.
 
 The host interface sets the sticky bits of ``ECC_STATUS``, writes a free location register from the activation event before the weight event, adds ``ce_count`` to each half of ``ECC_CE_COUNT`` with saturation, and sets ``INT_STATUS.ECC_CE``. An event in the cycle of an ``ECC_CLR`` write is applied after the clear, so it wins. Reads of the event registers see an event from the cycle in which its fault output is high.
 
