@@ -26,14 +26,11 @@ kb_space := $(subst ,, )
 TOP_ALT_TESTS := $(subst $(kb_space),$(kb_comma),$(strip $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' \
   $(TOP_ALT_LIST) 2> /dev/null)))
 $(eval $(call kb_verilator_model_test,test-top,top-model,+test=@ci +skip=@sampler $(call TOP_TB_ARGUMENTS,test-top,.{shard}),$(TOP_SHARDS)))
-$(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=$(TOP_ALT_TESTS) $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
+$(eval $(call kb_sim_harness_test,test-top-alt,kb_top,$(TOP_TB_LISTS),$(TOP_TB_SOURCES),$(TOP_TB_OPTIONS) --x-assign unique --x-initial unique,+test=$(or $(TOP_ALT_TESTS),no_test_in_$(TOP_ALT_LIST)) $(call TOP_TB_ARGUMENTS,test-top-alt,.{shard}),$(TOP_SHARDS)))
 
-# an empty or missing list fails the target before anything is built
-test-top-alt: top-alt-list
-.PHONY: top-alt-list test-top-alt-full
-top-alt-list:
-	@[[ -n "$(TOP_ALT_TESTS)" ]] || { echo "FAIL test-top-alt: $(TOP_ALT_LIST) names no test"; false; }
-
+# An empty or missing list selects a test that does not exist, which fails the run. A prerequisite
+# that checked the list would let make start test-top-alt after every other test.
+.PHONY: test-top-alt-full
 test-top-alt-full:
 	@$(MAKE) --no-print-directory test-top-alt TOP_ALT_TESTS=@ci
 
