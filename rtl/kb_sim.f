@@ -9,6 +9,7 @@ rtl/chk/kb_cmd_sched_chk.sv
 rtl/chk/kb_cmd_proc_chk.sv
 rtl/chk/kb_act_spad_chk.sv
 rtl/chk/kb_wgt_spad_chk.sv
+rtl/chk/kb_ecc_chk.sv
 rtl/chk/kb_tile_seq_chk.sv
 rtl/chk/kb_tile_seq_roi_chk.sv
 rtl/chk/kb_agen_chk.sv
@@ -39,6 +40,7 @@ rtl/chk/kb_tile_seq_bind.sv
 rtl/chk/kb_tile_seq_roi_bind.sv
 rtl/chk/kb_act_spad_bind.sv
 rtl/chk/kb_wgt_spad_bind.sv
+rtl/chk/kb_ecc_bind.sv
 rtl/chk/kb_interp_bind.sv
 rtl/chk/kb_mac_array_bind.sv
 rtl/chk/kb_accum_bind.sv
