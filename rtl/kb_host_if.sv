@@ -249,7 +249,9 @@ module kb_host_if
     inject_q.mem,
     inject_q.arm
   };
-  assign inject_merged = (inject_word & ~byte_mask) | (apb_pwdata_i & byte_mask);
+  // bytes without strobe keep their value, an arm taken in this cycle already cleared
+  assign inject_merged = (inject_word & ~ApbDataW'(inject_taken) & ~byte_mask)
+      | (apb_pwdata_i & byte_mask);
 
   function automatic logic [ApbDataW-1:0] loc_word(input ecc_loc_reg_t value);
     logic [ApbDataW-1:0] word;
@@ -612,7 +614,15 @@ module kb_host_if
     if (!rst_ni) begin
       inject_loc_q <= '0;
     end else if (inject_taken) begin
-      inject_loc_q <= '{valid: 1'b1, mem: inject_q.mem, loc: inject_taken_by.loc};
+      inject_loc_q <= '{
+          valid: 1'b1,
+          mem: inject_q.mem,
+          loc: '{
+              bank: inject_taken_by.loc.bank,
+              codeword: inject_q.codeword,
+              word: inject_taken_by.loc.word
+          }
+      };
     end
   end
 
