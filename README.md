@@ -1,6 +1,6 @@
 # Kobe-NPU
 
-Kobe-NPU is a convolution accelerator IP for the text-detection and text-recognition networks of a car SoC. It has one 16 x 32 INT8 MAC array (1,024 MACs with INT4 weights), a modulated deformable-convolution and attention sampler, 168 KiB of on-chip SRAM, an APB4 register port, a 128-bit AXI4 manager port and a descriptor-driven command processor. It targets ASAP7 at 400 MHz with one clock and one reset.
+Kobe-NPU is a convolution accelerator IP for the text-detection and text-recognition networks of a car SoC. It has one 16 x 32 INT8 MAC array (1,024 MACs with INT4 weights), a modulated deformable-convolution and attention sampler, 168 KiB of on-chip SRAM with error-correcting codes on its two scratchpads, an APB4 register port, a 128-bit AXI4 manager port and a descriptor-driven command processor. It targets ASAP7 at 400 MHz with one clock and one reset.
 
 ```
  APB4 ──► kb_host_if ──► kb_cmd_proc ──────── LOAD, STORE ────────────┐
@@ -28,6 +28,7 @@ What runs end to end today, from descriptor fetch to the last write response, an
 - rotated region-of-interest alignment for text-line crops (RoIAlign of rotated boxes with the common frameworks' border rule): 1 to 1,024 ROIs per layer on one map of 16 to 256 channels, each described by an affine record in memory, out_w up to 128 and out_h up to 32 bins of s x s samples (s = 1, 2 or 4), with each ROI's window held on chip and samples outside it fetched as lines;
 - INT8 and INT4 weights, and codebook weights with 4-bit or 2-bit indices into a per-layer table of 16 signed bytes, expanded on their way into the array, in convolution, depthwise, deformable and matrix-multiply layers;
 - requantization with bias, multiplier, rounding shift, zero point, ReLU and clip, and max pooling over 1 x 2, 2 x 1 and 2 x 2;
+- single-error-correcting, double-error-detecting codes on both scratchpads, with initialization after reset, corrected and uncorrectable error reporting, fault outputs and error injection;
 - a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort, and performance counters that split the array's idle cycles by cause.
 
 ## Release 1.0
@@ -53,6 +54,12 @@ Every ROI test of the test plan passes bit for bit against the reference model o
 Codebook (palettized) weights are the third feature after release 1.0 and are complete on the current revision. A layer stores each weight as a 4-bit or 2-bit index into a codebook of 16 signed bytes, so a weight block takes 256 or 128 bytes of memory and of its scratchpad bank instead of 512. The descriptor field, the codebook base, the memory layout of blocks and depthwise weights, the four new validity codes and the rate are in `doc/interface.rst`, and the units in `doc/microarchitecture.rst`. The command processor reads the codebook with its descriptor and sends it to the tile sequencer through the COMPUTE queue, the walker loads the compressed chunks, and the weight feeder reads its bank every cycle, every second or every fourth cycle and expands one row per cycle through 32 lookup lanes, so the array, the accumulator and the post-processor run an INT8 layer. The fused offset convolution of a deformable layer keeps plain INT8 weights.
 
 Every codebook test of the test plan passes bit for bit against the reference model on both simulators, and the memory model checks that the weight reads of every codebook layer equal the compressed size of the chunks it loads. The decoded weights of codebook convolution and matrix-multiply layers also pass through onnxruntime's QLinearConv and QLinearMatMul within 1 LSB of the model in `make test-refmodel`. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on `kb_cmd_proc` and `kb_tile_seq` (the only units whose RTL changed), `make netlist-sim` with a codebook test and `make netlist-xstart` on the synthesized netlist, and, of `make test-top-long`, `perf_codebook`, `perf_deformable_codebook`, the 40 seeds of `random_rings_long` and one seed of `perf_deformable` (89.6%) as single tests of its binary. The other performance and accuracy figures below were measured on the previous revision, whose weight feeder issued the first read of a block one cycle later, and were not measured again.
+
+## Scratchpad ECC
+
+ECC on the scratchpads is the fourth feature after release 1.0 and is complete on the current revision, with one layout target missed. Every 64 data bits of the activation and weight scratchpads carry eight check bits of a Hsiao (72, 64) code, held in check arrays of their own beside each bank (fakeram_512x8 for activations, fakeram7_256x32 for weights, 36 macros). Each scratchpad encodes its own write data, and the decoders sit after the read multiplexers, so a single-bit error is corrected in the cycle in which the word is used and no layer takes a cycle more. After reset both scratchpads write the all-zero codeword into every word in 1,024 cycles, during which APB accesses and doorbells are accepted and no descriptor is fetched. A corrected error sets a sticky bit, records the first location and a count, raises an interrupt bit and pulses `ecc_ce_o`. An uncorrectable error pulses `ecc_ue_o` and stops the ring as an AXI read error does, with code 0x23 or 0x24, except for reads issued during an abort or error drain, which are reported only. A register injects one or two inverted bits into the next DMA write of either scratchpad. The code, the registers, the rules for errors that meet in one cycle and the list of every unprotected memory are in `doc/interface.rst`, and the units in `doc/microarchitecture.rst`.
+
+Every ECC test of the test plan passes against the reference model on Verilator, and those of the second simulator's CI list on it too: single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on the four units whose RTL changed (`kb_act_spad`, `kb_wgt_spad`, `kb_host_if`, `kb_cmd_proc`), `make netlist-sim` with `ecc_inject_act` and `make netlist-xstart` on the synthesized netlist, and the performance tests of `make test-top-long` as single tests of its binary. `kb_act_spad` laid out alone misses setup at WC by 186.1 ps on its read-data outputs, which `doc/known_issues.rst` lists with the floorplans tried.
 
 ## Measured results
 
