@@ -35,22 +35,22 @@ help:
 	@echo "make synth      full-design synthesis, area by unit and worst slack"
 	@echo "make pnr        layout of every unit, sign-off at both corners"
 	@echo "make eq         netlists of every unit proved equal to their RTL"
-	@echo "make netlist-sim       kb_top netlist on the C++ testbench (conv_smoke, a deformable, an attention, an ROI and a codebook test)"
+	@echo "make netlist-sim       kb_top netlist on the C++ testbench (conv_smoke, a deformable, an attention, an ROI, a codebook and an ECC test)"
 	@echo "make netlist-xstart    kb_top netlist from unknown values through reset and the first reads"
 	@echo "make model      protocol models"
 	@echo "make coverage   line, branch and cover-point coverage of the runs of make test"
 	@echo "make formal     formal proofs of ordering, ownership and progress at small sizes"
 	@echo "make clean      remove $(BUILD)/"
 
-# every stage runs, and the test summary is printed last
+# Every stage runs, and the test summary is printed last. A stage's CPU time is the user and
+# system time of every process that it ran.
 ci:
 	@status=0; \
 	for goal in lint test elab coverage formal mutants; do \
 	  echo "=== make $$goal"; \
-	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$goal || { echo "=== make $$goal failed"; status=1; }; \
-	  echo "=== make $$goal took $$((SECONDS - start)) s"; \
-	done; \
+	  TIMEFORMAT="=== make $$goal took %0R s, CPU %0U s user and %0S s system"; \
+	  time { $(MAKE) --no-print-directory $$goal || { echo "=== make $$goal failed"; status=1; }; }; \
+	done 2>&1; \
 	if [[ -f $(BUILD)/logs/test-summary.txt ]]; then tail -n 1 $(BUILD)/logs/test-summary.txt; fi; \
 	exit $$status
 

@@ -31,7 +31,8 @@ kb_coverage_arguments = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(
 # NPROC at a time, each with every SHARDS-th test, and {shard} in its arguments names the shard.
 # SHARDS=each gives every registered test its own shard.
 kb_shard_runner = $(if $(2),python3 mk/run_shards.py --shards $(2) --jobs $(NPROC) \
-  --logs $(BUILD)/$(1)/shards --cover $(BUILD)/$(1)/cover_points.txt --)
+  --logs $(BUILD)/$(1)/shards --cover $(BUILD)/$(1)/cover_points.txt \
+  --times $(BUILD)/$(1)/times.csv --)
 
 # $(call kb_check_log,NAME): the last closing line of the test's log shows no failure
 kb_check_log = python3 mk/summary.py --check $(BUILD)/logs/$(1).log
@@ -53,6 +54,10 @@ python3 mk/keep_times.py save $(BUILD)/$(1)/obj; \
   > $(BUILD)/logs/$(1).build.log 2>&1 || { tail -n 40 $(BUILD)/logs/$(1).build.log; false; }
 endef
 
+# Unit testbenches compile without optimization, because at the default -Os their builds take
+# 20 to 60 times the CPU time of their runs. At -O0 a build takes about a third of that.
+VERILATOR_UNIT_MAKE_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
 # $(eval $(call kb_verilator_test,NAME,TOP,FILE_LISTS,SOURCES,OPTIONS,RUN_ARGUMENTS))
 define kb_verilator_test
 TEST_TARGETS += $(1)
@@ -63,7 +68,7 @@ $(1):
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "verilator $(1)"
 	@$(call kb_verilate,$(1),$(2),--main --exe --cc $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
-	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
+	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(VERILATOR_UNIT_MAKE_FLAGS) $(5))
 	@$(call kb_coverage_clear,$(1))
 	@$(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) $(call kb_coverage_arguments,$(1)) $(6) 2>&1 \
 	  | tee $(BUILD)/logs/$(1).log
@@ -80,7 +85,7 @@ $(1):
 	@rm -f $(BUILD)/logs/$(1).log
 	@echo "verilator $(1)"
 	@$(call kb_verilate,$(1),$(2),--cc --exe $(VERILATOR_SIM_FLAGS) $(VERILATOR_COVERAGE_FLAGS) \
-	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(5))
+	  --top-module $(2) $(addprefix -f ,$(3)) $(4) $(VERILATOR_UNIT_MAKE_FLAGS) $(5))
 	@$(call kb_coverage_clear,$(1))
 	@$(call kb_shard_runner,$(1),$(7)) $(BUILD)/$(1)/obj/sim $(VERILATOR_RUN_FLAGS) \
 	  $(call kb_coverage_arguments,$(1),$(7)) $(6) 2>&1 | tee $(BUILD)/logs/$(1).log

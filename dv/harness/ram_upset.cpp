@@ -1,7 +1,9 @@
 #include "ram_upset.h"
 
 #include <cstdio>
+#include <map>
 #include <string>
+#include <utility>
 
 #include "svdpi.h"
 
@@ -79,23 +81,52 @@ struct Location {
   unsigned bit = 0;
 };
 
+// A peek reads every bit of a word, so each macro's scope is looked up by name once per model.
+std::map<uint32_t, svScope>& scope_cache() {
+  static std::map<uint32_t, svScope> scopes;
+  return scopes;
+}
+
+std::map<svScope, std::pair<unsigned, unsigned>>& shape_cache() {
+  static std::map<svScope, std::pair<unsigned, unsigned>> shapes;
+  return shapes;
+}
+
+svScope macro_scope(Spad spad, unsigned bank, bool check, unsigned row, unsigned column) {
+  std::map<uint32_t, svScope>& scopes = scope_cache();
+  const uint32_t key = (((spad == Spad::Wgt ? 1u : 0u) << 4 | bank) << 1 | (check ? 1u : 0u)) << 16 | row << 8 | column;
+  const auto found = scopes.find(key);
+  if (found != scopes.end()) return found->second;
+  const svScope scope = find_scope(macro_path(shape_of(spad), bank, check, row, column));
+  if (scope != nullptr) scopes[key] = scope;
+  return scope;
+}
+
 bool locate(Spad spad, unsigned bank, unsigned word, bool check, unsigned array_bit,
             Location& location) {
   const SpadShape& shape = shape_of(spad);
-  svScope first = find_scope(macro_path(shape, bank, check, 0, 0));
+  svScope first = macro_scope(spad, bank, check, 0, 0);
   if (first == nullptr) {
     std::fprintf(stderr, "ram_upset: no RAM model at %s\n",
                  macro_path(shape, bank, check, 0, 0).c_str());
     return false;
   }
-  svScope previous = svSetScope(first);
-  const unsigned depth = static_cast<unsigned>(kb_fakeram_depth());
-  const unsigned width = static_cast<unsigned>(kb_fakeram_width());
-  svSetScope(previous);
+  // every macro of one array has the same shape
+  std::map<svScope, std::pair<unsigned, unsigned>>& shapes = shape_cache();
+  auto known = shapes.find(first);
+  if (known == shapes.end()) {
+    svScope previous = svSetScope(first);
+    const unsigned macro_depth = static_cast<unsigned>(kb_fakeram_depth());
+    const unsigned macro_width = static_cast<unsigned>(kb_fakeram_width());
+    svSetScope(previous);
+    known = shapes.emplace(first, std::make_pair(macro_depth, macro_width)).first;
+  }
+  const unsigned depth = known->second.first;
+  const unsigned width = known->second.second;
 
   const unsigned row = word / depth;
   const unsigned column = array_bit / width;
-  location.scope = find_scope(macro_path(shape, bank, check, row, column));
+  location.scope = macro_scope(spad, bank, check, row, column);
   location.word = word % depth;
   location.bit = array_bit % width;
   if (location.scope == nullptr) {
@@ -167,6 +198,11 @@ bool spad_peek(Spad spad, unsigned bank, unsigned word, uint8_t* data, uint8_t* 
     }
   }
   return true;
+}
+
+void spad_forget_models() {
+  scope_cache().clear();
+  shape_cache().clear();
 }
 
 }  // namespace kb
