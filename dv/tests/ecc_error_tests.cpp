@@ -314,6 +314,182 @@ KB_TEST(ecc_drain_reads, "ci") {
 
 namespace {
 
+// the blocks of one output group of pass_layer, 3 x 3 taps of one input group, from word 0 of a bank
+constexpr unsigned kChunkWords = 9 * 16;
+constexpr unsigned kPassSteps = 64;
+
+// The same two bits in every loaded chunk word of both banks, so that whichever row the feeder
+// reads next is uncorrectable. Placed after the drain has started, they reach drain reads only.
+bool corrupt_chunks(Session& session, const Upset& upset) {
+  for (const SpadWord& where : spad_words(Spad::Wgt, 0, kChunkWords))
+    if (!place_upset(session, where, upset.codeword, upset.positions)) return false;
+  return true;
+}
+
+// 1 when the drain read a flipped weight word and it was reported as such a read, 0 when no
+// flipped word was read, -1 on a failed check
+int weight_drain_report(Session& session, FaultPulses& baseline, const Upset& upset, const char* label) {
+  if (!(session.tb.read(reg::kEccStatus) & ecc::kStatusWgtUe)) {
+    bool good = session.check(label);
+    good = check_ecc(session, EccExpected{}, baseline, label) && good;
+    return good ? 0 : -1;
+  }
+  const uint32_t location = session.tb.read(reg::kEccUeLoc);
+  const EccLocation read = {EccMemory::kWeight, (location >> ecc::kLocBankShift) & 7, location & ecc::kLocWordMask,
+                            (location >> ecc::kLocCodewordShift) & 3};
+  if (read.value() != location || read.bank > 1 || read.word >= kChunkWords || read.codeword != upset.codeword) {
+    session.log.error("%s: ECC_UE_LOC 0x%08x is none of the flipped weight words (codeword %u)", label, location,
+                      upset.codeword);
+    return -1;
+  }
+  session.model.report_ecc_read(read, EccOutcome::kUncorrectable);
+  bool good = session.check(label);
+  EccExpected expected;
+  expected.status = ecc::kStatusWgtUe;
+  expected.ue_location = location;
+  expected.uncorrectable_pulse = true;
+  expected.drain = true;
+  good = check_ecc(session, expected, baseline, label) && good;
+  return good ? 1 : -1;
+}
+
+// an abort just after a pass start, so that the feeder reads the next block in the drain
+int weight_abort(Session& session, FaultPulses& baseline, int phase) {
+  const Descriptor d = session.build(pass_layer(256));
+  if (!valid(session, d, "abort layer")) return -1;
+  const uint32_t aim = session.tb.read(reg::kPerfMac) + 20 * kPassSteps + phase;
+  session.model.set_auto_run(false);
+  session.submit(d);
+  if (!session.tb.wait_until([&] { return session.tb.read(reg::kPerfMac) >= aim; }, 200000, "a part of the layer"))
+    return -1;
+  const Upset upset = draw_double(session.random, Spad::Wgt);
+  const uint64_t ticket = session.tb.issue_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  if (!session.tb.wait_until([&] { return session.tb.apb_done(ticket); }, 50, "the abort write")) return -1;
+  session.allow_refetch();
+  session.tb.step(1);
+  if (!corrupt_chunks(session, upset)) return -1;
+  if (!session.wait_idle()) return -1;
+  const unsigned head = session.tb.read(reg::kRingHead);
+  session.model.run((head + session.model.entries() - session.model.head()) % session.model.entries());
+  session.model.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.model.set_auto_run(true);
+  const int outcome = weight_drain_report(session, baseline, upset, "weight abort drain");
+  if (outcome < 0) return outcome;
+  session.write(reg::kIntStatus, reg::kIntAborted);
+  session.tb.step(2000);
+  return session.check("idle after the abort") ? outcome : -1;
+}
+
+// SLVERR on the first parameters, returned while the layer computes, then ERR_CLR reruns it
+int weight_error(Session& session, FaultPulses& baseline, unsigned delay) {
+  const Descriptor d = session.build(pass_layer(256));
+  if (!valid(session, d, "error layer")) return -1;
+  const uint64_t low = d.par_base;
+  session.tb.axi.add_error_range(low, low + 16, true, false, kAxiSlverr);
+  session.tb.axi.add_delay_range(low, low + 16, delay);
+  session.model.add_error_range(low, low + 16, true, false);
+  const unsigned error_counter = session.tb.axi.count_reads(low, low + 16);
+  session.submit(d);
+  if (!session.tb.wait_until([&] { return session.tb.axi.read_counter(error_counter).beats > 0; }, 200000,
+                             "the failing response"))
+    return -1;
+  session.tb.step(3);
+  const Upset upset = draw_double(session.random, Spad::Wgt);
+  if (!corrupt_chunks(session, upset)) return -1;
+  if (!session.wait_idle()) return -1;
+  if (session.tb.read(reg::kErrCode) != kErrAxiRead) {
+    session.log.error("ERR_CODE 0x%02x after the AXI error drain, expected 0x20", session.tb.read(reg::kErrCode));
+    return -1;
+  }
+  const int outcome = weight_drain_report(session, baseline, upset, "weight error drain");
+  if (outcome < 0) return outcome;
+  session.tb.axi.clear_error_ranges();
+  session.tb.axi.clear_delay_ranges();
+  session.model.clear_error_ranges();
+  return resume(session, baseline) ? outcome : -1;
+}
+
+}  // namespace
+
+// An abort and an AXI error whose drains read uncorrectable weight words, then a new ring. The
+// feeder reads a block in the 16 cycles after the pass start that claims the one before, so each
+// drain is tried at several points of a 64-step pass until one reads a flipped word.
+KB_TEST(ecc_drain_reads_wgt, "ci") {
+  Session session(context);
+  session.start(3);
+  FaultPulses baseline = fault_pulses(session);
+
+  int outcome = 0;
+  for (const int phase : {-12, -6, 0, 6, -18, 12, 24, 40}) {
+    outcome = weight_abort(session, baseline, phase);
+    if (outcome != 0) break;
+    context.log.note("abort at step phase %d: the drain read no flipped weight word", phase);
+  }
+  if (outcome < 0) return;
+  if (outcome == 0) {
+    context.log.error("no abort drain read a flipped weight word, so the test did not reach its case");
+    return;
+  }
+
+  outcome = 0;
+  for (unsigned attempt = 0; attempt < 8 && outcome == 0; ++attempt) {
+    const unsigned delay = 1500 + 13 * attempt;
+    outcome = weight_error(session, baseline, delay);
+    if (outcome == 0) context.log.note("failing response %u cycles late: the drain read no flipped weight word", delay);
+  }
+  if (outcome < 0) return;
+  if (outcome == 0) {
+    context.log.error("no AXI error drain read a flipped weight word, so the test did not reach its case");
+    return;
+  }
+
+  // a new ring runs, and nothing of the drains halts it
+  session.write(reg::kCtrl, 0);
+  const uint64_t base = session.allocate(kDescriptorBytes * 8, 128, 0, "descriptor ring");
+  session.setup_ring(base, 3);
+  session.write(reg::kCtrl, reg::kCtrlEnable);
+  run_layers(session, {small_layer(), small_layer()}, "new ring");
+  check_ecc(session, EccExpected{}, baseline, "new ring");
+}
+
+// one weight word with a corrected codeword and an uncorrectable one, read by the feeder in one cycle
+KB_TEST(ecc_ce_ue_wgt, "ci") {
+  Session session(context);
+  session.start(3);
+  FaultPulses baseline = fault_pulses(session);
+  const Descriptor d = session.build(small_layer());
+  if (!valid(session, d, "layer")) return;
+
+  WordTarget target = first_weight_target(session, d);
+  const Upset single = draw_single(session.random, Spad::Wgt, session.random.below(2) != 0);
+  Upset twice = draw_double(session.random, Spad::Wgt);
+  twice.codeword = (single.codeword + 1 + session.random.below(kWgtCodewords - 1)) % kWgtCodewords;
+  target.upsets = {single, twice};
+  target.reader = session.model.tail();
+  std::vector<WordTarget> targets = {target};
+  const unsigned watch = watch_output(session, d);
+  if (!submit_with_upsets(session, {encode(d)}, input_ranges(d), targets)) return;
+  session.model.set_auto_run(true);
+  session.model.run();
+  if (!session.wait_idle()) return;
+
+  if (session.tb.read(reg::kErrCode) != kErrEccWgt)
+    context.log.error("ERR_CODE 0x%02x, expected 0x24", session.tb.read(reg::kErrCode));
+  session.check("halted");
+  EccExpected expected;
+  expected.status = ecc::kStatusWgtCe | ecc::kStatusWgtUe;
+  expected.ce_location = ecc_location(targets.front().found, single.codeword).value();
+  expected.ue_location = ecc_location(targets.front().found, twice.codeword).value();
+  expected.wgt_count_min = 1;
+  expected.corrected_pulse = true;
+  expected.uncorrectable_pulse = true;
+  check_ecc(session, expected, baseline, "halted");
+  expect_no_output(session, watch, "halted");
+  resume(session, baseline);
+}
+
+namespace {
+
 // one run of the layer; aim is the failing response's cycle less the cycle of ecc_ue_o,
 // plus 2, or kRehearsal for a run without the AXI error
 struct SameCycleRun {
