@@ -79,7 +79,3 @@ Known weaknesses
      - With two W tokens a chunk's load starts only when the chunk two before it has been fed, so a 4-bit chunk whose compute is shorter than its memory latency and beats leaves the array idle between chunks. The 16 x 512 x 1,024 matrix multiply of ``perf_codebook`` reaches 73.2% (target 65%) with 187 idle array cycles per chunk. Half-bank weight tokens would let loads run further ahead, at the cost of a larger scoreboard and of DMA writes and feeder reads sharing each single-port bank, and are not built.
    * - Codebook held twice in the command processor
      - The decoded layer and the walker's copy of it each hold the 16-byte codebook, about 128 flops more than one copy. Sending the codebook entry before the walker takes the layer would remove the walker's copy, but it would hold the next layer's early loads whenever the COMPUTE queue is full.
-   * - Weight ECC errors during a drain
-     - No test reads an uncorrectable weight word during an abort or error drain, so the command processor's rule that ignores such a read is tested for activation reads only. Mutant M063, which lets a weight read of a drain start a new error, survives ``ecc_drain_reads``, whose drains read corrupted activation words, and ``make mutants`` fails on it until a test reads a corrupted weight word in a drain. The checker bin ``kb_wgt_spad_chk.c_error_draining`` is not hit for the same reason.
-   * - Weight word with both ECC outcomes
-     - No test reads a weight word with a corrected and an uncorrectable codeword in one cycle (``kb_wgt_spad_chk.c_ce_and_ue``). The activation case is tested by ``ecc_ce_ue_lanes``.
