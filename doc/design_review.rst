@@ -216,7 +216,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - An abort or AXI error in mid-tile. Hits keep reading the scratchpad until the clear, and an uncorrectable word read in the last cycle of the drain is flagged after ``INT_STATUS.ABORTED`` is set. It starts a second drain and halts the idle block at random.
      - medium
      - Every scratchpad read carries the command processor's drain signal from the cycle of its issue. A read issued during a drain is checked and reported in the ECC registers and on the fault outputs, but never records an error code, starts a drain or halts the block. The concurrency table of the interface specification states the rule.
-     - ``ecc_drain_reads`` (an abort and an AXI error whose drains read words with double-bit errors, each followed by a new ring that runs), ``ecc_ue_axi_same_cycle``
+     - ``ecc_drain_reads`` (an abort and an AXI error whose drains read words with double-bit errors, each followed by a new ring that runs), ``ecc_drain_reads_wgt`` (the same with weight words), ``ecc_ue_axi_same_cycle``
    * - 42
      - An upset in the sample queue, which holds the bank addresses of each hit for hundreds of cycles, makes the hit read another, correctly encoded word. The result is a silent wrong value that the scratchpad ECC cannot see, and the first list of unprotected memories left the queue out.
      - medium
