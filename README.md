@@ -61,6 +61,8 @@ ECC on the scratchpads is the fourth feature after release 1.0 and is complete o
 
 Every ECC test of the test plan passes against the reference model on Verilator, and those of the second simulator's CI list on it too: single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on the four units whose RTL changed (`kb_act_spad`, `kb_wgt_spad`, `kb_host_if`, `kb_cmd_proc`), `make netlist-sim` with `ecc_inject_act` and `make netlist-xstart` on the synthesized netlist, and the performance tests of `make test-top-long` as single tests of its binary. `kb_act_spad` laid out alone misses setup at WC by 186.1 ps on its read-data outputs, which `doc/known_issues.rst` lists with the floorplans tried.
 
+The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were taken before scratchpad ECC. On the current revision both are 1,010 higher in every performance test, because the tests ring the doorbell while the scratchpads initialize and the specification counts those busy cycles. Every window from the first descriptor fetch to the interrupt, and so every utilization, is unchanged (`make test-top-long`, single tests of its binary on both revisions).
+
 ## Measured results
 
 | Figure | Value | Target | Measured by |
@@ -70,7 +72,7 @@ Every ECC test of the test plan passes against the reference model on Verilator,
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 66.0%, median 66.0% over five seeds. On a random memory of each seed, 69.5% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,909,984 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
 | Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed, none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
-| Random regression | Seeds 1, 2, 5 and 10 in CI, and the 40 long seeds 1000 to 1039, whose rings draw attention, ROI and codebook layers beside the other modes (62 codebook layers over the long seeds), with injected AXI errors and aborts. Every seed passes on the current revision | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
+| Random regression | Seeds 1, 2, 5 and 10 in CI, and the 40 long seeds 1000 to 1039, whose rings draw attention, ROI and codebook layers beside the other modes, with injected AXI errors and aborts, single-bit scratchpad upsets in every ring and a double-bit upset in the first weight word of some (15 of the long seeds). Every seed passes on the current revision (the long seeds as four pieces of ten seeds of the test's binary) | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
 | MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
@@ -80,11 +82,11 @@ Every ECC test of the test plan passes against the reference model on Verilator,
 | Accuracy of attention sampling, reduced values against double-precision grid sampling at the specified positions | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
 | ROI alignment, text-line layer: 160 x 96 map of 64 channels, 48 ROIs of 8 x 32 bins, s = 2, tile_h 4, boxes 24 to 64 pixels long and 6 to 10 high within 20 degrees, w_r half the box length, windows the box's bounding rectangle widened by one pixel, memory latency 200 | Cycles from the first descriptor fetch to the interrupt are 1.092 to 1.146 times the sum over (ROI, group) pairs of max(point steps, AXI read beats), median 1.117, over five seeds. Highest-ratio seed: `PERF_CYCLES` 221,413 (bound 193,252), `PERF_MAC` 49,152, stalls empty 61,750, miss 0, weight 111, hazard 0, reads in flight 9.68 on average, 12 at the peak. Idle array cycles 409 to 683 on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group (0 where one load brings every group) | at most 1.25 on every seed | `make test-top-long` (`perf_roi_align`) |
 | Accuracy of ROI alignment, bins against a double-precision model of rotated RoIAlign at the specified positions | 100.0000% of the 786,432 bin values of every seed of the text-line layer within 1 LSB, none beyond 2 LSB, largest error 0.67 LSB; 100% on the layer with misses, empty windows and every border case of `make test-sampler` (largest 0.61 LSB). At the unrounded record positions, 99.94% to 99.99% within 1 LSB, with up to 403 values beyond 2 LSB (a known weakness) | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
-| Standard-cell and macro area | 56,008 µm² of standard cells (408,316 cells), 89,407 µm² of SRAM and register-file macros (92 macros). `kb_cmd_proc` 6,457 µm² and `kb_tile_seq` 1,966 µm², against 6,305 and 1,621 before codebook weights (`make synth` on both revisions the same day), so the feature adds 497 µm² | the feature at most 1,500 µm² | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 13.7% (7,653 µm² of 56,008 µm²) | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | +104.0 ps with an ideal clock (the gather buffer's line lookup), +184 ps by the synthesis layout estimate. The feeder's lookup lanes have 674.6 ps to spare | 0 or more | `make synth` |
-| Layout, unit by unit | `kb_cmd_proc` and `kb_tile_seq`, the two units whose RTL codebook weights changed, routed with no router violation and no negative setup or hold slack at WC and BC (setup 532.5 and 471.4 ps at WC, hold 11.5 and 12.7 ps at BC), and their routed netlists were proved equal to their RTL, on the shipped RTL. The other ten units keep their clean results of the previous revisions (`syn/README.rst`). The smallest margins are 113.6 ps of setup (`kb_act_spad`, WC, with a larger setup margin in the layout settings of that unit) and 0.6 ps of hold (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
-| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders` and `cb_padding` pass on the `kb_top` netlist against the reference model. From unknown values, every control output is known after reset and the first APB reads return the reset values | | `make netlist-sim`, `make netlist-xstart` |
+| Standard-cell and macro area | 56,940 µm² of standard cells (416,974 cells), 96,286 µm² of SRAM and register-file macros (128 macros). Against the revision before scratchpad ECC (`make synth` on both the same day), the block gains 931 µm² of standard cells and 6,880 µm² of macros. The units ECC changed and the glue of `kb_top`, which holds most of the decoders after synthesis flattens them, gain 1,358 µm² together | ECC at most 2,000 µm² of standard cells and 7,000 µm² of macros | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.9% of 56,940 µm² | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | +14.5 ps with an ideal clock (the ROI walker's window base, which ECC did not change, against +104.0 ps before), +59 ps by the synthesis layout estimate. The scratchpads' event registers behind the decoders have 380.5 ps (activation) and 607.3 ps (weight) to spare | 0 or more | `make synth` |
+| Layout, unit by unit | Of the four units whose RTL scratchpad ECC changed, `kb_host_if`, `kb_wgt_spad` and `kb_cmd_proc` routed with no router violation and no negative setup or hold slack at WC and BC (setup 427.4, 134.4 and 610.3 ps at WC, hold 11.3, 14.6 and 10.4 ps at BC). `kb_act_spad`, with its 64 macros, routed with no violation and passes hold and BC, but misses setup at WC by 186.1 ps on its read-data outputs (core utilization 33, the best of five floorplans on the shipped RTL, a known issue). The routed netlists of all four were proved equal to their RTL. The other eight units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
+| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding` and `ecc_inject_act` pass on the `kb_top` netlist against the reference model. From unknown values, every control output, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
 | Line and branch coverage of the design | 99.8% of 3,611 line points and 99.5% of 2,225 branch points over the design, merged over the Verilator runs of `make test`. Of the files that codebook weights changed, `kb_tile_seq.sv` and every changed command-processor file are at 100% of lines and 99.1% or more of branches, and `kb_tile_seq_feed.sv` at 100% of lines and 98.9% of branches (87 of 88), whose one hole is the countdown of the copy wait, which starts from zero at the shipped pop-to-copy latency. `kb_tile_seq_roi.sv` keeps its holes in the early returns of its placement function, which the simulator does not count although the checker's border and far-coordinate cover points show them taken. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 338 bins (184 counted by the testbench at the ports, 154 cover properties in the checkers), 336 hit, every bin of attention sampling, ROI alignment and codebook weights among them. The full line-request queue of each row pool is a listed gap | every bin hit or listed as a gap | `make coverage` |
 | Formal proofs | 120 properties of eight jobs proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (with the ROI record error raised only after every earlier instruction has completed, and codebook entries taking no token) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4), and the weight feeder (every row written into the shadow registers expanded with its own COMPUTE's codebook and index width, also after that COMPUTE has left the queue, bank reads only in the slots of the width, and one W release after the last read) by induction (depth 2) at the shipped size. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
@@ -92,6 +94,9 @@ Every ECC test of the test plan passes against the reference model on Verilator,
 | MAC utilization, matrix multiply of 16 rows by 512 inputs to 1,024 outputs, memory latency 200 | 73.2% with 4-bit indices (`PERF_STALL_WEIGHT` 248, 187 idle array cycles per chunk from fetch to interrupt), 88.9% with 2-bit indices (`PERF_STALL_WEIGHT` 8, 64 per chunk). With INT8 weights 45.5% (`PERF_CYCLES` 36,038), bound by its 32,768 weight beats | at least 65% with 4-bit and 85% with 2-bit indices | `make test-top-long` (`perf_codebook`) |
 | The deformable target layer with 4-bit main weights (fused offset convolution in INT8) | 89.6% on each of five seeds (the deformable convolution's own share 63.0%). On a random memory of each seed 88.8% to 89.5% | at least 75% on every seed | `make test-top-long` (`perf_deformable_codebook`) |
 | Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
+| Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both | the same count with ECC | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`) |
+| Scratchpad ECC at the top level | Single-bit upsets in data and check bits of loaded words of both scratchpads in every mode (convolution with kernels 1 to 7, strides and dilations, depthwise 3 x 3 and 5 x 5, deformable with fused and memory offsets, matrix multiply, INT4, 4-bit and 2-bit codebooks, attention, ROI): outputs bit-exact, sticky bits and locations exact, counts within their bounds. Double-bit upsets in either scratchpad halt with code 0x23 or 0x24, index and location, with no byte of the tile written, and the ring completes after `ERR_CLR` | every case of the test plan passes | `make test` |
+| Second simulator, every top-level test of group `ci` | 161 passed, 0 failed, on the revision that added scratchpad ECC | | `make test-top-alt-full` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
 
 ## Documents
