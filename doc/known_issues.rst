@@ -50,7 +50,7 @@ Known weaknesses
    * - Short passes
      - The feeder loads a block in 16 cycles and holds one shadow block, so a pass takes at least 16 cycles. Passes shorter than 16 pixels, and deformable INT4 passes shorter than 8 pixels, wait for their weights. The walker does not yet split an edge remainder across the last two tiles to avoid them.
    * - Small fenced layers
-     - A chain of six fenced 1 x 1 and matrix-multiply layers of 8 to 32 pixels reaches 25.1% utilization (``perf_head_chain`` in ``make test-top-long``). Decode takes 309 cycles for the first layer and is hidden behind the previous layer for the others, but each fence exposes the weight and input loads, about 1,500 cycles per layer.
+     - A chain of six fenced 1 x 1 and matrix-multiply layers of 8 to 32 pixels reaches 24.5% utilization (``perf_head_chain`` in ``make test-top-long``, 25.1% on an earlier revision). Decode takes 309 cycles for the first layer and is hidden behind the previous layer for the others, but each fence exposes the weight and input loads, about 1,500 cycles per layer.
    * - Matrix multiply of 128 x 512 x 128
      - 60.6% utilization (``perf_matmul``). The sample queue is empty in 10,602 of 27,042 cycles (``PERF_STALL_EMPTY``), in gaps of 540 to 1,044 cycles while input is loaded: the 512-column input is split into two slices and reloaded for each output-channel group, and a one-row matrix uses only half of the scratchpad banks. This is a limit of the slice scheme for long rows.
    * - Short attention computes
@@ -79,3 +79,13 @@ Known weaknesses
      - With two W tokens a chunk's load starts only when the chunk two before it has been fed, so a 4-bit chunk whose compute is shorter than its memory latency and beats leaves the array idle between chunks. The 16 x 512 x 1,024 matrix multiply of ``perf_codebook`` reaches 73.2% (target 65%) with 187 idle array cycles per chunk. Half-bank weight tokens would let loads run further ahead, at the cost of a larger scoreboard and of DMA writes and feeder reads sharing each single-port bank, and are not built.
    * - Codebook held twice in the command processor
      - The decoded layer and the walker's copy of it each hold the 16-byte codebook, about 128 flops more than one copy. Sending the codebook entry before the walker takes the layer would remove the walker's copy, but it would hold the next layer's early loads whenever the COMPUTE queue is full.
+   * - Memories without ECC
+     - Only the two scratchpads carry a code. The accumulator, offset buffer, sample queue, gather line RAM, replay RAM and the flop queues hold data without a check, and an upset there can give a wrong output with no report, as the interface specification's table of unprotected memories describes for each. A soft error in the sample queue's bank address makes a hit read another, correctly coded word.
+   * - No scrubbing of the scratchpads
+     - A corrected word is not written back, so it is corrected and counted again at every read until its next load, and a second upset in the same codeword before then becomes uncorrectable. Weights of a long layer stay in the weight scratchpad for the whole chunk.
+   * - Check of the unprotected-memory table
+     - The check that ``make synth`` runs compares the RAM-wrapper instances and their macro counts with the specification's table, not the bit counts that the table gives, and the table's flop arrays are not compared with the netlist.
+   * - Injection tests and the model
+     - For an injection through ``ECC_INJECT``, the reference model takes it that the layer that follows reads the word that took it. The injection tests keep that true with one-tile layers without padding, so a layer whose loads write words that it never reads is not covered by a model prediction.
+   * - Activation scratchpad read path
+     - The decoders of the activation scratchpad sit between the RAM outputs with their read multiplexers and the interpolator's first register, as planned. In ``make synth`` the path has room, but laid out alone the unit misses its output budget (see above). The register after the decoders that the plan names as the remedy is not built, because it would move every fixed latency of the gather path.

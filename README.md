@@ -69,14 +69,14 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 |---|---|---|---|
 | Tests | 1,182 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, and 136 top-level tests on each of the two simulators | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
-| The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 66.0%, median 66.0% over five seeds. On a random memory of each seed, 69.5% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
+| The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.9%, maximum 66.0% over five seeds, the same with and without scratchpad ECC. On a random memory of each seed, 69.5% to 71.5% (previous revision) | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,909,984 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
 | Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed, none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
 | Random regression | Seeds 1, 2, 5 and 10 in CI, and the 40 long seeds 1000 to 1039, whose rings draw attention, ROI and codebook layers beside the other modes, with injected AXI errors and aborts, single-bit scratchpad upsets in every ring and a double-bit upset in the first weight word of some (15 of the long seeds). Every seed passes on the current revision (the long seeds as four pieces of ten seeds of the test's binary) | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
 | The same layer with INT4 weights | 96.0% of 1,024 MACs per cycle, 32 input channels per step | | `make test-top-long` (`perf_int4`) |
 | MAC utilization, matrix multiply 128 x 512 x 128, memory latency 200 | 60.6%, the sample queue empty in 10,602 of 27,042 cycles while input slices load | | `make test-top-long` (`perf_matmul`) |
-| Six fenced 1 x 1 and matrix-multiply layers on 8 to 32 pixels | 1,660 cycles per layer, 25.1% utilization | | `make test-top-long` (`perf_head_chain`) |
+| Six fenced 1 x 1 and matrix-multiply layers on 8 to 32 pixels | 1,704 cycles per layer, 24.5% utilization, the same with and without scratchpad ECC (1,660 and 25.1% were reported for an earlier revision) | | `make test-top-long` (`perf_head_chain`) |
 | Point samples per cycle of attention sampling, encoder layer of levels 32 x 32, 16 x 16, 8 x 8 and 4 x 4, 8 heads of 32 channels, 4 points per level, 1,360 queries at their pixel centres, offsets within 4 level pixels, softmax weights, all levels resident, memory latency 200 | 95.4% on each of five seeds (94.6% before the group-change fix). Lowest seed: `PERF_CYCLES` 364,951, `PERF_MAC` 21,760, stalls empty 16,791, miss 0, weight 0, hazard 0. Reads in flight 3.51 on average. At each channel-group change 540 to 576 array cycles without a step (864 before) | at least 80% on every seed | `make test-top-long` (`perf_attention`) |
 | The same layer in bands with windows smaller than the levels, about 32% of points outside their window | 18.7% to 18.8% over five seeds, `PERF_STALL_MISS` 708,633 of 918,861 cycles on the lowest seed, 15.0 of 16 read IDs in use on average (a known weakness) | | `make test-top-long` (`perf_attention_misses`) |
 | Accuracy of attention sampling, reduced values against double-precision grid sampling at the specified positions | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
@@ -119,9 +119,9 @@ CI runs `bash .ci/run`, which installs what the build needs and then runs the te
 make ci
 ```
 
-`make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, with line and cover-property counters, every top-level test of group `ci` on each simulator, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`, and prints the time of each stage. Outside CI, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
+`make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, with line and cover-property counters, every top-level test of group `ci` on Verilator and the tests listed in `dv/tests/alt_tests.txt` on the second simulator, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`, and prints the time of each stage. Outside CI, `make test-top-alt-full` runs every top-level test of group `ci` on the second simulator, which is done before a feature is closed, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
 
-`make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` and the mutant runs of top-level tests all run its binary. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `mk/README.rst` describes the build rules.
+`make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` and the mutant runs of top-level tests all run its binary. The tests of group `sampler` run once, in `test-sampler`, whose accuracy check takes their samples. Unit testbenches are compiled at -O0, because their builds took far longer than their runs. `make mutants` takes the baseline result of each named test from the logs that `make test` left, when they are newer than the tree, and starts every mutant copy from the build folder of `make test`. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `mk/README.rst` describes the build rules.
 
 A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores. The times below were taken on a clean clone of the current revision, whose later commits change only documents, as root with `CI=true` and an empty home folder, with `taskset -c 2-7 bash .ci/run` on six of the machine's eight cores. The run passed all 1,182 tests, proved all 120 properties and killed or waived all 48 mutants. For most of its `make test` the machine was also running a full test run, layouts and mutant runs of other trees (a load average of 20 to 34 on eight cores), so its times are upper bounds, not those of an idle machine. A two-core run (`taskset -c 0,1`) of the same revision, restarted once that other work had stopped, had finished `make lint` in 0.6 minutes and about half of the top-level tests of `make test` after 34 minutes, while it shared the machine with the six-core run for its first 30 minutes, and had not ended when these figures were written, so the two-core time of this revision was not measured. The previous revision took 42.5 minutes on two cores, and this one adds 13 top-level tests on each simulator (about 200 seconds on Verilator and 300 on the second simulator when run one at a time), four mutants and one proof job of about 30 seconds.
 
