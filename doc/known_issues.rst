@@ -26,7 +26,7 @@ Targets not yet met or measured
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
-     - Not measured on two cores for the current revision. On a clean clone, ``.ci/run`` passed in 60.2 minutes restricted to six cores of a machine that was running other work for most of the run. A two-core run of the same revision had finished about half of the top-level tests after 34 minutes and had not ended when the figures were written, so whether the two-core time stays within 100 minutes is not shown by a measurement. The previous revision took 42.5 minutes on two cores, and this one adds 13 top-level tests on each simulator, four mutants and one proof job. The eight-core time was not measured.
+     - A two-core run of ``.ci/run`` took 56.7 minutes on the CI rules without the scratchpad ECC work (Build and test, in the README). With that work merged, a two-core run was stopped after 51 minutes of ``make test``, when every other test had passed and ``ecc_inject_dma_cycle`` had used 1,387 CPU seconds for two of its six trials, at cycle 7,118 of its simulation. At that rate the test alone takes over an hour, and CI does not fit in 75 minutes until it is shortened. The eight-core time was estimated, not measured.
    * - Weight waits in layers of 16-pixel passes
      - The plan asks that layers of 16-pixel passes report no weight-stall cycles in any weight mode. ``cb_pass16`` measures, in INT8, INT4, 4-bit and 2-bit convolution and matrix-multiply layers, 8 cycles of ``PERF_STALL_WEIGHT`` at the first pass of each layer, while its first block loads, and 16 more in each convolution at COMPUTE starts whose chunk was still loading, and no cycle at any other pass. The register after the bank read therefore costs no pass a cycle (design review row 36), but the counter of such a layer is not zero, because no weight mode can hide the first block's load or a chunk that arrives late.
    * - Idle cycles at attention group changes

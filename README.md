@@ -58,7 +58,7 @@ Every codebook test of the test plan passes bit for bit against the reference mo
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 1,182 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, and 136 top-level tests on each of the two simulators | no unknown failure | `make test` |
+| Tests | 1,062 passed, 0 failed on revision 5a2f74b: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 136 top-level tests of group `ci` on Verilator and the 48 of them that CI runs on the second simulator | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 66.0%, median 66.0% over five seeds. On a random memory of each seed, 69.5% to 71.5% | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,909,984 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
@@ -107,23 +107,23 @@ CI runs `bash .ci/run`, which installs what the build needs and then runs the te
 make ci
 ```
 
-`make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test` (unit and top-level tests with assertions on, with line and cover-property counters, every top-level test of group `ci` on each simulator, ending in one `N passed, N failed` line), `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`, and prints the time of each stage. Outside CI, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
+`make ci` runs `make lint` (Verilator -Wall and slang on the shipped build), `make test`, `make elab` (synthesis lint of the whole design for latches, loops and driver faults), `make coverage` (line, branch and cover-point coverage from the counts that `make test` left), `make formal` (the proofs of the test plan) and `make mutants`, and prints the wall and CPU time of each stage. `make test` runs the unit tests on Verilator and on the second simulator, every top-level test of group `ci` on Verilator, and on the second simulator the top-level tests listed in `dv/tests/alt_tests.txt`, which hold at least one test of every layer mode, weight format, error class, abort and reset case (the test plan lists them). All of them run with assertions on, the Verilator runs with line and cover-property counters, and `make test` ends in one `N passed, N failed` line. Outside CI, `make test-top-alt-full` runs every top-level test of group `ci` on the second simulator before a feature is closed, `make test-top-long` runs the performance tests and the long random regression, `make model` runs the protocol models, `make synth` synthesizes the design, `make pnr` and `make eq` lay out and prove the units, and `make netlist-sim` and `make netlist-xstart` simulate the synthesized netlist. The tools behind each step are listed in `tools/README.rst`.
 
-`make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` and the mutant runs of top-level tests all run its binary. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `mk/README.rst` describes the build rules.
+`make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` (the group `sampler`, whose blended samples are checked against double precision) and the mutant runs of top-level tests all run its binary, so each top-level test runs once on Verilator. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Unit testbenches are compiled at -O0, because their builds take far longer than their runs. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `make mutants` takes the baseline of each named test from the logs of `make test` and runs each mutant against its one test, on a copy that starts from the objects of `make test`. `mk/README.rst` describes the build rules.
 
-A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores. The times below were taken on a clean clone of the current revision, whose later commits change only documents, as root with `CI=true` and an empty home folder, with `taskset -c 2-7 bash .ci/run` on six of the machine's eight cores. The run passed all 1,182 tests, proved all 120 properties and killed or waived all 48 mutants. For most of its `make test` the machine was also running a full test run, layouts and mutant runs of other trees (a load average of 20 to 34 on eight cores), so its times are upper bounds, not those of an idle machine. A two-core run (`taskset -c 0,1`) of the same revision, restarted once that other work had stopped, had finished `make lint` in 0.6 minutes and about half of the top-level tests of `make test` after 34 minutes, while it shared the machine with the six-core run for its first 30 minutes, and had not ended when these figures were written, so the two-core time of this revision was not measured. The previous revision took 42.5 minutes on two cores, and this one adds 13 top-level tests on each simulator (about 200 seconds on Verilator and 300 on the second simulator when run one at a time), four mutants and one proof job of about 30 seconds.
+A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept to 75 minutes so that later features fit. The table gives the stages of one run on a clean clone of revision 5a2f74b, as root with `CI=true` and an empty home folder, restricted with `taskset -c 2,3` to two cores of the project's shared eight-core machine, while other work ran on it (load averages of 4.5 to 40, 13.7 on average). Revision 5a2f74b holds the current CI rules on the tree of a9754b6, before the scratchpad ECC work was merged. It passed all 1,062 tests, proved all 120 properties and killed or waived all 48 mutants, and `make coverage` found the same line, branch and cover-point counts as before the changes. The earlier two-core figures are those of the previous revision, measured the same way before these rules, whose `make mutants` had killed 9 of the 48 mutants after about 12 minutes and was stopped. CPU time is the user and system time of every process of a stage.
 
-| Stage | Six cores, minutes |
-|---|---|
-| Installation (`.ci/run` before `make ci`) | 1.1 |
-| `make lint` | 1.0 |
-| `make test` | 37.4 |
-| `make elab` | under 0.1 |
-| `make coverage` | 0.1 |
-| `make formal` | 3.5 |
-| `make mutants` | 17.1 |
-| Total, `.ci/run` | 60.2 |
+| Stage | Before, two cores, minutes | 5a2f74b, two cores, minutes | 5a2f74b, CPU minutes |
+|---|---|---|---|
+| Installation (`.ci/run` before `make ci`) | | 0.4 | |
+| `make lint` | 0.4 | 0.3 | 0.3 |
+| `make test` | 77.8 | 28.7 | 42.4 |
+| `make elab` | | under 0.1 | under 0.1 |
+| `make coverage` | | 0.1 | under 0.1 |
+| `make formal` | 3.9 | 4.0 | 4.4 |
+| `make mutants` | not finished | 23.3 | 34.5 |
+| Total, `.ci/run` | over 120, by the mutants' rate | 56.7 | 82.0 |
 
-On the previous revision, with 123 top-level tests on each simulator and 44 mutants, `.ci/run` took 42.5 minutes on two cores and 17.7 on six (28.3 and 11.0 of them in `make test`, 11.6 and 5.0 in `make mutants`).
+`make test` now runs each top-level test once on Verilator and 48 instead of 136 on the second simulator, and builds the unit testbenches at -O0, and `make mutants` no longer runs every named test again before the mutants. The test plan gives the CPU time of each part before and after. On eight idle cores, `.ci/run` would take about 15 minutes by an estimate, not a measurement: the CPU time of each stage divided by eight, but no less than its longest single job (`attention_decode_errors`, about 3 minutes of `make test`, and the mutant M017, about 4 minutes of `make mutants`).
 
-Before the top-level model was shared and compiled at -O1, the two-core measurement took 64.6 minutes on a revision with 101 top-level tests and 34 mutants, with 39.2 minutes in `make test` and 23.0 in `make mutants`.
+A two-core run of the branch with the scratchpad ECC work of the same day merged was stopped after 51 minutes in `make test`, when every other test had ended and the new test `ecc_inject_dma_cycle` had used 1,387 CPU seconds for two of its six trials (see the known issues).
