@@ -3,10 +3,11 @@ shipped
 
 [options]
 mode prove
-timeout 300
+depth 1
+timeout 600
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top fv_ecc kb_pkg.sv kb_ecc_enc.sv kb_ecc_dec.sv fv_ecc.sv
