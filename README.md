@@ -136,6 +136,6 @@ A run of `.ci/run` must end within 120 minutes on a machine that may have only t
 | `make mutants` | not finished | 23.3 | 34.5 |
 | Total, `.ci/run` | over 120, by the mutants' rate | 56.7 | 82.0 |
 
-`make test` now runs each top-level test once on Verilator and 48 instead of 136 on the second simulator, and builds the unit testbenches at -O0, and `make mutants` no longer runs every named test again before the mutants. The test plan gives the CPU time of each part before and after. On eight idle cores, `.ci/run` would take about 15 minutes by an estimate, not a measurement: the CPU time of each stage divided by eight, but no less than its longest single job (`attention_decode_errors`, about 3 minutes of `make test`, and the mutant M017, about 4 minutes of `make mutants`).
+`make test` now runs each top-level test once on Verilator and only the listed ones on the second simulator (48 of the 136 of 5a2f74b), and builds the unit testbenches at -O0, and `make mutants` no longer runs every named test again before the mutants. The test plan gives the CPU time of each part before and after. On eight idle cores, `.ci/run` would take about 15 minutes by an estimate, not a measurement: the CPU time of each stage divided by eight, but no less than its longest single job (`attention_decode_errors`, about 3 minutes of `make test`, and the mutant M017, about 4 minutes of `make mutants`).
 
-A two-core run of the branch with the scratchpad ECC work of the same day merged was stopped after 51 minutes in `make test`, when every other test had ended and the new test `ecc_inject_dma_cycle` had used 1,387 CPU seconds for two of its six trials (see the known issues).
+A two-core run on the first revision with the scratchpad ECC work merged was stopped after 51 minutes in `make test`, when every other test had ended and the new test `ecc_inject_dma_cycle` had used 1,387 CPU seconds for two of its six trials. On the current revision that test passes in 2.8 CPU seconds, and the two-core time with the ECC tests was not measured.
