@@ -79,6 +79,8 @@ Known weaknesses
      - With two W tokens a chunk's load starts only when the chunk two before it has been fed, so a 4-bit chunk whose compute is shorter than its memory latency and beats leaves the array idle between chunks. The 16 x 512 x 1,024 matrix multiply of ``perf_codebook`` reaches 73.2% (target 65%) with 187 idle array cycles per chunk. Half-bank weight tokens would let loads run further ahead, at the cost of a larger scoreboard and of DMA writes and feeder reads sharing each single-port bank, and are not built.
    * - Codebook held twice in the command processor
      - The decoded layer and the walker's copy of it each hold the 16-byte codebook, about 128 flops more than one copy. Sending the codebook entry before the walker takes the layer would remove the walker's copy, but it would hold the next layer's early loads whenever the COMPUTE queue is full.
+   * - Uncorrectable errors of both scratchpads in one cycle
+     - No test makes both scratchpads decode an uncorrectable word outside a drain in the same cycle, so the cover point ``kb_cmd_sched_chk.c_ecc_act_and_wgt`` is a listed gap. The code order of that case (0x23 before 0x24) is asserted in every cycle by the scheduler's checker, and ``ecc_ue_axi_same_cycle`` reaches the same cycle for an uncorrectable and an AXI error.
    * - Memories without ECC
      - Only the two scratchpads carry a code. The accumulator, offset buffer, sample queue, gather line RAM, replay RAM and the flop queues hold data without a check, and an upset there can give a wrong output with no report, as the interface specification's table of unprotected memories describes for each. A soft error in the sample queue's bank address makes a hit read another, correctly coded word.
    * - No scrubbing of the scratchpads
