@@ -67,10 +67,10 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 1,062 passed, 0 failed on revision 5a2f74b: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 136 top-level tests of group `ci` on Verilator and the 48 of them that CI runs on the second simulator | no unknown failure | `make test` |
+| Tests | 1,116 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 165 top-level tests of group `ci` on Verilator (131 in `test-top`, the 34 of group `sampler` in `test-sampler`) and the 65 of them listed for the second simulator | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.9%, maximum 66.0% over five seeds, the same with and without scratchpad ECC. On a random memory of each seed, 69.5% to 71.5% (previous revision) | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
-| Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,909,984 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
+| Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,918,512 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
 | Sampler accuracy of each of the ten seeds of the two deformable target layers | 100.0000% within 1 LSB on every seed, none beyond 2 LSB, largest error 0.552 LSB | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long` |
 | Random regression | Seeds 1, 2, 5 and 10 in CI, and the 40 long seeds 1000 to 1039, whose rings draw attention, ROI and codebook layers beside the other modes, with injected AXI errors and aborts, single-bit scratchpad upsets in every ring and a double-bit upset in the first weight word of some (15 of the long seeds). Every seed passes on the current revision (the long seeds as four pieces of ten seeds of the test's binary) | every seed passes | `make test`, `make test-top-long` (`random_rings_long`) |
 | MAC utilization, 3 x 3 convolution 64 to 64 channels on 64 x 32, memory latency 200 | 98.0% | | `make test-top-long` (`perf_conv`) |
@@ -87,10 +87,10 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 | Worst setup slack at 2.5 ns, slow corner | +14.5 ps with an ideal clock (the ROI walker's window base, which ECC did not change, against +104.0 ps before), +59 ps by the synthesis layout estimate. The scratchpads' event registers behind the decoders have 380.5 ps (activation) and 607.3 ps (weight) to spare | 0 or more | `make synth` |
 | Layout, unit by unit | Of the four units whose RTL scratchpad ECC changed, `kb_host_if`, `kb_wgt_spad` and `kb_cmd_proc` routed with no router violation and no negative setup or hold slack at WC and BC (setup 427.4, 134.4 and 610.3 ps at WC, hold 11.3, 14.6 and 10.4 ps at BC). `kb_act_spad`, with its 64 macros, routed with no violation and passes hold and BC, but misses setup at WC by 186.1 ps on its read-data outputs (core utilization 33, the best of five floorplans on the shipped RTL, a known issue). The routed netlists of all four were proved equal to their RTL. The other eight units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
 | Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding` and `ecc_inject_act` pass on the `kb_top` netlist against the reference model. From unknown values, every control output, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
-| Line and branch coverage of the design | 99.8% of 3,611 line points and 99.5% of 2,225 branch points over the design, merged over the Verilator runs of `make test`. Of the files that codebook weights changed, `kb_tile_seq.sv` and every changed command-processor file are at 100% of lines and 99.1% or more of branches, and `kb_tile_seq_feed.sv` at 100% of lines and 98.9% of branches (87 of 88), whose one hole is the countdown of the copy wait, which starts from zero at the shipped pop-to-copy latency. `kb_tile_seq_roi.sv` keeps its holes in the early returns of its placement function, which the simulator does not count although the checker's border and far-coordinate cover points show them taken. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
-| Cover points of the test plan | 338 bins (184 counted by the testbench at the ports, 154 cover properties in the checkers), 336 hit, every bin of attention sampling, ROI alignment and codebook weights among them. The full line-request queue of each row pool is a listed gap | every bin hit or listed as a gap | `make coverage` |
-| Formal proofs | 120 properties of eight jobs proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (with the ROI record error raised only after every earlier instruction has completed, and codebook entries taking no token) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4), and the weight feeder (every row written into the shadow registers expanded with its own COMPUTE's codebook and index width, also after that COMPUTE has left the queue, bank reads only in the slots of the width, and one W release after the last read) by induction (depth 2) at the shipped size. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
-| Mutants | 48 rows, 47 killed, 1 waived. M044 to M053 were drawn from the lines of ROI alignment (position generator, border rule, record check, record fetch and window-load roles), and M054 to M057 from those of codebook weights (the feeder's read cadence, lookup lane select and codebook-slot release, and the walker's weight LOAD length). M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
+| Line and branch coverage of the design | 99.8% of 3,769 line points and 99.5% of 2,321 branch points over the design, merged over the Verilator runs of `make test`. The files that scratchpad ECC changed or added are at 100% of lines: `kb_act_spad.sv`, `kb_wgt_spad.sv`, the encoder and the decoder at 100% of branches too, `kb_host_if.sv` at 99.4% of branches (165 of 166) and `kb_cmd_sched.sv` at 99.3% (137 of 138). The new logic of `kb_cmd_proc.sv`, `kb_cmd_fetch.sv` and `kb_top.sv` is continuous assignments, which the simulator does not count, and mutants M062 and M063 cover its drain rule. `kb_tile_seq_roi.sv` keeps its holes in the early returns of its placement function, which the simulator does not count although the checker's border and far-coordinate cover points show them taken. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
+| Cover points of the test plan | 379 bins (195 counted by the testbench at the ports, 184 cover properties in the checkers), 376 hit, every bin of attention sampling, ROI alignment and codebook weights and all but one of scratchpad ECC among them. Three are listed gaps: the full line-request queue of each row pool, and uncorrectable reads of both scratchpads reaching the command processor in one cycle | every bin hit or listed as a gap | `make coverage` |
+| Formal proofs | 130 properties of nine jobs proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (with the ROI record error raised only after every earlier instruction has completed, codebook entries taking no token, and the scratchpads' uncorrectable reports as free inputs) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4), the weight feeder (every row written into the shadow registers expanded with its own COMPUTE's codebook and index width, also after that COMPUTE has left the queue, bank reads only in the slots of the width, and one W release after the last read) by induction (depth 2) at the shipped size, and the (72, 64) encoder and decoder for every data word (every single flip of the 72 positions corrected and flagged, every double flip flagged uncorrectable with the data as read, no flag on a clean word) in one step. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
+| Mutants | 54 rows, 53 killed, 1 waived. M044 to M053 were drawn from the lines of ROI alignment, M054 to M057 from those of codebook weights, and M058 to M063 from those of scratchpad ECC (a syndrome, the correcting match, the end of the initialization, the injection's taken pulse, and the drain rule of both scratchpads' uncorrectable reports in the command processor). M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
 | MAC utilization, matrix multiply of 16 rows by 512 inputs to 1,024 outputs, memory latency 200 | 73.2% with 4-bit indices (`PERF_STALL_WEIGHT` 248, 187 idle array cycles per chunk from fetch to interrupt), 88.9% with 2-bit indices (`PERF_STALL_WEIGHT` 8, 64 per chunk). With INT8 weights 45.5% (`PERF_CYCLES` 36,038), bound by its 32,768 weight beats | at least 65% with 4-bit and 85% with 2-bit indices | `make test-top-long` (`perf_codebook`) |
 | The deformable target layer with 4-bit main weights (fused offset convolution in INT8) | 89.6% on each of five seeds (the deformable convolution's own share 63.0%). On a random memory of each seed 88.8% to 89.5% | at least 75% on every seed | `make test-top-long` (`perf_deformable_codebook`) |
 | Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
