@@ -96,7 +96,7 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 | Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
 | Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both | the same count with ECC | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`) |
 | Scratchpad ECC at the top level | Single-bit upsets in data and check bits of loaded words of both scratchpads in every mode (convolution with kernels 1 to 7, strides and dilations, depthwise 3 x 3 and 5 x 5, deformable with fused and memory offsets, matrix multiply, INT4, 4-bit and 2-bit codebooks, attention, ROI): outputs bit-exact, sticky bits and locations exact, counts within their bounds. Double-bit upsets in either scratchpad halt with code 0x23 or 0x24, index and location, with no byte of the tile written, and the ring completes after `ERR_CLR` | every case of the test plan passes | `make test` |
-| Second simulator, every top-level test of group `ci` | 161 passed, 0 failed, on the revision that added scratchpad ECC | | `make test-top-alt-full` |
+| Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the current revision | | `make test-top-alt-full` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
 
 ## Documents
