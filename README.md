@@ -59,7 +59,7 @@ Every codebook test of the test plan passes bit for bit against the reference mo
 
 ECC on the scratchpads is the fourth feature after release 1.0 and is complete on the current revision, with one layout target missed. Every 64 data bits of the activation and weight scratchpads carry eight check bits of a Hsiao (72, 64) code, held in check arrays of their own beside each bank (fakeram_512x8 for activations, fakeram7_256x32 for weights, 36 macros). Each scratchpad encodes its own write data, and the decoders sit after the read multiplexers, so a single-bit error is corrected in the cycle in which the word is used and no layer takes a cycle more. After reset both scratchpads write the all-zero codeword into every word in 1,024 cycles, during which APB accesses and doorbells are accepted and no descriptor is fetched. A corrected error sets a sticky bit, records the first location and a count, raises an interrupt bit and pulses `ecc_ce_o`. An uncorrectable error pulses `ecc_ue_o` and stops the ring as an AXI read error does, with code 0x23 or 0x24, except for reads issued during an abort or error drain, which are reported only. A register injects one or two inverted bits into the next DMA write of either scratchpad. The code, the registers, the rules for errors that meet in one cycle and the list of every unprotected memory are in `doc/interface.rst`, and the units in `doc/microarchitecture.rst`.
 
-Every ECC test of the test plan passes against the reference model on Verilator, and those of the second simulator's CI list on it too: single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on the four units whose RTL changed (`kb_act_spad`, `kb_wgt_spad`, `kb_host_if`, `kb_cmd_proc`), `make netlist-sim` with `ecc_inject_act` and `make netlist-xstart` on the synthesized netlist, and the performance tests of `make test-top-long` as single tests of its binary. `kb_act_spad` laid out alone misses setup at WC by 186.1 ps on its read-data outputs, which `doc/known_issues.rst` lists with the floorplans tried.
+Every ECC test of the test plan passes against the reference model on both simulators (the second simulator runs 17 of them in CI and all of them in `make test-top-alt-full`): single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on the four units whose RTL changed (`kb_act_spad`, `kb_wgt_spad`, `kb_host_if`, `kb_cmd_proc`), `make netlist-sim` with `ecc_inject_act` and `make netlist-xstart` on the synthesized netlist, and the performance tests of `make test-top-long` as single tests of its binary. `kb_act_spad` laid out alone misses setup at WC by 186.1 ps on its read-data outputs, which `doc/known_issues.rst` lists with the floorplans tried.
 
 The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were taken before scratchpad ECC. On the current revision both are 1,010 higher in every performance test, because the tests ring the doorbell while the scratchpads initialize and the specification counts those busy cycles. Every window from the first descriptor fetch to the interrupt, and so every utilization, is unchanged (`make test-top-long`, single tests of its binary on both revisions).
 
