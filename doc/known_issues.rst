@@ -28,7 +28,7 @@ Targets not yet met or measured
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
-     - A two-core run of ``.ci/run`` took 56.7 minutes on the CI rules without the scratchpad ECC work (Build and test, in the README). The two-core time with that work was not measured. A run on its first merged revision was stopped after 51 minutes of ``make test``, when every other test had passed and ``ecc_inject_dma_cycle`` had used 1,387 CPU seconds for two of its six trials. On the current revision, whose soft-error hook looks up each RAM model once, that test passes in 2.8 CPU seconds. The eight-core time was estimated, not measured.
+     - With the scratchpad ECC work ``.ci/run`` took 45.9 minutes on two cores, within the 75 minutes kept for later features, 19.5 on six and 15.3 on eight (README, Build and test). The two-core and six-core runs were on a revision that still failed ``make coverage`` on one unlisted cover point of the ECC work, which the next revision lists as a gap, so the two-core time of the final revision was not measured as a whole. The stages that changed after it are documents and the gap list, which ``make coverage`` reads in under a second.
    * - Weight waits in layers of 16-pixel passes
      - The plan asks that layers of 16-pixel passes report no weight-stall cycles in any weight mode. ``cb_pass16`` measures, in INT8, INT4, 4-bit and 2-bit convolution and matrix-multiply layers, 8 cycles of ``PERF_STALL_WEIGHT`` at the first pass of each layer, while its first block loads, and 16 more in each convolution at COMPUTE starts whose chunk was still loading, and no cycle at any other pass. The register after the bank read therefore costs no pass a cycle (design review row 36), but the counter of such a layer is not zero, because no weight mode can hide the first block's load or a chunk that arrives late.
    * - Idle cycles at attention group changes

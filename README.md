@@ -123,19 +123,17 @@ make ci
 
 `make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` (the group `sampler`, whose blended samples are checked against double precision) and the mutant runs of top-level tests all run its binary, so each top-level test runs once on Verilator. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Unit testbenches are compiled at -O0, because their builds take far longer than their runs. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `make mutants` takes the baseline of each named test from the logs of `make test` and runs each mutant against its one test, on a copy that starts from the objects of `make test`. `mk/README.rst` describes the build rules.
 
-A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept to 75 minutes so that later features fit. The table gives the stages of one run on a clean clone of revision 5a2f74b, as root with `CI=true` and an empty home folder, restricted with `taskset -c 2,3` to two cores of the project's shared eight-core machine, while other work ran on it (load averages of 4.5 to 40, 13.7 on average). Revision 5a2f74b holds the current CI rules on the tree of a9754b6, before the scratchpad ECC work was merged. It passed all 1,062 tests, proved all 120 properties and killed or waived all 48 mutants, and `make coverage` found the same line, branch and cover-point counts as before the changes. The earlier two-core figures are those of the previous revision, measured the same way before these rules, whose `make mutants` had killed 9 of the 48 mutants after about 12 minutes and was stopped. CPU time is the user and system time of every process of a stage.
+A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept to 75 minutes so that later features fit. The table gives the stages of three runs on clean clones, as root with `CI=true` and an empty home folder. Two ran on revision afc4f43, which holds the scratchpad ECC work and whose later commits change only documents and the list of cover gaps, restricted with `taskset` to two cores and to the other six cores of the project's eight-core machine, at the same time for 20 minutes, and the two-core run also shared the machine with a run of `make test-top-alt-full` on four cores for 6 minutes. The third ran on revision 56f1be1, the current one but for later documents, on all eight cores of the otherwise idle machine. The runs on afc4f43 passed 1,116 tests, proved 130 properties and killed or waived all 54 mutants, and failed in `make coverage` alone, because the cover point `kb_cmd_sched_chk.c_ecc_act_and_wgt` was neither hit nor listed as a gap. The next revision lists it as a gap with its reason (`doc/known_issues.rst`), and `make coverage` on the counts of the six-core run then passed. The eight-core run passed every stage. CPU time is the user and system time of every process of a stage, from the two-core run. The first column is the revision before the current CI rules, whose two-core `make mutants` had killed 9 of 48 mutants after about 12 minutes when it was stopped.
 
-| Stage | Before, two cores, minutes | 5a2f74b, two cores, minutes | 5a2f74b, CPU minutes |
-|---|---|---|---|
-| Installation (`.ci/run` before `make ci`) | | 0.4 | |
-| `make lint` | 0.4 | 0.3 | 0.3 |
-| `make test` | 77.8 | 28.7 | 42.4 |
-| `make elab` | | under 0.1 | under 0.1 |
-| `make coverage` | | 0.1 | under 0.1 |
-| `make formal` | 3.9 | 4.0 | 4.4 |
-| `make mutants` | not finished | 23.3 | 34.5 |
-| Total, `.ci/run` | over 120, by the mutants' rate | 56.7 | 82.0 |
+| Stage | Before, two cores | Two cores | Six cores | Eight cores | CPU, two-core run |
+|---|---|---|---|---|---|
+| Installation (`.ci/run` before `make ci`) | | 0.2 | 0.2 | 0.2 | |
+| `make lint` | 0.4 | 0.2 | 0.3 | 0.2 | 0.2 |
+| `make test` | 77.8 | 22.3 | 9.9 | 6.9 | 42.1 |
+| `make elab` | | under 0.1 | under 0.1 | under 0.1 | under 0.1 |
+| `make coverage` | | under 0.1 | under 0.1 | under 0.1 | under 0.1 |
+| `make formal` | 3.9 | 2.7 | 1.3 | 1.2 | 4.1 |
+| `make mutants` | not finished | 20.4 | 7.7 | 6.8 | 38.8 |
+| Total, `.ci/run`, minutes | over 120, by the mutants' rate | 45.9 | 19.5 | 15.3 | 85.5 |
 
-`make test` now runs each top-level test once on Verilator and only the listed ones on the second simulator (48 of the 136 of 5a2f74b), and builds the unit testbenches at -O0, and `make mutants` no longer runs every named test again before the mutants. The test plan gives the CPU time of each part before and after. On eight idle cores, `.ci/run` would take about 15 minutes by an estimate, not a measurement: the CPU time of each stage divided by eight, but no less than its longest single job (`attention_decode_errors`, about 3 minutes of `make test`, and the mutant M017, about 4 minutes of `make mutants`).
-
-A two-core run on the first revision with the scratchpad ECC work merged was stopped after 51 minutes in `make test`, when every other test had ended and the new test `ecc_inject_dma_cycle` had used 1,387 CPU seconds for two of its six trials. On the current revision that test passes in 2.8 CPU seconds, and the two-core time with the ECC tests was not measured.
+`make test` runs each top-level test once on Verilator and only the listed ones on the second simulator (65 of the 163 tests of group `ci`), and builds the unit testbenches at -O0, and `make mutants` does not run the named tests again before the mutants. The test plan gives the CPU time of each part. On a fresh machine the installation also fetches the Debian and Python packages, which the runs above found in place.
