@@ -32,6 +32,11 @@
 #define KB_REG_ECC_CE_COUNT         0x064u
 #define KB_REG_ECC_INJECT           0x068u
 #define KB_REG_ECC_INJECT_LOC       0x06Cu
+#define KB_REG_CLIENT_CTRL          0x070u
+
+/* client 1's client registers sit at client 0's offsets plus this */
+#define KB_CLIENT1_OFFSET           0x800u
+#define KB_CLIENTS                  2u
 
 #define KB_ID_VALUE                 0x4B420100u
 
@@ -46,6 +51,12 @@
 #define KB_STATUS_HALTED            (1u << 1)
 #define KB_STATUS_ABORTING          (1u << 2)
 #define KB_STATUS_ECC_INIT          (1u << 3)
+#define KB_STATUS_PREEMPTED         (1u << 4)
+
+/* CLIENT_CTRL, reset value KB_CLIENT_CTRL_PREEMPT */
+#define KB_CLIENT_CTRL_HIGH0        (1u << 0)
+#define KB_CLIENT_CTRL_HIGH1        (1u << 1)
+#define KB_CLIENT_CTRL_PREEMPT      (1u << 4)
 
 /* INT_STATUS and INT_ENABLE */
 #define KB_INT_DONE                 (1u << 0)

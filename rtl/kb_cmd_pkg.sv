@@ -12,6 +12,11 @@ package kb_cmd_pkg;
   localparam int unsigned RecStepW = 16;
   localparam int unsigned RecRowStepW = 20;
 
+  // Position of the next unit of a cut layer, saved in its client's context and given back to
+  // the walker when the layer resumes. Only the walker reads its fields; zero is the first unit.
+  localparam int unsigned ResumeW = 32;
+  typedef logic [ResumeW-1:0] kb_resume_t;
+
   // scoreboard token states
   typedef enum logic [1:0] {
     BufFree      = 2'd0,

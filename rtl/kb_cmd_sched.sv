@@ -940,6 +940,7 @@ module kb_cmd_sched
   assign cmd_host_status_o.error_index = head_q;
   assign cmd_host_status_o.error_roi = error_roi_q;
   assign cmd_host_status_o.abort_event = (ctl_q == CtlFinish) && abort_pending_q;
+  assign cmd_host_status_o.preempted = 1'b0;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_counts;

@@ -754,7 +754,17 @@ package kb_pkg;
     logic                   store_done;
   } kb_events_t;
 
-  // host interface to command processor
+  // two clients, each with its own ring, registers and interrupt
+  localparam int unsigned Clients = 2;
+  localparam int unsigned ClientW = 1;
+
+  // CLIENT_CTRL: a priority per client (1 is high) and the preemption enable
+  typedef struct packed {
+    logic [Clients-1:0] high;
+    logic               preempt;
+  } kb_client_ctrl_t;
+
+  // host interface to command processor, one of each per client
   typedef struct packed {
     logic [AxiAddrW-1:7] ring_base;
     logic [3:0]          ring_size_log2;
@@ -780,6 +790,7 @@ package kb_pkg;
     logic [RingIdxW-1:0] error_index;
     logic [RoiIdxW-1:0]  error_roi;
     logic                abort_event;
+    logic                preempted;
   } kb_cmd_status_t;
 
   typedef enum logic {
