@@ -1,9 +1,9 @@
 Kobe-NPU interface specification
 ================================
 
-Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8, INT4 or codebook-coded weights, or one of the two sampling modes, attention sampling and ROI alignment. The activation and weight scratchpads carry an error-correcting code that corrects a single-bit error in the read path without a cycle of delay.
+Kobe-NPU is a convolution accelerator with one 16 x 32 INT8 multiply-accumulate array. Software writes layer descriptors into a ring in system memory and writes the ring's tail register. The block fetches each descriptor, reads its input tensor, weights and parameters over its AXI4 manager port, computes the layer and writes the output tensor back. Two software clients can share the block, each with its own ring and registers, and a client of higher priority can preempt the other's layer at a tile boundary. Every layer is one descriptor, and the descriptor selects the layer's mode: standard convolution, depthwise convolution, modulated deformable convolution or matrix multiply, with INT8, INT4 or codebook-coded weights, or one of the two sampling modes, attention sampling and ROI alignment. The activation and weight scratchpads carry an error-correcting code that corrects a single-bit error in the read path without a cycle of delay.
 
-This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, the exact integer arithmetic of every mode and the scratchpad error protection. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt bit for bit, except for values that depend on timing: the performance counters, the count of corrected scratchpad reads, the ECC location registers when more than one stored word is in error, and the error code when an uncorrectable scratchpad error and an AXI error meet in one drain (see `Scratchpad ECC`_ and `Concurrent requests`_).
+This document defines everything that can be observed at the block's ports: the port behaviour, the registers, the descriptor encoding and its validity rules, the memory formats, the exact integer arithmetic of every mode and the scratchpad error protection. A transaction-level model written from this document alone must reproduce the output memory image, the register values and the interrupt outputs bit for bit, except for values that depend on timing: the performance counters, the count of corrected scratchpad reads, the ECC location registers when more than one stored word is in error, the error code when an uncorrectable scratchpad error and an AXI error meet in one drain, and, with two clients, which client's layer runs when and where a layer is cut (see `Scratchpad ECC`_, `Results with two clients`_ and `Concurrent requests`_). With two clients, each client's memory image, registers and interrupt are those of its own ring run alone, provided that software keeps the two clients' memory apart.
 
 Ports
 -----
@@ -188,8 +188,8 @@ All ports are synchronous to ``clk_i``. The block has one clock domain and one r
      - Read data handshake
    * - ``irq_o``
      - out
-     - 1
-     - Level interrupt, active high
+     - 2
+     - Level interrupts, active high, bit c for client c (see `Two clients`_)
    * - ``ecc_ce_o``
      - out
      - 1
@@ -202,9 +202,9 @@ All ports are synchronous to ``clk_i``. The block has one clock domain and one r
 Reset
 ~~~~~
 
-``rst_ni`` low resets the whole block at once. Its release is synchronized inside the block, so the block leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. While the block is in reset, ``apb_pready_o``, ``apb_pslverr_o``, ``irq_o``, ``ecc_ce_o``, ``ecc_ue_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_arvalid_o``, ``axi_rready_o`` and ``axi_bready_o`` are low, so no port accepts or starts a transfer. From the first cycle after the block leaves reset every register holds its reset value and an APB access completes normally.
+``rst_ni`` low resets the whole block at once. Its release is synchronized inside the block, so the block leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises. While the block is in reset, ``apb_pready_o``, ``apb_pslverr_o``, both bits of ``irq_o``, ``ecc_ce_o``, ``ecc_ue_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_arvalid_o``, ``axi_rready_o`` and ``axi_bready_o`` are low, so no port accepts or starts a transfer. From the first cycle after the block leaves reset every register holds its reset value and an APB access completes normally.
 
-A reset returns all control state to idle and clears the ring pointers, the error state, the interrupt status, the ECC registers and a pending error injection. Nothing that was computed before the reset is kept. When the block leaves reset it writes zero into every word of both scratchpads (see `Scratchpad initialization`_), so they read as zero until they are loaded. The contents of every other on-chip memory are undefined after reset.
+A reset returns all control state to idle and clears the ring pointers, the error state and the interrupt status of both clients, the contexts of both clients, the ECC registers and a pending error injection. ``CLIENT_CTRL`` returns to its reset value, so both clients have normal priority and preemption is enabled. Nothing that was computed before the reset is kept. When the block leaves reset it writes zero into every word of both scratchpads (see `Scratchpad initialization`_), so they read as zero until they are loaded. The contents of every other on-chip memory are undefined after reset.
 
 The memory side must be reset together with the block. The block does not track transactions across a reset, so an AXI response to a request issued before the reset must never arrive after it. This is an integration rule: the interconnect and memory behind ``axi_*`` are reset whenever ``rst_ni`` is asserted.
 
@@ -215,11 +215,13 @@ The port is an APB4 completer with 32-bit data. Every access completes without w
 
 ``apb_pslverr_o`` is high in the access phase of an access that is refused. A refused write changes nothing, except that a refused ``RING_TAIL`` write records an error as described below. A refused read returns zero. The refused accesses are:
 
-- any access to an offset that is not in the register map;
-- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``ERR_ROI``, ``PERF_CYCLES``, ``PERF_MAC``, ``PERF_STALL_EMPTY``, ``PERF_STALL_MISS``, ``PERF_STALL_WEIGHT``, ``PERF_STALL_HAZARD``, ``PERF_READS_PEAK``, ``PERF_READS_SUM``, ``ECC_STATUS``, ``ECC_CE_LOC``, ``ECC_UE_LOC``, ``ECC_CE_COUNT``, ``ECC_INJECT_LOC``);
-- a write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` while ``STATUS.BUSY`` is set;
-- a write to ``RING_SIZE`` with a value above 12;
-- a write to ``RING_TAIL`` with a value not below the ring's entry count.
+- any access to an offset that is not in the register map, which includes every offset from 0x800 to 0xFFF that does not hold one of client 1's registers (see `Client 1's registers`_);
+- a write to a read-only register (``ID``, ``STATUS``, ``RING_HEAD``, ``ERR_CODE``, ``ERR_INDEX``, ``ERR_ROI``, ``PERF_CYCLES``, ``PERF_MAC``, ``PERF_STALL_EMPTY``, ``PERF_STALL_MISS``, ``PERF_STALL_WEIGHT``, ``PERF_STALL_HAZARD``, ``PERF_READS_PEAK``, ``PERF_READS_SUM``, ``ECC_STATUS``, ``ECC_CE_LOC``, ``ECC_UE_LOC``, ``ECC_CE_COUNT``, ``ECC_INJECT_LOC``), in client 0's half and, for those that it holds, in client 1's half;
+- a write to a client's ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` while that client's ``STATUS.BUSY`` is set;
+- a write to a client's ``RING_SIZE`` with a value above 12;
+- a write to a client's ``RING_TAIL`` with a value not below the entry count of that client's ring.
+
+A refusal depends only on the state of the client whose register is accessed. The other client's state, and whether it owns the block, never causes or prevents a refusal.
 
 The range checks of ``RING_SIZE`` and ``RING_TAIL`` apply to the value after the strobes are applied, that is the written bytes merged with the register's current bytes.
 
@@ -260,7 +262,7 @@ Registers
      - ``STATUS``
      - RO
      - 0x8
-     - Bit 0 ``BUSY``, bit 1 ``HALTED``, bit 2 ``ABORTING``, bit 3 ``ECC_INIT``
+     - Bit 0 ``BUSY``, bit 1 ``HALTED``, bit 2 ``ABORTING``, bit 3 ``ECC_INIT``, bit 4 ``PREEMPTED``
    * - 0x00C
      - ``INT_STATUS``
      - W1C
@@ -386,25 +388,146 @@ Registers
      - RO
      - 0
      - Location that took the last injection
+   * - 0x070
+     - ``CLIENT_CTRL``
+     - RW
+     - 0x10
+     - Bit 0 ``HIGH0``, bit 1 ``HIGH1``, bit 4 ``PREEMPT`` (see `Client control`_)
 
 Bits not named read as zero and ignore writes.
 
-``CTRL.ENABLE`` lets the command processor start new descriptors. When it is cleared, descriptors that have already started run to completion and no further descriptor starts. ``CTRL.ABORT``, ``CTRL.ERR_CLR`` and ``CTRL.ECC_CLR`` act when written as 1 and always read as zero.
+The block serves two clients, each with its own ring and its own copy of the client registers: ``CTRL``, ``STATUS``, ``INT_STATUS``, ``INT_ENABLE``, ``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SIZE``, ``RING_HEAD``, ``RING_TAIL``, ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``. The table above is client 0's half of the map, 0x000 to 0x7FF, with client 0's registers at their offsets of release 1.0, so software written for one client runs unchanged as client 0. The global registers (``ID``, the performance counters and ``PERF_CTRL``, the ECC registers and ``CLIENT_CTRL``) exist once, in client 0's half. Client 1's registers are in the other half (see `Client 1's registers`_). Elsewhere in this document a client register named without its client is the register of the client whose ring, descriptor or request is meant.
 
-``STATUS.BUSY`` is set while a descriptor has started and not completed, while a descriptor fetch is outstanding, while the ring holds a descriptor and ``ENABLE`` is set and ``HALTED`` is clear, and while an abort or an error drain runs. A halted block is not busy, so software can set up a new ring. ``STATUS.HALTED`` is set from the moment an error halts the command processor until ``ERR_CLR`` is written. ``STATUS.ABORTING`` is set from an abort request until the abort completes. ``STATUS.ECC_INIT`` is set while the scratchpads are initialized after reset.
+``CTRL.ENABLE`` lets the command processor start new descriptors of its client. When it is cleared, descriptors that have already started run to completion and no further descriptor of the client starts. A layer that was cut by preemption has started, so it resumes and completes while ``ENABLE`` is clear (see `Two clients`_). ``CTRL.ABORT``, ``CTRL.ERR_CLR`` and ``CTRL.ECC_CLR`` act when written as 1 and always read as zero. ``CTRL.ECC_CLR`` acts on the global ECC registers and exists only in client 0's ``CTRL``.
 
-``INT_STATUS`` bits are set by events and cleared by writing 1. A bit that is set by an event in the same cycle as it is cleared stays set. ``irq_o`` is high while any bit of ``INT_STATUS`` and the same bit of ``INT_ENABLE`` are both set. It is a registered output.
+``STATUS.BUSY`` of a client is set while any of the following holds:
 
-``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI`` hold the first error recorded since reset or since the last ``ERR_CLR``. A later error while ``ERR_CODE`` is nonzero sets ``INT_STATUS.ERROR`` again but does not change them. ``ERR_ROI`` is written together with ``ERR_CODE``: it takes the index of the failing ROI for ``ErrRoiRecord`` (0x1C) and 0 for every other code.
+- the client owns the command processor, and one of its descriptors has started and not completed, one of its descriptor fetches is outstanding, or an error drain of the client runs;
+- the client holds a context, that is ``STATUS.PREEMPTED`` is set;
+- the client's ``ENABLE`` is set, its ``HALTED`` is clear and its ring holds a descriptor;
+- an abort of the client runs.
+
+A halted client is not busy, because an error clears its context, so software can set up a new ring for it. A client that waits for the other to release the block is busy when its ring holds a descriptor and it is enabled. ``STATUS.HALTED`` is set from the moment an error halts the client until its ``ERR_CLR`` is written. ``STATUS.ABORTING`` is set from an abort request until the abort completes. ``STATUS.ECC_INIT`` is set while the scratchpads are initialized after reset. It is a state of the block and reads the same in both halves. ``STATUS.PREEMPTED`` is set while the client holds a context. It reads 1 from the cycle after the client's layer is cut, and 0 again from the cycle after the resumed layer starts or after an abort, an error or a reset clears the context.
+
+``INT_STATUS`` bits are set by events of their own client and cleared by writing 1. A bit that is set by an event in the same cycle as it is cleared stays set. ``irq_o[c]`` is high while any bit of client c's ``INT_STATUS`` and the same bit of client c's ``INT_ENABLE`` are both set. Both bits are registered outputs. ``INT_STATUS.ECC_CE`` and its enable exist only in client 0's half, so corrected scratchpad errors raise ``irq_o[0]`` alone.
+
+``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI`` of a client hold the first error of that client recorded since reset or since the client's last ``ERR_CLR``. A later error of the client while its ``ERR_CODE`` is nonzero sets its ``INT_STATUS.ERROR`` again but does not change them. ``ERR_ROI`` is written together with ``ERR_CODE``: it takes the index of the failing ROI for ``ErrRoiRecord`` (0x1C) and 0 for every other code. An error is always recorded in the registers of exactly one client, the one that owns the block when the error occurs, or, for a refused ``RING_TAIL`` write, the one whose register was written.
+
+The performance counters are global. They count the cycles and events of both clients together (see `Performance`_).
+
+Client 1's registers
+~~~~~~~~~~~~~~~~~~~~
+
+Client 1's registers sit at client 0's offsets plus 0x800, so that the SoC's APB firewall can give each 2 KiB half of the map to a different software domain. Each behaves as client 0's register of the same name, for client 1's ring, with the differences given in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x804
+     - ``CTRL``
+     - RW
+     - 0
+     - Bit 0 ``ENABLE``, bit 1 ``ABORT``, bit 2 ``ERR_CLR``. Bit 3 reads as zero and ignores writes
+   * - 0x808
+     - ``STATUS``
+     - RO
+     - 0x8
+     - Bit 0 ``BUSY``, bit 1 ``HALTED``, bit 2 ``ABORTING``, bit 3 ``ECC_INIT``, bit 4 ``PREEMPTED``
+   * - 0x80C
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - Bit 0 ``DONE``, bit 1 ``ERROR``, bit 2 ``ABORTED``. Bit 3 reads as zero
+   * - 0x810
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Bits 2:0, one enable for each ``INT_STATUS`` bit
+   * - 0x814
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - As at 0x014
+   * - 0x818
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - As at 0x018
+   * - 0x81C
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - As at 0x01C
+   * - 0x820
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - As at 0x020
+   * - 0x824
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - As at 0x024
+   * - 0x828
+     - ``ERR_CODE``
+     - RO
+     - 0
+     - As at 0x028
+   * - 0x82C
+     - ``ERR_INDEX``
+     - RO
+     - 0
+     - As at 0x02C
+   * - 0x854
+     - ``ERR_ROI``
+     - RO
+     - 0
+     - As at 0x054
+
+Every other offset from 0x800 to 0xFFF is refused with ``apb_pslverr_o``, reads as zero and has no effect. These are the offsets of the global registers plus 0x800 (0x800, 0x830 to 0x850 and 0x858 to 0x870) and the unmapped offsets 0x874 to 0xFFC. The refused writes of `APB4 port`_ apply to client 1's own registers as to client 0's.
+
+Client control
+~~~~~~~~~~~~~~
+
+``CLIENT_CTRL`` sets the priority of each client and enables preemption. It is global and exists only at 0x070.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bit
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - ``HIGH0``
+     - 0
+     - Client 0 has high priority when set, normal priority when clear
+   * - 1
+     - ``HIGH1``
+     - 0
+     - Client 1 has high priority when set, normal priority when clear
+   * - 4
+     - ``PREEMPT``
+     - 1
+     - A client of strictly higher priority than the owner of the block cuts the owner's running layer at its next unit boundary
+
+The arbitration and the cut request follow the register from the cycle after the write's access phase. A write never stops a switch that has already begun, and it never clears a context (see `Two clients`_).
 
 Descriptor ring
 ---------------
 
 The ring is an array of 2^``RING_SIZE`` descriptors of 128 bytes at the ring base address, which is 128-byte aligned. Entry ``i`` is at base + 128 x i. Indices count modulo the entry count. The descriptors from ``RING_HEAD`` up to but not including ``RING_TAIL`` are valid, so the ring is empty when the two are equal and holds at most 2^``RING_SIZE`` - 1 descriptors.
 
-Software writes descriptors into memory and then writes ``RING_TAIL``. Each write of ``RING_TAIL`` is a doorbell and may come at any time, also while the block is busy. The block then processes the descriptors from the head to the new tail in ring order. A write of ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` that is accepted sets both ``RING_HEAD`` and ``RING_TAIL`` to 0.
+Software writes descriptors into memory and then writes ``RING_TAIL``. Each write of ``RING_TAIL`` is a doorbell and may come at any time, also while the block is busy. The block then processes the descriptors from the head to the new tail in ring order. A write of ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` that is accepted sets both ``RING_HEAD`` and ``RING_TAIL`` of its client to 0.
 
-The block fetches descriptors ahead of their execution, but never at or beyond the tail, and each descriptor is fetched once unless an error or abort intervenes. Software must not change a descriptor between the doorbell and its completion.
+The block fetches descriptors ahead of their execution, but never at or beyond the tail, and each descriptor is fetched once unless an error, an abort or a switch between clients intervenes (see `Two clients`_). Software must not change a descriptor between the doorbell and its completion.
 
 A descriptor completes when all of its output has been written and every write has received its response. ``RING_HEAD`` then advances past it, and if its ``irq_en`` flag is set, ``INT_STATUS.DONE`` is set. Descriptors complete in ring order.
 
@@ -1198,6 +1321,8 @@ K[j] for j = 0 to 64 is min(255, floor(256 / (1 + e^(8 - j / 4)) + 0.5)):
 Errors
 ------
 
+Every error in this section is recorded in the registers of the client that owns the block, and it halts that client alone (see `Errors and abort with two clients`_). A refused ``RING_TAIL`` write is recorded for the client whose register was written.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -1227,6 +1352,115 @@ Abort
 Writing 1 to ``CTRL.ABORT`` sets ``STATUS.ABORTING``. The block issues no new request (a request whose ``axi_arvalid_o`` or ``axi_awvalid_o`` rises later than two cycles after the write's access phase is an error, and a request already presented completes its handshake), takes every outstanding read and discards its data, completes every issued write burst with strobes off for data not yet produced, and takes every write response. It then clears all engines, queues and buffers, sets ``RING_TAIL`` equal to ``RING_HEAD``, clears ``STATUS.ABORTING`` and sets ``INT_STATUS.ABORTED``. ``RING_HEAD`` stays at the oldest descriptor that had not completed. Descriptors that completed before the abort are not affected.
 
 An abort while the block is idle completes in a few cycles with the same register effects. An abort during an error drain completes with that drain, and the error stays recorded and the block stays halted. An abort while halted clears nothing of the error state. Further ``ABORT`` writes while ``STATUS.ABORTING`` is set have no effect, except one in the cycle in which the drain finishes, which starts a second drain (see `Concurrent requests`_).
+
+This section describes an abort of the client that owns the block. An abort of the other client drains nothing and completes in the cycle after the write (see `Errors and abort with two clients`_).
+
+Two clients
+-----------
+
+Two software clients share the block, for example a safety-rated domain and an infotainment domain of the SoC. Each has its own ring, doorbell, client registers and interrupt. One client at a time owns the command processor, that is its descriptor fetch, decode, layer walker, instruction queues and buffer scoreboard. The compute pipeline and the DMA hold no client state, because only the owner ever has work in flight. While one client alone is busy the block behaves as the single-client block of release 1.0, with its descriptors prefetched and its layers overlapped. A client of higher priority can take the block from the other at the next unit boundary of the running layer. The cut layer's position is then kept as its client's context, and the layer later resumes from there and is not restarted.
+
+Work and ownership
+~~~~~~~~~~~~~~~~~~
+
+A client has work when it is neither halted nor aborting and either holds a context or has ``ENABLE`` set and a ring that holds a descriptor (``RING_HEAD`` not equal to ``RING_TAIL``). A client's priority is high when its bit of ``CLIENT_CTRL`` is set and normal otherwise.
+
+When no client owns the block, the block grants it to a client with work: the one of higher priority, and client 0 when both have the same priority. No client is granted while ``STATUS.ECC_INIT`` is set. The new owner's fetch starts at its ``RING_HEAD``. The block has no owner after reset and after every abort or error drain.
+
+The owner yields the block to the other client when the other client has work and one of the following holds:
+
+- the owner has no work;
+- the other client has strictly higher priority;
+- both have the same priority, and the owner has started or resumed at least one layer since it was granted the block.
+
+Clients of equal priority therefore alternate, one layer each, while both have work. A client that waits for the block is served by the host interface as usual: its doorbells are accepted, and its registers can be read and written.
+
+Switching clients
+~~~~~~~~~~~~~~~~~
+
+From the cycle in which the owner yields, no new layer of the owner starts and no new descriptor read is issued, while the layers that have started go on. When ``CLIENT_CTRL.PREEMPT`` is set and the other client has strictly higher priority, the layer that the walker is in is cut at its next unit boundary (see `Unit boundaries`_). Otherwise it runs to its end.
+
+The block then waits for idle. The walker has stopped, at the end of its layer or at a cut, every instruction that it has emitted has completed, every store has its write response, and no AXI transaction is outstanding, including the reads of descriptors, level tables, codebooks and ROI records. Layers of the owner that complete during the wait advance ``RING_HEAD`` and raise ``DONE`` as usual. A switch clear follows. It returns fetch, decode, the walker, the queues and the scoreboard to their reset state, as the clear after an abort does, but it changes no status bit, raises no event and sets no interrupt. Descriptors of the owner that were fetched or decoded but had not started are dropped and are fetched again when the owner next holds the block.
+
+After the clear, the block passes to the other client if it has work, stays with the owner if the owner has work, and otherwise has no owner. A switch that has begun always completes. Doorbells, ``ENABLE`` writes and ``CLIENT_CTRL`` writes during the wait do not stop it, and only an error or an abort of the owner ends it early (see `Errors and abort with two clients`_). The cut request follows ``CLIENT_CTRL`` until the walker reaches a boundary. When the condition for a cut ceases before then, the layer runs to its end, and when it arises during a wait that began for another reason, the layer is cut at its next boundary.
+
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+A layer is cut only between two of its units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Mode
+     - Unit
+   * - Convolution with INT8, INT4 or codebook weights, also with offset output, depthwise convolution, matrix multiply
+     - One output tile with all its output-channel groups
+   * - Deformable convolution, with fused offsets or offsets from memory
+     - One output tile with both its phases
+   * - Attention sampling
+     - One query tile of one channel group, so the change from one channel group to the next is a boundary too
+   * - ROI alignment
+     - One ROI with all its channel groups and tiles
+
+The walker checks the cut request at each boundary, after the last instruction of one unit has been accepted and before the first instruction of the next. It cuts there when the layer has a next unit and at least one unit has been emitted since the layer started or resumed. It then emits nothing more of the layer and becomes idle. A layer with no boundary left is not cut and ends normally. Because every resumed layer emits at least one unit before it can be cut again, every layer makes progress under any pattern of doorbells and priority changes.
+
+The walker emits some loads of the next unit before that unit's boundary: the next ROI's window in ROI alignment and the next channel group's windows in attention sampling. Such loads complete during the wait for idle, and the switch clear discards the data that they brought, so they are read again when the layer resumes.
+
+Context and resume
+~~~~~~~~~~~~~~~~~~
+
+When a layer is cut, its client holds a context, which records the position of the first unit that was not emitted. The position is internal and cannot be read by software. ``STATUS.PREEMPTED`` reads 1 while the context is held. Each client has one context, so after priority changes both clients can hold one at the same time. ``RING_HEAD`` stays at the cut descriptor, because every older descriptor of the client has completed during the wait for idle, and the cut raises no ``DONE``.
+
+When the client next holds the block, its fetch starts at ``RING_HEAD``, and the cut descriptor is fetched, decoded and checked again, with its level table, codebook and ROI records. The first layer of the client that starts is started at the saved position, and the context is cleared in that cycle. The resumed layer loads what its remaining units need as a layer start does: the level-table and codebook entries, the saved unit's own windows (the output tile's window, the saved channel group's windows, or the saved ROI's window) and, in ROI alignment, the records from the saved ROI on. It then continues as a layer that was never cut. A resumed layer starts even while its client's ``ENABLE`` is clear. ``RING_HEAD`` advances past the descriptor, and ``DONE`` is set if ``irq_en`` is set, once, when the last store of the layer has its write response.
+
+Nothing that was emitted before a cut is discarded, and the resume starts at the first unit that was not emitted, so every output tile of a cut layer is stored once. A descriptor, its level table, codebook and ROI records must stay unchanged until the descriptor completes, as for every descriptor, because a resume reads them again.
+
+Errors and abort with two clients
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the owner has work in flight, so every error except a refused ``RING_TAIL`` write is an error of the owner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Outcome
+   * - Any error of the owner: an AXI read or write error, an uncorrectable read of either scratchpad, or an invalid descriptor, level table, codebook or ROI record, also during a wait for idle
+     - The drain of `Errors`_ runs. The code, the index (the owner's ``RING_HEAD``) and the ROI are recorded in the owner's registers, its ``INT_STATUS.ERROR`` is set, and it halts until its own ``ERR_CLR``. Its context, if any, is cleared, so after ``ERR_CLR`` the layer starts again at ``RING_HEAD`` from its first unit. A switch under way is abandoned. After the drain the block has no owner, and the other client is granted if it has work. The block as a whole never halts.
+   * - Abort of the owner, also during a wait for idle
+     - The drain of `Abort`_ runs. The owner's context is cleared, its ``RING_TAIL`` is set to its ``RING_HEAD``, its ``STATUS.ABORTING`` clears and its ``INT_STATUS.ABORTED`` is set. A switch under way is abandoned. After the drain the block has no owner, and the other client is granted if it has work.
+   * - Abort of a client that does not own the block, whether it waits, holds a context or is idle
+     - Nothing is drained, because none of its work is in flight, and the owner is not disturbed. The client's context is cleared, its ``RING_TAIL`` is set to its ``RING_HEAD`` and its ``INT_STATUS.ABORTED`` is set in the cycle after the write's access phase. An APB read whose setup phase is in the second cycle after that access phase or later sees these values and ``STATUS.ABORTING`` clear. An error state of the client is kept, as in `Abort`_.
+   * - ``ENABLE`` cleared
+     - No new descriptor of that client starts. A started layer, running or cut, completes, so a client that holds a context resumes while disabled.
+   * - ``ERR_CLR`` of a halted client
+     - The client's error state clears. It then has work when it is enabled and its ring holds a descriptor, and it is granted or waits by the rules of `Work and ownership`_.
+   * - ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` written
+     - Accepted only while that client is not busy, and a context keeps it busy, so the write never meets a cut layer. The write sets that client's ``RING_HEAD``, ``RING_TAIL`` and fetch index to 0 and changes nothing else. The owner's fetch, decode, prefetched descriptors and outstanding reads are reset only by a switch clear and by drains.
+   * - ``RING_TAIL`` write
+     - A doorbell of its client at any time, as in `Descriptor ring`_. It can give its client work and so start a grant or a yield.
+   * - Reset
+     - Both contexts are cleared and everything else is as in `Reset`_. The scratchpad initialization holds both clients, and no client is granted before it ends.
+
+Results with two clients
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two clients' memory must be kept apart: no descriptor of one client may write memory that a descriptor of the other client reads or writes. This is an integration rule for the software of the two domains. With it, each client's output memory image, the values and the sequence of events of its client registers, and its interrupt are those of its ring run alone on the block, with the other client idle.
+
+The following depend on timing and are not predicted by a transaction-level model: which client's layer runs when, the order of the two clients' events relative to each other, where a layer is cut and ``STATUS.PREEMPTED``, the reads that a switch repeats (descriptors, level tables, codebooks, ROI records and windows), and the performance counters, which count the cycles of both clients together.
+
+Preemption latency and resume cost
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block cuts the running layer at the next unit boundary that the walker reaches. The walker runs at most one unit ahead of the array, so a waiting client of higher priority waits at most for the rest of the unit that the walker is in, for the unit before it when the array is still computing that one, and for the wait for idle (the post-processing, stores and write responses of the last unit) and the switch clear, before its first descriptor fetch.
+
+The design has two targets for this, measured by ``perf_preempt_latency`` and ``perf_client_switch`` in ``make test-top-long`` on the deformable target layer (64 to 64 channels with mask, offsets within plus or minus 4 pixels, memory latency 200 cycles) run by the client of normal priority:
+
+- Preemption latency: the first descriptor fetch request of the client of high priority follows the access phase of the write of its ``RING_TAIL`` by at most 32,000 cycles, for doorbells at eight or more points spread over the layer's tiles. The worst and the mean are reported.
+- Resume cost: at most 4,000 cycles per preemption. The cost is the layer's cycles from its first descriptor fetch request to the rising edge of its client's interrupt, less the cycles from each first descriptor fetch request of the other client to the next descriptor fetch request of the cut client, less the layer's cycles when it runs without preemption, divided by the number of preemptions.
 
 Scratchpad ECC
 --------------
@@ -1601,11 +1835,11 @@ Concurrent requests
 
    * - Case
      - Outcome
-   * - Doorbell while descriptors run
+   * - Doorbell while descriptors of its client run
      - Accepted. The new tail takes effect at once, and descriptors up to it follow in ring order.
-   * - Two doorbells before the first is seen
+   * - Two doorbells of one client before the first is seen
      - The later tail value counts.
-   * - Ring base or size write while busy
+   * - Ring base or size write while its client is busy
      - Refused with ``apb_pslverr_o``, nothing changes.
    * - ``ENABLE`` cleared while busy
      - Started descriptors complete, no new one starts. Setting it again resumes at the next descriptor.
@@ -1615,18 +1849,54 @@ Concurrent requests
      - Every counter reads 0 in the next cycle and counts on from there.
    * - Abort during an error drain, or error during an abort drain
      - One drain. At its end the abort completes and the error, if any, is recorded.
-   * - An abort completing in the same cycle as a ``RING_TAIL`` write
+   * - An abort completing in the same cycle as a ``RING_TAIL`` write of the same client
      - The abort wins, and ``RING_TAIL`` is set equal to ``RING_HEAD``.
    * - A new error in the same cycle as an ``ERR_CLR`` write
      - The error is recorded.
-   * - A refused ``RING_TAIL`` write whose access phase is the last cycle of an error drain
+   * - A refused ``RING_TAIL`` write of a client whose access phase is the last cycle of that client's error drain
      - The write is refused and records nothing. The error of the drain is recorded.
    * - ``ABORT`` and ``ERR_CLR`` written together while halted
      - Both act. The error state clears and the abort runs.
    * - An abort request in the cycle a drain finishes
      - A second drain runs, and the abort completes at its end.
+   * - Doorbells of both clients before either is granted the block (for example both during scratchpad initialization)
+     - The client of higher priority is granted first, client 0 when both have the same priority. A doorbell that arrives after the grant is a doorbell of a client that waits while the other owns the block.
+   * - A doorbell that gives a client of higher priority work while the owner's walker is in the last unit of a layer
+     - The layer has no boundary left, so it is not cut. It completes, advances ``RING_HEAD`` and raises ``DONE`` as usual, no context is held, and then the switch completes.
+   * - A doorbell that gives a client of higher priority work in the cycle in which a prefetched descriptor of the owner starts
+     - Order free. Either the layer starts, and is cut at its first boundary after one unit or completes when it has one unit only, or it does not start and is fetched again when its client next owns the block. The memory and the registers of both clients end the same either way.
+   * - A doorbell of either client during a wait for idle that began for a switch between clients of equal priority
+     - Accepted. The switch goes on unchanged, and the running layer is not cut, because neither client has higher priority.
+   * - The waiting client given higher priority during a wait for idle that began for a switch between clients of equal priority
+     - With ``PREEMPT`` set the cut request rises, and the layer that the walker is in is cut at its next boundary once it has emitted a unit since its start or resume. A layer that has no boundary left completes.
+   * - A change of priorities while a client holds a context
+     - The context is kept, and the client resumes when it is next granted the block under the new priorities. When the change gives it higher priority than the owner and ``PREEMPT`` is set, the owner's layer is cut, and both clients then hold a context.
+   * - A change of priorities, or ``PREEMPT`` cleared, during a wait for idle
+     - The switch completes, and the block passes to the waiting client if it has work. Until the walker reaches a boundary the cut request follows ``CLIENT_CTRL``, so a layer whose cut condition has ceased runs to its end. A cut that has happened stays, and its context is held.
+   * - An abort of the owner in the cycle in which its layer is cut
+     - The abort wins. The drain runs, no context is held and ``STATUS.PREEMPTED`` is not set, ``RING_TAIL`` is set to ``RING_HEAD`` and ``INT_STATUS.ABORTED`` is set.
+   * - An abort of the owner in the cycle in which its cut layer resumes
+     - The abort wins. The drain runs, the context is cleared, ``RING_TAIL`` is set to ``RING_HEAD`` and ``INT_STATUS.ABORTED`` is set. The layer does not complete and raises no ``DONE``.
+   * - An abort of a client in the cycle in which the block passes to it or from it
+     - Order free as to whether a drain runs. In both cases the client's context is cleared, its ``RING_TAIL`` is set to its ``RING_HEAD``, its ``INT_STATUS.ABORTED`` is set, and the other client's ring is not disturbed.
+   * - An abort of a client while the other client's drain runs
+     - The abort is one of a client that does not own the block and completes in the cycle after the write. The drain goes on for the other client.
+   * - An error of the owner in the cycle in which the other client's doorbell arrives
+     - Both act. The owner's drain runs and its error is recorded in its own registers. The doorbell sets the other client's ``RING_TAIL``, and after the drain the other client is granted the block if it has work.
+   * - An error of the owner in the same cycle as a refused ``RING_TAIL`` write of the other client
+     - Both are recorded, each in the registers of its own client.
+   * - Ring base or size write of a client that is not busy while the other client runs with prefetched descriptors and level-table, codebook and ROI record reads outstanding
+     - Accepted. The written client's ``RING_HEAD``, ``RING_TAIL`` and fetch index become 0. The owner's layers, prefetched descriptors and outstanding reads are not disturbed, and its ring completes as it would without the write.
+   * - ``ENABLE`` cleared while its client holds a context
+     - The context keeps the client's work. The cut layer resumes when the client is granted the block, completes once and raises ``DONE`` if ``irq_en`` is set. No later descriptor of the client starts until ``ENABLE`` is set again.
+   * - ``ENABLE`` of the owner cleared during a wait for idle
+     - The switch goes on unchanged, and the running layer completes or is cut as before.
+   * - ``ERR_CLR`` of a halted client while the other client owns the block
+     - The error state clears, and the client waits for the block by the usual rules. With higher priority and ``PREEMPT`` set it has the owner's layer cut.
    * - Reads of one descriptor and writes of the previous one, without fence
      - Order free. Software must keep their memory apart or set the fence flag.
+   * - Reads and writes of descriptors of different clients
+     - Order free, also with ``fence`` set, because a fence orders only the descriptors of its own ring. Software must keep the two clients' memory apart.
    * - The read of a level table and writes of earlier descriptors, with or without fence
      - Order free, because the table is read with its descriptor. No descriptor may write a level table.
    * - The read of a codebook and writes of earlier descriptors, with or without fence
@@ -1663,11 +1933,11 @@ Concurrent requests
 Performance
 -----------
 
-``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
+The layers of this section run on one client while the other is idle, and ``irq_o`` means that client's bit. ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
 
 The scratchpad checks add no cycle to any layer. The initialization after reset ends before the first descriptor fetch request, so it lies outside the measured window of every layer. Cycles of the initialization in which ``STATUS.BUSY`` is set (a doorbell was rung during it) are counted cycles with an empty sample queue, so they advance ``PERF_CYCLES`` and ``PERF_STALL_EMPTY``.
 
-The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, from the cycle in which ``ecc_ue_o`` is high for an uncorrectable scratchpad error that starts a drain, from the cycle after an invalid descriptor reaches the point where it would start, or from the cycle after every earlier descriptor and every earlier ROI of a failing record have completed (see `Errors`_), until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
+The performance counters advance only in counted cycles, which are the cycles in which ``STATUS.BUSY`` of either client is set and no drain runs. The wait for idle and the switch clear of a switch between clients are counted cycles. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, from the cycle in which ``ecc_ue_o`` is high for an uncorrectable scratchpad error that starts a drain, from the cycle after an invalid descriptor reaches the point where it would start, or from the cycle after every earlier descriptor and every earlier ROI of a failing record have completed (see `Errors`_), until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
 
 The stall counters split the counted cycles in which no sample left the sample queue, the point after which every step reaches the array four cycles later. In each such cycle exactly one counter advances, chosen in this order: ``PERF_STALL_EMPTY`` when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding, ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_MAC`` counts a step of the array when the cycle in which its sample left the queue was counted, so it can still advance in the first four cycles of a drain and after the last counted cycle of a layer.
 

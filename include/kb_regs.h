@@ -37,6 +37,7 @@
 /* client 1's client registers sit at client 0's offsets plus this */
 #define KB_CLIENT1_OFFSET           0x800u
 #define KB_CLIENTS                  2u
+#define KB_CLIENT_REG(client, reg)  ((reg) + (client) * KB_CLIENT1_OFFSET)
 
 #define KB_ID_VALUE                 0x4B420100u
 
@@ -53,16 +54,22 @@
 #define KB_STATUS_ECC_INIT          (1u << 3)
 #define KB_STATUS_PREEMPTED         (1u << 4)
 
-/* CLIENT_CTRL, reset value KB_CLIENT_CTRL_PREEMPT */
+/* CLIENT_CTRL, global */
 #define KB_CLIENT_CTRL_HIGH0        (1u << 0)
 #define KB_CLIENT_CTRL_HIGH1        (1u << 1)
+#define KB_CLIENT_CTRL_HIGH(client) (1u << (client))
 #define KB_CLIENT_CTRL_PREEMPT      (1u << 4)
+#define KB_CLIENT_CTRL_RESET        KB_CLIENT_CTRL_PREEMPT
 
 /* INT_STATUS and INT_ENABLE */
 #define KB_INT_DONE                 (1u << 0)
 #define KB_INT_ERROR                (1u << 1)
 #define KB_INT_ABORTED              (1u << 2)
 #define KB_INT_ECC_CE               (1u << 3)
+
+/* bits that exist in client 1's CTRL, INT_STATUS and INT_ENABLE */
+#define KB_CLIENT1_CTRL_MASK        0x7u
+#define KB_CLIENT1_INT_MASK         0x7u
 
 /* PERF_CTRL */
 #define KB_PERF_CLEAR               (1u << 0)
