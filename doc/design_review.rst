@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, rows 30 to 33 from the review of ROI alignment, rows 34 to 37 from the review of codebook weights, and rows 38 to 42 from the review of scratchpad ECC.
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, rows 30 to 33 from the review of ROI alignment, rows 34 to 37 from the review of codebook weights, rows 38 to 42 from the review of scratchpad ECC, and rows 43 to 46 from the review of two clients with layer-level preemption, whose RTL is not yet built (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -222,6 +222,26 @@ The architecture was reviewed before design work by working concrete cases throu
      - medium
      - The interface specification lists every memory without a code, RAM or flops, the sample queue among them, with its bits, the effect of an upset and the life of its data. Protecting them is not part of the scratchpad ECC.
      - A check run with ``make synth`` that compares the specification's list with the RAM-wrapper instances of the synthesis report
+   * - 43
+     - Client 0 clears ``ENABLE`` during tile 3 of a layer, so that the block stops after it as single-client software expects, and client 1, of high priority, rings at tile 5, so the layer is cut. If a client without ``ENABLE`` had no work, the layer would never resume: ``RING_HEAD`` and ``DONE`` would never come, ``BUSY`` would stay set and every ring write of client 0 would be refused.
+     - high
+     - A client has work when it is neither halted nor aborting and either holds a context or is enabled with a ring that holds a descriptor. ``ENABLE`` only stops new descriptors, so a started layer, cut or not, completes, and a client with a context resumes while disabled.
+     - ``preempt_enable_cleared`` (``ENABLE`` cleared during a layer that is then cut; the layer resumes, completes once and raises ``DONE``)
+   * - 44
+     - Client 0 runs layer N with layer N + 1, a codebook layer, in decode and its codebook read outstanding, and client 1, idle, writes ``RING_BASE_LO``. If the accepted write reset the shared ring state, it would clear fetch, decode and the scheduler's head, and N + 1 would be lost and counted done.
+     - high
+     - A client's ring write resets only that client's head, tail and fetch index. A context keeps a client busy, so the write is refused while a cut layer is held. The shared fetch, decode and in-flight state is reset only by the switch clear and by drains.
+     - ``client_ring_write_idle`` (ring writes of the idle client while the other runs with prefetched descriptors and codebook, level-table and ROI record reads outstanding, both rings bit-exact)
+   * - 45
+     - A cut between ROI 6 and ROI 7: ROI 7's window load was emitted before ROI 6's COMPUTEs, completes during the wait for idle and is freed by the switch clear. If the resume started at ROI 7 with no window load of its own (only ROI 0 gets one), its COMPUTE would wait forever, and so would every later switch. An attention layer resumed at group 3, tile 5 fails the same way, and level-table and codebook entries are sent only at a layer start.
+     - high
+     - A resume is a layer start from the saved position: the descriptor is fetched and checked again, the level-table and codebook entries are sent again, the saved unit's own windows (and the ROI records from the saved ROI on) are loaded, and the walk goes on with fresh tokens. Loads emitted ahead for the next unit complete during the wait and the clear discards their data.
+     - ``preempt_attention`` (cuts at a channel-group change and within a group), ``preempt_roi``, ``preempt_codebook``, ``preempt_deform_fused``, each resumed and bit-exact against the model
+   * - 46
+     - The error target asked for every row of the two-client error table with the other client's ring completing unaffected, and that table has a reset row. A reset clears both rings and both contexts, so such a test cannot pass.
+     - medium
+     - Reset is tested on its own, in mid-traffic with both clients busy and one of them holding a context, with both rings started again after it.
+     - ``preempt_reset_mid_traffic`` (reset with a context held, an access in the first cycle after the reset, both rings run again)
 
 Decisions recorded with the review
 ----------------------------------
