@@ -8,6 +8,18 @@ Failing tests
 
 No check of ``make formal`` and no test of ``make test`` is known to fail, so ``dv/known_failures.txt`` lists no test.
 
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Status
+   * - Two clients with preemption
+     - Specified in the interface specification (section "Two clients", with client 1's registers, ``CLIENT_CTRL``, ``STATUS.PREEMPTED`` and the two-bit ``irq_o``) but not yet built in the RTL, so the block still serves one client and none of the tests of the design review record's rows 43 to 46 exists. Its preemption latency and resume cost targets are not measured.
+
 Targets not yet met or measured
 -------------------------------
 
