@@ -1380,9 +1380,9 @@ Switching clients
 
 From the cycle in which the owner yields, no new layer of the owner starts and no new descriptor read is issued, while the layers that have started go on. When ``CLIENT_CTRL.PREEMPT`` is set and the other client has strictly higher priority, the layer that the walker is in is cut at its next unit boundary (see `Unit boundaries`_). Otherwise it runs to its end.
 
-The block then waits for idle. The walker has stopped, at the end of its layer or at a cut, every instruction that it has emitted has completed, every store has its write response, and no AXI transaction is outstanding, including the reads of descriptors, level tables, codebooks and ROI records. Layers of the owner that complete during the wait advance ``RING_HEAD`` and raise ``DONE`` as usual. A switch clear follows. It returns fetch, decode, the walker, the queues and the scoreboard to their reset state, as the clear after an abort does, but it changes no status bit, raises no event and sets no interrupt. Descriptors of the owner that were fetched or decoded but had not started are dropped and are fetched again when the owner next holds the block.
+The block then waits for idle, which is reached when the walker has stopped, at the end of its layer or at a cut, every instruction that it has emitted has completed, every store has its write response, and no AXI transaction is outstanding, including the reads of descriptors, level tables, codebooks and ROI records. Layers of the owner that complete during the wait advance ``RING_HEAD`` and raise ``DONE`` as usual. A switch clear follows. It returns fetch, decode, the walker, the queues and the scoreboard to their reset state, as the clear after an abort does, but it changes no status bit, raises no event and sets no interrupt. Descriptors of the owner that were fetched or decoded but had not started are dropped and are fetched again when the owner next holds the block.
 
-After the clear, the block passes to the other client if it has work, stays with the owner if the owner has work, and otherwise has no owner. A switch that has begun always completes. Doorbells, ``ENABLE`` writes and ``CLIENT_CTRL`` writes during the wait do not stop it, and only an error or an abort of the owner ends it early (see `Errors and abort with two clients`_). The cut request follows ``CLIENT_CTRL`` until the walker reaches a boundary. When the condition for a cut ceases before then, the layer runs to its end, and when it arises during a wait that began for another reason, the layer is cut at its next boundary.
+After the clear, the block passes to the other client if it has work, stays with the owner if the owner has work, and otherwise has no owner. A switch that has begun completes unless an error or an abort of the owner ends it (see `Errors and abort with two clients`_). Doorbells, ``ENABLE`` writes and ``CLIENT_CTRL`` writes during the wait do not stop it. The cut request follows ``CLIENT_CTRL`` until the walker reaches a boundary. When the condition for a cut ceases before then, the layer runs to its end, and when it arises during a wait that began for another reason, the layer is cut at its next boundary.
 
 Unit boundaries
 ~~~~~~~~~~~~~~~
