@@ -224,6 +224,7 @@ package kb_pkg;
   localparam logic [ApbAddrW-1:0] RegEccCeCount = 12'h064;
   localparam logic [ApbAddrW-1:0] RegEccInject = 12'h068;
   localparam logic [ApbAddrW-1:0] RegEccInjectLoc = 12'h06c;
+  localparam logic [ApbAddrW-1:0] RegClientCtrl = 12'h070;
   localparam logic [ApbDataW-1:0] IdValue = 32'h4b42_0100;
   localparam int unsigned RingSizeLog2Max = 12;
 

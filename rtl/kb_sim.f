@@ -1,4 +1,5 @@
 -f rtl/kb_lib_sim.f
+rtl/chk/kb_host_client_chk.sv
 rtl/chk/kb_host_if_chk.sv
 rtl/chk/kb_cmd_fetch_chk.sv
 rtl/chk/kb_cmd_decode_chk.sv
@@ -24,6 +25,7 @@ rtl/chk/kb_vpu_chk.sv
 rtl/chk/kb_dma_chk.sv
 rtl/chk/kb_dma_rd_ctx_chk.sv
 rtl/chk/kb_dma_walk_chk.sv
+rtl/chk/kb_host_client_bind.sv
 rtl/chk/kb_host_if_bind.sv
 rtl/chk/kb_cmd_proc_bind.sv
 rtl/chk/kb_cmd_fetch_bind.sv

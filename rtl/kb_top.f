@@ -4,6 +4,7 @@ rtl/kb_dma_pkg.sv
 rtl/kb_gather_pkg.sv
 rtl/kb_vpu_pkg.sv
 -f rtl/lib/kb_lib.f
+rtl/kb_host_client.sv
 rtl/kb_host_if.sv
 rtl/kb_cmd_arith.sv
 rtl/kb_cmd_fetch.sv

@@ -51,17 +51,19 @@ module kb_top
     input  logic                axi_rvalid_i,
     output logic                axi_rready_o,
 
-    output logic irq_o,
-    output logic ecc_ce_o,
-    output logic ecc_ue_o
+    output logic [Clients-1:0] irq_o,
+    output logic               ecc_ce_o,
+    output logic               ecc_ue_o
 );
 
   logic                                                           rst_n;
 
   // host and command processor
-  kb_host_cfg_t                                                   host_cmd_cfg;
-  kb_host_cmd_t                                                   host_cmd_pulse;
-  kb_cmd_status_t                                                 cmd_host_status;
+  kb_host_cfg_t                   [    Clients-1:0]               host_cmd_cfg;
+  kb_host_cmd_t                   [    Clients-1:0]               host_cmd_pulse;
+  kb_client_ctrl_t                                                host_cmd_client;
+  kb_cmd_status_t                 [    Clients-1:0]               cmd_host_status;
+  kb_cmd_status_t                                                 cmd_host_status_client0;
   logic                                                           mac_host_fire;
 
   // descriptor fetch
@@ -218,6 +220,7 @@ module kb_top
       .apb_pslverr_o            (apb_pslverr_o),
       .host_cmd_cfg_o           (host_cmd_cfg),
       .host_cmd_pulse_o         (host_cmd_pulse),
+      .host_cmd_client_o        (host_cmd_client),
       .cmd_host_status_i        (cmd_host_status),
       .mac_host_fire_i          (mac_host_fire),
       .gather_host_stall_i      (gather_host_stall),
@@ -254,12 +257,21 @@ module kb_top
     unit_cmd_events.store_done     = dma_cmd_store_done;
   end
 
+  // Client 0 alone drives the command processor, and client 1 reads as idle, until the command
+  // processor takes both clients.
+  assign cmd_host_status = {kb_cmd_status_t'('0), cmd_host_status_client0};
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_client1;
+  assign unused_client1 = ^{host_cmd_cfg[1], host_cmd_pulse[1], host_cmd_client};
+  // verilator lint_on UNUSEDSIGNAL
+
   kb_cmd_proc u_cmd_proc (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),
-      .host_cmd_cfg_i         (host_cmd_cfg),
-      .host_cmd_pulse_i       (host_cmd_pulse),
-      .cmd_host_status_o      (cmd_host_status),
+      .host_cmd_cfg_i         (host_cmd_cfg[0]),
+      .host_cmd_pulse_i       (host_cmd_pulse[0]),
+      .cmd_host_status_o      (cmd_host_status_client0),
       .cmd_dma_desc_valid_o   (cmd_dma_desc_valid),
       .cmd_dma_desc_addr_o    (cmd_dma_desc_addr),
       .cmd_dma_desc_len_o     (cmd_dma_desc_len),

@@ -11,11 +11,8 @@ bind kb_host_if kb_host_if_chk u_kb_host_if_chk (
     .apb_pready_o             (apb_pready_o),
     .apb_pslverr_o            (apb_pslverr_o),
     .host_cmd_pulse_o         (host_cmd_pulse_o),
-    .int_status_q             (int_status_q),
-    .int_enable_q             (int_enable_q),
+    .host_cmd_client_o        (host_cmd_client_o),
     .irq_o                    (irq_o),
-    .cmd_host_status_i        (cmd_host_status_i),
-    .err_code_q               (err_code_q),
     .mac_host_fire_i          (mac_host_fire_i),
     .gather_host_stall_i      (gather_host_stall_i),
     .dma_host_reads_i         (dma_host_reads_i),
@@ -30,8 +27,8 @@ bind kb_host_if kb_host_if_chk u_kb_host_if_chk (
     .inject_we                (inject_we),
     .inject_taken             (inject_taken),
     .ecc_status_q             (ecc_status_q),
-    .ecc_ce_loc_valid         (ecc_ce_loc_q.valid),
-    .ecc_ue_loc_valid         (ecc_ue_loc_q.valid),
+    .ecc_ce_loc_valid         (ecc_loc_q[0].valid),
+    .ecc_ue_loc_valid         (ecc_loc_q[1].valid),
     .ecc_count_act_q          (ecc_count_act_q),
     .ecc_count_wgt_q          (ecc_count_wgt_q)
 );

@@ -3,47 +3,48 @@ module kb_host_if_chk
 (
     // a checker reads only some fields of its wide ports
     // verilator lint_off UNUSEDSIGNAL
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           apb_psel_i,
-    input logic                           apb_penable_i,
-    input logic                           apb_pwrite_i,
-    input logic           [ ApbAddrW-1:0] apb_paddr_i,
-    input logic           [ ApbDataW-1:0] apb_pwdata_i,
-    input logic           [          3:0] apb_pstrb_i,
-    input logic           [ ApbDataW-1:0] apb_prdata_o,
-    input logic                           apb_pready_o,
-    input logic                           apb_pslverr_o,
-    input kb_host_cmd_t                   host_cmd_pulse_o,
-    input logic           [     IntW-1:0] int_status_q,
-    input logic           [     IntW-1:0] int_enable_q,
-    input logic                           irq_o,
-    input kb_cmd_status_t                 cmd_host_status_i,
-    input logic           [          7:0] err_code_q,
-    input logic                           mac_host_fire_i,
-    input kb_stall_t                      gather_host_stall_i,
-    input logic           [          4:0] dma_host_reads_i,
-    input kb_ecc_event_t                  spad_host_ecc_event_i,
-    input kb_ecc_event_t                  wspad_host_ecc_event_i,
-    input kb_ecc_taken_t                  spad_host_inject_taken_i,
-    input kb_ecc_taken_t                  wspad_host_inject_taken_i,
-    input kb_ecc_inject_t                 host_spad_inject_o,
-    input logic                           ecc_ce_o,
-    input logic                           ecc_ue_o,
-    input logic                           ecc_clear,
-    input logic                           inject_we,
-    input logic                           inject_taken,
-    input logic           [          3:0] ecc_status_q,
-    input logic                           ecc_ce_loc_valid,
-    input logic                           ecc_ue_loc_valid,
-    input logic           [EccCountW-1:0] ecc_count_act_q,
-    input logic           [EccCountW-1:0] ecc_count_wgt_q
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            apb_psel_i,
+    input logic                            apb_penable_i,
+    input logic                            apb_pwrite_i,
+    input logic            [ ApbAddrW-1:0] apb_paddr_i,
+    input logic            [ ApbDataW-1:0] apb_pwdata_i,
+    input logic            [          3:0] apb_pstrb_i,
+    input logic            [ ApbDataW-1:0] apb_prdata_o,
+    input logic                            apb_pready_o,
+    input logic                            apb_pslverr_o,
+    input kb_host_cmd_t    [  Clients-1:0] host_cmd_pulse_o,
+    input kb_client_ctrl_t                 host_cmd_client_o,
+    input logic            [  Clients-1:0] irq_o,
+    input logic                            mac_host_fire_i,
+    input kb_stall_t                       gather_host_stall_i,
+    input logic            [          4:0] dma_host_reads_i,
+    input kb_ecc_event_t                   spad_host_ecc_event_i,
+    input kb_ecc_event_t                   wspad_host_ecc_event_i,
+    input kb_ecc_taken_t                   spad_host_inject_taken_i,
+    input kb_ecc_taken_t                   wspad_host_inject_taken_i,
+    input kb_ecc_inject_t                  host_spad_inject_o,
+    input logic                            ecc_ce_o,
+    input logic                            ecc_ue_o,
+    input logic                            ecc_clear,
+    input logic                            inject_we,
+    input logic                            inject_taken,
+    input logic            [          3:0] ecc_status_q,
+    input logic                            ecc_ce_loc_valid,
+    input logic                            ecc_ue_loc_valid,
+    input logic            [EccCountW-1:0] ecc_count_act_q,
+    input logic            [EccCountW-1:0] ecc_count_wgt_q
     // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam int unsigned StepLag = 4;
+  localparam kb_client_ctrl_t ClientCtrlReset = '{high: '0, preempt: 1'b1};
 
   logic transfer_open;
+  logic setup_phase;
+  logic upper_unmapped;
+  logic client_ctrl_write;
   logic ecc_ce_any;
   logic ecc_ue_any;
   logic [EccCountW:0] count_act_expected;
@@ -51,6 +52,19 @@ module kb_host_if_chk
 
   // a transfer stays open from its setup phase until the access phase completes
   assign transfer_open = apb_psel_i && !(apb_penable_i && apb_pready_o);
+
+  assign setup_phase   = apb_psel_i && !apb_penable_i;
+
+  // client 1's half answers only at the offsets of the client registers
+  function automatic logic client_offset(input logic [ApbAddrW-4:0] word_index);
+    return {1'b0, word_index, 2'b00} inside {RegCtrl, RegStatus, RegIntStatus,
+        RegIntEnable, RegRingBaseLo, RegRingBaseHi, RegRingSize, RegRingHead, RegRingTail,
+        RegErrCode, RegErrIndex, RegErrRoi};
+  endfunction
+
+  assign upper_unmapped = apb_paddr_i[ApbAddrW-1] && !client_offset(apb_paddr_i[ApbAddrW-2:2]);
+  assign client_ctrl_write = apb_pready_o && apb_pwrite_i && !apb_pslverr_o
+      && ({apb_paddr_i[ApbAddrW-1:2], 2'b00} == RegClientCtrl);
 
   assign ecc_ce_any = spad_host_ecc_event_i.ce || wspad_host_ecc_event_i.ce;
   assign ecc_ue_any = spad_host_ecc_event_i.ue || wspad_host_ecc_event_i.ue;
@@ -97,21 +111,44 @@ module kb_host_if_chk
   a_write_reads_zero :
   assert property (apb_pready_o && apb_pwrite_i |-> apb_prdata_o == '0);
 
-  a_pulses_one_hot :
-  assert property ($onehot0(host_cmd_pulse_o));
+  // refused offsets of client 1's half: error, read data zero and no effect
+  a_upper_unmapped_refused :
+  assert property (setup_phase && upper_unmapped |=> apb_pslverr_o && apb_prdata_o == '0);
 
-  // interrupt line follows the enabled status bits
-  a_irq_level :
-  assert property (irq_o == |(int_status_q & int_enable_q));
+  a_upper_unmapped_no_pulse :
+  assert property (apb_pready_o && upper_unmapped |-> host_cmd_pulse_o == '0);
+
+  // a write reaches only the client of its own half
+  for (genvar c = 0; c < Clients; c++) begin : g_client
+    a_pulse_own_half :
+    assert property (host_cmd_pulse_o[c] != '0 |-> apb_pready_o && apb_pwrite_i
+        && (apb_paddr_i[ApbAddrW-1] == ClientW'(c)));
+
+    c_irq :
+    cover property ($rose(irq_o[c]));
+  end
 
   a_irq_known :
   assert property (!$isunknown(irq_o));
 
+  // CLIENT_CTRL comes out of reset with preemption enabled and changes only by its own write
+  a_client_ctrl_reset :
+  assert property (disable iff (1'b0) !rst_ni |=> host_cmd_client_o == ClientCtrlReset);
+
+  a_client_ctrl_written :
+  assert property (!$stable(host_cmd_client_o) |-> $past(client_ctrl_write));
+
   c_refused_write :
   cover property (apb_pready_o && apb_pwrite_i && apb_pslverr_o);
 
-  c_irq :
-  cover property ($rose(irq_o));
+  c_upper_unmapped :
+  cover property (apb_pready_o && upper_unmapped);
+
+  c_both_irq :
+  cover property (irq_o == '1);
+
+  c_client_ctrl_write :
+  cover property (client_ctrl_write);
 
   // at most one stall cause a cycle, and never more reads than read IDs
   a_stall_onehot :
@@ -123,10 +160,6 @@ module kb_host_if_chk
 
   a_reads_in_range :
   assert property (!$isunknown(dma_host_reads_i) && int'(dma_host_reads_i) <= AxiReadIds);
-
-  // a halted block always shows the code of its error, in every cycle a read can sample
-  a_halted_has_code :
-  assert property (cmd_host_status_i.halted |-> err_code_q != ErrNone);
 
   // fault outputs, one cycle after each cycle with an event, low in reset
   a_ecc_ce_follows :

@@ -5,6 +5,28 @@ module tb_kb_host_if;
   localparam logic [31:0] LocValid = 32'h8000_0000;
   localparam logic [31:0] LocWgt = 32'h0010_0000;
   localparam int CountMax = 65535;
+  localparam logic [ApbAddrW-1:0] Client1 = 12'h800;
+  localparam logic [31:0] ClientCtrlReset = 32'h10;
+  localparam logic [ApbAddrW-1:0] GlobalRegisters[18] = '{
+      RegId,
+      RegPerfCycles,
+      RegPerfMac,
+      RegPerfCtrl,
+      RegPerfStallEmpty,
+      RegPerfStallMiss,
+      RegPerfStallWeight,
+      RegPerfStallHazard,
+      RegPerfReadsPeak,
+      RegPerfReadsSum,
+      RegEccStatus,
+      RegEccCeLoc,
+      RegEccUeLoc,
+      RegEccCeCount,
+      RegEccInject,
+      RegEccInjectLoc,
+      RegClientCtrl,
+      12'h074
+  };
   localparam logic [ApbAddrW-1:0] EccRegisters[6] = '{
       RegEccStatus,
       RegEccCeLoc,
@@ -25,9 +47,12 @@ module tb_kb_host_if;
   logic [ApbDataW-1:0] prdata;
   logic pready;
   logic pslverr;
-  kb_host_cfg_t cfg;
-  kb_host_cmd_t pulse;
-  kb_cmd_status_t status;
+  kb_host_cfg_t [Clients-1:0] cfg;
+  kb_host_cmd_t [Clients-1:0] pulse;
+  kb_client_ctrl_t client_ctrl;
+  kb_cmd_status_t [Clients-1:0] status;
+  kb_host_cmd_t [Clients-1:0] pulse_seen;
+  logic stall_empty;
   logic act_init;
   logic wgt_init;
   kb_ecc_event_t act_event;
@@ -35,6 +60,7 @@ module tb_kb_host_if;
   kb_ecc_inject_t inject;
   kb_ecc_taken_t act_taken;
   kb_ecc_taken_t wgt_taken;
+  logic [Clients-1:0] irq_lines;
   logic irq;
   logic ecc_ce;
   logic ecc_ue;
@@ -66,9 +92,10 @@ module tb_kb_host_if;
       .apb_pslverr_o            (pslverr),
       .host_cmd_cfg_o           (cfg),
       .host_cmd_pulse_o         (pulse),
+      .host_cmd_client_o        (client_ctrl),
       .cmd_host_status_i        (status),
       .mac_host_fire_i          (1'b0),
-      .gather_host_stall_i      ('0),
+      .gather_host_stall_i      ({stall_empty, 3'b000}),
       .dma_host_reads_i         ('0),
       .spad_host_init_busy_i    (act_init),
       .wspad_host_init_busy_i   (wgt_init),
@@ -77,10 +104,20 @@ module tb_kb_host_if;
       .host_spad_inject_o       (inject),
       .spad_host_inject_taken_i (act_taken),
       .wspad_host_inject_taken_i(wgt_taken),
-      .irq_o                    (irq),
+      .irq_o                    (irq_lines),
       .ecc_ce_o                 (ecc_ce),
       .ecc_ue_o                 (ecc_ue)
   );
+
+  // client 0's line carries the ECC interrupt
+  assign irq = irq_lines[0];
+
+  // command pulses seen since the last clear
+  always @(posedge clk) begin
+    for (int c = 0; c < Clients; c++) begin
+      pulse_seen[c] <= pulse_seen[c] | pulse[c];
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -246,6 +283,42 @@ module tb_kb_host_if;
     count_wgt = 0;
   endtask
 
+  // a refused access: error response, read data zero
+  task automatic expect_refused(input bit write, input logic [ApbAddrW-1:0] address,
+                                input string what);
+    logic [31:0] read_data;
+    logic error;
+    apb(write, address, 32'hffff_ffff, 4'hf, '0, '0, '0, '0, read_data, error);
+    check(error === 1'b1 && read_data === 32'h0, $sformatf(
+          "%s: %s of 0x%03h gives pslverr %b data %h, expected a refusal",
+          what,
+          write ? "write" : "read",
+          address,
+          error,
+          read_data
+          ));
+  endtask
+
+  // one-cycle status event of one client, outside any transfer
+  task automatic client_event(input int client, input bit done, input bit error_flag,
+                              input logic [7:0] code, input bit abort);
+    @(negedge clk);
+    status[client].done_event  = done;
+    status[client].error_event = error_flag;
+    status[client].error_code  = code;
+    status[client].abort_event = abort;
+    @(negedge clk);
+    status[client].done_event  = 1'b0;
+    status[client].error_event = 1'b0;
+    status[client].error_code  = '0;
+    status[client].abort_event = 1'b0;
+  endtask
+
+  function automatic logic [ApbAddrW-1:0] client_reg(input int client,
+                                                     input logic [ApbAddrW-1:0] offset);
+    return (client == 0) ? offset : (offset | Client1);
+  endfunction
+
   task automatic finish_test(input string name, input int errors_before);
     if (errors == errors_before) begin
       $display("PASS %s", name);
@@ -279,6 +352,8 @@ module tb_kb_host_if;
     pwdata = '0;
     pstrb = '0;
     status = '0;
+    pulse_seen = '0;
+    stall_empty = 1'b0;
     act_event = '0;
     wgt_event = '0;
     act_taken = '0;
@@ -436,6 +511,197 @@ module tb_kb_host_if;
     expect_reg(RegEccInjectLoc, 32'h0, "cleared by reset");
     expect_reg(RegEccInject, 32'h0, "cleared by reset");
     finish_test("host_ecc_inject", errors_before);
+
+    // both halves after reset, CLIENT_CTRL and the refused offsets of client 1's half
+    errors_before = errors;
+    do_reset();
+    act_init = 1'b0;
+    wgt_init = 1'b0;
+    expect_reg(RegClientCtrl, ClientCtrlReset, "CLIENT_CTRL reset value");
+    check(client_ctrl.high == '0 && client_ctrl.preempt, "CLIENT_CTRL port after reset");
+    for (int c = 0; c < Clients; c++) begin
+      expect_reg(client_reg(c, RegCtrl), 32'h0, "CTRL reset value");
+      expect_reg(client_reg(c, RegStatus), 32'h0, "STATUS reset value");
+      expect_reg(client_reg(c, RegIntStatus), 32'h0, "INT_STATUS reset value");
+      expect_reg(client_reg(c, RegIntEnable), 32'h0, "INT_ENABLE reset value");
+      expect_reg(client_reg(c, RegRingTail), 32'h0, "RING_TAIL reset value");
+      expect_reg(client_reg(c, RegErrRoi), 32'h0, "ERR_ROI reset value");
+    end
+    check(irq_lines == '0, "no interrupt after reset");
+    write_reg(RegPerfCtrl, 32'h1);
+    write_reg(RegEccInject, 32'h0000_0500);
+    pulse_seen = '0;
+    foreach (GlobalRegisters[index]) begin
+      expect_refused(1'b0, GlobalRegisters[index] | Client1, "global offset in client 1's half");
+      expect_refused(1'b1, GlobalRegisters[index] | Client1, "global offset in client 1's half");
+    end
+    expect_refused(1'b0, 12'h074, "unmapped offset in client 0's half");
+    expect_refused(1'b1, 12'h7fc, "unmapped offset in client 0's half");
+    expect_refused(1'b0, 12'hffc, "unmapped offset in client 1's half");
+    expect_refused(1'b1, 12'h858, "unmapped offset in client 1's half");
+    expect_reg(RegClientCtrl, ClientCtrlReset, "CLIENT_CTRL after writes in client 1's half");
+    expect_reg(RegEccInject, 32'h0000_0500, "ECC_INJECT after writes in client 1's half");
+    expect_reg(RegPerfCycles, 32'h0, "PERF_CYCLES after writes in client 1's half");
+    check(pulse_seen == '0, "a refused write pulsed the command processor");
+    write_reg(RegEccInject, 32'h0);
+    finish_test("host_client1_refused", errors_before);
+
+    // CLIENT_CTRL: two priority bits and the preemption enable
+    errors_before = errors;
+    write_reg(RegClientCtrl, 32'hffff_ffff);
+    expect_reg(RegClientCtrl, 32'h13, "CLIENT_CTRL all bits written");
+    check(client_ctrl.high == 2'b11 && client_ctrl.preempt, "CLIENT_CTRL port");
+    write_reg(RegClientCtrl, 32'h0000_0002, 4'he);
+    expect_reg(RegClientCtrl, 32'h13, "CLIENT_CTRL needs byte 0");
+    write_reg(RegClientCtrl, 32'h0000_0002);
+    expect_reg(RegClientCtrl, 32'h02, "client 1 high, preemption disabled");
+    check(client_ctrl.high == 2'b10 && !client_ctrl.preempt, "CLIENT_CTRL port");
+    write_reg(RegClientCtrl, ClientCtrlReset);
+    finish_test("host_client_ctrl", errors_before);
+
+    // each client's ring and control registers, and their own refusal rules
+    errors_before = errors;
+    for (int c = 0; c < Clients; c++) begin
+      write_reg(client_reg(c, RegRingBaseLo), 32'h1234_5680 + 32'(c) * 32'h100);
+      write_reg(client_reg(c, RegRingBaseHi), 32'h0000_00a0 + 32'(c));
+      write_reg(client_reg(c, RegRingSize), 32'(4 + c));
+      write_reg(client_reg(c, RegRingTail), 32'(3 + c));
+      write_reg(client_reg(c, RegIntEnable), 32'hf);
+    end
+    for (int c = 0; c < Clients; c++) begin
+      expect_reg(client_reg(c, RegRingBaseLo), 32'h1234_5680 + 32'(c) * 32'h100, "RING_BASE_LO");
+      expect_reg(client_reg(c, RegRingBaseHi), 32'h0000_00a0 + 32'(c), "RING_BASE_HI");
+      expect_reg(client_reg(c, RegRingSize), 32'(4 + c), "RING_SIZE");
+      expect_reg(client_reg(c, RegRingTail), 32'(3 + c), "RING_TAIL");
+      check(
+          cfg[c].ring_size_log2 == 4'(4 + c) && cfg[c].ring_tail == RingIdxW'(3 + c)
+            && cfg[c].ring_base[AxiAddrW-1:32] == 8'(8'ha0 + c) && !cfg[c].enable,
+          $sformatf("configuration of client %0d", c));
+    end
+    expect_reg(RegIntEnable, 32'hf, "client 0 has four interrupt enables");
+    expect_reg(Client1 | RegIntEnable, 32'h7, "client 1 has three interrupt enables");
+    pulse_seen = '0;
+    write_reg(Client1 | RegCtrl, 32'hffff_ffff);
+    expect_reg(Client1 | RegCtrl, 32'h1, "client 1 CTRL reads ENABLE alone");
+    expect_reg(RegCtrl, 32'h0, "client 0 CTRL untouched");
+    check(cfg[1].enable && !cfg[0].enable, "ENABLE of client 1 alone");
+    check(pulse_seen[0] == '0 && pulse_seen[1].abort_request == 1'b1,
+          "CTRL of client 1 pulses client 1 only");
+    pulse_seen = '0;
+    expect_reg(Client1 | RegStatus, 32'h1, "client 1 busy with ENABLE and a tail");
+    expect_reg(RegStatus, 32'h0, "client 0 idle");
+    write_reg(Client1 | RegRingBaseLo, 32'h0, 4'hf, 1'b1);
+    write_reg(Client1 | RegRingSize, 32'h3, 4'hf, 1'b1);
+    write_reg(RegRingSize, 32'h3);
+    expect_reg(RegRingTail, 32'h0, "client 0 ring write clears its tail");
+    expect_reg(Client1 | RegRingTail, 32'h4, "client 1 tail kept");
+    check(pulse_seen[0].ring_reset && !pulse_seen[1].ring_reset, "ring reset of client 0 only");
+    pulse_seen = '0;
+    write_reg(Client1 | RegRingTail, 32'h20, 4'hf, 1'b1);
+    expect_reg(Client1 | RegErrCode, 32'(ErrTailRange), "tail range error of client 1");
+    expect_reg(Client1 | RegErrIndex, 32'h20, "refused tail index");
+    expect_reg(Client1 | RegIntStatus, 32'h2, "client 1 ERROR");
+    expect_reg(RegErrCode, 32'h0, "client 0 has no error");
+    expect_reg(RegIntStatus, 32'h0, "client 0 has no interrupt");
+    write_reg(RegRingSize, 32'hd, 4'hf, 1'b1);
+    write_reg(Client1 | RegStatus, 32'h0, 4'hf, 1'b1);
+    write_reg(Client1 | RegRingHead, 32'h0, 4'hf, 1'b1);
+    write_reg(Client1 | RegErrCode, 32'h0, 4'hf, 1'b1);
+    write_reg(Client1 | RegErrIndex, 32'h0, 4'hf, 1'b1);
+    write_reg(Client1 | RegErrRoi, 32'h0, 4'hf, 1'b1);
+    write_reg(Client1 | RegCtrl, 32'h4);
+    expect_reg(Client1 | RegErrCode, 32'h0, "ERR_CLR of client 1");
+    check(pulse_seen[1].error_clear && pulse_seen[0] == '0, "ERR_CLR pulse of client 1 only");
+    pulse_seen = '0;
+    write_reg(Client1 | RegIntStatus, 32'hf);
+    write_reg(Client1 | RegCtrl, 32'h0);
+    finish_test("host_client_registers", errors_before);
+
+    // STATUS of each client from its own command status, PREEMPTED included
+    errors_before = errors;
+    client_event(0, 1'b0, 1'b1, 8'(ErrOpcode), 1'b0);
+    client_event(1, 1'b0, 1'b1, 8'(ErrKernel), 1'b0);
+    @(negedge clk);
+    status[1].head = RingIdxW'(4);
+    status[1].preempted = 1'b1;
+    status[0].halted = 1'b1;
+    status[0].aborting = 1'b1;
+    expect_reg(Client1 | RegStatus, 32'h11, "client 1 preempted and busy");
+    write_reg(Client1 | RegRingSize, 32'h2, 4'hf, 1'b1);
+    @(negedge clk);
+    status[0].halted = 1'b0;
+    status[1].halted = 1'b1;
+    expect_reg(RegStatus, 32'h4, "client 0 aborting");
+    expect_reg(Client1 | RegStatus, 32'h13, "client 1 halted with a context");
+    act_init = 1'b1;
+    expect_reg(Client1 | RegStatus, 32'h1b, "ECC_INIT in client 1's half");
+    act_init = 1'b0;
+    @(negedge clk);
+    status = '0;
+    status[1].head = RingIdxW'(4);
+    write_reg(Client1 | RegRingSize, 32'h2);
+    write_reg(Client1 | RegRingSize, 32'h5);
+    for (int c = 0; c < Clients; c++) begin
+      write_reg(client_reg(c, RegCtrl), 32'h4);
+      write_reg(client_reg(c, RegIntStatus), 32'hf);
+    end
+    finish_test("host_client_status", errors_before);
+
+    // each client's interrupt line, ECC_CE only on client 0's
+    errors_before = errors;
+    write_reg(RegIntEnable, 32'h7);
+    write_reg(Client1 | RegIntEnable, 32'h7);
+    client_event(1, 1'b1, 1'b0, '0, 1'b0);
+    expect_reg(Client1 | RegIntStatus, 32'h1, "DONE of client 1");
+    expect_reg(RegIntStatus, 32'h0, "no DONE of client 0");
+    check(irq_lines == 2'b10, $sformatf("irq_o %b after DONE of client 1", irq_lines));
+    drive(ce_event(1, 0, 2, 1), '0);
+    expect_reg(RegIntStatus, 32'h8, "ECC_CE on client 0");
+    expect_reg(Client1 | RegIntStatus, 32'h1, "no ECC_CE on client 1");
+    check(irq_lines == 2'b10, "ECC_CE not enabled on client 0");
+    write_reg(RegIntEnable, 32'hf);
+    repeat (2) @(negedge clk);
+    check(irq_lines == 2'b11, $sformatf("irq_o %b with both lines raised", irq_lines));
+    write_reg(Client1 | RegIntStatus, 32'h1);
+    repeat (2) @(negedge clk);
+    check(irq_lines == 2'b01, $sformatf("irq_o %b after the clear of client 1", irq_lines));
+    client_event(0, 1'b0, 1'b1, 8'(ErrOpcode), 1'b0);
+    @(negedge clk);
+    status[1].head = RingIdxW'(9);
+    client_event(1, 1'b0, 1'b0, '0, 1'b1);
+    expect_reg(RegErrCode, 32'(ErrOpcode), "error of client 0");
+    expect_reg(Client1 | RegErrCode, 32'h0, "no error of client 1");
+    expect_reg(RegIntStatus, 32'ha, "ERROR and ECC_CE of client 0");
+    expect_reg(Client1 | RegIntStatus, 32'h4, "ABORTED of client 1");
+    expect_reg(Client1 | RegRingTail, 32'h9, "abort of client 1 pulls its tail to its head");
+    expect_reg(RegRingTail, 32'h0, "client 0 tail kept");
+    check(irq_lines == 2'b11, $sformatf("irq_o %b with both lines raised", irq_lines));
+    write_reg(RegIntEnable, 32'h0);
+    repeat (2) @(negedge clk);
+    check(irq_lines == 2'b10, $sformatf("irq_o %b with client 0 masked", irq_lines));
+    write_reg(Client1 | RegIntEnable, 32'h0);
+    repeat (2) @(negedge clk);
+    check(irq_lines == 2'b00, $sformatf("irq_o %b with both masked", irq_lines));
+    write_reg(RegCtrl, 32'hc);
+    write_reg(RegIntStatus, 32'hf);
+    write_reg(Client1 | RegIntStatus, 32'hf);
+    status = '0;
+    finish_test("host_client_interrupts", errors_before);
+
+    // the counters run while either client is busy and no drain runs
+    errors_before = errors;
+    write_reg(RegPerfCtrl, 32'h1);
+    @(negedge clk);
+    status[1].busy = 1'b1;
+    stall_empty = 1'b1;
+    repeat (10) @(negedge clk);
+    status[0].draining = 1'b1;
+    repeat (5) @(negedge clk);
+    status = '0;
+    stall_empty = 1'b0;
+    expect_reg(RegPerfCycles, 32'd10, "cycles with client 1 busy");
+    expect_reg(RegPerfStallEmpty, 32'd10, "stalls with client 1 busy");
+    finish_test("host_client_perf", errors_before);
 
     repeat (4) @(negedge clk);
     if (errors != 0 && failed == 0) begin
