@@ -5,7 +5,6 @@ module kb_cmd_decode
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     cmd_all_clear_i,
-    input  logic                     host_cmd_ring_reset_i,
     input  logic                     fetch_decode_valid_i,
     input  kb_desc_t                 fetch_decode_desc_i,
     output logic                     decode_fetch_ready_o,
@@ -28,7 +27,6 @@ module kb_cmd_decode
   localparam int unsigned AttnAreaMax = 1024;
   localparam int unsigned AttnHalfWords = 256;
   localparam int unsigned PointBytesShift = 3;
-  localparam int unsigned LineShift = 4;
 
   typedef enum logic [5:0] {
     StIdle,
@@ -85,13 +83,7 @@ module kb_cmd_decode
   logic         [ GroupCountW-1:0] groups_q;
   logic         [     2*SpanW-1:0] plane_q;
   logic                            started_q;
-  logic         [       AreaW-1:0] area_sum_q;
   logic         [RecordWordsW-1:0] record_words_q;
-  logic         [  AttnLevels-1:0] level_used_q;
-  logic         [             2:0] table_beat_q;
-  logic                            lower_bad_q;
-  logic                            window_add_q;
-  logic         [  AttnLevelW-1:0] window_level_q;
   logic                            codebook_wait_q;
 
   // descriptor fields
@@ -128,21 +120,24 @@ module kb_cmd_decode
   logic         [          DimW:0] out_groups;
   logic         [          DimW:0] out_og;
   logic         [   RuleCount-1:0] rules;
+  logic         [   RuleCount-1:0] rules_all;
 
   // attention shape and level table
   logic         [             2:0] attn_levels;
   logic         [             2:0] attn_points;
   logic         [             2:0] attn_head_groups;
-  logic         [  AttnLevels-1:0] level_used;
   kb_level_t                       level_decoded;
   logic                            level_lower_bad;
   logic                            level_upper_bad;
   logic                            level_window_bad;
   logic                            level_empty;
   logic                            table_beat;
-  logic                            table_upper;
   logic                            table_last;
-  logic         [  AttnLevelW-1:0] table_level;
+  logic                            level_layout_bad;
+  logic                            level_rule_window_bad;
+  logic                            level_area_done;
+  logic                            level_window_done;
+  logic         [       AreaW-1:0] area_sum;
   logic         [  AttnLevelW-1:0] arith_level;
   logic         [    OperandW-1:0] attn_product;
 
@@ -200,12 +195,6 @@ module kb_cmd_decode
   assign attn_points = desc.attn.points;
   assign attn_head_groups = desc.attn.head_size[6:4];
 
-  always_comb begin
-    for (int l = 0; l < AttnLevels; l++) begin
-      level_used[l] = (3'(l) < attn_levels);
-    end
-  end
-
   // validity rules, and the level table one beat at a time
   kb_cmd_check u_check (
       .desc_i            (desc),
@@ -219,9 +208,45 @@ module kb_cmd_decode
   );
 
   assign table_beat = (state_q == StTable) && fetch_decode_table_valid_i;
-  assign table_upper = table_beat_q[0];
-  assign table_level = table_beat_q[2:1];
-  assign table_last = (table_beat_q == 3'(LevelTableBeats - 1));
+  assign level_area_done = arith_done
+      && (state_q inside {StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3});
+  assign level_window_done = arith_done
+      && (state_q inside {StAttnWin0, StAttnWin1, StAttnWin2, StAttnWin3});
+
+  // level table, or the map of an ROI layer
+  kb_cmd_decode_level #(
+      .AreaW(AreaW)
+  ) u_level (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .decode_level_check_i      (state_q == StCheck),
+      .decode_level_pick_i       (state_q == StPick),
+      .decode_level_desc_i       (desc),
+      .decode_level_beat_i       (table_beat),
+      .check_level_i             (level_decoded),
+      .check_lower_bad_i         (level_lower_bad),
+      .check_upper_bad_i         (level_upper_bad),
+      .check_window_bad_i        (level_window_bad),
+      .check_empty_i             (level_empty),
+      .decode_level_area_done_i  (level_area_done),
+      .decode_level_window_done_i(level_window_done),
+      .decode_level_index_i      (arith_level),
+      .decode_level_product_i    (arith_product),
+      .level_decode_table_last_o (table_last),
+      .level_decode_layout_bad_o (level_layout_bad),
+      .level_decode_window_bad_o (level_rule_window_bad),
+      .level_decode_area_o       (area_sum),
+      .level_decode_live_o       (layer_q.level_live),
+      .level_decode_levels_o     (layer_q.levels),
+      .level_decode_window_base_o(layer_q.level_window_base)
+  );
+
+  // descriptor rules with the level rules of the table
+  always_comb begin
+    rules_all = rules_q;
+    rules_all[RuleAttnLayout] = rules_q[RuleAttnLayout] || level_layout_bad;
+    rules_all[RuleAttnWindow] = rules_q[RuleAttnWindow] || level_rule_window_bad;
+  end
 
   // The fetch unit reads a codebook for the same descriptors, whatever their rules give.
   assign codebook_read = kb_codebook_read(op, desc.ctrl.codebook);
@@ -263,7 +288,7 @@ module kb_cmd_decode
         end
       end
       StPick: begin
-        if (rules_q != '0) begin
+        if (rules_all != '0) begin
           state_d = StDone;
         end else begin
           state_d = layer_q.attn ? StAttnArea0 : layer_q.roi ? StOutCol : StPlane;
@@ -271,7 +296,7 @@ module kb_cmd_decode
       end
       StFit:   state_d = (plane_q > (2 * SpanW)'(plane_max)) ? StDone : StGroups;
       StAttnFit: begin
-        if ((area_sum_q > AreaW'(AttnAreaMax)) || (record_words_q > RecordWordsW'(AttnHalfWords)))
+        if ((area_sum > AreaW'(AttnAreaMax)) || (record_words_q > RecordWordsW'(AttnHalfWords)))
         begin
           state_d = StDone;
         end else begin
@@ -309,7 +334,7 @@ module kb_cmd_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       state_q <= StIdle;
     end else begin
       state_q <= state_d;
@@ -323,7 +348,7 @@ module kb_cmd_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i || (state_d != state_q)) begin
+    end else if (cmd_all_clear_i || (state_d != state_q)) begin
       started_q <= 1'b0;
     end else if (arith_start) begin
       started_q <= 1'b1;
@@ -609,14 +634,14 @@ module kb_cmd_decode
   // first failing rule, then the tile fit
   always_ff @(posedge clk_i) begin
     unique case (state_q)
-      StPick:  layer_q.error <= kb_rule_code(rules_q);
+      StPick:  layer_q.error <= kb_rule_code(rules_all);
       StFit: begin
         if (plane_q > (2 * SpanW)'(plane_max)) begin
           layer_q.error <= ErrTileFit;
         end
       end
       StAttnFit: begin
-        if (area_sum_q > AreaW'(AttnAreaMax)) begin
+        if (area_sum > AreaW'(AttnAreaMax)) begin
           layer_q.error <= ErrAttnWindowFit;
         end else if (record_words_q > RecordWordsW'(AttnHalfWords)) begin
           layer_q.error <= ErrAttnRecords;
@@ -709,120 +734,13 @@ module kb_cmd_decode
     end
   end
 
-  // The descriptor's rules are taken in the check step, and the level rules of each used level
-  // are added when its second beat arrives.
   always_ff @(posedge clk_i) begin
     if (state_q == StCheck) begin
       rules_q <= rules;
-      level_used_q <= level_used;
-    end else if (table_beat && table_upper && level_used_q[table_level]) begin
-      rules_q[RuleAttnLayout] <= rules_q[RuleAttnLayout] || lower_bad_q || level_upper_bad;
-      rules_q[RuleAttnWindow] <= rules_q[RuleAttnWindow] || level_window_bad;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (table_beat && !table_upper) begin
-      lower_bad_q <= level_lower_bad;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_beat_q <= '0;
-    end else if (state_q == StCheck) begin
-      table_beat_q <= '0;
-    end else if (table_beat) begin
-      table_beat_q <= table_beat_q + 1'b1;
-    end
-  end
-
-  // Each level is decoded from its two beats. Its window's memory address starts at the origin
-  // pixel of row 0, and gains the origin row's offset later. Each window's scratchpad base is
-  // the area of the windows before it.
-  always_ff @(posedge clk_i) begin
-    if (state_q == StCheck) begin
-      layer_q.level_live <= '0;
-    end else if (table_beat && table_upper) begin
-      layer_q.level_live[table_level] <= level_used_q[table_level] && !level_empty;
-    end
-  end
-
-  // An ROI layer's map takes the place of level 0, without a window.
-  always_ff @(posedge clk_i) begin
-    if ((state_q == StCheck) && is_roi) begin
-      layer_q.levels[0].line_base <= {desc.in_base_hi.hi, desc.in_base_lo[31:LineShift]};
-      layer_q.levels[0].line_row_stride <= desc.in_row_stride[31:LineShift];
-      layer_q.levels[0].line_group_stride <= desc.in_group_stride[31:LineShift];
-      layer_q.levels[0].width <= in_w;
-      layer_q.levels[0].height <= in_h;
-      layer_q.levels[0].window_x <= '0;
-      layer_q.levels[0].window_y <= '0;
-      layer_q.levels[0].window_w <= '0;
-      layer_q.levels[0].window_h <= '0;
-      layer_q.levels[0].half_width <= '0;
-      layer_q.levels[0].spad_base <= '0;
-    end else if (table_beat && !table_upper) begin
-      layer_q.levels[table_level].line_base <= level_decoded.line_base;
-      layer_q.levels[table_level].line_row_stride <= level_decoded.line_row_stride;
-      layer_q.levels[table_level].line_group_stride <= level_decoded.line_group_stride;
-    end else if (table_beat) begin
-      layer_q.levels[table_level].width <= level_decoded.width;
-      layer_q.levels[table_level].height <= level_decoded.height;
-      layer_q.levels[table_level].window_x <= level_decoded.window_x;
-      layer_q.levels[table_level].window_y <= level_decoded.window_y;
-      layer_q.levels[table_level].window_w <= level_decoded.window_w;
-      layer_q.levels[table_level].window_h <= level_decoded.window_h;
-      layer_q.levels[table_level].half_width <= level_decoded.half_width;
-      layer_q.levels[table_level].spad_base <= level_decoded.spad_base;
-    end else if (arith_done && (state_q inside {StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3}))
-    begin
-      layer_q.levels[arith_level].spad_base <= ActAddrW'(area_sum_q);
-    end
-  end
-
-  // A window's memory address is summed from the registered level one cycle after its second
-  // beat, so that no carry chain hangs off the beat's arrival.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_add_q <= 1'b0;
-    end else begin
-      window_add_q <= table_beat && table_upper;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (table_beat && table_upper) begin
-      window_level_q <= table_level;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int l = 0; l < AttnLevels; l++) begin
-      if ((state_q == StCheck) && is_roi && (l == 0)) begin
-        layer_q.level_window_base[l] <= kb_desc_addr(desc.in_base_lo, desc.in_base_hi.hi);
-      end else if (table_beat && !table_upper && (table_level == AttnLevelW'(l))) begin
-        layer_q.level_window_base[l] <= {level_decoded.line_base, LineShift'(0)};
-      end else if (window_add_q && (window_level_q == AttnLevelW'(l))) begin
-        layer_q.level_window_base[l] <= layer_q.level_window_base[l]
-            + (AxiAddrW'(layer_q.levels[l].window_x) << LineShift);
-      end else if (arith_done && (state_q inside {StAttnWin0, StAttnWin1, StAttnWin2, StAttnWin3})
-          && (arith_level == AttnLevelW'(l))) begin
-        layer_q.level_window_base[l] <= layer_q.level_window_base[l] + (arith_product << LineShift);
-      end
-    end
-  end
-
-  // window area so far, and the words of a tile's records and reference points
-  always_ff @(posedge clk_i) begin
-    if (state_q == StPick) begin
-      area_sum_q <= '0;
-    end else if (arith_done && (state_q inside {StAttnArea0, StAttnArea1, StAttnArea2, StAttnArea3}))
-    begin
-      area_sum_q <= area_sum_q + AreaW'(arith_product);
-    end
-  end
-
+  // words of a tile's records and reference points
   always_ff @(posedge clk_i) begin
     if (arith_done && (state_q == StAttnPoints)) begin
       record_words_q <= RecordWordsW'((attn_product + 1'b1) >> 1)
@@ -835,7 +753,7 @@ module kb_cmd_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       codebook_wait_q <= 1'b0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       codebook_wait_q <= 1'b0;
     end else if (state_q == StCheck) begin
       codebook_wait_q <= codebook_read;
@@ -860,7 +778,7 @@ module kb_cmd_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layer_valid_q <= 1'b0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       layer_valid_q <= 1'b0;
     end else if ((state_q == StDone) && !codebook_wait_q) begin
       layer_valid_q <= 1'b1;
@@ -872,6 +790,7 @@ module kb_cmd_decode
   // the descriptor is copied in the check step, so the next fetch may start at once
   assign decode_fetch_ready_o = (state_q == StCheck);
   assign decode_walk_valid_o  = layer_valid_q;
+
   assign decode_walk_layer_o  = layer_q;
 
 endmodule

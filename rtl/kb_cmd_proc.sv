@@ -148,7 +148,6 @@ module kb_cmd_proc
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (clear),
-      .host_cmd_ring_reset_i     (host_cmd_pulse_i.ring_reset),
       .fetch_decode_valid_i      (fetch_decode_valid),
       .fetch_decode_desc_i       (fetch_decode_desc),
       .decode_fetch_ready_o      (decode_fetch_ready),

@@ -9,6 +9,7 @@ rtl/kb_host_if.sv
 rtl/kb_cmd_arith.sv
 rtl/kb_cmd_fetch.sv
 rtl/kb_cmd_check.sv
+rtl/kb_cmd_decode_level.sv
 rtl/kb_cmd_decode.sv
 rtl/kb_cmd_tile.sv
 rtl/kb_cmd_attn.sv

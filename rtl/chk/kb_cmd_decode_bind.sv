@@ -2,7 +2,6 @@ bind kb_cmd_decode kb_cmd_decode_chk u_kb_cmd_decode_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
     .cmd_all_clear_i           (cmd_all_clear_i),
-    .host_cmd_ring_reset_i     (host_cmd_ring_reset_i),
     .decode_walk_valid_o       (decode_walk_valid_o),
     .decode_walk_layer_o       (decode_walk_layer_o),
     .walk_decode_ready_i       (walk_decode_ready_i),

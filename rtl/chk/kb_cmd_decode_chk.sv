@@ -7,7 +7,6 @@ module kb_cmd_decode_chk
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic                     cmd_all_clear_i,
-    input logic                     host_cmd_ring_reset_i,
     input logic                     decode_walk_valid_o,
     input kb_layer_t                decode_walk_layer_o,
     input logic                     walk_decode_ready_i,
@@ -77,8 +76,8 @@ module kb_cmd_decode_chk
 
   // an offered layer stays, unchanged, until the walker takes it or a clear drops it
   a_layer_held :
-  assert property (decode_walk_valid_o && !walk_decode_ready_i && !cmd_all_clear_i
-      && !host_cmd_ring_reset_i |=> decode_walk_valid_o && $stable(
+  assert property (decode_walk_valid_o && !walk_decode_ready_i && !cmd_all_clear_i |=>
+      decode_walk_valid_o && $stable(
       decode_walk_layer_o
   ));
 
@@ -210,7 +209,7 @@ module kb_cmd_decode_chk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       codebook_wait_q <= 1'b0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       codebook_wait_q <= 1'b0;
     end else if (fetch_decode_valid_i && decode_fetch_ready_o) begin
       codebook_wait_q <= 1'b1;

@@ -27,7 +27,6 @@ module tb_kb_cmd_decode;
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (1'b0),
-      .host_cmd_ring_reset_i     (1'b0),
       .fetch_decode_valid_i      (desc_valid),
       .fetch_decode_desc_i       (desc),
       .decode_fetch_ready_o      (desc_ready),

@@ -13,13 +13,13 @@ CMD_ROI_FETCH_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_roi_fetch.sv
 $(eval $(call kb_verilator_test,test-cmd-roi-fetch,tb_kb_cmd_roi_fetch,,dv/unit/cmd/kb_cmd_tb.vlt $(CMD_ROI_FETCH_SOURCES),,+seed=$(SEED)))
 
 CMD_DECODE_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_arith.sv rtl/kb_cmd_check.sv \
-  rtl/kb_cmd_decode.sv rtl/chk/kb_cmd_decode_chk.sv rtl/chk/kb_cmd_decode_bind.sv \
+  rtl/kb_cmd_decode_level.sv rtl/kb_cmd_decode.sv rtl/chk/kb_cmd_decode_chk.sv rtl/chk/kb_cmd_decode_bind.sv \
   dv/unit/cmd/tb_kb_cmd_decode.sv
 
 $(eval $(call kb_verilator_test,test-cmd-decode,tb_kb_cmd_decode,,dv/unit/cmd/kb_cmd_tb.vlt $(CMD_DECODE_SOURCES),,+seed=$(SEED)))
 
 CMD_CODEBOOK_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_arith.sv rtl/kb_cmd_check.sv \
-  rtl/kb_cmd_decode.sv rtl/chk/kb_cmd_decode_chk.sv rtl/chk/kb_cmd_decode_bind.sv \
+  rtl/kb_cmd_decode_level.sv rtl/kb_cmd_decode.sv rtl/chk/kb_cmd_decode_chk.sv rtl/chk/kb_cmd_decode_bind.sv \
   rtl/kb_cmd_tile.sv rtl/kb_cmd_attn.sv rtl/kb_cmd_roi.sv rtl/kb_cmd_walker.sv \
   rtl/chk/kb_cmd_walker_chk.sv rtl/chk/kb_cmd_walker_bind.sv dv/unit/cmd/tb_kb_cmd_codebook.sv
 
