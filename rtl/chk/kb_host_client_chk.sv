@@ -33,8 +33,10 @@ module kb_host_client_chk
   assert property (disable iff (1'b0) !rst_ni |=> !irq_o);
 
   // only client 0 has the ECC_CE bit
-  a_ecc_bit_absent :
-  assert property (!EccInt |-> !int_status_q[IntEccCe] && !int_enable_q[IntEccCe]);
+  if (!EccInt) begin : g_no_ecc_bit
+    a_ecc_bit_absent :
+    assert property (!int_status_q[IntEccCe] && !int_enable_q[IntEccCe]);
+  end
 
   // pulses come only from a committed write to this client's half
   a_pulse_selected :
