@@ -2,8 +2,8 @@ module tb_kb_xstart;
 
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned IdleCycles = 64;
-  localparam int unsigned RegisterCount = 28;
-  localparam logic [11:0] UnmappedOffset = 12'h070;
+  localparam int unsigned RegisterCount = 41;
+  localparam logic [11:0] UnmappedOffset = 12'h870;
 
   typedef struct packed {
     logic [11:0] offset;
@@ -40,7 +40,20 @@ module tb_kb_xstart;
       '{12'h060, 32'h0},
       '{12'h064, 32'h0},
       '{12'h068, 32'h0},
-      '{12'h06c, 32'h0}
+      '{12'h06c, 32'h0},
+      '{12'h070, 32'h10},
+      '{12'h804, 32'h0},
+      '{12'h808, 32'h8},
+      '{12'h80c, 32'h0},
+      '{12'h810, 32'h0},
+      '{12'h814, 32'h0},
+      '{12'h818, 32'h0},
+      '{12'h81c, 32'h0},
+      '{12'h820, 32'h0},
+      '{12'h824, 32'h0},
+      '{12'h828, 32'h0},
+      '{12'h82c, 32'h0},
+      '{12'h854, 32'h0}
   };
 
   logic                clk;
@@ -93,7 +106,7 @@ module tb_kb_xstart;
   logic                axi_rvalid;
   logic                axi_rready;
 
-  logic                irq;
+  logic        [  1:0] irq;
   logic                ecc_ce;
   logic                ecc_ue;
 
@@ -189,7 +202,7 @@ module tb_kb_xstart;
       if (axi_awvalid === 1'b1 || axi_wvalid === 1'b1 || axi_arvalid === 1'b1) begin
         fail("AXI request while idle");
       end
-      if (irq === 1'b1) begin
+      if (irq !== 2'b00) begin
         fail("irq raised while idle");
       end
       if (ecc_ce === 1'b1 || ecc_ue === 1'b1) begin
