@@ -91,3 +91,7 @@ Known weaknesses
      - For an injection through ``ECC_INJECT``, the reference model takes it that the layer that follows reads the word that took it. The injection tests keep that true with one-tile layers without padding, so a layer whose loads write words that it never reads is not covered by a model prediction.
    * - Activation scratchpad read path
      - The decoders of the activation scratchpad sit between the RAM outputs with their read multiplexers and the interpolator's first register, as planned. In ``make synth`` the path has room, but laid out alone the unit misses its output budget (see above). The register after the decoders that the plan names as the remedy is not built, because it would move every fixed latency of the gather path.
+   * - Client 1 not yet served
+     - The host interface holds both clients' registers and interrupt lines, but ``kb_top`` drives the command processor from client 0's registers alone and gives client 1 an idle status. A doorbell of client 1 therefore runs nothing, and its ``STATUS.BUSY`` stays set while its ring is not empty and ``ENABLE`` is set.
+   * - Decoded layer kept across a ring write
+     - A ring write no longer clears the decoder, because one client's ring write must not touch shared state. With the command processor serving client 0 alone, a layer that was decoded before ``ENABLE`` was cleared stays in the decoder when software then writes a new ring base or size, and the walker would start it once ``ENABLE`` is set again. No test writes a ring while such a layer waits. The command processor's ring control for two clients has to drop that layer.

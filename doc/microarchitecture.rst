@@ -27,7 +27,7 @@ Units
    * - Unit
      - Function
    * - ``kb_host_if``
-     - APB4 registers, ring pointers, interrupt status, performance counters, ECC status, locations, counts and injection register
+     - APB4 registers in two halves, one ``kb_host_client`` per client (control, status, interrupt status and enable, ring pointers, error registers, interrupt line), and once the ID, ``CLIENT_CTRL``, performance counters, ECC status, locations, counts and injection register
    * - ``kb_cmd_proc``
      - Descriptor fetch and decode, codebook read, ROI record fetch, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery, including uncorrectable scratchpad errors
    * - ``kb_dma``
@@ -50,6 +50,15 @@ Units
      - 32 KiB accumulator, two buffers of two banks, read-modify-write of one pixel per cycle
    * - ``kb_vpu``
      - Requantization in 16 lanes, pooling, sigmoid and offset conversion, the two parameter buffers
+
+Host interface
+--------------
+
+Address bit 11 splits the register window into two halves of 2 KiB, one per client. Each half holds one instance of ``kb_host_client``, with the client's ``CTRL``, ``STATUS``, ``INT_STATUS``, ``INT_ENABLE``, ring, error registers and interrupt line at the same offsets. The global registers (``ID``, the performance counters, the ECC registers and ``CLIENT_CTRL``) answer only in client 0's half. An offset that no register of its half claims is refused with an error response and reads as zero.
+
+The address is decoded in the setup phase. Each client returns a hit, a refusal and a read word that is zero unless the client is addressed, and ``kb_host_if`` ORs the words and registers the response, so the access phase has no wait state. Each client forms its write strobes from its own decode in the access phase.
+
+Only client 0's instance has the ``ECC_CE`` interrupt bit (parameter ``EccInt``), and ``ECC_CLR`` stays a bit of client 0's ``CTRL``. Each client forms ``BUSY`` from its own command status, which includes a saved context, and from its own ``ENABLE``, tail and head. The performance counters count the cycles in which either client is busy and neither drains. ``CLIENT_CTRL`` goes to the command processor unchanged (``host_cmd_client_o``).
 
 Instructions and tokens
 -----------------------
@@ -196,7 +205,7 @@ In this mode the offset buffer is two halves of 256 words with tokens O0 and O1,
 Level table
 ~~~~~~~~~~~
 
-The fetch unit reads the 128-byte level table when the decoder takes an attention descriptor, as one eight-beat read from ``in_base`` aligned down to 128 bytes, so that it never crosses 4 KiB, and the next descriptor read waits for it. The beats go straight to the decoder, which holds no copy of the table. It checks each used level when the second of its two beats arrives, adding the level rules to the descriptor's own, and keeps the level's size, window and half width. The memory address of the window starts from the level's base and adds the window's origin column one cycle after the second beat, so that no carry chain hangs off the beat's arrival. The row offset of each window and the scratchpad bases of the levels follow in the decoder's arithmetic steps after the table. The decoded table is therefore held once per layer in flight, in the layer that the decoder hands to the walker.
+The fetch unit reads the 128-byte level table when the decoder takes an attention descriptor, as one eight-beat read from ``in_base`` aligned down to 128 bytes, so that it never crosses 4 KiB, and the next descriptor read waits for it. The beats go straight to the decoder, which holds no copy of the table. It checks each used level when the second of its two beats arrives, adding the level rules to the descriptor's own, and keeps the level's size, window and half width. The memory address of the window starts from the level's base and adds the window's origin column one cycle after the second beat, so that no carry chain hangs off the beat's arrival. The row offset of each window and the scratchpad bases of the levels follow in the decoder's arithmetic steps after the table. The decoded table is therefore held once per layer in flight, in the layer that the decoder hands to the walker. The beat counter, the level rules, the decoded levels, the window bases and the area sum sit in ``kb_cmd_decode_level``, which also places the map of an ROI layer in level 0.
 
 The table reaches the tile sequencer in COMPUTE order. Before the first COMPUTE of a layer the walker sends one level entry per used level through the COMPUTE queue. A level entry is a COMPUTE-queue entry with ``level_entry`` set, whose geometry fields carry one decoded level (``kb_level_entry`` in the package), so the queue is no wider. The tile sequencer writes the entry into its level table and emits no step for it. A COMPUTE therefore always walks with the table of its own layer, even when the next descriptor's table has already been fetched.
 
