@@ -580,8 +580,12 @@ module tb_kb_host_if;
     end
     expect_reg(RegIntEnable, 32'hf, "client 0 has four interrupt enables");
     expect_reg(Client1 | RegIntEnable, 32'h7, "client 1 has three interrupt enables");
+    drive(ce_event(2, 1, 40, 1), '0);
     pulse_seen = '0;
     write_reg(Client1 | RegCtrl, 32'hffff_ffff);
+    expect_reg(RegEccStatus, 32'h1, "bit 3 of client 1's CTRL is no ECC_CLR");
+    ecc_clear();
+    write_reg(RegIntStatus, 32'h8);
     expect_reg(Client1 | RegCtrl, 32'h1, "client 1 CTRL reads ENABLE alone");
     expect_reg(RegCtrl, 32'h0, "client 0 CTRL untouched");
     check(cfg[1].enable && !cfg[0].enable, "ENABLE of client 1 alone");
