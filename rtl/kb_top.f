@@ -4,10 +4,12 @@ rtl/kb_dma_pkg.sv
 rtl/kb_gather_pkg.sv
 rtl/kb_vpu_pkg.sv
 -f rtl/lib/kb_lib.f
+rtl/kb_host_client.sv
 rtl/kb_host_if.sv
 rtl/kb_cmd_arith.sv
 rtl/kb_cmd_fetch.sv
 rtl/kb_cmd_check.sv
+rtl/kb_cmd_decode_level.sv
 rtl/kb_cmd_decode.sv
 rtl/kb_cmd_tile.sv
 rtl/kb_cmd_attn.sv
