@@ -6,6 +6,8 @@ module kb_cmd_attn
     input  logic                            rst_ni,
     input  logic                            cmd_all_clear_i,
     input  logic                            walk_attn_start_i,
+    input  kb_resume_t                      walk_attn_resume_i,
+    input  logic                            walk_attn_cut_i,
     // the layer's other-mode fields are not read here, nor the weight load's ready
     // verilator lint_off UNUSEDSIGNAL
     input  kb_layer_t                       walk_attn_start_layer_i,
@@ -41,6 +43,8 @@ module kb_cmd_attn
     output logic                            attn_sched_store_valid_o,
     output kb_cmd_store_t                   attn_sched_store_o,
     input  logic                            sched_attn_store_ready_i,
+    output logic                            attn_walk_cut_o,
+    output kb_resume_t                      attn_walk_resume_o,
     output logic                            attn_walk_busy_o
 );
 
@@ -73,67 +77,92 @@ module kb_cmd_attn
     AStore,
     ATileLow,
     ATileHigh,
-    ANext
+    ANext,
+    ACut,
+    ASkipGroupLow,
+    ASkipGroupHigh,
+    ASkipSize,
+    ASkipReach,
+    ASkipNext
   } state_e;
 
   typedef logic [AxiAddrW-1:0] addr_t;
 
-  state_e                           state_q;
+  state_e                                    state_q;
 
   // level table and windows
-  logic   [         AttnLevelW-1:0] level_q;
-  logic   [         AttnLevelW-1:0] win_level_q;
-  logic                             win_first_q;
-  logic                             win_ahead_q;
-  logic                             win_done_q;
-  addr_t  [         AttnLevels-1:0] win_base_q;
-  logic   [         AttnLevels-1:0] win_carry_q;
-  logic   [         AttnLevels-1:0] level_used;
-  logic   [         AttnLevels-1:0] live;
-  logic   [         AttnLevels-1:0] live_above;
-  logic                             win_last;
-  logic                             win_pending;
-  logic                             a_used;
-  logic                             a_group_q;
+  logic            [         AttnLevelW-1:0] level_q;
+  logic            [         AttnLevelW-1:0] win_level_q;
+  logic                                      win_first_q;
+  logic                                      win_ahead_q;
+  logic                                      win_done_q;
+  addr_t           [         AttnLevels-1:0] win_base_q;
+  logic            [         AttnLevels-1:0] win_carry_q;
+  logic            [         AttnLevels-1:0] level_used;
+  logic            [         AttnLevels-1:0] live;
+  logic            [         AttnLevels-1:0] live_above;
+  logic                                      win_last;
+  logic                                      win_pending;
+  logic                                      a_used;
+  logic                                      a_group_q;
 
   // channel group and head
-  logic   [        GroupCountW-1:0] group_q;
-  logic   [        GroupCountW-1:0] group_last_index;
-  logic                             group_last;
-  logic   [                    1:0] head_sub_q;
-  logic                             head_wrap;
-  addr_t                            rec_head_q;
-  addr_t                            out_group_q;
-  addr_t                            par_group_q;
-  logic                             rec_head_carry_q;
-  logic                             out_group_carry_q;
-  logic                             par_group_carry_q;
+  logic            [        GroupCountW-1:0] group_q;
+  logic            [        GroupCountW-1:0] group_next;
+  logic            [        GroupCountW-1:0] group_last_index;
+  logic                                      group_last;
+  logic                                      group_step_low;
+  logic                                      group_step_high;
+  logic            [                    1:0] head_sub_q;
+  logic                                      head_wrap;
+  addr_t                                     rec_head_q;
+  addr_t                                     out_group_q;
+  addr_t                                     par_group_q;
+  logic                                      rec_head_carry_q;
+  logic                                      out_group_carry_q;
+  logic                                      par_group_carry_q;
 
   // query tile
-  logic                             tile_first_q;
-  logic                             tile_final;
-  logic                             o_half_q;
-  logic                             p_tile_q;
-  logic   [           RecElemW-1:0] rec_elems_q;
-  logic   [           RecElemW-1:0] rec_words_q;
-  logic   [                    5:0] ref_words_q;
-  logic   [                    4:0] ref_last_bytes_q;
-  addr_t                            rec_tile_q;
-  addr_t                            ref_tile_q;
-  logic                             rec_tile_carry_q;
-  logic                             ref_tile_carry_q;
-  logic   [RecElemW+PointShift-1:0] rec_step;
-  logic   [           7+RefShift:0] ref_step;
+  logic                                      tile_first_q;
+  logic                                      tile_final;
+  logic                                      o_half_q;
+  logic                                      p_tile_q;
+  logic            [           RecElemW-1:0] rec_elems_q;
+  logic            [           RecElemW-1:0] rec_words_q;
+  logic            [                    5:0] ref_words_q;
+  logic            [                    4:0] ref_last_bytes_q;
+  addr_t                                     rec_tile_q;
+  addr_t                                     ref_tile_q;
+  logic                                      rec_tile_carry_q;
+  logic                                      ref_tile_carry_q;
+  logic            [RecElemW+PointShift-1:0] rec_step;
+  logic            [           7+RefShift:0] ref_step;
+  logic                                      tile_step_low;
+  logic                                      tile_step_high;
+  logic            [           RecStepW-1:0] rec_tile_step;
+
+  // tile position within the group, and the resume target
+  logic            [               DimW-1:0] tile_row_q;
+  logic            [               DimW-1:0] tile_column_q;
+  logic            [               DimW-1:0] tile_row_next;
+  logic            [               DimW-1:0] tile_column_next;
+  kb_attn_resume_t                           target_q;
+  kb_attn_resume_t                           resume;
+  logic                                      skip_group;
+  logic                                      skip_tile;
+  logic                                      skip_done;
+  logic                                      cut_take;
+  logic                                      cut_group_q;
 
   // handshakes
-  logic                             level_taken;
-  logic                             win_taken;
-  logic                             rec_taken;
-  logic                             ref_taken;
-  logic                             par_taken;
-  logic                             compute_taken;
-  logic                             post_taken;
-  logic                             store_taken;
+  logic                                      level_taken;
+  logic                                      win_taken;
+  logic                                      rec_taken;
+  logic                                      ref_taken;
+  logic                                      par_taken;
+  logic                                      compute_taken;
+  logic                                      post_taken;
+  logic                                      store_taken;
 
   assign level_taken = (state_q == ALevel) && sched_attn_compute_ready_i;
   assign win_taken = (state_q == AWinLoad) && sched_attn_load_ready_i[LoadAct];
@@ -158,6 +187,21 @@ module kb_cmd_attn
   assign group_last = (group_q == group_last_index);
   assign head_wrap = (head_sub_q == walk_attn_layer_i.head_groups_last);
   assign tile_final = tile_attn_last_x_i && tile_attn_last_y_i;
+  assign group_next = group_q + 1'b1;
+  assign group_step_low = (state_q == AGroupLow) || (state_q == ASkipGroupLow);
+  assign group_step_high = (state_q == AGroupHigh) || (state_q == ASkipGroupHigh);
+
+  // A resumed layer steps its groups and then its tiles up to the saved one without emitting
+  // anything. The tile sequence comes from the shared tile unit, so its tiles are stepped too.
+  assign skip_group = (group_q != GroupCountW'(target_q.group));
+  assign skip_tile = (target_q.row != '0) || (target_q.column != '0);
+  assign tile_row_next = tile_attn_last_x_i ? tile_row_q + 1'b1 : tile_row_q;
+  assign tile_column_next = tile_attn_last_x_i ? '0 : tile_column_q + 1'b1;
+  assign skip_done = (tile_row_next == target_q.row) && (tile_column_next == target_q.column);
+
+  // A cut is taken only between two query tiles of the layer, so at least one tile has been
+  // emitted since the start or resume.
+  assign cut_take = walk_attn_cut_i && !(tile_final && group_last);
 
   // Groups outer, query tiles inner. The level entries lead the layer's COMPUTEs. The windows
   // of group 0 load before its first tile, and those of group g + 1 from the first tile of
@@ -180,6 +224,18 @@ module kb_cmd_attn
         end
         ALevel: begin
           if (level_taken && (level_q == walk_attn_layer_i.levels_last)) begin
+            if (skip_group) begin
+              state_q <= ASkipGroupLow;
+            end else begin
+              state_q <= a_used ? AWinSelect : AGroupStart;
+            end
+          end
+        end
+        ASkipGroupLow: state_q <= ASkipGroupHigh;
+        ASkipGroupHigh: begin
+          if (skip_group) begin
+            state_q <= ASkipGroupLow;
+          end else begin
             state_q <= a_used ? AWinSelect : AGroupStart;
           end
         end
@@ -195,7 +251,7 @@ module kb_cmd_attn
             state_q <= ANext;
           end
         end
-        AWinLow:     state_q <= AWinHigh;
+        AWinLow:       state_q <= AWinHigh;
         AWinHigh: begin
           if (!win_done_q) begin
             state_q <= AWinSelect;
@@ -203,12 +259,15 @@ module kb_cmd_attn
             state_q <= win_ahead_q ? ANext : AGroupStart;
           end
         end
-        AGroupLow:   state_q <= AGroupHigh;
-        AGroupHigh:  state_q <= AGroupStart;
-        AGroupStart: state_q <= ATileSize;
-        ATileSize:   state_q <= ATileReach;
-        ATileReach:  state_q <= ATileWords;
-        ATileWords:  state_q <= ARec;
+        AGroupLow:     state_q <= AGroupHigh;
+        AGroupHigh:    state_q <= AGroupStart;
+        AGroupStart:   state_q <= skip_tile ? ASkipSize : ATileSize;
+        ASkipSize:     state_q <= ASkipReach;
+        ASkipReach:    state_q <= ASkipNext;
+        ASkipNext:     state_q <= skip_done ? ATileSize : ASkipSize;
+        ATileSize:     state_q <= ATileReach;
+        ATileReach:    state_q <= ATileWords;
+        ATileWords:    state_q <= ARec;
         ARec: begin
           if (rec_taken) begin
             state_q <= ARef;
@@ -239,16 +298,19 @@ module kb_cmd_attn
             state_q <= ATileLow;
           end
         end
-        ATileLow:    state_q <= ATileHigh;
+        ATileLow:      state_q <= ATileHigh;
+        // loads ahead are not offered once a cut is pending
         ATileHigh: begin
-          if ((tile_first_q && a_used && !group_last) || win_pending) begin
+          if (((tile_first_q && a_used && !group_last) || win_pending) && !cut_take) begin
             state_q <= AWinSelect;
           end else begin
             state_q <= ANext;
           end
         end
         ANext: begin
-          if (!tile_final) begin
+          if (cut_take) begin
+            state_q <= ACut;
+          end else if (!tile_final) begin
             state_q <= ATileSize;
           end else if (win_pending) begin
             state_q <= AWinSelect;
@@ -258,9 +320,10 @@ module kb_cmd_attn
             state_q <= AIdle;
           end
         end
+        ACut:          state_q <= AIdle;
         // unreachable, every state above is listed
         // verilator coverage_off
-        default:     state_q <= AIdle;
+        default:       state_q <= AIdle;
         // verilator coverage_on
       endcase
     end
@@ -307,10 +370,12 @@ module kb_cmd_attn
     always_ff @(posedge clk_i) begin
       if (walk_attn_start_i) begin
         win_base_q[l] <= walk_attn_start_layer_i.level_window_base[l];
-      end else if ((state_q == AWinLow) && (win_level_q == AttnLevelW'(l))) begin
+      end else if (((state_q == AWinLow) && (win_level_q == AttnLevelW'(l)))
+          || (state_q == ASkipGroupLow)) begin
         {win_carry_q[l], win_base_q[l][LowW-1:0]} <= {1'b0, win_base_q[l][LowW-1:0]}
             + {1'b0, group_stride[LowW-1:0]};
-      end else if ((state_q == AWinHigh) && (win_level_q == AttnLevelW'(l))) begin
+      end else if (((state_q == AWinHigh) && (win_level_q == AttnLevelW'(l)))
+          || (state_q == ASkipGroupHigh)) begin
         win_base_q[l][AxiAddrW-1:LowW] <= win_base_q[l][AxiAddrW-1:LowW]
             + HighW'(group_stride[31:LowW]) + HighW'(win_carry_q[l]);
       end
@@ -326,8 +391,8 @@ module kb_cmd_attn
       rec_head_q  <= walk_attn_start_layer_i.ofs_base;
       out_group_q <= walk_attn_start_layer_i.out_base;
       par_group_q <= walk_attn_start_layer_i.par_base;
-    end else if (state_q == AGroupLow) begin
-      group_q    <= group_q + 1'b1;
+    end else if (group_step_low) begin
+      group_q    <= group_next;
       head_sub_q <= head_wrap ? '0 : head_sub_q + 1'b1;
       if (head_wrap) begin
         {rec_head_carry_q, rec_head_q[LowW-1:0]} <= {1'b0, rec_head_q[LowW-1:0]}
@@ -339,7 +404,7 @@ module kb_cmd_attn
           + {1'b0, walk_attn_layer_i.out_group_stride[LowW-1:0]};
       {par_group_carry_q, par_group_q[LowW-1:0]} <= {1'b0, par_group_q[LowW-1:0]}
           + ((LowW + 1)'(ParBytes) & {(LowW + 1){group_q[0]}});
-    end else if (state_q == AGroupHigh) begin
+    end else if (group_step_high) begin
       if (head_sub_q == '0) begin
         rec_head_q[AxiAddrW-1:LowW] <= rec_head_q[AxiAddrW-1:LowW]
             + HighW'(walk_attn_layer_i.ofs_pixel_stride[31:LowW]) + HighW'(rec_head_carry_q);
@@ -377,16 +442,23 @@ module kb_cmd_attn
     end
   end
 
+  // A skipped tile takes its record step from the layer, which holds the products for a full
+  // tile and for the last tile of a row.
+  assign tile_step_low = (state_q == ATileLow) || (state_q == ASkipReach);
+  assign tile_step_high = (state_q == ATileHigh) || (state_q == ASkipNext);
+  assign rec_tile_step = (state_q == ASkipReach) ? (tile_attn_last_x_i
+      ? walk_attn_layer_i.rec_last_step : walk_attn_layer_i.rec_tile_step) : RecStepW'(rec_step);
+
   always_ff @(posedge clk_i) begin
     if (state_q == AGroupStart) begin
       rec_tile_q <= rec_head_q;
       ref_tile_q <= walk_attn_layer_i.ofs_wgt_base;
-    end else if (state_q == ATileLow) begin
+    end else if (tile_step_low) begin
       {rec_tile_carry_q, rec_tile_q[LowW-1:0]} <= {1'b0, rec_tile_q[LowW-1:0]}
-          + (LowW + 1)'(rec_step);
+          + (LowW + 1)'(rec_tile_step);
       {ref_tile_carry_q, ref_tile_q[LowW-1:0]} <= {1'b0, ref_tile_q[LowW-1:0]}
           + (LowW + 1)'(ref_step);
-    end else if (state_q == ATileHigh) begin
+    end else if (tile_step_high) begin
       rec_tile_q[AxiAddrW-1:LowW] <= rec_tile_q[AxiAddrW-1:LowW] + HighW'(rec_tile_carry_q);
       ref_tile_q[AxiAddrW-1:LowW] <= ref_tile_q[AxiAddrW-1:LowW] + HighW'(ref_tile_carry_q);
     end
@@ -406,6 +478,43 @@ module kb_cmd_attn
     end
   end
 
+  // tile position, and the target of a resume, which holds for the first group only
+  always_ff @(posedge clk_i) begin
+    if (state_q == AGroupStart) begin
+      tile_row_q    <= '0;
+      tile_column_q <= '0;
+    end else if (((state_q == ANext) && !tile_final) || (state_q == ASkipNext)) begin
+      tile_row_q    <= tile_row_next;
+      tile_column_q <= tile_column_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_attn_start_i) begin
+      target_q <= kb_attn_resume_t'(walk_attn_resume_i);
+    end else if (state_q == AGroupLow) begin
+      target_q.row    <= '0;
+      target_q.column <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ANext) begin
+      cut_group_q <= tile_final;
+    end
+  end
+
+  // the next unit: the next tile of the group, or the first tile of the next group
+  always_comb begin
+    resume = '0;
+    resume.group = (ResumeW - 2 * DimW)'(cut_group_q ? group_next : group_q);
+    resume.row = cut_group_q ? '0 : tile_row_q;
+    resume.column = cut_group_q ? '0 : tile_column_q;
+  end
+
+  assign attn_walk_cut_o = (state_q == ACut);
+  assign attn_walk_resume_o = kb_resume_t'(resume);
+
   // Tiles alternate between the offset halves, across layers as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,9 +533,9 @@ module kb_cmd_attn
   // tile geometry, restarted for every group at the group's output base
   assign attn_tile_start_o = (state_q == AGroupStart);
   assign attn_tile_out_base_o = out_group_q;
-  assign attn_tile_size_o = (state_q == ATileSize);
-  assign attn_tile_reach_o = (state_q == ATileReach);
-  assign attn_tile_next_o = (state_q == ANext) && !tile_final;
+  assign attn_tile_size_o = (state_q == ATileSize) || (state_q == ASkipSize);
+  assign attn_tile_reach_o = (state_q == ATileReach) || (state_q == ASkipReach);
+  assign attn_tile_next_o = ((state_q == ANext) && !tile_final) || (state_q == ASkipNext);
 
   // window, record, reference-point and parameter loads
   always_comb begin

@@ -17,6 +17,20 @@ package kb_cmd_pkg;
   localparam int unsigned ResumeW = 32;
   typedef logic [ResumeW-1:0] kb_resume_t;
 
+  // Attention resumes at a query tile of a channel group. The tile is given by its query row and
+  // its index within the row, so the walker can step its running addresses up to it.
+  typedef struct packed {
+    logic [ResumeW-2*DimW-1:0] group;
+    logic [DimW-1:0]           row;
+    logic [DimW-1:0]           column;
+  } kb_attn_resume_t;
+
+  // ROI alignment resumes at an ROI, with all its channel groups and tiles
+  typedef struct packed {
+    logic [ResumeW-RoiIdxW-1:0] reserved;
+    logic [RoiIdxW-1:0]         roi;
+  } kb_roi_resume_t;
+
   // scoreboard token states
   typedef enum logic [1:0] {
     BufFree      = 2'd0,

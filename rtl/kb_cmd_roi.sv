@@ -6,6 +6,8 @@ module kb_cmd_roi
     input  logic                            rst_ni,
     input  logic                            cmd_all_clear_i,
     input  logic                            walk_roi_start_i,
+    input  kb_resume_t                      walk_roi_resume_i,
+    input  logic                            walk_roi_cut_i,
     // the layer's other-mode fields are not read here, nor the weight load's ready
     // verilator lint_off UNUSEDSIGNAL
     input  kb_layer_t                       walk_roi_start_layer_i,
@@ -34,6 +36,8 @@ module kb_cmd_roi
     input  logic                            sched_roi_store_ready_i,
     output logic                            roi_sched_error_o,
     output logic          [    RoiIdxW-1:0] roi_sched_error_index_o,
+    output logic                            roi_walk_cut_o,
+    output kb_resume_t                      roi_walk_resume_o,
     output logic                            roi_walk_busy_o
 );
 
@@ -66,69 +70,85 @@ module kb_cmd_roi
     RRoiLow,
     RRoiHigh,
     RMark,
-    RHalt
+    RHalt,
+    RCut,
+    RSkipLow,
+    RSkipHigh
   } state_e;
 
   typedef logic [AxiAddrW-1:0] addr_t;
 
-  state_e                  state_q;
+  state_e                          state_q;
 
   // current ROI, its window and its channel group
-  logic   [   RoiIdxW-1:0] roi_q;
-  logic   [           3:0] group_q;
-  logic   [      DimW-1:0] cur_x_q;
-  logic   [      DimW-1:0] cur_y_q;
-  logic   [HalfWidthW-1:0] cur_w_q;
-  logic   [HalfWidthW-1:0] cur_h_q;
-  logic   [HalfWidthW-1:0] cur_half_width_q;
-  logic   [    PlaneW-1:0] cur_plane_q;
-  logic   [    PlaneW-1:0] cur_group_base_q;
-  logic                    cur_empty_q;
-  logic                    cur_whole_q;
-  logic   [           7:0] cur_width_bins_q;
-  logic                    roi_last;
-  logic                    group_last;
-  logic                    next_same_roi;
-  logic                    next_roi;
-  logic                    unit_start;
+  logic           [   RoiIdxW-1:0] roi_q;
+  logic           [   RoiIdxW-1:0] roi_next;
+  logic                            roi_step_low;
+  logic                            roi_step_high;
+  logic           [           3:0] group_q;
+  logic           [      DimW-1:0] cur_x_q;
+  logic           [      DimW-1:0] cur_y_q;
+  logic           [HalfWidthW-1:0] cur_w_q;
+  logic           [HalfWidthW-1:0] cur_h_q;
+  logic           [HalfWidthW-1:0] cur_half_width_q;
+  logic           [    PlaneW-1:0] cur_plane_q;
+  logic           [    PlaneW-1:0] cur_group_base_q;
+  logic                            cur_empty_q;
+  logic                            cur_whole_q;
+  logic           [           7:0] cur_width_bins_q;
+  logic                            roi_last;
+  logic                            group_last;
+  logic                            next_same_roi;
+  logic                            next_roi;
+  logic                            unit_start;
+
+  // resume target, and whether the next entry loads its own window
+  // the reserved bits of a saved position are not read
+  // verilator lint_off UNUSEDSIGNAL
+  kb_roi_resume_t                  start_resume;
+  // verilator lint_on UNUSEDSIGNAL
+  kb_roi_resume_t                  resume;
+  logic           [   RoiIdxW-1:0] target_q;
+  logic                            own_window_q;
+  logic                            ahead_held;
 
   // window loads, one ahead of the COMPUTEs
-  logic                    win_ahead_q;
-  logic   [ LineAddrW-1:0] win_product_q;
-  logic   [ LineAddrW-1:0] win_base_q;
-  logic   [      DimW-1:0] win_x_q;
-  logic   [      DimW-1:0] win_y_q;
-  logic   [HalfWidthW-1:0] win_w_q;
-  logic   [HalfWidthW-1:0] win_h_q;
-  logic   [HalfWidthW-1:0] win_half_width_q;
-  logic   [    PlaneW-1:0] win_plane_q;
-  logic                    win_all_q;
-  logic                    a_unit_q;
+  logic                            win_ahead_q;
+  logic           [ LineAddrW-1:0] win_product_q;
+  logic           [ LineAddrW-1:0] win_base_q;
+  logic           [      DimW-1:0] win_x_q;
+  logic           [      DimW-1:0] win_y_q;
+  logic           [HalfWidthW-1:0] win_w_q;
+  logic           [HalfWidthW-1:0] win_h_q;
+  logic           [HalfWidthW-1:0] win_half_width_q;
+  logic           [    PlaneW-1:0] win_plane_q;
+  logic                            win_all_q;
+  logic                            a_unit_q;
 
   // output and parameter bases
-  addr_t                   roi_out_q;
-  addr_t                   group_out_q;
-  addr_t                   tile_out_q;
-  addr_t                   par_group_q;
-  logic                    roi_out_carry_q;
-  logic                    group_out_carry_q;
-  logic                    tile_out_carry_q;
-  logic                    par_group_carry_q;
+  addr_t                           roi_out_q;
+  addr_t                           group_out_q;
+  addr_t                           tile_out_q;
+  addr_t                           par_group_q;
+  logic                            roi_out_carry_q;
+  logic                            group_out_carry_q;
+  logic                            tile_out_carry_q;
+  logic                            par_group_carry_q;
 
   // tile of bin rows
-  logic   [     RowsW-1:0] rows_left_q;
-  logic   [     RowsW-1:0] tile_rows;
-  logic                    tile_last;
-  logic                    tile_first_q;
-  logic                    p_tile_q;
+  logic           [     RowsW-1:0] rows_left_q;
+  logic           [     RowsW-1:0] tile_rows;
+  logic                            tile_last;
+  logic                            tile_first_q;
+  logic                            p_tile_q;
 
   // handshakes
-  logic                    record_taken;
-  logic                    win_taken;
-  logic                    par_taken;
-  logic                    compute_taken;
-  logic                    post_taken;
-  logic                    store_taken;
+  logic                            record_taken;
+  logic                            win_taken;
+  logic                            par_taken;
+  logic                            compute_taken;
+  logic                            post_taken;
+  logic                            store_taken;
 
   assign record_taken = (state_q == REntry) && sched_roi_compute_ready_i;
   assign win_taken = (state_q == RWinLoad) && sched_roi_load_ready_i[LoadAct];
@@ -138,6 +158,14 @@ module kb_cmd_roi
   assign store_taken = (state_q == RStore) && sched_roi_store_ready_i;
 
   assign roi_last = (roi_q == walk_roi_layer_i.rois_last);
+  assign roi_next = roi_q + 1'b1;
+  assign roi_step_low = (state_q == RRoiLow) || (state_q == RSkipLow);
+  assign roi_step_high = (state_q == RRoiHigh) || (state_q == RSkipHigh);
+  assign start_resume = kb_roi_resume_t'(walk_roi_resume_i);
+
+  // The next ROI's window is not loaded ahead while a cut is pending, because the cut will
+  // likely discard it. Its entry then loads it, as the first entry after a start does.
+  assign ahead_held = next_roi && walk_roi_cut_i;
   assign group_last = (group_q == walk_roi_layer_i.roi_groups_last);
   assign tile_last = (8'(rows_left_q) <= walk_roi_layer_i.tile_h);
   assign tile_rows = tile_last ? rows_left_q : RowsW'(walk_roi_layer_i.tile_h);
@@ -159,9 +187,11 @@ module kb_cmd_roi
       unique case (state_q)
         RIdle: begin
           if (walk_roi_start_i) begin
-            state_q <= RRecord;
+            state_q <= (start_resume.roi != '0) ? RSkipLow : RRecord;
           end
         end
+        RSkipLow:    state_q <= RSkipHigh;
+        RSkipHigh:   state_q <= (roi_q != target_q) ? RSkipLow : RRecord;
         RRecord: begin
           if (record_roi_valid_i) begin
             state_q <= record_roi_i.error ? RMark : REntry;
@@ -169,7 +199,7 @@ module kb_cmd_roi
         end
         REntry: begin
           if (record_taken) begin
-            if ((roi_q == '0) && !record_roi_i.empty) begin
+            if (own_window_q && !record_roi_i.empty) begin
               state_q <= RWinProduct;
             end else begin
               state_q <= RGroup;
@@ -179,7 +209,7 @@ module kb_cmd_roi
         RGroup: begin
           if (next_same_roi) begin
             state_q <= RWinGroup;
-          end else if (next_roi) begin
+          end else if (next_roi && !ahead_held) begin
             state_q <= RNextWait;
           end else begin
             state_q <= RPair;
@@ -231,7 +261,7 @@ module kb_cmd_roi
           end else if (!group_last) begin
             state_q <= RGroupLow;
           end else if (!roi_last) begin
-            state_q <= RRoiLow;
+            state_q <= walk_roi_cut_i ? RCut : RRoiLow;
           end else begin
             state_q <= RIdle;
           end
@@ -240,6 +270,7 @@ module kb_cmd_roi
         RGroupHigh:  state_q <= RGroup;
         RRoiLow:     state_q <= RRoiHigh;
         RRoiHigh:    state_q <= RRecord;
+        RCut:        state_q <= RIdle;
         RMark:       state_q <= RHalt;
         // a failed record stops the layer until the scheduler's clear
         RHalt:       state_q <= RHalt;
@@ -251,19 +282,36 @@ module kb_cmd_roi
     end
   end
 
-  // ROI and group indices
+  // ROI and group indices. A resumed layer steps the ROI and its output base up to the saved ROI
+  // while the record fetch reads that ROI's record.
   always_ff @(posedge clk_i) begin
     if (walk_roi_start_i) begin
       roi_q   <= '0;
       group_q <= '0;
     end else begin
-      if (state_q == RRoiLow) begin
-        roi_q   <= roi_q + 1'b1;
+      if (roi_step_low) begin
+        roi_q   <= roi_next;
         group_q <= '0;
       end
       if (state_q == RGroupLow) begin
         group_q <= group_q + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_roi_start_i) begin
+      target_q <= start_resume.roi;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_roi_start_i) begin
+      own_window_q <= 1'b1;
+    end else if (record_taken) begin
+      own_window_q <= 1'b0;
+    end else if ((state_q == RGroup) && ahead_held) begin
+      own_window_q <= 1'b1;
     end
   end
 
@@ -344,10 +392,10 @@ module kb_cmd_roi
   always_ff @(posedge clk_i) begin
     if (walk_roi_start_i) begin
       roi_out_q <= walk_roi_start_layer_i.out_base;
-    end else if (state_q == RRoiLow) begin
+    end else if (roi_step_low) begin
       {roi_out_carry_q, roi_out_q[LowW-1:0]} <= {1'b0, roi_out_q[LowW-1:0]}
           + {1'b0, walk_roi_layer_i.ofs_pixel_stride[LowW-1:0]};
-    end else if (state_q == RRoiHigh) begin
+    end else if (roi_step_high) begin
       roi_out_q[AxiAddrW-1:LowW] <= roi_out_q[AxiAddrW-1:LowW]
           + HighW'(walk_roi_layer_i.ofs_pixel_stride[31:LowW]) + HighW'(roi_out_carry_q);
     end
@@ -526,6 +574,15 @@ module kb_cmd_roi
   assign roi_sched_error_o = (state_q == RMark);
   assign roi_sched_error_index_o = roi_q;
 
+  // the cut resumes at the next ROI
+  always_comb begin
+    resume = '0;
+    resume.roi = roi_next;
+  end
+
+  assign roi_walk_resume_o = kb_resume_t'(resume);
+
+  assign roi_walk_cut_o = (state_q == RCut);
   assign roi_walk_busy_o = (state_q != RIdle);
 
 endmodule

@@ -7,6 +7,7 @@ module kb_cmd_roi_fetch
     input  logic                       cmd_all_clear_i,
     input  logic                       sched_roi_run_i,
     input  logic                       walk_roi_start_i,
+    input  logic        [ RoiIdxW-1:0] walk_roi_start_index_i,
     // the fields of other modes and the walker's derived fields are not read here
     // verilator lint_off UNUSEDSIGNAL
     input  kb_layer_t                  walk_roi_layer_i,
@@ -27,6 +28,7 @@ module kb_cmd_roi_fetch
   localparam int unsigned PlaneMax = 1024;
   localparam int unsigned WindowMax = 256;
   localparam int unsigned ProductW = 2 * HalfWidthW;
+  localparam int unsigned RecordShift = $clog2(RoiRecordBytes);
 
   // layer
   logic                                       active_q;
@@ -36,6 +38,8 @@ module kb_cmd_roi_fetch
   logic         [   RoiIdxW-1:0]              last_q;
   logic         [   RoiIdxW-1:0]              stop_index_q;
   logic         [  AxiAddrW-1:0]              next_addr_q;
+  logic         [  AxiAddrW-1:0]              addr_from;
+  logic         [  AxiAddrW-1:0]              addr_step;
   logic         [      DimW-1:0]              map_w_q;
   logic         [      DimW-1:0]              map_h_q;
   logic         [      DimW-1:0]              bins_q;
@@ -145,7 +149,7 @@ module kb_cmd_roi_fetch
     end else if (walk_roi_start_i) begin
       request_q <= request_q && !fetch_roi_read_ready_i;
       all_q     <= 1'b0;
-      index_q   <= '0;
+      index_q   <= walk_roi_start_index_i;
     end else if (raise) begin
       request_q   <= 1'b1;
       next_slot_q <= !next_slot_q;
@@ -156,11 +160,16 @@ module kb_cmd_roi_fetch
     end
   end
 
+  // The first record is at ofs_base + 32 r for a layer started at ROI r. One adder serves the
+  // start and every later step.
+  assign addr_from = walk_roi_start_i ? walk_roi_layer_i.ofs_base : next_addr_q;
+  assign addr_step = walk_roi_start_i ? {
+    (AxiAddrW - RoiIdxW - RecordShift)'(0), walk_roi_start_index_i, RecordShift'(0)
+  } : AxiAddrW'(RoiRecordBytes);
+
   always_ff @(posedge clk_i) begin
-    if (walk_roi_start_i) begin
-      next_addr_q <= walk_roi_layer_i.ofs_base;
-    end else if (raise) begin
-      next_addr_q <= next_addr_q + AxiAddrW'(RoiRecordBytes);
+    if (walk_roi_start_i || raise) begin
+      next_addr_q <= addr_from + addr_step;
     end
   end
 

@@ -4,6 +4,7 @@ rtl/chk/kb_cmd_fetch_chk.sv
 rtl/chk/kb_cmd_decode_chk.sv
 rtl/chk/kb_cmd_roi_fetch_chk.sv
 rtl/chk/kb_cmd_walker_chk.sv
+rtl/chk/kb_cmd_attn_chk.sv
 rtl/chk/kb_cmd_roi_chk.sv
 rtl/chk/kb_cmd_sched_chk.sv
 rtl/chk/kb_cmd_proc_chk.sv
@@ -30,6 +31,7 @@ rtl/chk/kb_cmd_fetch_bind.sv
 rtl/chk/kb_cmd_decode_bind.sv
 rtl/chk/kb_cmd_roi_fetch_bind.sv
 rtl/chk/kb_cmd_walker_bind.sv
+rtl/chk/kb_cmd_attn_bind.sv
 rtl/chk/kb_cmd_roi_bind.sv
 rtl/chk/kb_cmd_sched_bind.sv
 rtl/chk/kb_agen_bind.sv

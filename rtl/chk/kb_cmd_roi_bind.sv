@@ -3,6 +3,7 @@ bind kb_cmd_roi kb_cmd_roi_chk u_kb_cmd_roi_chk (
     .rst_ni                   (rst_ni),
     .cmd_all_clear_i          (cmd_all_clear_i),
     .walk_roi_start_i         (walk_roi_start_i),
+    .walk_roi_resume_i        (walk_roi_resume_i),
     .walk_roi_layer_i         (walk_roi_layer_i),
     .sched_roi_load_ready_i   (sched_roi_load_ready_i),
     .record_roi_valid_i       (record_roi_valid_i),
@@ -15,9 +16,15 @@ bind kb_cmd_roi kb_cmd_roi_chk u_kb_cmd_roi_chk (
     .sched_roi_compute_ready_i(sched_roi_compute_ready_i),
     .roi_sched_error_o        (roi_sched_error_o),
     .roi_sched_error_index_o  (roi_sched_error_index_o),
+    .roi_sched_store_valid_o  (roi_sched_store_valid_o),
+    .sched_roi_store_ready_i  (sched_roi_store_ready_i),
+    .roi_walk_cut_o           (roi_walk_cut_o),
+    .roi_walk_resume_o        (roi_walk_resume_o),
     .roi_walk_busy_o          (roi_walk_busy_o),
     .roi_q                    (roi_q),
     .group_q                  (group_q),
     .cur_empty_q              (cur_empty_q),
-    .cur_whole_q              (cur_whole_q)
+    .cur_whole_q              (cur_whole_q),
+    .group_last               (group_last),
+    .tile_last                (tile_last)
 );

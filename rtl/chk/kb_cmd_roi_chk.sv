@@ -8,6 +8,7 @@ module kb_cmd_roi_chk
     input logic                          rst_ni,
     input logic                          cmd_all_clear_i,
     input logic                          walk_roi_start_i,
+    input kb_resume_t                    walk_roi_resume_i,
     input kb_layer_t                     walk_roi_layer_i,
     input logic        [LoadClasses-1:0] sched_roi_load_ready_i,
     input logic                          record_roi_valid_i,
@@ -20,11 +21,17 @@ module kb_cmd_roi_chk
     input logic                          sched_roi_compute_ready_i,
     input logic                          roi_sched_error_o,
     input logic        [    RoiIdxW-1:0] roi_sched_error_index_o,
+    input logic                          roi_sched_store_valid_o,
+    input logic                          sched_roi_store_ready_i,
+    input logic                          roi_walk_cut_o,
+    input kb_resume_t                    roi_walk_resume_o,
     input logic                          roi_walk_busy_o,
     input logic        [    RoiIdxW-1:0] roi_q,
     input logic        [            3:0] group_q,
     input logic                          cur_empty_q,
-    input logic                          cur_whole_q
+    input logic                          cur_whole_q,
+    input logic                          group_last,
+    input logic                          tile_last
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -82,6 +89,65 @@ module kb_cmd_roi_chk
   a_whole_base :
   assert property (tile_taken && !cur_whole_q |-> (roi_sched_compute_o.plane == '0)
       && (roi_sched_compute_o.slice_first_group == roi_sched_compute_o.first_group));
+
+  // An ROI is done once the last tile of its last group is stored. A cut follows a done ROI
+  // of this start, and the first ROI after a start is the saved one.
+  logic               roi_done_q;
+  logic               first_roi_q;
+  logic [RoiIdxW-1:0] start_roi_q;
+  logic [RoiIdxW-1:0] cut_roi;
+  logic               store_taken;
+
+  assign store_taken = roi_sched_store_valid_o && sched_roi_store_ready_i;
+  assign cut_roi = roi_walk_resume_o[RoiIdxW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      roi_done_q  <= 1'b0;
+      first_roi_q <= 1'b0;
+    end else if (cmd_all_clear_i || walk_roi_start_i) begin
+      roi_done_q  <= 1'b0;
+      first_roi_q <= walk_roi_start_i;
+    end else begin
+      if (roi_record_ready_o) begin
+        roi_done_q <= 1'b0;
+      end else if (store_taken && group_last && tile_last) begin
+        roi_done_q <= 1'b1;
+      end
+      if (roi_record_ready_o || roi_sched_error_o) begin
+        first_roi_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_roi_start_i) begin
+      start_roi_q <= walk_roi_resume_i[RoiIdxW-1:0];
+    end
+  end
+
+  a_cut_between_rois :
+  assert property (roi_walk_cut_o |-> roi_done_q && (roi_q != walk_roi_layer_i.rois_last)
+      && (cut_roi == roi_q + 1'b1));
+
+  a_cut_ends_walk :
+  assert property (roi_walk_cut_o |=> !roi_walk_busy_o);
+
+  a_resume_first_roi :
+  assert property ((roi_record_ready_o || roi_sched_error_o) && first_roi_q
+      |-> roi_q == start_roi_q);
+
+  a_resume_reserved_zero :
+  assert property (walk_roi_start_i |-> walk_roi_resume_i[ResumeW-1:RoiIdxW] == '0);
+
+  c_cut_between_rois :
+  cover property (roi_walk_cut_o);
+
+  c_resume_roi :
+  cover property (roi_record_ready_o && first_roi_q && (start_roi_q != '0));
+
+  c_resume_record_error :
+  cover property (roi_sched_error_o && first_roi_q && (start_roi_q != '0));
 
   c_load_all_groups :
   cover property (window_taken && (roi_sched_load_o.box.count2 != 16'd1));

@@ -3,6 +3,7 @@ bind kb_cmd_roi_fetch kb_cmd_roi_fetch_chk u_kb_cmd_roi_fetch_chk (
     .rst_ni(rst_ni),
     .cmd_all_clear_i(cmd_all_clear_i),
     .walk_roi_start_i(walk_roi_start_i),
+    .walk_roi_start_index_i(walk_roi_start_index_i),
     .walk_roi_layer_i(walk_roi_layer_i),
     .roi_fetch_read_valid_o(roi_fetch_read_valid_o),
     .roi_fetch_read_addr_o(roi_fetch_read_addr_o),

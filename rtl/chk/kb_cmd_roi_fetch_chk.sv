@@ -8,6 +8,7 @@ module kb_cmd_roi_fetch_chk
     input logic                                    rst_ni,
     input logic                                    cmd_all_clear_i,
     input logic                                    walk_roi_start_i,
+    input logic        [ RoiIdxW-1:0]              walk_roi_start_index_i,
     input kb_layer_t                               walk_roi_layer_i,
     input logic                                    roi_fetch_read_valid_o,
     input logic        [AxiAddrW-1:0]              roi_fetch_read_addr_o,
@@ -36,6 +37,7 @@ module kb_cmd_roi_fetch_chk
 
   logic [ AxiAddrW-1:0] table_base_q;
   logic [  RoiIdxW-1:0] last_q;
+  logic [  RoiIdxW-1:0] start_index_q;
   logic [     DimW-1:0] bins_q;
   logic [RoiCountW-1:0] raised_q;
   logic [RoiCountW-1:0] popped_q;
@@ -65,9 +67,10 @@ module kb_cmd_roi_fetch_chk
 
   always_ff @(posedge clk_i) begin
     if (walk_roi_start_i) begin
-      table_base_q <= walk_roi_layer_i.ofs_base;
-      last_q       <= walk_roi_layer_i.rois_last;
-      bins_q       <= walk_roi_layer_i.out_w;
+      table_base_q  <= walk_roi_layer_i.ofs_base;
+      start_index_q <= walk_roi_start_index_i;
+      last_q        <= walk_roi_layer_i.rois_last;
+      bins_q        <= walk_roi_layer_i.out_w;
     end
   end
 
@@ -88,18 +91,23 @@ module kb_cmd_roi_fetch_chk
       roi_walk_rec_o
   ));
 
-  // at most two records read ahead of the walker, none past R - 1, each at its own address
+  // A layer started at ROI r reads records from r on, at most two ahead of the walker, none past
+  // R - 1, each at its own address. The first read after a start is ROI r's.
   a_two_in_flight :
   assert property (in_flight <= 2);
 
   a_within_table :
-  assert property (raise |-> (int'(index_q) == int'(raised_q)) && (int'(raised_q) <= int'(last_q)));
+  assert property (raise |-> (int'(index_q) == int'(start_index_q) + int'(raised_q))
+      && (int'(index_q) <= int'(last_q)));
+
+  a_first_read_resumed :
+  assert property (raise && (raised_q == '0) |-> index_q == start_index_q);
 
   a_read_address :
   assert property (raise |=> roi_fetch_read_valid_o && (roi_fetch_read_addr_o
-      == table_base_q + AxiAddrW'(RoiRecordBytes) * AxiAddrW'($past(
+      == table_base_q + AxiAddrW'(RoiRecordBytes) * (AxiAddrW'(start_index_q) + AxiAddrW'($past(
       raised_q
-  ))));
+  )))));
 
   a_slot_free_on_raise :
   assert property (raise |-> !pending_q[next_slot_q] && !held_q[next_slot_q]);
@@ -110,7 +118,8 @@ module kb_cmd_roi_fetch_chk
 
   // records reach the walker in ROI order, and nothing after a failing one
   a_in_order :
-  assert property (roi_walk_valid_o |-> int'(slot_index_q[head_q]) == int'(popped_q));
+  assert property (roi_walk_valid_o |->
+      int'(slot_index_q[head_q]) == int'(start_index_q) + int'(popped_q));
 
   a_none_after_error :
   assert property (error_popped_q |-> !roi_walk_valid_o);
@@ -132,6 +141,9 @@ module kb_cmd_roi_fetch_chk
 
   c_two_held :
   cover property (held_q == 2'b11);
+
+  c_start_later :
+  cover property (raise && (raised_q == '0) && (start_index_q != '0));
 
   c_error_record :
   cover property (roi_walk_valid_o && roi_walk_rec_o.error);
