@@ -165,6 +165,7 @@ module kb_cmd_proc
       .cmd_all_clear_i       (clear),
       .sched_roi_run_i       (sched_walk_run),
       .walk_roi_start_i      (walk_roi_start),
+      .walk_roi_start_index_i('0),
       .walk_roi_layer_i      (decode_walk_layer),
       .roi_fetch_read_valid_o(roi_fetch_read_valid),
       .roi_fetch_read_addr_o (roi_fetch_read_addr),

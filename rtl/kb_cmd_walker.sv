@@ -196,6 +196,13 @@ module kb_cmd_walker
   // attention sampling, walked by its own loop
   logic                             attn_start;
   logic                             attn_busy;
+  // no cut is requested yet, so the sub-walkers never report one
+  // verilator lint_off UNUSEDSIGNAL
+  logic                             attn_cut;
+  kb_resume_t                       attn_resume;
+  logic                             roi_cut;
+  kb_resume_t                       roi_resume;
+  // verilator lint_on UNUSEDSIGNAL
   logic                             attn_a_toggle;
   logic                             attn_p_toggle;
   logic                             attn_c_toggle;
@@ -356,6 +363,8 @@ module kb_cmd_walker
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (cmd_all_clear_i),
       .walk_attn_start_i         (attn_start),
+      .walk_attn_resume_i        ('0),
+      .walk_attn_cut_i           (1'b0),
       .walk_attn_start_layer_i   (decode_walk_layer_i),
       .walk_attn_layer_i         (layer_q),
       .walk_attn_a_next_i        (a_next_q),
@@ -388,6 +397,8 @@ module kb_cmd_walker
       .attn_sched_store_valid_o  (attn_store_valid),
       .attn_sched_store_o        (attn_store),
       .sched_attn_store_ready_i  (sched_walk_store_ready_i),
+      .attn_walk_cut_o           (attn_cut),
+      .attn_walk_resume_o        (attn_resume),
       .attn_walk_busy_o          (attn_busy)
   );
 
@@ -398,6 +409,8 @@ module kb_cmd_walker
       .rst_ni                   (rst_ni),
       .cmd_all_clear_i          (cmd_all_clear_i),
       .walk_roi_start_i         (roi_start),
+      .walk_roi_resume_i        ('0),
+      .walk_roi_cut_i           (1'b0),
       .walk_roi_start_layer_i   (decode_walk_layer_i),
       .walk_roi_layer_i         (layer_q),
       .sched_roi_load_ready_i   (sched_walk_load_ready_i),
@@ -423,6 +436,8 @@ module kb_cmd_walker
       .sched_roi_store_ready_i  (sched_walk_store_ready_i),
       .roi_sched_error_o        (walk_sched_roi_error_o),
       .roi_sched_error_index_o  (walk_sched_roi_index_o),
+      .roi_walk_cut_o           (roi_cut),
+      .roi_walk_resume_o        (roi_resume),
       .roi_walk_busy_o          (roi_busy)
   );
 
