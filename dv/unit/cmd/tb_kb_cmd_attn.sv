@@ -97,6 +97,11 @@ module tb_kb_cmd_attn;
   int stores_done;
   int ready_percent;
 
+  // cut and resume, driven into the attention walker
+  logic cut_request;
+  kb_resume_t resume_start;
+  int stores_emitted;
+
   kb_cmd_walker u_walker (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
@@ -237,6 +242,9 @@ module tb_kb_cmd_attn;
     layer.level_points = 5'(levels * points);
     layer.head_groups_last = 2'(head_groups - 1);
     layer.ref_word = OfsHalfAddrW'(ceil_div(tile_w * levels * points, 2));
+    layer.tile_last_w = 8'((out_w % tile_w == 0) ? tile_w : out_w % tile_w);
+    layer.rec_tile_step = RecStepW'(tile_w * levels * points * 8);
+    layer.rec_last_step = RecStepW'(int'(layer.tile_last_w) * levels * points * 8);
     layer.og_last = OgW'(ceil_div(groups, 2) - 1);
     layer.last_og_single = groups[0];
     layer.relu = seed[0];
@@ -331,7 +339,7 @@ module tb_kb_cmd_attn;
   bit c_next_m;
   bit o_half_m;
 
-  task automatic expect_layer(kb_layer_t layer);
+  task automatic expect_layer(kb_layer_t layer, kb_attn_resume_t from = '0);
     int levels;
     int points;
     int groups;
@@ -340,6 +348,7 @@ module tb_kb_cmd_attn;
     int last_live;
     bit a_used;
     bit a_group;
+    bit group_first;
     levels = int'(layer.levels_last) + 1;
     points = int'(layer.points_last) + 1;
     head_groups = int'(layer.head_groups_last) + 1;
@@ -356,10 +365,11 @@ module tb_kb_cmd_attn;
 
     // windows of group 0, and of group g + 1 after the first tile of group g
     a_group = a_next_m;
-    for (int g = 0; g < groups; g++) begin
+    for (int g = int'(from.group); g < groups; g++) begin
       int h;
       h = g / head_groups;
-      if ((g == 0) && a_used) begin
+      group_first = 1'b1;
+      if ((g == int'(from.group)) && a_used) begin
         bit first;
         first = 1'b1;
         for (int l = 0; l < levels; l++) begin
@@ -379,6 +389,10 @@ module tb_kb_cmd_attn;
           kb_compute_t c;
           kb_post_t p;
           kb_cmd_store_t s;
+          // tiles before the resume position were stored by the cut run
+          if ((g == int'(from.group)) && ((oy < int'(from.row))
+              || ((oy == int'(from.row)) && (ox < int'(from.column) * int'(layer.tile_w)))))
+            continue;
           n = (int'(layer.out_w) - ox < int'(layer.tile_w)) ? int'(layer.out_w) - ox
               : int'(layer.tile_w);
           q0 = oy * int'(layer.out_w) + ox;
@@ -471,7 +485,7 @@ module tb_kb_cmd_attn;
           c_next_m = !c_next_m;
           o_half_m = !o_half_m;
 
-          if ((oy == 0) && (ox == 0) && a_used && (g < groups - 1)) begin
+          if (group_first && a_used && (g < groups - 1)) begin
             bit first;
             first = 1'b1;
             for (int l = 0; l < levels; l++) begin
@@ -483,6 +497,7 @@ module tb_kb_cmd_attn;
             end
             a_next_m = !a_next_m;
           end
+          group_first = 1'b0;
         end
       end
       if (a_used) a_group = !a_group;
@@ -671,6 +686,131 @@ module tb_kb_cmd_attn;
           ));
   endtask
 
+  // STOREs the walker has emitted, and a cut requested once they reach cut_after
+  int cut_after;
+  bit cut_armed;
+
+  always @(posedge clk) begin
+    int emitted;
+    emitted = stores_emitted;
+    if (rst_n && walk_store_valid && walk_store_ready) emitted++;
+    stores_emitted <= emitted;
+    cut_request <= cut_armed && (emitted >= cut_after);
+  end
+
+  function automatic int layer_groups(kb_layer_t layer);
+    return 2 * (int'(layer.og_last) + 1) - int'(layer.last_og_single);
+  endfunction
+
+  function automatic int row_tiles(kb_layer_t layer);
+    return ceil_div(int'(layer.out_w), int'(layer.tile_w));
+  endfunction
+
+  function automatic int unit_index(kb_layer_t layer, kb_attn_resume_t position);
+    return (int'(position.group) * int'(layer.out_h) + int'(position.row)) * row_tiles(layer) +
+        int'(position.column);
+  endfunction
+
+  task automatic start_layer(kb_layer_t layer);
+    decode_valid <= 1'b1;
+    decode_layer <= layer;
+    do @(negedge clk); while (!(decode_valid && decode_ready));
+    @(posedge clk);
+    decode_valid <= 1'b0;
+  endtask
+
+  // The switch clear after a cut returns the walker and the scheduler to their reset state, so
+  // the testbench resets them once everything emitted has completed.
+  task automatic settle_and_clear(string name);
+    int quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(negedge clk);
+      if (walk_busy || (pending_total() != 0) || (|load_valid) || compute_valid || post_valid
+          || store_valid)
+        quiet = 0;
+      else quiet++;
+    end
+    check(
+        (expect_compute_q.size() == expect_post_q.size())
+          && (expect_post_q.size() == expect_store_q.size()),
+        $sformatf("%s: the cut splits a tile", name));
+    expect_act_q.delete();
+    expect_pof_q.delete();
+    expect_compute_q.delete();
+    expect_post_q.delete();
+    expect_store_q.delete();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    a_next_m = 1'b0;
+    p_next_m = 1'b0;
+    c_next_m = 1'b0;
+    o_half_m = 1'b0;
+  endtask
+
+  // A layer cut after its unit cut_units and resumed from the reported position must emit the
+  // uncut layer's stream: the cut run a prefix of each instruction class, the resumed run the
+  // rest with fresh toggles. Window loads emitted ahead by the cut run are emitted again.
+  task automatic run_cut(kb_layer_t layer, int cut_units, string name);
+    kb_attn_resume_t position;
+    int unit_count;
+    int stores_before;
+    bit cut_seen;
+    unit_count = layer_groups(layer) * int'(layer.out_h) * row_tiles(layer);
+    expect_layer(layer);
+    stores_before = stores_emitted;
+    cut_after = stores_emitted + cut_units;
+    cut_armed = 1'b1;
+    start_layer(layer);
+    cut_seen = 1'b0;
+    do begin
+      @(negedge clk);
+      if (u_walker.u_attn.attn_walk_cut_o) begin
+        cut_seen = 1'b1;
+        position = kb_attn_resume_t'(u_walker.u_attn.attn_walk_resume_o);
+      end
+    end while (walk_busy);
+    cut_armed = 1'b0;
+    if (cut_units >= unit_count) begin
+      check(!cut_seen, $sformatf("%s: a cut after the last unit", name));
+      do @(negedge clk); while (!sched_idle || (pending_total() != 0));
+      check_drained(name);
+      layers_done++;
+      return;
+    end
+    check(cut_seen, $sformatf("%s: no cut", name));
+    check(stores_emitted - stores_before == cut_units, $sformatf(
+          "%s: %0d tiles before the cut, expected %0d",
+          name,
+          stores_emitted - stores_before,
+          cut_units
+          ));
+    check(unit_index(layer, position) == cut_units, $sformatf(
+          "%s: resume at unit %0d (%p), expected %0d",
+          name,
+          unit_index(
+              layer, position
+          ),
+          position,
+          cut_units
+          ));
+    $display("cmd_attn: %s: cut after %0d tiles, resumed at group %0d row %0d column %0d", name,
+             stores_emitted - stores_before, position.group, position.row, position.column);
+    settle_and_clear(name);
+
+    expect_layer(layer, position);
+    resume_start = kb_resume_t'(position);
+    start_layer(layer);
+    @(negedge clk);
+    resume_start = '0;
+    do @(negedge clk); while (walk_busy || !sched_idle || (pending_total() != 0));
+    @(posedge clk);
+    check_drained(name);
+    layers_done++;
+  endtask
+
   initial begin
     int seed;
     int failed;
@@ -694,6 +834,13 @@ module tb_kb_cmd_attn;
     p_next_m = 1'b0;
     c_next_m = 1'b0;
     o_half_m = 1'b0;
+    cut_request = 1'b0;
+    cut_armed = 1'b0;
+    cut_after = 0;
+    resume_start = '0;
+    stores_emitted = 0;
+    force u_walker.u_attn.walk_attn_cut_i = cut_request;
+    force u_walker.u_attn.walk_attn_resume_i = resume_start;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -717,6 +864,19 @@ module tb_kb_cmd_attn;
     };
     run_layers(layers);
     check_drained("one tile a row, one query a tile");
+
+    // cuts within a group, at group changes and before the last tile, each resumed
+    ready_percent = 70;
+    run_cut(attn_layer(4, 4, 2, 2, 10, 3, 4, 4'b1111, seed + 5), 5, "cut within group 0");
+    run_cut(attn_layer(4, 4, 2, 2, 10, 3, 4, 4'b1111, seed + 6), 9, "cut at a group change");
+    run_cut(attn_layer(4, 4, 2, 2, 10, 3, 4, 4'b1111, seed + 7), 22, "cut within group 2");
+    run_cut(attn_layer(4, 4, 2, 2, 10, 3, 4, 4'b1111, seed + 8), 35, "cut before the last tile");
+    run_cut(attn_layer(3, 3, 1, 3, 7, 2, 3, 4'b0101, seed + 9), 6,
+            "cut at a group change, 3 levels");
+    run_cut(attn_layer(1, 1, 4, 1, 5, 1, 5, 4'b0000, seed + 10), 2, "cut with no window");
+    ready_percent = 100;
+    run_cut(attn_layer(4, 1, 3, 2, 6, 2, 1, 4'b1000, seed + 11), 13, "cut of one-query tiles");
+    run_cut(attn_layer(2, 4, 1, 1, 9, 1, 16, 4'b0011, seed + 12), 1, "no cut in a one-tile layer");
 
     if (errors != 0) failed = 1;
     $display("cmd_attn: %0d layers, %0d checks, %0d wrong", layers_done, checks, errors);

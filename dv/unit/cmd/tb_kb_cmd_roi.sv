@@ -108,6 +108,13 @@ module tb_kb_cmd_roi;
   int posts_taken;
   int stores_done;
   int stores_expected;
+
+  // cut and resume, driven into the ROI walker
+  logic cut_request;
+  bit cut_armed;
+  int cut_after;
+  int stores_emitted;
+  kb_resume_t resume_start;
   int ready_percent;
 
   // record source
@@ -373,7 +380,7 @@ module tb_kb_cmd_roi;
   bit p_next_m;
   bit c_next_m;
 
-  function automatic void expect_layer(kb_layer_t layer, roi_t rois[$]);
+  function automatic void expect_layer(kb_layer_t layer, roi_t rois[$], int first = 0);
     int groups;
     int rows;
     int tile_h;
@@ -385,7 +392,7 @@ module tb_kb_cmd_roi;
     groups = int'(layer.roi_groups_last) + 1;
     rows = int'(layer.out_h);
     tile_h = int'(layer.tile_h);
-    roi_out = layer.out_base;
+    roi_out = layer.out_base + AxiAddrW'(first) * AxiAddrW'(layer.ofs_pixel_stride);
     units = 0;
     unit_of_load_q.delete();
     unit_of_compute_q.delete();
@@ -394,7 +401,7 @@ module tb_kb_cmd_roi;
 
     // Window loads in unit order, each into the other buffer. A unit is an ROI whose window is
     // empty or fits a buffer for all groups, or one group of a larger window.
-    foreach (rois[r]) begin
+    for (int r = first; r < rois.size(); r++) begin
       bit fit;
       if (rois[r].rec.error) break;
       fit = rois[r].rec.groups_fit;
@@ -413,7 +420,7 @@ module tb_kb_cmd_roi;
     units = 0;
     loaded = 0;
     a_unit = a_start;
-    foreach (rois[r]) begin
+    for (int r = first; r < rois.size(); r++) begin
       bit fit;
       bit empty;
       logic [AxiAddrW-1:0] group_out;
@@ -797,6 +804,113 @@ module tb_kb_cmd_roi;
     c_next_m = 1'b0;
   endtask
 
+  always @(posedge clk) begin
+    int emitted;
+    emitted = stores_emitted;
+    if (rst_n && walk_store_valid && walk_store_ready) emitted++;
+    stores_emitted <= emitted;
+    cut_request <= cut_armed && (emitted >= cut_after);
+  end
+
+  task automatic start_layer(kb_layer_t layer);
+    decode_valid <= 1'b1;
+    decode_layer <= layer;
+    do @(negedge clk); while (!(decode_valid && decode_ready));
+    @(posedge clk);
+    decode_valid <= 1'b0;
+  endtask
+
+  // The switch clear after a cut returns the walker and the scheduler to their reset state, so
+  // the testbench resets them once everything emitted has completed.
+  task automatic settle_and_clear();
+    int quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(negedge clk);
+      if (walk_busy || (pending_total() != 0) || (|load_valid) || compute_valid || post_valid
+          || store_valid)
+        quiet = 0;
+      else quiet++;
+    end
+    expect_act_q.delete();
+    expect_pof_q.delete();
+    expect_compute_q.delete();
+    expect_post_q.delete();
+    expect_store_q.delete();
+    records_q.delete();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    a_next_m = 1'b0;
+    p_next_m = 1'b0;
+    c_next_m = 1'b0;
+  endtask
+
+  // A layer cut once cut_stores STOREs are emitted stops after the ROI that holds that STORE
+  // and is resumed at the next ROI, whose window it loads itself. The cut run emits a prefix of
+  // each instruction class of the uncut layer and the resumed run the rest, with fresh
+  // toggles. A failing record at or after the resumed ROI is reported with its own index.
+  task automatic run_cut(kb_layer_t layer, roi_t rois[$], int cut_stores, int failing,
+                         string name);
+    kb_roi_resume_t position;
+    int per_roi;
+    int next_roi;
+    int stores_before;
+    bit cut_seen;
+    per_roi = (int'(layer.roi_groups_last) + 1) * ceil_div(int'(layer.out_h), int'(layer.tile_h));
+    next_roi = (cut_stores - 1) / per_roi + 1;
+    expect_layer(layer, rois);
+    foreach (rois[r]) begin
+      records_q.push_back(rois[r]);
+      if (rois[r].rec.error) break;
+    end
+    stores_before = stores_emitted;
+    cut_after = stores_emitted + cut_stores;
+    cut_armed = 1'b1;
+    start_layer(layer);
+    cut_seen = 1'b0;
+    do begin
+      @(negedge clk);
+      if (u_walker.u_roi.roi_walk_cut_o) begin
+        cut_seen = 1'b1;
+        position = kb_roi_resume_t'(u_walker.u_roi.roi_walk_resume_o);
+      end
+    end while (walk_busy);
+    cut_armed = 1'b0;
+    check(cut_seen, $sformatf("%s: no cut", name));
+    check(stores_emitted - stores_before == next_roi * per_roi, $sformatf(
+          "%s: %0d tiles before the cut, expected %0d", name, stores_emitted - stores_before,
+          next_roi * per_roi));
+    check(int'(position.roi) == next_roi, $sformatf(
+          "%s: resume at ROI %0d, expected %0d", name, position.roi, next_roi));
+    $display("cmd_roi: %s: cut after %0d STOREs, resumed at ROI %0d", name,
+             stores_emitted - stores_before, position.roi);
+    settle_and_clear();
+
+    stores_expected = 0;
+    expect_layer(layer, rois, int'(position.roi));
+    for (int r = int'(position.roi); r < rois.size(); r++) begin
+      records_q.push_back(rois[r]);
+      if (rois[r].rec.error) break;
+    end
+    resume_start = kb_resume_t'(position);
+    start_layer(layer);
+    @(negedge clk);
+    resume_start = '0;
+    if (failing >= 0) begin
+      do @(negedge clk); while (!status.error_event);
+      check(status.error_roi == RoiIdxW'(failing), $sformatf(
+            "%s: error ROI %0d, expected %0d", name, status.error_roi, failing));
+      do @(negedge clk); while (walk_busy || (pending_total() != 0));
+    end else begin
+      do @(negedge clk); while (walk_busy || !sched_idle || (pending_total() != 0));
+    end
+    @(posedge clk);
+    check_drained(name);
+    layers_done++;
+  endtask
+
   initial begin
     int seed;
     int failed;
@@ -824,6 +938,13 @@ module tb_kb_cmd_roi;
     a_next_m = 1'b0;
     p_next_m = 1'b0;
     c_next_m = 1'b0;
+    cut_request = 1'b0;
+    cut_armed = 1'b0;
+    cut_after = 0;
+    stores_emitted = 0;
+    resume_start = '0;
+    force u_walker.u_roi.walk_roi_cut_i = cut_request;
+    force u_walker.u_roi.walk_roi_resume_i = resume_start;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -901,6 +1022,47 @@ module tb_kb_cmd_roi;
       roi_record(layer, 2, 5, 6, 3, 2, 1'b0, seed + 1)
     };
     run_layer(layer, rois, "after the error");
+
+    // Cuts between ROIs, each resumed at the next ROI. The first cut is requested at the
+    // ROI's first STORE, so the next ROI's window is not loaded ahead.
+    layer = roi_layer(4, 4, 7, 5, 2, 1, seed + 8);
+    rois = {
+      roi_record(layer, 3, 4, 9, 6, 5, 1'b0, seed),
+      roi_record(layer, 100, 20, 20, 7, 7, 1'b0, seed + 1),
+      roi_record(layer, 0, 0, 1, 1, 0, 1'b0, seed + 2),
+      roi_record(layer, 5, 5, 8, 8, 3, 1'b0, seed + 3)
+    };
+    run_cut(layer, rois, 13, -1, "cut after ROI 1, requested early");
+    run_cut(layer, rois, 12, -1, "cut after ROI 0, requested late");
+
+    layer = roi_layer(16, 3, 4, 3, 3, 2, seed + 9);
+    rois = {
+      roi_record(layer, 10, 10, 40, 10, 4, 1'b0, seed),
+      roi_record(layer, 0, 50, 33, 13, 2, 1'b0, seed + 1),
+      roi_record(layer, 2, 2, 30, 12, 1, 1'b0, seed + 2)
+    };
+    run_cut(layer, rois, 32, -1, "cut of group-by-group ROIs");
+
+    layer = roi_layer(8, 4, 3, 2, 1, 0, seed + 10);
+    rois = {
+      roi_record(layer, 5, 6, 60, 9, 1, 1'b0, seed),
+      roi_record(layer, 0, 0, 0, 0, 2, 1'b0, seed + 1),
+      roi_record(layer, 7, 2, 12, 4, 3, 1'b0, seed + 2),
+      roi_record(layer, 40, 30, 17, 21, 0, 1'b0, seed + 3)
+    };
+    run_cut(layer, rois, 1, -1, "cut before an empty ROI");
+    run_cut(layer, rois, 20, -1, "cut after an empty ROI");
+
+    // a record error after the resumed ROI reports its own index
+    layer = roi_layer(2, 5, 5, 4, 3, 1, seed + 11);
+    rois = {
+      roi_record(layer, 1, 1, 4, 4, 5, 1'b0, seed),
+      roi_record(layer, 2, 2, 5, 4, 3, 1'b0, seed + 1),
+      roi_record(layer, 1, 1, 4, 4, 5, 1'b0, seed + 2),
+      roi_record(layer, 0, 0, 0, 0, 0, 1'b1, seed + 3),
+      roi_record(layer, 1, 1, 4, 4, 5, 1'b0, seed + 4)
+    };
+    run_cut(layer, rois, 4, 3, "record error after a resume");
 
     if (errors != 0) failed = 1;
     $display("cmd_roi: %0d layers, %0d checks, %0d wrong", layers_done, checks, errors);

@@ -32,6 +32,7 @@ module tb_kb_cmd_roi_fetch;
   logic clear;
   logic run;
   logic start;
+  logic [RoiIdxW-1:0] start_roi;
   kb_layer_t layer;
   logic read_valid;
   logic [AxiAddrW-1:0] read_addr;
@@ -48,6 +49,8 @@ module tb_kb_cmd_roi_fetch;
   read_t reads_q[$];
   int reads_done;
   int highest_read;
+  int lowest_read;
+  int start_index;
   int ready_percent;
   int pop_percent;
   int slow_index;
@@ -65,6 +68,7 @@ module tb_kb_cmd_roi_fetch;
       .cmd_all_clear_i       (clear),
       .sched_roi_run_i       (run),
       .walk_roi_start_i      (start),
+      .walk_roi_start_index_i(start_roi),
       .walk_roi_layer_i      (layer),
       .roi_fetch_read_valid_o(read_valid),
       .roi_fetch_read_addr_o (read_addr),
@@ -221,6 +225,7 @@ module tb_kb_cmd_roi_fetch;
               ((slow_index >= 0 && r.index >= slow_index) ? 300 * (r.index - slow_index + 1) : 0);
           r.beats_left = 2;
           if (r.index > highest_read) highest_read = r.index;
+          if ((lowest_read < 0) || (r.index < lowest_read)) lowest_read = r.index;
           reads_q.push_back(r);
         end
       end
@@ -276,12 +281,13 @@ module tb_kb_cmd_roi_fetch;
     layer.roi_groups_last = 4'(groups - 1);
     layer.ofs_base = AxiAddrW'(TableBase);
     start = 1'b1;
+    start_roi = RoiIdxW'(start_index);
     @(negedge clk);
     start = 1'b0;
+    start_roi = '0;
   endtask
 
-  // Runs one layer to its end: every record, or up to the first failing one. Returns the
-  // number of records popped.
+  // Runs one layer to its end from ROI start_index: every record, or up to the first failing one.
   task automatic run_layer(string name, int rois, int map_w, int map_h, int grid_w, int groups,
                            int fail_at, int fail_rule, bit leave_open);
     int first_error;
@@ -292,12 +298,15 @@ module tb_kb_cmd_roi_fetch;
     for (int r = 0; r < rois; r++) begin
       table_q[r] = (r == fail_at) ? failing_record(fail_rule, map_w, map_h, grid_w, groups) :
           legal_record(map_w, map_h, grid_w, groups);
-      if (first_error < 0 && expected(table_q[r], map_w, map_h, grid_w, groups).error) begin
+      if (first_error < 0 && r >= start_index && expected(
+              table_q[r], map_w, map_h, grid_w, groups
+          ).error) begin
         first_error = r;
       end
     end
     highest_read = -1;
-    popped = 0;
+    lowest_read = -1;
+    popped = start_index;
     start_layer(rois, map_w, map_h, grid_w, groups);
     popping = 1'b1;
     forever begin
@@ -340,6 +349,8 @@ module tb_kb_cmd_roi_fetch;
       @(posedge clk);
       check(!rec_valid, $sformatf("%s: a record offered after the last one", name));
     end
+    check(lowest_read == start_index, $sformatf(
+          "%s: first record read %0d, the layer starts at %0d", name, lowest_read, start_index));
     check(highest_read < rois, $sformatf("%s: record %0d read, R is %0d", name, highest_read, rois
           ));
     if (first_error >= 0) begin
@@ -368,6 +379,8 @@ module tb_kb_cmd_roi_fetch;
     clear = 1'b0;
     run = 1'b1;
     start = 1'b0;
+    start_roi = '0;
+    start_index = 0;
     layer = '0;
     read_ready = 1'b0;
     beat_valid = 1'b0;
@@ -431,6 +444,19 @@ module tb_kb_cmd_roi_fetch;
     clear = 1'b0;
     check(!rec_valid && !read_valid, "records or reads after the clear");
     run_layer("roi_fetch_after_clear", 7, 80, 40, 16, 2, -1, 0, 1'b0);
+
+    // a layer resumed at a later ROI reads from that ROI's record on
+    start_index = 17;
+    run_layer("roi_fetch_resume_middle", 40, 160, 96, 32, 4, -1, 0, 1'b0);
+    start_index = 5;
+    run_layer("roi_fetch_resume_last", 6, 64, 64, 8, 3, -1, 0, 1'b0);
+    start_index = 3;
+    run_layer("roi_fetch_resume_error", 9, 100, 80, 32, 2, 6, 2, 1'b0);
+    start_index   = 1000;
+    pop_percent   = 100;
+    ready_percent = 100;
+    run_layer("roi_fetch_resume_high_index", 1024, 100, 80, 32, 2, -1, 0, 1'b0);
+    start_index = 0;
 
     if (errors != 0 && failed == 0) begin
       $display("FAIL roi_fetch_between_layers");
