@@ -188,6 +188,11 @@ The windows of group 0 are emitted before its first tile. Those of group g + 1 a
 
 For each tile of ``tile_w`` queries the walker emits a LOAD of the tile's records, one run of ``tile_w`` x L x P x 8 bytes of the head of group g packed from word 0 of the tile's half of the offset buffer, and a LOAD of its reference points, one run of ``tile_w`` x 4 bytes packed from word ceil(``tile_w`` x L x P / 2) (``ref_word``). Both go to the destination ``DstRec``, which names the half in the map's buffer bit. Then follow the LOAD of the parameters of the group's 32-channel output group, which every tile repeats because every POST frees its parameter buffer, the COMPUTE, the POST and the STORE of ``tile_w`` queries x 16 channels. The COMPUTE is the first and last writer of its accumulator buffer, the last reader of the tile's half, and the last reader of the activation buffer on the group's last tile. The records of a head are read once for each of its D / 16 channel groups.
 
+Cut and resume
+~~~~~~~~~~~~~~
+
+A unit of an attention layer is one query tile of one channel group. When the walker asks for a cut, the attention walk stops after the STORE of the current tile, provided the layer has a tile left, and reports the next tile as its group, its query row and its tile index within the row (``kb_attn_resume_t``). It offers no further window LOADs once a cut is pending, but the next group's LOADs offered before that may already be queued. A resumed layer sends its level entries as at any start, then steps its group addresses (record head, output, parameters and every level's window base) one group per two cycles, loads the saved group's window set, and steps the tile unit and the record and reference-point addresses one tile per three cycles up to the saved tile without emitting anything. The record step of a skipped tile is taken from the layer (``rec_tile_step`` or, for the last tile of a row, ``rec_last_step``), so no multiply is needed. The skip costs three cycles for every tile of the group before the saved one, which is small against the work of those tiles.
+
 Offset-buffer halves
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -287,6 +292,8 @@ The decoder places the map of an ROI layer in level 0 of the decoded layer, with
 Window loads are planned by units. A unit is a whole ROI when the windows of all its channel groups fit one activation buffer (``groups_fit``), and otherwise one (ROI, group) pair. An ROI with an empty window forms no unit. It gets no LOAD, and its COMPUTEs name no activation buffer (``a_unused``). The window of a unit is one LOAD, a 3-D box of 16-byte pixels: the window's width and height at the row stride, and all C / 16 groups at the group stride for a whole ROI or the one group of a pair. The LOAD is both the first and the last writer of its buffer. The DMA places group k of a LOAD at scratchpad word k x plane with bank parity k[0], so group g of a whole ROI lies at word g x plane with parity g[0], and the group of a pair at word 0 with parity 0. Loaded units alternate between A0 and A1 in walk order, and the last tile of a unit (for a whole ROI, the last tile of its last group) is the last reader of its buffer.
 
 The walker emits the window LOAD of the next unit before the COMPUTEs of the current one. The LOAD then waits in the activation queue for the buffer that the unit before the current one frees, and issues as soon as that buffer is free. For a pair with groups left, the next unit is the next group, whose memory address is the current one plus the group stride. Otherwise it is the next ROI, and before the COMPUTEs of ROI r the walker waits until record r + 1 is at the head of the record stream. It reads that record's window there without taking the record, and emits no LOAD when the record failed or its window is empty. The memory address of a record's window takes one multiply per ROI, its origin row times the row stride, in a state of its own. The first window LOAD of a layer follows its first ROI entry.
+
+A unit of an ROI-alignment layer for a cut is one ROI with all its groups and tiles. The ROI walk stops after the last STORE of the current ROI when a cut is requested and the layer has an ROI left, and reports the next ROI (``kb_roi_resume_t``). While a cut is pending it does not load the next ROI's window ahead. That ROI's entry then emits the window LOAD itself, as the first entry of a layer does. A layer resumed at ROI r steps its ROI index and output base r times, two cycles each, while the record fetch reads record r at ``ofs_base`` + 32r, formed with a shift, so the record's latency hides most of the steps. The first entry after a resume loads its own window, and a failing record is reported with its own index.
 
 .. list-table:: ROI COMPUTE
    :header-rows: 1
