@@ -45,6 +45,12 @@ Known weaknesses
 
    * - Weakness
      - Reason
+   * - Attention resume time
+     - A resumed attention layer steps the tile unit three cycles for every tile of the saved group before the saved tile, because the tile unit has no start position. With the specification's largest query grid and one query a tile this can reach millions of cycles. Only the unit tests of ``make test-cmd-attn`` have run cuts and resumes.
+   * - ROI record read after a cut
+     - The record fetch may raise one more record read after the ROI walk has been cut, until the switch clear. The wait for idle must count it as an outstanding read.
+   * - Cut and resume in the unit tests
+     - ``make test-cmd-attn`` and ``make test-cmd-roi`` force the cut and resume onto the sub-walker's ports and reset the walker and the scheduler in place of the switch clear. No top-level test has cut or resumed an attention or ROI layer.
    * - Fixed pop-to-copy latency
      - The weight feeder and the accumulator's hazard rule rely on exactly three cycles from the sample queue's pop to the array's input register. The host interface relies on it as well, because it counts a step in ``PERF_MAC`` four cycles after its pop, when the array takes it, and the command processor's drain waits three quiet cycles so that no counted step is cleared before then. The sequencer's, accumulator's and host interface's checkers assert the latency, so a change of that pipeline fails every test until all three and the drain are updated.
    * - Short passes
