@@ -222,6 +222,7 @@ void AxiMemory::commit_write(WriteBurst& burst, uint64_t cycle) {
   const uint64_t start = burst.address & ~uint64_t{kBeatBytes - 1};
   const uint64_t end = start + uint64_t{burst.length + 1} * kBeatBytes;
   AxiResponse response = range_response(burst.address, end, false);
+  if (write_observer_) write_observer_(start, burst.strobes, cycle);
   for (AxiWriteWatch& watch : write_watches_) {
     for (unsigned beat = 0; beat <= burst.length; ++beat)
       for (unsigned lane = 0; lane < kBeatBytes; ++lane) {

@@ -156,6 +156,12 @@ class AxiMemory {
     read_observer_ = std::move(observer);
   }
 
+  // told of every write burst as its last beat arrives: first beat address, the strobe of each
+  // beat and the cycle, whatever the response
+  void observe_writes(std::function<void(uint64_t, const std::vector<uint16_t>&, uint64_t)> observer) {
+    write_observer_ = std::move(observer);
+  }
+
   // holds every read response back while set, so reads pile up in flight
   void pause_reads(bool pause) { reads_paused_ = pause; }
   // holds read responses back from now until release() holds at a clock edge; beats
@@ -275,6 +281,7 @@ class AxiMemory {
   std::vector<AxiWriteWatch> write_watches_;
   uint64_t ar_request_cycle_ = 0;
   std::function<void(uint64_t, unsigned, unsigned)> read_observer_;
+  std::function<void(uint64_t, const std::vector<uint16_t>&, uint64_t)> write_observer_;
 
   std::array<std::deque<ReadBurst>, kIds> reads_;
   std::deque<WriteBurst> writes_;

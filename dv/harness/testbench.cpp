@@ -107,6 +107,15 @@ bool Testbench::in_reset() const { return top_->rst_ni == 0; }
 
 bool Testbench::irq() const { return top_->irq_o != 0; }
 
+// a one-bit irq_o serves client 0 alone
+bool Testbench::irq(unsigned client) const { return (top_->irq_o >> client & 1) != 0; }
+
+void Testbench::bus_event(BusEvent::Kind kind, uint64_t address, unsigned beats) {
+  const BusEvent event{kind, cycle_, address, beats};
+  if (bus_tracing_) bus_trace_.push_back(event);
+  if (on_bus) on_bus(event);
+}
+
 void Testbench::drive() {
   const AxiSubordinatePins& axi_pins = axi.outputs();
   top_->axi_awready_i = axi_pins.awready;
@@ -225,6 +234,11 @@ void Testbench::step(uint64_t cycles) {
     if (resetting) reset_seen_ = true;
     const bool irq_now = irq();
     if (irq_now && !irq_previous_) irq_rise_cycle_ = cycle_;
+    for (unsigned client = 0; client < 2; ++client) {
+      const bool level = irq(client);
+      if (level && !client_irq_previous_[client]) client_irq_rise_cycle_[client] = cycle_;
+      client_irq_previous_[client] = level;
+    }
     // only the block's own traffic counts, so register polling cannot hide a hang
     if (handshake || irq_now != irq_previous_ || resetting)
       watchdog.progress(cycle_);
@@ -256,29 +270,26 @@ void Testbench::watch_bus(const AxiManagerPins& manager, const AxiSubordinatePin
   if (subordinate.rvalid && manager.rready && subordinate.rlast) {
     auto& queue = open_reads_[subordinate.rid & 15];
     if (!queue.empty()) {
-      if (bus_tracing_)
-        bus_trace_.push_back({BusEvent::kReadDone, cycle_, queue.front().address, queue.front().beats});
+      bus_event(BusEvent::kReadDone, queue.front().address, queue.front().beats);
       queue.pop_front();
     }
   }
   if (subordinate.bvalid && manager.bready && !unanswered_writes_.empty()) {
-    if (bus_tracing_)
-      bus_trace_.push_back(
-          {BusEvent::kWriteDone, cycle_, unanswered_writes_.front().address, unanswered_writes_.front().beats});
+    bus_event(BusEvent::kWriteDone, unanswered_writes_.front().address, unanswered_writes_.front().beats);
     unanswered_writes_.pop_front();
   }
 
   if (manager.arvalid && subordinate.arready) {
     const unsigned beats = manager.arlen + 1u;
     open_reads_[manager.arid & 15].push_back({manager.araddr, beats, 0, 0, 0});
-    if (bus_tracing_) bus_trace_.push_back({BusEvent::kReadAddress, cycle_, manager.araddr, beats});
+    bus_event(BusEvent::kReadAddress, manager.araddr, beats);
     check_read_burst(manager.araddr, beats);
   }
   if (manager.awvalid && subordinate.awready) {
     const unsigned beats = manager.awlen + 1u;
     open_writes_.push_back({manager.awaddr, beats, 0, 0, 0});
     unanswered_writes_.push_back({manager.awaddr, beats, 0, 0, 0});
-    if (bus_tracing_) bus_trace_.push_back({BusEvent::kWriteAddress, cycle_, manager.awaddr, beats});
+    bus_event(BusEvent::kWriteAddress, manager.awaddr, beats);
   }
   if (manager.wvalid && subordinate.wready) early_strobes_.push_back(manager.wstrb);
   // write data may lead its address, so beats wait until the burst is known

@@ -68,12 +68,16 @@ class Testbench {
     bus_trace_.clear();
   }
   const std::vector<BusEvent>& bus_trace() const { return bus_trace_; }
+  // told of every burst and completion as it happens, whether tracing is on or not
+  std::function<void(const BusEvent&)> on_bus;
 
   // told of every completed APB transfer and of every reset assertion, for the cover points
   std::function<void(const ApbTransfer&)> on_apb_done;
   std::function<void()> on_reset;
 
+  // irq_o of any client, or of one client
   bool irq() const;
+  bool irq(unsigned client) const;
   // ecc_ce_o and ecc_ue_o as sampled before the last edge, and the cycles in which each was high
   // since construction
   bool ecc_ce() const { return ecc_ce_; }
@@ -85,6 +89,7 @@ class Testbench {
   uint64_t cycle() const { return cycle_; }
   uint64_t release_cycle() const { return release_cycle_; }
   uint64_t irq_rise_cycle() const { return irq_rise_cycle_; }
+  uint64_t irq_rise_cycle(unsigned client) const { return client_irq_rise_cycle_[client & 1]; }
   // a watchdog or RTL assertion stopped the run; the test should return
   bool halted() const { return halted_; }
 
@@ -103,6 +108,7 @@ class Testbench {
   void check_read_burst(uint64_t address, unsigned beats);
   void check_write_beat(uint16_t strobe);
   void dump();
+  void bus_event(BusEvent::Kind kind, uint64_t address, unsigned beats);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkb_top> top_;
@@ -112,6 +118,8 @@ class Testbench {
   uint64_t irq_rise_cycle_ = 0;
   uint64_t release_cycle_ = 0;
   bool irq_previous_ = false;
+  std::array<uint64_t, 2> client_irq_rise_cycle_{};
+  std::array<bool, 2> client_irq_previous_{};
   bool ecc_ce_ = false;
   bool ecc_ue_ = false;
   uint64_t ecc_ce_cycles_ = 0;

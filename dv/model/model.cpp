@@ -36,6 +36,7 @@ void Model::reset() {
   inject_location_ = 0;
   site_known_ = true;
   corrupt_reads_.clear();
+  client_ctrl_ = reg::kClientCtrlReset;
 }
 
 void Model::clear_ecc() {
@@ -49,6 +50,10 @@ void Model::clear_ecc() {
 uint32_t Model::read(uint16_t address, bool* slverr) const {
   bool refused = false;
   uint32_t value = 0;
+  if (client_ != 0 && !reg::client_register(address & 0xffc)) {
+    if (slverr != nullptr) *slverr = true;
+    return 0;
+  }
   switch (address & 0xffc) {
     case reg::kId: value = reg::kIdValue; break;
     case reg::kCtrl: value = enable_ ? reg::kCtrlEnable : 0; break;
@@ -72,6 +77,7 @@ uint32_t Model::read(uint16_t address, bool* slverr) const {
     case reg::kEccCeCount: value = count_low_[0] | count_low_[1] << 16; break;
     case reg::kEccInject: value = inject_; break;
     case reg::kEccInjectLoc: value = location_value({inject_location_, true}); break;
+    case reg::kClientCtrl: value = client_ctrl_; break;
     // the counters depend on timing, so tests read them without comparing
     case reg::kPerfCycles:
     case reg::kPerfMac:
@@ -92,6 +98,11 @@ void Model::write(uint16_t address, uint32_t data, uint8_t strobe, bool* slverr)
   const uint32_t mask = strobe_mask(strobe);
   auto merge = [&](uint32_t old) { return (old & ~mask) | (data & mask); };
   bool refused = false;
+  if (client_ != 0 && !reg::client_register(address & 0xffc)) {
+    if (slverr != nullptr) *slverr = true;
+    return;
+  }
+  const uint32_t int_bits = client_ == 0 ? reg::kIntAll : reg::kIntClient;
   switch (address & 0xffc) {
     case reg::kCtrl:
       if (strobe & 1) {
@@ -103,7 +114,7 @@ void Model::write(uint16_t address, uint32_t data, uint8_t strobe, bool* slverr)
           err_index_ = 0;
           err_roi_ = 0;
         }
-        if (data & reg::kCtrlEccClr) clear_ecc();
+        if (client_ == 0 && (data & reg::kCtrlEccClr)) clear_ecc();
         if (data & reg::kCtrlAbort) {
           // descriptors not completed may have started, so their outputs are void
           mark_pending_undefined(head_);
@@ -116,7 +127,8 @@ void Model::write(uint16_t address, uint32_t data, uint8_t strobe, bool* slverr)
       int_status_ &= ~(data & mask & reg::kIntAll);
       int_uncertain_ &= ~(data & mask & reg::kIntAll);
       break;
-    case reg::kIntEnable: int_enable_ = merge(int_enable_) & reg::kIntAll; break;
+    case reg::kIntEnable: int_enable_ = merge(int_enable_) & int_bits; break;
+    case reg::kClientCtrl: client_ctrl_ = merge(client_ctrl_) & reg::kClientCtrlFields; break;
     case reg::kEccInject: inject_ = merge(inject_) & ecc::kInjectFields; break;
     case reg::kRingBaseLo:
     case reg::kRingBaseHi:

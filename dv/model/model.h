@@ -41,6 +41,9 @@ constexpr uint16_t kEccUeLoc = 0x060;
 constexpr uint16_t kEccCeCount = 0x064;
 constexpr uint16_t kEccInject = 0x068;
 constexpr uint16_t kEccInjectLoc = 0x06c;
+constexpr uint16_t kClientCtrl = 0x070;
+// client c's registers sit at their offset plus c x kClientStride
+constexpr uint16_t kClientStride = 0x800;
 
 constexpr uint32_t kIdValue = 0x4b420100;
 constexpr uint32_t kCtrlEnable = 1u << 0;
@@ -51,11 +54,27 @@ constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusHalted = 1u << 1;
 constexpr uint32_t kStatusAborting = 1u << 2;
 constexpr uint32_t kStatusEccInit = 1u << 3;
+constexpr uint32_t kStatusPreempted = 1u << 4;
 constexpr uint32_t kIntDone = 1u << 0;
 constexpr uint32_t kIntError = 1u << 1;
 constexpr uint32_t kIntAborted = 1u << 2;
 constexpr uint32_t kIntEccCe = 1u << 3;
 constexpr uint32_t kIntAll = 0xfu;
+constexpr uint32_t kIntClient = 0x7u;
+constexpr uint32_t kClientCtrlHigh0 = 1u << 0;
+constexpr uint32_t kClientCtrlHigh1 = 1u << 1;
+constexpr uint32_t kClientCtrlPreempt = 1u << 4;
+constexpr uint32_t kClientCtrlFields = kClientCtrlHigh0 | kClientCtrlHigh1 | kClientCtrlPreempt;
+constexpr uint32_t kClientCtrlReset = kClientCtrlPreempt;
+constexpr unsigned kClients = 2;
+
+constexpr uint16_t client_address(unsigned client, uint16_t offset) {
+  return static_cast<uint16_t>(offset + kClientStride * client);
+}
+// the registers that each client has in its own half
+constexpr bool client_register(uint16_t offset) {
+  return (offset >= kCtrl && offset <= kErrIndex) || offset == kErrRoi;
+}
 }  // namespace reg
 
 // registers and descriptor ring as they stand once the block is quiet: every
@@ -65,7 +84,11 @@ class Model {
   // STATUS.ECC_INIT reads 0 first in a cycle from the 1,024th to the 1,028th out of reset
   static constexpr uint64_t kEccInitLatest = kEccInitCycles + 4;
 
-  explicit Model(Memory& memory) : memory_(memory) {}
+  explicit Model(Memory& memory, unsigned client = 0) : memory_(memory), client_(client) {}
+
+  // Client 0 holds the global registers as well. Client 1's model takes offsets within its own
+  // half and refuses the global ones, and its INT_STATUS has no ECC_CE bit.
+  unsigned client() const { return client_; }
 
   void reset();
   uint32_t read(uint16_t address, bool* slverr = nullptr) const;
@@ -192,6 +215,8 @@ class Model {
   DescriptorWords fetch(unsigned index) const;
 
   Memory& memory_;
+  unsigned client_ = 0;
+  uint32_t client_ctrl_ = reg::kClientCtrlReset;
   bool auto_run_ = true;
   bool optional_reads_taken_ = false;
   bool enable_ = false;
