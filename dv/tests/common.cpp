@@ -1,6 +1,7 @@
 #include "common.h"
 
 #include <algorithm>
+#include <cinttypes>
 
 namespace kb {
 
@@ -54,6 +55,67 @@ LayerShape random_convolution(Random& random, bool allow_int4) {
     if (shape.tile_h > 1) --shape.tile_h; else --shape.tile_w;
   }
   return shape;
+}
+
+}  // namespace kb
+
+namespace kb {
+
+ByteRange output_span(const Session& session, const Descriptor& d) {
+  ByteRange span{~uint64_t{0}, 0};
+  for (const ByteRange& range : Layer(d, session.expected).output_ranges()) {
+    span.low = std::min(span.low, range.low);
+    span.high = std::max(span.high, range.high);
+  }
+  return span;
+}
+
+DoorbellOutcome ring_during(Session& session, unsigned running, const std::vector<Descriptor>& first,
+                            const std::vector<Descriptor>& second, const DoorbellPoint& point, const char* label) {
+  DoorbellOutcome outcome;
+  const unsigned ringing = 1 - running;
+  const ByteRange span = output_span(session, first.front());
+  std::vector<DescriptorWords> words;
+  for (const Descriptor& d : first) words.push_back(encode(d));
+  session.doorbell(running, session.prepare(words, running));
+  const uint64_t start = session.doorbell_cycle(running);
+  const size_t bursts_start = session.write_bursts().size();
+
+  if (point.bursts != 0)
+    session.run_until_write_burst(span.low, span.high, point.bursts, 2000000);
+  else
+    session.run_until_cycle(start + point.cycles);
+
+  words.clear();
+  for (const Descriptor& d : second) words.push_back(encode(d));
+  const unsigned tail = session.prepare(words, ringing);
+  const size_t fetches_before = session.fetches(ringing).size();
+  session.doorbell(ringing, tail);
+  outcome.doorbell_cycle = session.doorbell_cycle(ringing);
+  session.wait_idle();
+
+  const std::vector<FetchRecord>& fetches = session.fetches(ringing);
+  for (size_t index = fetches_before; index < fetches.size(); ++index) {
+    if (fetches[index].cycle <= outcome.doorbell_cycle) {
+      session.log.error("%s: client %u fetched entry %u in cycle %" PRIu64 ", before its doorbell in cycle %" PRIu64,
+                        label, ringing, fetches[index].index, fetches[index].cycle, outcome.doorbell_cycle);
+      continue;
+    }
+    if (!outcome.fetched) {
+      outcome.fetched = true;
+      outcome.first_fetch_cycle = fetches[index].cycle;
+    }
+  }
+  if (!outcome.fetched) session.log.error("%s: client %u never fetched after its doorbell", label, ringing);
+
+  const std::vector<BusEvent>& bursts = session.write_bursts();
+  for (size_t index = bursts_start; index < bursts.size(); ++index) {
+    if (bursts[index].address < span.low || bursts[index].address >= span.high) continue;
+    if (bursts[index].cycle <= outcome.doorbell_cycle) ++outcome.bursts_before;
+    if (outcome.fetched && bursts[index].cycle > outcome.first_fetch_cycle) outcome.cut = true;
+  }
+  session.check(label);
+  return outcome;
 }
 
 }  // namespace kb

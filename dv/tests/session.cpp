@@ -105,6 +105,7 @@ void Session::start(unsigned size_log2) {
   const uint64_t base = allocate(uint64_t{kDescriptorBytes} << size_log2, 128, 0, "descriptor ring");
   setup_ring(base, size_log2);
   write(reg::kCtrl, reg::kCtrlEnable);
+  if (context_.plusarg_number("count_stores", 0) != 0) count_stores();
 }
 
 void Session::start_clients(unsigned size_log2, unsigned second_size_log2) {
