@@ -210,6 +210,8 @@ KB_TEST(client_both_doorbells, "ci") {
     const std::vector<Descriptor> one = build_ring(session, 2, 2);
     const unsigned tail_zero = session.prepare(encode_all(zero), 0);
     const unsigned tail_one = session.prepare(encode_all(one), 1);
+    const size_t first_before = session.fetches(each.first).size();
+    const size_t second_before = session.fetches(1 - each.first).size();
     // the later doorbell belongs to the client that should go first, so the order of the writes
     // cannot decide
     session.doorbell(1 - each.first, each.first == 0 ? tail_one : tail_zero);
@@ -223,12 +225,13 @@ KB_TEST(client_both_doorbells, "ci") {
     session.check(label);
     const std::vector<FetchRecord>& first = session.fetches(each.first);
     const std::vector<FetchRecord>& second = session.fetches(1 - each.first);
-    if (first.empty() || second.empty())
+    if (first.size() == first_before || second.size() == second_before)
       context.log.error("%s: a client fetched nothing", label);
-    else if (first.front().cycle >= second.front().cycle)
+    else if (first[first_before].cycle >= second[second_before].cycle)
       context.log.error("%s: client %u fetched first in cycle %" PRIu64 ", client %u in cycle %" PRIu64 ", expected "
                         "client %u first",
-                        label, 1 - each.first, second.front().cycle, each.first, first.front().cycle, each.first);
+                        label, 1 - each.first, second[second_before].cycle, each.first, first[first_before].cycle,
+                        each.first);
   }
 }
 
