@@ -41,6 +41,12 @@ module kb_cmd_attn
     output logic                            attn_sched_store_valid_o,
     output kb_cmd_store_t                   attn_sched_store_o,
     input  logic                            sched_attn_store_ready_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                            walk_attn_cut_i,
+    input  kb_resume_t                      walk_attn_resume_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                            attn_walk_cut_o,
+    output kb_resume_t                      attn_walk_resume_o,
     output logic                            attn_walk_busy_o
 );
 
@@ -553,5 +559,9 @@ module kb_cmd_attn
   end
 
   assign attn_walk_busy_o = (state_q != AIdle);
+
+  // this loop is never cut
+  assign attn_walk_cut_o    = 1'b0;
+  assign attn_walk_resume_o = '0;
 
 endmodule

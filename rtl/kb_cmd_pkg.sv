@@ -17,6 +17,13 @@ package kb_cmd_pkg;
   localparam int unsigned ResumeW = 32;
   typedef logic [ResumeW-1:0] kb_resume_t;
 
+  // Resume position of the tile modes: the origin of the next output tile, in output pixels.
+  typedef struct packed {
+    logic [ResumeW-2*DimW-1:0] reserved;
+    logic [DimW-1:0]           oy0;
+    logic [DimW-1:0]           ox0;
+  } kb_tile_resume_t;
+
   // scoreboard token states
   typedef enum logic [1:0] {
     BufFree      = 2'd0,

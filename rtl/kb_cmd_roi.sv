@@ -34,6 +34,12 @@ module kb_cmd_roi
     input  logic                            sched_roi_store_ready_i,
     output logic                            roi_sched_error_o,
     output logic          [    RoiIdxW-1:0] roi_sched_error_index_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                            walk_roi_cut_i,
+    input  kb_resume_t                      walk_roi_resume_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                            roi_walk_cut_o,
+    output kb_resume_t                      roi_walk_resume_o,
     output logic                            roi_walk_busy_o
 );
 
@@ -527,5 +533,9 @@ module kb_cmd_roi
   assign roi_sched_error_index_o = roi_q;
 
   assign roi_walk_busy_o = (state_q != RIdle);
+
+  // this loop is never cut
+  assign roi_walk_cut_o    = 1'b0;
+  assign roi_walk_resume_o = '0;
 
 endmodule
