@@ -71,6 +71,9 @@ module kb_cmd_proc
 
   // record stream to the walker
   logic                            walk_roi_start;
+  logic                            walk_client_cut;
+  kb_resume_t                      walk_client_resume;
+  logic          [    RoiIdxW-1:0] walk_roi_start_index;
   logic                            roi_walk_valid;
   kb_roi_rec_t                     roi_walk_rec;
   logic                            walk_roi_ready;
@@ -182,7 +185,11 @@ module kb_cmd_proc
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (clear),
-      .host_cmd_enable_i         (host_cmd_cfg_i.enable),
+      .client_walk_enable_i      (host_cmd_cfg_i.enable),
+      .client_walk_cut_i         (1'b0),
+      .client_walk_resume_i      ('0),
+      .walk_client_cut_o         (walk_client_cut),
+      .walk_client_resume_o      (walk_client_resume),
       .decode_walk_valid_i       (decode_walk_valid),
       .decode_walk_layer_i       (decode_walk_layer),
       .walk_decode_ready_o       (walk_decode_ready),
@@ -197,6 +204,7 @@ module kb_cmd_proc
       .walk_sched_roi_error_o    (walk_sched_roi_error),
       .walk_sched_roi_index_o    (walk_sched_roi_index),
       .walk_roi_start_o          (walk_roi_start),
+      .walk_roi_start_index_o    (walk_roi_start_index),
       .roi_walk_valid_i          (roi_walk_valid),
       .roi_walk_rec_i            (roi_walk_rec),
       .walk_roi_ready_o          (walk_roi_ready),
@@ -285,7 +293,10 @@ module kb_cmd_proc
     wspad_cmd_ecc_event_i.ce,
     wspad_cmd_ecc_event_i.ce_count,
     wspad_cmd_ecc_event_i.ce_loc,
-    wspad_cmd_ecc_event_i.ue_loc
+    wspad_cmd_ecc_event_i.ue_loc,
+    walk_client_cut,
+    walk_client_resume,
+    walk_roi_start_index
   };
   // verilator lint_on UNUSEDSIGNAL
 

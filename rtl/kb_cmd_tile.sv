@@ -4,32 +4,42 @@ module kb_cmd_tile
 #(
     localparam int unsigned CoordW = 16
 ) (
-    input  logic                       clk_i,
-    input  logic                       start_i,
+    input  logic                           clk_i,
+    input  logic                           start_i,
     // the tile reads only the geometry fields of the layer
     // verilator lint_off UNUSEDSIGNAL
-    input  kb_layer_t                  start_layer_i,
-    input  kb_layer_t                  layer_i,
+    input  kb_layer_t                      start_layer_i,
+    input  kb_layer_t                      layer_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       size_i,
-    input  logic                       reach_i,
-    input  logic                       window_i,
-    input  logic                       base_i,
-    input  logic                       unit_i,
-    input  logic                       next_i,
-    output logic        [         7:0] tile_w_o,
-    output logic        [         7:0] tile_h_o,
-    output logic                       last_x_o,
-    output logic                       last_y_o,
-    output logic signed [  CoordW-1:0] origin_x_o,
-    output logic signed [  CoordW-1:0] origin_y_o,
-    output logic signed [  CoordW-1:0] window_x_o,
-    output logic signed [  CoordW-1:0] window_y_o,
-    output logic        [        15:0] cols_o,
-    output logic        [        15:0] rows_o,
-    output logic        [AxiAddrW-1:0] in_base_o,
-    output logic        [AxiAddrW-1:0] out_base_o,
-    output logic        [AxiAddrW-1:0] ofs_base_o
+    input  logic                           size_i,
+    input  logic                           reach_i,
+    input  logic                           window_i,
+    input  logic                           base_i,
+    input  logic                           unit_i,
+    input  logic                           next_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  kb_tile_resume_t                resume_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                           skip_row_i,
+    input  logic                           skip_base_i,
+    input  logic                           skip_col_i,
+    input  logic                           skip_high_i,
+    output logic                           row_behind_o,
+    output logic                           col_behind_o,
+    output kb_tile_resume_t                position_o,
+    output logic            [         7:0] tile_w_o,
+    output logic            [         7:0] tile_h_o,
+    output logic                           last_x_o,
+    output logic                           last_y_o,
+    output logic signed     [  CoordW-1:0] origin_x_o,
+    output logic signed     [  CoordW-1:0] origin_y_o,
+    output logic signed     [  CoordW-1:0] window_x_o,
+    output logic signed     [  CoordW-1:0] window_y_o,
+    output logic            [        15:0] cols_o,
+    output logic            [        15:0] rows_o,
+    output logic            [AxiAddrW-1:0] in_base_o,
+    output logic            [AxiAddrW-1:0] out_base_o,
+    output logic            [AxiAddrW-1:0] ofs_base_o
 );
 
   localparam int unsigned LowW = AxiAddrW / 2;
@@ -100,12 +110,24 @@ module kb_cmd_tile
   logic                  out_base_carry_q;
   logic                  ofs_base_carry_q;
 
+  logic   [    DimW-1:0] target_x_q;
+  logic   [    DimW-1:0] target_y_q;
+  logic                  step_col;
+  logic                  step_row;
+  logic                  finish_step;
+
   logic   [    DimW-1:0] out_left_w;
   logic   [    DimW-1:0] out_left_h;
   coord_t                last_x;
   coord_t                last_y;
   coord_t                image_last_x;
   coord_t                image_last_y;
+
+  // A skipped step takes the same adds as a step to the next tile, and its high halves
+  // follow in the next cycle.
+  assign step_col = (next_i && !last_x_q) || skip_col_i;
+  assign step_row = (next_i && last_x_q) || skip_row_i;
+  assign finish_step = size_i || skip_high_i;
 
   assign out_left_w = layer_i.out_w - ox0_q;
   assign out_left_h = layer_i.out_h - oy0_q;
@@ -130,7 +152,7 @@ module kb_cmd_tile
       ofs_row_q  <= start_layer_i.ofs_base;
       col_step_q <= 1'b0;
       row_step_q <= 1'b0;
-    end else if (next_i && !last_x_q) begin
+    end else if (step_col) begin
       ox0_q <= ox0_q + DimW'(layer_i.tile_w);
       origin_x_q <= origin_x_q + (coord_t'(layer_i.tile_w) <<< (layer_i.stride_w == 2'd2));
       {col_pad_borrow_q, col_pad_q[LowW-1:0]} <= step_low(
@@ -138,7 +160,7 @@ module kb_cmd_tile
       );
       col_step_q <= 1'b1;
       row_step_q <= 1'b0;
-    end else if (next_i) begin
+    end else if (step_row) begin
       ox0_q <= '0;
       oy0_q <= oy0_q + DimW'(layer_i.tile_h);
       origin_x_q <= -coord_t'(layer_i.pad_left);
@@ -151,10 +173,14 @@ module kb_cmd_tile
       {ofs_row_carry_q, ofs_row_q[LowW-1:0]} <= step_low(ofs_row_q, layer_i.ofs_row_step, StepAdd);
       col_step_q <= 1'b0;
       row_step_q <= 1'b1;
-    end else if (size_i && col_step_q) begin
-      col_pad_q[AxiAddrW-1:LowW] <=
-          step_high(col_pad_q, layer_i.tile_col_step, col_pad_borrow_q, StepSubtract);
-    end else if (size_i && row_step_q) begin
+    end else if (finish_step && col_step_q) begin
+      col_pad_q[AxiAddrW-1:LowW] <= step_high(
+          col_pad_q, layer_i.tile_col_step, col_pad_borrow_q, StepSubtract
+      );
+      if (skip_high_i) begin
+        col_step_q <= 1'b0;
+      end
+    end else if (finish_step && row_step_q) begin
       row_pad_q[AxiAddrW-1:LowW] <= step_high(
           row_pad_q, layer_i.tile_row_step, row_pad_borrow_q, StepSubtract
       );
@@ -164,8 +190,22 @@ module kb_cmd_tile
       ofs_row_q[AxiAddrW-1:LowW] <= step_high(
           ofs_row_q, layer_i.ofs_row_step, ofs_row_carry_q, StepAdd
       );
+      if (skip_high_i) begin
+        row_step_q <= 1'b0;
+      end
     end
   end
+
+  // saved tile of a resumed layer
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      target_x_q <= resume_i.ox0;
+      target_y_q <= resume_i.oy0;
+    end
+  end
+
+  assign row_behind_o = (oy0_q < target_y_q);
+  assign col_behind_o = (ox0_q < target_x_q);
 
   // tile size, clipped at the right and bottom edges
   always_ff @(posedge clk_i) begin
@@ -214,21 +254,21 @@ module kb_cmd_tile
   // the subtract back into its operand. The high half of the input base is added in every
   // unit state, which repeats the same sum, and the base is first read by the unit's loads.
   always_ff @(posedge clk_i) begin
-    if (next_i && !last_x_q) begin
+    if (step_col) begin
       {out_base_carry_q, out_base_q[LowW-1:0]} <= step_low(
           out_base_q, layer_i.out_col_step, StepAdd
       );
       {ofs_base_carry_q, ofs_base_q[LowW-1:0]} <= step_low(
           ofs_base_q, layer_i.ofs_col_step, StepAdd
       );
-    end else if (size_i && col_step_q) begin
+    end else if (finish_step && col_step_q) begin
       out_base_q[AxiAddrW-1:LowW] <= step_high(
           out_base_q, layer_i.out_col_step, out_base_carry_q, StepAdd
       );
       ofs_base_q[AxiAddrW-1:LowW] <= step_high(
           ofs_base_q, layer_i.ofs_col_step, ofs_base_carry_q, StepAdd
       );
-    end else if (reach_i && (ox0_q == '0)) begin
+    end else if ((reach_i && (ox0_q == '0)) || skip_base_i) begin
       out_base_q <= out_row_q;
       ofs_base_q <= ofs_row_q;
     end
@@ -256,6 +296,12 @@ module kb_cmd_tile
     end else if (unit_i) begin
       in_base_q[AxiAddrW-1:LowW] <= step_high(in_row_q, col_term_q, in_base_borrow_q, StepSubtract);
     end
+  end
+
+  always_comb begin
+    position_o     = '0;
+    position_o.ox0 = ox0_q;
+    position_o.oy0 = oy0_q;
   end
 
   assign tile_w_o   = tile_w_q;

@@ -5,7 +5,11 @@ module kb_cmd_walker
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            cmd_all_clear_i,
-    input  logic                            host_cmd_enable_i,
+    input  logic                            client_walk_enable_i,
+    input  logic                            client_walk_cut_i,
+    input  kb_resume_t                      client_walk_resume_i,
+    output logic                            walk_client_cut_o,
+    output kb_resume_t                      walk_client_resume_o,
     input  logic                            decode_walk_valid_i,
     input  kb_layer_t                       decode_walk_layer_i,
     output logic                            walk_decode_ready_o,
@@ -20,6 +24,7 @@ module kb_cmd_walker
     output logic                            walk_sched_roi_error_o,
     output logic          [    RoiIdxW-1:0] walk_sched_roi_index_o,
     output logic                            walk_roi_start_o,
+    output logic          [    RoiIdxW-1:0] walk_roi_start_index_o,
     input  logic                            roi_walk_valid_i,
     input  kb_roi_rec_t                     roi_walk_rec_i,
     output logic                            walk_roi_ready_o,
@@ -41,14 +46,9 @@ module kb_cmd_walker
 );
 
   localparam int unsigned CoordW = 16;
-  localparam int unsigned ElemBytes = 16;
   localparam int unsigned ParBytes = 256;
   localparam int unsigned BlockShift = 9;
   localparam int unsigned DwBlockShift = 4;
-  localparam int unsigned BlockElemShift = 5;
-  localparam int unsigned RecordBytes = 48;
-  localparam int unsigned RecordElems = 3;
-  localparam int unsigned RecordPitch = 4;
   localparam int unsigned RecordSplitBytes = 116;
   localparam int unsigned LowW = AxiAddrW / 2;
   localparam int unsigned HighW = AxiAddrW - LowW;
@@ -71,165 +71,184 @@ module kb_cmd_walker
     WStore,
     WNextTile,
     WAttn,
-    WRoi
+    WRoi,
+    WSkipRow,
+    WSkipRowHigh,
+    WSkipCol,
+    WSkipColHigh,
+    WCut
   } state_e;
 
   typedef logic signed [CoordW-1:0] coord_t;
 
-  state_e                           state_q;
-  logic                             error_q;
-  kb_layer_t                        layer_q;
+  state_e                            state_q;
+  logic                              error_q;
+  kb_layer_t                         layer_q;
 
   // tile geometry
-  logic           [            7:0] tile_w;
-  logic           [            7:0] tile_h;
-  logic                             tile_last_x;
-  logic                             tile_last_y;
-  coord_t                           origin_x;
-  coord_t                           origin_y;
-  coord_t                           window_x;
-  coord_t                           window_y;
-  logic           [           15:0] cols;
-  logic           [           15:0] rows;
-  logic           [   AxiAddrW-1:0] tile_in_base;
-  logic           [   AxiAddrW-1:0] tile_out_base;
-  logic           [   AxiAddrW-1:0] tile_ofs_base;
+  logic            [            7:0] tile_w;
+  logic            [            7:0] tile_h;
+  logic                              tile_last_x;
+  logic                              tile_last_y;
+  coord_t                            origin_x;
+  coord_t                            origin_y;
+  coord_t                            window_x;
+  coord_t                            window_y;
+  logic            [           15:0] cols;
+  logic            [           15:0] rows;
+  logic            [   AxiAddrW-1:0] tile_in_base;
+  logic            [   AxiAddrW-1:0] tile_out_base;
+  logic            [   AxiAddrW-1:0] tile_ofs_base;
 
   // phase and unit of output-channel groups
-  logic                             phase_ofs_q;
-  logic                             deform_phase_q;
-  logic                             unit_both_q;
-  logic           [        OgW-1:0] og_last_q;
-  logic                             window_pending_q;
-  logic                             ofs_pending_q;
-  logic           [        OgW-1:0] og_q;
-  logic                             par_sub_q;
-  logic                             sub_q;
-  logic           [   AxiAddrW-1:0] store_base_q;
-  logic           [   AxiAddrW-1:0] store_next_q;
-  logic                             store_next_carry_q;
-  logic           [   AxiAddrW-1:0] par_addr_q;
-  logic           [   AxiAddrW-1:0] wgt_addr_q;
-  logic           [   AxiAddrW-1:0] wgt_step_q;
-  logic                             wgt_low_q;
-  logic                             wgt_high_q;
-  logic                             wgt_carry_q;
-  logic                             codebook_pending_q;
+  logic                              phase_ofs_q;
+  logic                              deform_phase_q;
+  logic                              unit_both_q;
+  logic            [        OgW-1:0] og_last_q;
+  logic                              window_pending_q;
+  logic                              ofs_pending_q;
+  logic            [        OgW-1:0] og_q;
+  logic                              par_sub_q;
+  logic                              sub_q;
+  logic            [   AxiAddrW-1:0] store_base_q;
+  logic            [   AxiAddrW-1:0] store_next_q;
+  logic                              store_next_carry_q;
+  logic            [   AxiAddrW-1:0] par_addr_q;
+  logic            [   AxiAddrW-1:0] wgt_addr_q;
+  logic            [   AxiAddrW-1:0] wgt_step_q;
+  logic                              wgt_low_q;
+  logic                              wgt_high_q;
+  logic                              wgt_carry_q;
+  logic                              codebook_pending_q;
 
   // slice and chunk
-  logic           [GroupCountW-1:0] slice_q;
-  logic           [GroupCountW-1:0] slice_group_q;
-  logic           [   AxiAddrW-1:0] act_base_q;
-  logic           [   AxiAddrW-1:0] slice_base_q;
-  logic           [   AxiAddrW-1:0] act_next_q;
-  logic           [   AxiAddrW-1:0] slice_next_q;
-  logic                             act_next_carry_q;
-  logic                             slice_next_carry_q;
-  logic           [BlockCountW-1:0] blocks_left_q;
-  logic           [     ChunkW-1:0] plan_blocks_q;
-  logic           [       TapW-1:0] plan_taps_q;
-  logic           [ChunkGroupW-1:0] plan_groups_q;
-  logic           [GroupCountW-1:0] chunk_group_q;
-  logic           [       TapW-1:0] chunk_tap_q;
-  logic                             chunk_first_q;
-  logic                             chunk_last_q;
-  logic           [     ChunkW-1:0] chunk_size_q;
-  logic           [DwPositionW-1:0] chunk_position_q;
+  logic            [GroupCountW-1:0] slice_q;
+  logic            [GroupCountW-1:0] slice_group_q;
+  logic            [   AxiAddrW-1:0] act_base_q;
+  logic            [   AxiAddrW-1:0] slice_base_q;
+  logic            [   AxiAddrW-1:0] act_next_q;
+  logic            [   AxiAddrW-1:0] slice_next_q;
+  logic                              act_next_carry_q;
+  logic                              slice_next_carry_q;
+  logic            [BlockCountW-1:0] blocks_left_q;
+  logic            [     ChunkW-1:0] plan_blocks_q;
+  logic            [       TapW-1:0] plan_taps_q;
+  logic            [ChunkGroupW-1:0] plan_groups_q;
+  logic            [GroupCountW-1:0] chunk_group_q;
+  logic            [       TapW-1:0] chunk_tap_q;
+  logic                              chunk_first_q;
+  logic                              chunk_last_q;
+  logic            [     ChunkW-1:0] chunk_size_q;
+  logic            [DwPositionW-1:0] chunk_position_q;
 
   // buffer tokens
-  logic                             a_next_q;
-  logic                             a_cur_q;
-  logic                             w_next_q;
-  logic                             w_cur_q;
-  logic                             p_next_q;
-  logic                             p_first_q;
-  logic                             c_next_q;
+  logic                              a_next_q;
+  logic                              a_cur_q;
+  logic                              w_next_q;
+  logic                              w_cur_q;
+  logic                              p_next_q;
+  logic                              p_first_q;
+  logic                              c_next_q;
 
   // derived per step
-  logic                             is_dw;
-  logic                             multi_slice;
-  logic                             unit_pair;
-  logic                             unit_both;
-  logic                             unit_two;
-  logic                             unit_final;
-  logic                             unit_done;
-  logic                             tile_final_unit;
-  logic           [        OgW-1:0] og_post;
-  logic                             og_post_final;
-  logic                             dw_og_single;
-  logic                             dw_slice_final;
-  logic                             slice_final;
-  logic                             a_release;
-  logic                             act_needed;
-  kb_chunk_plan_t                   plan;
-  logic           [     ChunkW-1:0] chunk_size;
-  logic                             chunk_last;
-  logic           [         TapW:0] tap_sum;
-  logic                             tap_wrap;
-  logic           [GroupCountW-1:0] slice_groups;
-  logic           [            1:0] og_groups;
-  logic           [            4:0] og_last_bytes;
-  logic           [   AxiAddrW-1:0] store_step;
-  logic           [            7:0] store_w;
-  logic           [            7:0] store_h;
-  logic           [           15:0] run_elems;
-  logic           [            4:0] run_last_bytes;
-  logic           [            2:0] groups;
-  logic           [            1:0] wgt_narrow;
-  logic           [            3:0] wgt_shift;
-  logic           [            2:0] wgt_elem_shift;
-  logic           [DwPositionW-1:0] dw_position;
-  logic           [     ChunkW-1:0] dw_units;
+  logic                              is_dw;
+  logic                              multi_slice;
+  logic                              unit_pair;
+  logic                              unit_both;
+  logic                              unit_two;
+  logic                              unit_final;
+  logic                              unit_done;
+  logic                              tile_final_unit;
+  logic            [        OgW-1:0] og_post;
+  logic                              og_post_final;
+  logic                              dw_og_single;
+  logic                              dw_slice_final;
+  logic                              slice_final;
+  logic                              a_release;
+  logic                              act_needed;
+  kb_chunk_plan_t                    plan;
+  logic            [     ChunkW-1:0] chunk_size;
+  logic                              chunk_last;
+  logic            [         TapW:0] tap_sum;
+  logic                              tap_wrap;
+  logic            [GroupCountW-1:0] slice_groups;
+  logic            [   AxiAddrW-1:0] store_step;
+  logic            [            2:0] groups;
+  logic            [            1:0] wgt_narrow;
+  logic            [            3:0] wgt_shift;
+  logic            [DwPositionW-1:0] dw_position;
 
   // handshakes
-  logic                             start;
-  logic                             report;
-  logic                             par_taken;
-  logic                             act_taken;
-  logic                             wgt_taken;
-  logic                             ofs_taken;
-  logic                             compute_taken;
-  logic                             codebook_taken;
-  logic                             post_taken;
-  logic                             store_taken;
+  logic                              start;
+  logic                              report;
+  logic                              par_taken;
+  logic                              act_taken;
+  logic                              wgt_taken;
+  logic                              ofs_taken;
+  logic                              compute_taken;
+  logic                              codebook_taken;
+  logic                              post_taken;
+  logic                              store_taken;
 
   // attention sampling, walked by its own loop
-  logic                             attn_start;
-  logic                             attn_busy;
-  logic                             attn_a_toggle;
-  logic                             attn_p_toggle;
-  logic                             attn_c_toggle;
-  logic                             attn_tile_start;
-  logic           [   AxiAddrW-1:0] attn_tile_out_base;
-  logic                             attn_tile_size;
-  logic                             attn_tile_reach;
-  logic                             attn_tile_next;
-  logic           [LoadClasses-1:0] attn_load_valid;
-  kb_load_t                         attn_load;
-  logic                             attn_load_first;
-  logic                             attn_load_last;
-  logic                             attn_compute_valid;
-  kb_compute_t                      attn_compute;
-  logic                             attn_post_valid;
-  kb_post_t                         attn_post;
-  logic                             attn_store_valid;
-  kb_cmd_store_t                    attn_store;
-  kb_layer_t                        tile_start_layer;
+  logic                              attn_start;
+  logic                              attn_busy;
+  logic                              attn_a_toggle;
+  logic                              attn_p_toggle;
+  logic                              attn_c_toggle;
+  logic                              attn_tile_start;
+  logic            [   AxiAddrW-1:0] attn_tile_out_base;
+  logic                              attn_tile_size;
+  logic                              attn_tile_reach;
+  logic                              attn_tile_next;
+  logic            [LoadClasses-1:0] attn_load_valid;
+  kb_load_t                          attn_load;
+  logic                              attn_load_first;
+  logic                              attn_load_last;
+  logic                              attn_compute_valid;
+  kb_compute_t                       attn_compute;
+  logic                              attn_post_valid;
+  kb_post_t                          attn_post;
+  logic                              attn_store_valid;
+  kb_cmd_store_t                     attn_store;
+  kb_layer_t                         tile_start_layer;
 
   // ROI alignment, walked by its own loop from the record stream
-  logic                             roi_start;
-  logic                             roi_busy;
-  logic                             roi_a_toggle;
-  logic                             roi_p_toggle;
-  logic                             roi_c_toggle;
-  logic           [LoadClasses-1:0] roi_load_valid;
-  kb_load_t                         roi_load;
-  logic                             roi_compute_valid;
-  kb_compute_t                      roi_compute;
-  logic                             roi_post_valid;
-  kb_post_t                         roi_post;
-  logic                             roi_store_valid;
-  kb_cmd_store_t                    roi_store;
+  logic                              roi_start;
+  logic                              roi_busy;
+  logic                              roi_a_toggle;
+  logic                              roi_p_toggle;
+  logic                              roi_c_toggle;
+  logic            [LoadClasses-1:0] roi_load_valid;
+  kb_load_t                          roi_load;
+  logic                              roi_compute_valid;
+  kb_compute_t                       roi_compute;
+  logic                              roi_post_valid;
+  kb_post_t                          roi_post;
+  logic                              roi_store_valid;
+  kb_cmd_store_t                     roi_store;
+
+  // tile-mode instructions
+  logic            [LoadClasses-1:0] tile_load_valid;
+  kb_load_t                          tile_load;
+  logic                              tile_compute_valid;
+  kb_compute_t                       tile_compute;
+  logic                              tile_post_valid;
+  kb_post_t                          tile_post;
+  logic                              tile_store_valid;
+  kb_cmd_store_t                     tile_store;
+
+  // cut and resume
+  kb_tile_resume_t                   tile_resume;
+  kb_tile_resume_t                   tile_cut_position;
+  logic                              tile_row_behind;
+  logic                              tile_col_behind;
+  logic                              attn_cut;
+  kb_resume_t                        attn_resume;
+  logic                              roi_cut;
+  kb_resume_t                        roi_resume;
+
+  assign tile_resume = kb_tile_resume_t'(client_walk_resume_i);
 
   // An attention layer restarts the tiles of every channel group at the group's output base.
   always_comb begin
@@ -251,6 +270,14 @@ module kb_cmd_walker
       .base_i       (state_q == WTileBase),
       .unit_i       (state_q == WUnit),
       .next_i       ((state_q == WNextTile) || attn_tile_next),
+      .resume_i     (tile_resume),
+      .skip_row_i   ((state_q == WSkipRow) && tile_row_behind),
+      .skip_base_i  ((state_q == WSkipRow) && !tile_row_behind),
+      .skip_col_i   ((state_q == WSkipCol) && tile_col_behind),
+      .skip_high_i  ((state_q == WSkipRowHigh) || (state_q == WSkipColHigh)),
+      .row_behind_o (tile_row_behind),
+      .col_behind_o (tile_col_behind),
+      .position_o   (tile_cut_position),
       .tile_w_o     (tile_w),
       .tile_h_o     (tile_h),
       .last_x_o     (tile_last_x),
@@ -302,39 +329,8 @@ module kb_cmd_walker
     end
   end
 
-  // channels of the posted group, the offset convolution having 27 x G of them
-  always_comb begin
-    og_groups = (og_post_final && layer_q.last_og_single) ? 2'd1 : 2'd2;
-    og_last_bytes = og_post_final ? layer_q.out_last_bytes : 5'(ElemBytes);
-    if (phase_ofs_q) begin
-      og_groups = 2'd2;
-      og_last_bytes = (layer_q.groups_log2 == '0) ? 5'd11 : 5'(ElemBytes);
-    end
-  end
-
   assign store_step = layer_q.out_offsets ? AxiAddrW'(RecordSplitBytes)
       : AxiAddrW'({layer_q.out_group_stride, 1'b0});
-  assign store_w = tile_w >> layer_q.pool_x;
-  assign store_h = tile_h >> layer_q.pool_y;
-
-  // Record bytes that one offset-output POST writes per pixel: G = 1 and 2 write whole records,
-  // G = 4 splits at byte 20 of record 2, where the first POST's last channel ends.
-  always_comb begin
-    unique case (layer_q.groups_log2)
-      2'd0: begin
-        run_elems      = 16'd3;
-        run_last_bytes = 5'(ElemBytes);
-      end
-      2'd1: begin
-        run_elems      = 16'd6;
-        run_last_bytes = 5'(ElemBytes);
-      end
-      default: begin
-        run_elems      = og_q[1] ? 16'd5 : 16'd8;
-        run_last_bytes = og_q[1] ? 5'd12 : 5'd4;
-      end
-    endcase
-  end
 
   // chunk split
   assign chunk_last = (blocks_left_q <= BlockCountW'(plan_blocks_q));
@@ -344,9 +340,9 @@ module kb_cmd_walker
 
   // layer start, or its decode error once every earlier layer has completed
   assign report = (state_q == WIdle) && !error_q && decode_walk_valid_i && sched_walk_run_i
-      && host_cmd_enable_i && sched_walk_idle_i && (decode_walk_layer_i.error != ErrNone);
+      && client_walk_enable_i && sched_walk_idle_i && (decode_walk_layer_i.error != ErrNone);
   assign start = (state_q == WIdle) && !error_q && decode_walk_valid_i && sched_walk_run_i
-      && host_cmd_enable_i && (decode_walk_layer_i.error == ErrNone) && sched_walk_room_i
+      && client_walk_enable_i && (decode_walk_layer_i.error == ErrNone) && sched_walk_room_i
       && (sched_walk_idle_i || !decode_walk_layer_i.fence);
 
   assign attn_start = start && decode_walk_layer_i.attn;
@@ -357,6 +353,10 @@ module kb_cmd_walker
       .cmd_all_clear_i           (cmd_all_clear_i),
       .walk_attn_start_i         (attn_start),
       .walk_attn_start_layer_i   (decode_walk_layer_i),
+      .walk_attn_cut_i           (client_walk_cut_i),
+      .walk_attn_resume_i        (client_walk_resume_i),
+      .attn_walk_cut_o           (attn_cut),
+      .attn_walk_resume_o        (attn_resume),
       .walk_attn_layer_i         (layer_q),
       .walk_attn_a_next_i        (a_next_q),
       .walk_attn_p_next_i        (p_next_q),
@@ -399,6 +399,10 @@ module kb_cmd_walker
       .cmd_all_clear_i          (cmd_all_clear_i),
       .walk_roi_start_i         (roi_start),
       .walk_roi_start_layer_i   (decode_walk_layer_i),
+      .walk_roi_cut_i           (client_walk_cut_i),
+      .walk_roi_resume_i        (client_walk_resume_i),
+      .roi_walk_cut_o           (roi_cut),
+      .roi_walk_resume_o        (roi_resume),
       .walk_roi_layer_i         (layer_q),
       .sched_roi_load_ready_i   (sched_walk_load_ready_i),
       .walk_roi_a_next_i        (a_next_q),
@@ -426,7 +430,28 @@ module kb_cmd_walker
       .roi_walk_busy_o          (roi_busy)
   );
 
+  // The ROI loop keeps its next ROI in the low bits of its resume position.
   assign walk_roi_start_o = roi_start;
+  assign walk_roi_start_index_o = client_walk_resume_i[RoiIdxW-1:0];
+
+  // A sub-walker's cut comes in the cycle its busy output falls, which is the walker's last
+  // busy cycle.
+  always_comb begin
+    unique case (state_q)
+      WAttn: begin
+        walk_client_cut_o    = attn_cut;
+        walk_client_resume_o = attn_resume;
+      end
+      WRoi: begin
+        walk_client_cut_o    = roi_cut;
+        walk_client_resume_o = roi_resume;
+      end
+      default: begin
+        walk_client_cut_o    = (state_q == WCut);
+        walk_client_resume_o = kb_resume_t'(tile_cut_position);
+      end
+    endcase
+  end
 
   assign walk_decode_ready_o = start;
   assign walk_sched_start_o = start;
@@ -461,6 +486,8 @@ module kb_cmd_walker
             state_q <= WAttn;
           end else if (roi_start) begin
             state_q <= WRoi;
+          end else if (start && (client_walk_resume_i != '0)) begin
+            state_q <= WSkipRow;
           end else if (start) begin
             state_q <= WTileSize;
           end
@@ -475,11 +502,17 @@ module kb_cmd_walker
             state_q <= WIdle;
           end
         end
-        WTileSize:   state_q <= WTileReach;
-        WTileReach:  state_q <= WTileWindow;
-        WTileWindow: state_q <= WTileBase;
-        WTileBase:   state_q <= WUnit;
-        WUnit:       state_q <= WLoadPar;
+        // A resumed layer steps the tile's running sums row by row and then tile by tile to
+        // the saved tile, each step in two halves, so that no origin or base is multiplied.
+        WSkipRow:     state_q <= tile_row_behind ? WSkipRowHigh : WSkipCol;
+        WSkipRowHigh: state_q <= WSkipRow;
+        WSkipCol:     state_q <= tile_col_behind ? WSkipColHigh : WTileSize;
+        WSkipColHigh: state_q <= WSkipCol;
+        WTileSize:    state_q <= WTileReach;
+        WTileReach:   state_q <= WTileWindow;
+        WTileWindow:  state_q <= WTileBase;
+        WTileBase:    state_q <= WUnit;
+        WUnit:        state_q <= WLoadPar;
         WLoadPar: begin
           if (par_taken && (!unit_two || par_sub_q)) begin
             state_q <= act_needed ? WLoadAct : WSlice;
@@ -490,8 +523,8 @@ module kb_cmd_walker
             state_q <= WSlice;
           end
         end
-        WSlice:      state_q <= WChunk;
-        WChunk:      state_q <= WLoadWgt;
+        WSlice:       state_q <= WChunk;
+        WChunk:       state_q <= WLoadWgt;
         WLoadWgt: begin
           if (wgt_taken) begin
             state_q <= ofs_pending_q ? WLoadOfs : WCompute;
@@ -525,10 +558,19 @@ module kb_cmd_walker
             state_q <= !unit_done ? WPost : (unit_final ? WNextTile : WUnit);
           end
         end
-        WNextTile:   state_q <= (tile_last_x && tile_last_y) ? WIdle : WTileSize;
+        WNextTile: begin
+          if (tile_last_x && tile_last_y) begin
+            state_q <= WIdle;
+          end else if (client_walk_cut_i) begin
+            state_q <= WCut;
+          end else begin
+            state_q <= WTileSize;
+          end
+        end
+        WCut:         state_q <= WIdle;
         // unreachable, every state above is listed
         // verilator coverage_off
-        default:     state_q <= WIdle;
+        default:      state_q <= WIdle;
         // verilator coverage_on
       endcase
     end
@@ -557,8 +599,7 @@ module kb_cmd_walker
   // Codebook blocks are 512 bytes shifted right by the index width code, 256 or 128, and so
   // are depthwise elements. The offset convolution keeps plain INT8 blocks.
   assign wgt_narrow = phase_ofs_q ? 2'(CodebookPlain) : 2'(layer_q.codebook);
-  assign wgt_shift = 4'(is_dw ? DwBlockShift : BlockShift) - 4'(wgt_narrow);
-  assign wgt_elem_shift = 3'(BlockElemShift) - 3'(wgt_narrow);
+  assign wgt_shift  = 4'(is_dw ? DwBlockShift : BlockShift) - 4'(wgt_narrow);
 
   // A depthwise chunk loads the whole 16-byte units that hold its E-byte elements, so the bank
   // mirrors memory in 32-byte windows and the chunk's first element, at address A, is element
@@ -570,9 +611,6 @@ module kb_cmd_walker
       default:            dw_position = {2'b0, wgt_addr_q[DwBlockShift]};
     endcase
   end
-
-  assign dw_units = ChunkW'((10'(wgt_addr_q[DwBlockShift-1:0]) + (10'(chunk_size_q) << wgt_shift)
-      + 10'd15) >> DwBlockShift);
 
   // Phases of a tile: a fused deformable tile first runs its offset convolution, whose
   // weights and parameters have their own bases, and then the deformable convolution. The
@@ -789,291 +827,115 @@ module kb_cmd_walker
     end
   end
 
-  // load instructions
+  kb_cmd_walk_emit u_emit (
+      .layer_i           (layer_q),
+      .origin_x_i        (origin_x),
+      .origin_y_i        (origin_y),
+      .window_x_i        (window_x),
+      .window_y_i        (window_y),
+      .cols_i            (cols),
+      .rows_i            (rows),
+      .slice_base_i      (slice_base_q),
+      .load_par_i        (state_q == WLoadPar),
+      .load_act_i        (state_q == WLoadAct),
+      .load_wgt_i        (state_q == WLoadWgt),
+      .load_ofs_i        (state_q == WLoadOfs),
+      .compute_i         (state_q == WCompute),
+      .post_i            (state_q == WPost),
+      .store_i           (state_q == WStore),
+      .tile_w_i          (tile_w),
+      .tile_h_i          (tile_h),
+      .last_x_i          (tile_last_x),
+      .last_y_i          (tile_last_y),
+      .ofs_base_i        (tile_ofs_base),
+      .phase_ofs_i       (phase_ofs_q),
+      .deform_phase_i    (deform_phase_q),
+      .unit_both_i       (unit_both),
+      .unit_pair_i       (unit_pair),
+      .unit_final_i      (unit_final),
+      .tile_final_unit_i (tile_final_unit),
+      .og_i              (og_q),
+      .og_index_i        (og_post[1:0]),
+      .og_post_final_i   (og_post_final),
+      .sub_i             (sub_q),
+      .par_sub_i         (par_sub_q),
+      .par_addr_i        (par_addr_q),
+      .act_base_i        (act_base_q),
+      .slice_i           (slice_q),
+      .slice_final_i     (slice_final),
+      .slice_groups_i    (slice_groups),
+      .slice_group_i     (GroupW'(slice_group_q)),
+      .wgt_addr_i        (wgt_addr_q),
+      .wgt_narrow_i      (wgt_narrow),
+      .wgt_shift_i       (wgt_shift),
+      .codebook_pending_i(codebook_pending_q),
+      .chunk_size_i      (chunk_size_q),
+      .chunk_group_i     (GroupW'(chunk_group_q)),
+      .chunk_tap_i       (chunk_tap_q),
+      .chunk_first_i     (chunk_first_q),
+      .chunk_last_i      (chunk_last_q),
+      .chunk_position_i  (chunk_position_q),
+      .a_release_i       (a_release),
+      .store_base_i      (store_base_q),
+      .a_next_i          (a_next_q),
+      .a_cur_i           (a_cur_q),
+      .w_next_i          (w_next_q),
+      .w_cur_i           (w_cur_q),
+      .p_next_i          (p_next_q),
+      .p_first_i         (p_first_q),
+      .c_next_i          (c_next_q),
+      .load_valid_o      (tile_load_valid),
+      .load_o            (tile_load),
+      .compute_valid_o   (tile_compute_valid),
+      .compute_o         (tile_compute),
+      .post_valid_o      (tile_post_valid),
+      .post_o            (tile_post),
+      .store_valid_o     (tile_store_valid),
+      .store_o           (tile_store)
+  );
+
+  // instructions of the running loop
   always_comb begin
-    walk_sched_load_valid_o = '0;
-    walk_sched_load_o       = '0;
     unique case (state_q)
-      WLoadPar: begin
-        walk_sched_load_valid_o[LoadPof] = 1'b1;
-        walk_sched_load_o = kb_par_load(par_addr_q, unit_both ? par_sub_q : p_next_q);
-      end
-      WLoadOfs: begin
-        // record r = pixel x G + group at on-chip words 4r to 4r + 2
-        walk_sched_load_valid_o[LoadPof] = 1'b1;
-        walk_sched_load_o.box.base = tile_ofs_base;
-        walk_sched_load_o.box.elem_bytes = 5'(ElemBytes);
-        walk_sched_load_o.box.elem_last_bytes = 5'(ElemBytes);
-        walk_sched_load_o.box.group_dim = 2'd3;
-        walk_sched_load_o.box.count0 = 16'(RecordElems);
-        walk_sched_load_o.box.stride0 = 32'(ElemBytes);
-        walk_sched_load_o.box.count1 = 16'(groups);
-        walk_sched_load_o.box.stride1 = 32'(RecordBytes);
-        walk_sched_load_o.box.count2 = 16'(tile_w);
-        walk_sched_load_o.box.stride2 = layer_q.ofs_pixel_stride;
-        walk_sched_load_o.box.count3 = 16'(tile_h);
-        walk_sched_load_o.box.stride3 = layer_q.ofs_row_stride;
-        walk_sched_load_o.map.dst = DstOfs;
-        walk_sched_load_o.map.word_stride1 = 11'(RecordPitch);
-        walk_sched_load_o.map.word_stride2 = 11'(RecordPitch) << layer_q.groups_log2;
-        walk_sched_load_o.map.word_stride3    = 11'(11'(tile_w) * (11'(RecordPitch)
-            << layer_q.groups_log2));
-      end
-      WLoadAct: begin
-        walk_sched_load_valid_o[LoadAct] = 1'b1;
-        walk_sched_load_o.box.base = act_base_q;
-        walk_sched_load_o.box.elem_bytes = 5'(ElemBytes);
-        walk_sched_load_o.box.elem_last_bytes = (slice_final && (!is_dw || og_post_final)) ?
-            layer_q.in_last_bytes : 5'(ElemBytes);
-        walk_sched_load_o.box.count3 = 16'd1;
-        walk_sched_load_o.map.dst = DstAct;
-        walk_sched_load_o.map.buffer = a_next_q;
-        walk_sched_load_o.map.half_width = layer_q.half_width;
-        walk_sched_load_o.map.plane = layer_q.plane;
-        if (layer_q.window_group_first) begin
-          walk_sched_load_o.box.group_dim = 2'd0;
-          walk_sched_load_o.box.count0    = 16'(slice_groups);
-          walk_sched_load_o.box.stride0   = layer_q.in_group_stride;
-          walk_sched_load_o.box.count1    = cols;
-          walk_sched_load_o.box.stride1   = layer_q.in_pixel_stride;
-          walk_sched_load_o.box.count2    = rows;
-          walk_sched_load_o.box.stride2   = layer_q.in_row_stride;
-          walk_sched_load_o.map.x_dim     = 2'd1;
-          walk_sched_load_o.map.y_dim     = 2'd2;
-        end else begin
-          walk_sched_load_o.box.group_dim = 2'd2;
-          walk_sched_load_o.box.count0    = cols;
-          walk_sched_load_o.box.stride0   = layer_q.in_pixel_stride;
-          walk_sched_load_o.box.count1    = rows;
-          walk_sched_load_o.box.stride1   = layer_q.in_row_stride;
-          walk_sched_load_o.box.count2    = 16'(slice_groups);
-          walk_sched_load_o.box.stride2   = layer_q.in_group_stride;
-          walk_sched_load_o.map.x_dim     = 2'd0;
-          walk_sched_load_o.map.y_dim     = 2'd1;
-        end
-      end
-      WLoadWgt: begin
-        walk_sched_load_valid_o[LoadWgt]      = 1'b1;
-        walk_sched_load_o.box.base            = wgt_addr_q;
-        walk_sched_load_o.box.elem_bytes      = 5'(ElemBytes);
-        walk_sched_load_o.box.elem_last_bytes = 5'(ElemBytes);
-        walk_sched_load_o.box.group_dim       = 2'd3;
-        walk_sched_load_o.box.count0          = 16'(chunk_size_q) << wgt_elem_shift;
-        walk_sched_load_o.box.count1          = 16'd1;
-        walk_sched_load_o.box.count2          = 16'd1;
-        walk_sched_load_o.box.count3          = 16'd1;
-        walk_sched_load_o.box.stride0         = 32'(ElemBytes);
-        walk_sched_load_o.map.dst             = DstWgt;
-        walk_sched_load_o.map.buffer          = w_next_q;
-        // the pair's second group takes the same blocks of the next output-channel group
-        if (unit_pair) begin
-          walk_sched_load_o.box.count1       = 16'd2;
-          walk_sched_load_o.box.stride1      = layer_q.og_wgt_stride[31:0];
-          walk_sched_load_o.map.word_stride1 = 11'(chunk_size_q) << wgt_elem_shift;
-        end
-        // whole 16-byte units of a depthwise chunk
-        if (is_dw) begin
-          walk_sched_load_o.box.base = {wgt_addr_q[AxiAddrW-1:DwBlockShift], DwBlockShift'(0)};
-          walk_sched_load_o.box.count0 = 16'(dw_units);
-          walk_sched_load_o.map.word_base = 11'(wgt_addr_q[DwBlockShift]);
-        end
-      end
       WAttn: begin
-        walk_sched_load_valid_o = attn_load_valid;
-        walk_sched_load_o       = attn_load;
+        walk_sched_load_valid_o    = attn_load_valid;
+        walk_sched_load_o          = attn_load;
+        walk_sched_compute_valid_o = attn_compute_valid;
+        walk_sched_compute_o       = attn_compute;
+        walk_sched_post_valid_o    = attn_post_valid;
+        walk_sched_post_o          = attn_post;
+        walk_sched_store_valid_o   = attn_store_valid;
+        walk_sched_store_o         = attn_store;
       end
       WRoi: begin
-        walk_sched_load_valid_o = roi_load_valid;
-        walk_sched_load_o       = roi_load;
+        walk_sched_load_valid_o    = roi_load_valid;
+        walk_sched_load_o          = roi_load;
+        walk_sched_compute_valid_o = roi_compute_valid;
+        walk_sched_compute_o       = roi_compute;
+        walk_sched_post_valid_o    = roi_post_valid;
+        walk_sched_post_o          = roi_post;
+        walk_sched_store_valid_o   = roi_store_valid;
+        walk_sched_store_o         = roi_store;
       end
-      default: ;
+      default: begin
+        walk_sched_load_valid_o    = tile_load_valid;
+        walk_sched_load_o          = tile_load;
+        walk_sched_compute_valid_o = tile_compute_valid;
+        walk_sched_compute_o       = tile_compute;
+        walk_sched_post_valid_o    = tile_post_valid;
+        walk_sched_post_o          = tile_post;
+        walk_sched_store_valid_o   = tile_store_valid;
+        walk_sched_store_o         = tile_store;
+      end
     endcase
   end
 
   // Writer roles, which only the attention loop's window and record loads split over several
   // loads of one buffer.
   assign walk_sched_load_first_o = (state_q != WAttn) || attn_load_first;
-  assign walk_sched_load_last_o  = (state_q != WAttn) || attn_load_last;
-
-  // compute instruction
-  always_comb begin
-    walk_sched_compute_valid_o              = (state_q == WCompute);
-    walk_sched_compute_o                    = '0;
-    walk_sched_compute_o.op                 = layer_q.op;
-    walk_sched_compute_o.int4               = layer_q.int4;
-    walk_sched_compute_o.kernel_h           = layer_q.kernel_h;
-    walk_sched_compute_o.kernel_w           = layer_q.kernel_w;
-    walk_sched_compute_o.stride_h           = layer_q.stride_h;
-    walk_sched_compute_o.stride_w           = layer_q.stride_w;
-    walk_sched_compute_o.dil_h              = layer_q.dil_h;
-    walk_sched_compute_o.dil_w              = layer_q.dil_w;
-    walk_sched_compute_o.tile_w             = tile_w;
-    walk_sched_compute_o.tile_h             = tile_h;
-    walk_sched_compute_o.origin_y           = PosW'(origin_y);
-    walk_sched_compute_o.origin_x           = PosW'(origin_x);
-    walk_sched_compute_o.window_y           = PosW'(window_y);
-    walk_sched_compute_o.window_x           = PosW'(window_x);
-    walk_sched_compute_o.in_h               = layer_q.in_h;
-    walk_sched_compute_o.in_w               = layer_q.in_w;
-    walk_sched_compute_o.half_width         = layer_q.half_width;
-    walk_sched_compute_o.plane              = layer_q.plane;
-    walk_sched_compute_o.pad_value          = layer_q.pad_value;
-    walk_sched_compute_o.a_buffer           = a_cur_q;
-    walk_sched_compute_o.w_buffer           = w_cur_q;
-    walk_sched_compute_o.c_buffer           = unit_both ? sub_q : c_next_q;
-    walk_sched_compute_o.first_group        = GroupW'(chunk_group_q);
-    walk_sched_compute_o.first_tap          = chunk_tap_q;
-    walk_sched_compute_o.blocks             = chunk_size_q;
-    walk_sched_compute_o.c_first            = (slice_q == '0) && chunk_first_q;
-    walk_sched_compute_o.c_last             = slice_final && chunk_last_q;
-    walk_sched_compute_o.a_last             = a_release;
-    walk_sched_compute_o.group_odd          = chunk_position_q[0];
-    walk_sched_compute_o.dw_position        = chunk_position_q;
-    walk_sched_compute_o.group_last         = GroupW'(slice_groups - 1'b1);
-    walk_sched_compute_o.offset_groups_log2 = layer_q.groups_log2;
-    walk_sched_compute_o.codebook           = kb_codebook_e'(wgt_narrow);
-    if (deform_phase_q) begin
-      walk_sched_compute_o.deform_phase      = 1'b1;
-      walk_sched_compute_o.mask_en           = layer_q.mask_en;
-      walk_sched_compute_o.pair              = unit_pair;
-      walk_sched_compute_o.ofs_group_size    = layer_q.ofs_group_size;
-      walk_sched_compute_o.slice_first_group = GroupW'(slice_group_q);
-      walk_sched_compute_o.o_last            = tile_final_unit && slice_final && chunk_last_q;
-      walk_sched_compute_o.line_base         = slice_base_q[AxiAddrW-1:LineAlignW];
-      walk_sched_compute_o.line_row_stride   = layer_q.in_row_stride[31:LineAlignW];
-      walk_sched_compute_o.line_group_stride = layer_q.in_group_stride[31:LineAlignW];
-      walk_sched_compute_o.window_h          = HalfWidthW'(rows);
-      walk_sched_compute_o.window_w          = HalfWidthW'(cols);
-    end
-    if (codebook_pending_q) begin
-      walk_sched_compute_o = kb_codebook_entry(layer_q.codebook_table);
-    end
-    if (state_q == WAttn) begin
-      walk_sched_compute_valid_o = attn_compute_valid;
-      walk_sched_compute_o       = attn_compute;
-    end
-    if (state_q == WRoi) begin
-      walk_sched_compute_valid_o = roi_compute_valid;
-      walk_sched_compute_o       = roi_compute;
-    end
-  end
-
-  // post-processing of one output-channel group, or of two in offset mode
-  always_comb begin
-    walk_sched_post_valid_o = (state_q == WPost);
-    walk_sched_post_o = '0;
-    walk_sched_post_o.c_buffer = !unit_both && (c_next_q ^ (unit_pair && sub_q));
-    walk_sched_post_o.p_buffer = !unit_both && (p_first_q ^ (unit_pair && sub_q));
-    walk_sched_post_o.tile_w = tile_w;
-    walk_sched_post_o.tile_h = tile_h;
-    walk_sched_post_o.groups = og_groups;
-    walk_sched_post_o.last_group_channels = og_last_bytes;
-    walk_sched_post_o.pixel_major = layer_q.pixel_major || phase_ofs_q || layer_q.out_offsets;
-    walk_sched_post_o.pool = phase_ofs_q ? PoolNone : layer_q.pool;
-    walk_sched_post_o.relu = layer_q.relu;
-    walk_sched_post_o.out_zero_point = layer_q.out_zero_point;
-    walk_sched_post_o.clip_min = layer_q.clip_min;
-    walk_sched_post_o.clip_max = layer_q.clip_max;
-    walk_sched_post_o.og_index = og_post[1:0];
-    walk_sched_post_o.offsets_mode = phase_ofs_q || layer_q.out_offsets;
-    walk_sched_post_o.offsets_store = layer_q.out_offsets;
-    walk_sched_post_o.c_both = unit_both;
-    walk_sched_post_o.offset_groups_log2 = layer_q.groups_log2;
-    walk_sched_post_o.o_first = phase_ofs_q && (og_q == '0);
-    walk_sched_post_o.o_last = phase_ofs_q && unit_final;
-    if (state_q == WAttn) begin
-      walk_sched_post_valid_o = attn_post_valid;
-      walk_sched_post_o       = attn_post;
-    end
-    if (state_q == WRoi) begin
-      walk_sched_post_valid_o = roi_post_valid;
-      walk_sched_post_o       = roi_post;
-    end
-  end
-
-  // store of the post-processor's stream
-  always_comb begin
-    walk_sched_store_valid_o = (state_q == WStore);
-    walk_sched_store_o = '0;
-    walk_sched_store_o.desc_last                 = tile_final_unit && tile_last_x && tile_last_y
-        && (!unit_pair || sub_q);
-    walk_sched_store_o.store.box.base = store_base_q;
-    walk_sched_store_o.store.box.elem_bytes = 5'(ElemBytes);
-    walk_sched_store_o.store.box.elem_last_bytes = og_last_bytes;
-    walk_sched_store_o.store.box.count3 = 16'd1;
-    if (layer_q.out_offsets) begin
-      walk_sched_store_o.store.box.elem_last_bytes = run_last_bytes;
-      walk_sched_store_o.store.box.group_dim       = 2'd0;
-      walk_sched_store_o.store.box.count0          = run_elems;
-      walk_sched_store_o.store.box.stride0         = 32'(ElemBytes);
-      walk_sched_store_o.store.box.count1          = 16'(store_w);
-      walk_sched_store_o.store.box.stride1         = layer_q.out_pixel_stride;
-      walk_sched_store_o.store.box.count2          = 16'(store_h);
-      walk_sched_store_o.store.box.stride2         = layer_q.out_row_stride;
-    end else if (layer_q.pixel_major) begin
-      walk_sched_store_o.store.box.group_dim = 2'd0;
-      walk_sched_store_o.store.box.count0    = 16'(og_groups);
-      walk_sched_store_o.store.box.stride0   = layer_q.out_group_stride;
-      walk_sched_store_o.store.box.count1    = 16'(store_w);
-      walk_sched_store_o.store.box.stride1   = layer_q.out_pixel_stride;
-      walk_sched_store_o.store.box.count2    = 16'(store_h);
-      walk_sched_store_o.store.box.stride2   = layer_q.out_row_stride;
-    end else begin
-      walk_sched_store_o.store.box.group_dim = 2'd2;
-      walk_sched_store_o.store.box.count0    = 16'(store_w);
-      walk_sched_store_o.store.box.stride0   = layer_q.out_pixel_stride;
-      walk_sched_store_o.store.box.count1    = 16'(store_h);
-      walk_sched_store_o.store.box.stride1   = layer_q.out_row_stride;
-      walk_sched_store_o.store.box.count2    = 16'(og_groups);
-      walk_sched_store_o.store.box.stride2   = layer_q.out_group_stride;
-    end
-    if (state_q == WAttn) begin
-      walk_sched_store_valid_o = attn_store_valid;
-      walk_sched_store_o       = attn_store;
-    end
-    if (state_q == WRoi) begin
-      walk_sched_store_valid_o = roi_store_valid;
-      walk_sched_store_o       = roi_store;
-    end
-  end
+  assign walk_sched_load_last_o = (state_q != WAttn) || attn_load_last;
 
   assign walk_busy_o = (state_q != WIdle);
 
-  // fields only needed when the layer starts or by the tile geometry
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_layer_fields;
-  assign unused_layer_fields = ^{
-    layer_q.error,
-    layer_q.irq_en,
-    layer_q.fence,
-    layer_q.pad_top,
-    layer_q.pad_left,
-    layer_q.pad_row_offset,
-    layer_q.pad_col_offset,
-    layer_q.margin,
-    layer_q.out_w,
-    layer_q.out_h,
-    layer_q.tile_col_step,
-    layer_q.tile_row_step,
-    layer_q.out_col_step,
-    layer_q.out_row_step,
-    layer_q.ofs_col_step,
-    layer_q.ofs_row_step,
-    layer_q.out_base,
-    layer_q.ofs_base,
-    layer_q.reach_w,
-    layer_q.reach_h,
-    layer_q.og_wgt_stride[AxiAddrW-1:32],
-    layer_q.in_row_stride[LineAlignW-1:0],
-    layer_q.in_group_stride[LineAlignW-1:0],
-    slice_base_q[LineAlignW-1:0],
-    rows[15:HalfWidthW],
-    origin_x[CoordW-1:PosW],
-    origin_y[CoordW-1:PosW],
-    window_x[CoordW-1:PosW],
-    window_y[CoordW-1:PosW],
-    cols[15:HalfWidthW]
-  };
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

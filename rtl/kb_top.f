@@ -13,6 +13,7 @@ rtl/kb_cmd_tile.sv
 rtl/kb_cmd_attn.sv
 rtl/kb_cmd_roi_fetch.sv
 rtl/kb_cmd_roi.sv
+rtl/kb_cmd_walk_emit.sv
 rtl/kb_cmd_walker.sv
 rtl/kb_cmd_sched.sv
 rtl/kb_cmd_proc.sv

@@ -1,5 +1,5 @@
 CMD_TB_RTL := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_tile.sv rtl/kb_cmd_attn.sv \
-  rtl/kb_cmd_roi.sv rtl/kb_cmd_walker.sv rtl/kb_cmd_sched.sv rtl/chk/kb_cmd_walker_chk.sv \
+  rtl/kb_cmd_roi.sv rtl/kb_cmd_walk_emit.sv rtl/kb_cmd_walker.sv rtl/kb_cmd_sched.sv rtl/chk/kb_cmd_walker_chk.sv \
   rtl/chk/kb_cmd_walker_bind.sv rtl/chk/kb_cmd_sched_chk.sv rtl/chk/kb_cmd_sched_bind.sv \
   rtl/chk/kb_cmd_roi_chk.sv rtl/chk/kb_cmd_roi_bind.sv
 CMD_TB_LISTS := rtl/lib/kb_lib.f rtl/kb_lib_sim.f
@@ -20,7 +20,7 @@ $(eval $(call kb_verilator_test,test-cmd-decode,tb_kb_cmd_decode,,dv/unit/cmd/kb
 
 CMD_CODEBOOK_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_arith.sv rtl/kb_cmd_check.sv \
   rtl/kb_cmd_decode.sv rtl/chk/kb_cmd_decode_chk.sv rtl/chk/kb_cmd_decode_bind.sv \
-  rtl/kb_cmd_tile.sv rtl/kb_cmd_attn.sv rtl/kb_cmd_roi.sv rtl/kb_cmd_walker.sv \
+  rtl/kb_cmd_tile.sv rtl/kb_cmd_attn.sv rtl/kb_cmd_roi.sv rtl/kb_cmd_walk_emit.sv rtl/kb_cmd_walker.sv \
   rtl/chk/kb_cmd_walker_chk.sv rtl/chk/kb_cmd_walker_bind.sv dv/unit/cmd/tb_kb_cmd_codebook.sv
 
 $(eval $(call kb_verilator_test,test-cmd-codebook,tb_kb_cmd_codebook,,dv/unit/cmd/kb_cmd_tb.vlt $(CMD_CODEBOOK_SOURCES),,+seed=$(SEED)))
