@@ -1,7 +1,12 @@
 bind kb_cmd_walker kb_cmd_walker_chk u_kb_cmd_walker_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
-    .host_cmd_enable_i         (host_cmd_enable_i),
+    .client_walk_enable_i      (client_walk_enable_i),
+    .client_walk_cut_i         (client_walk_cut_i),
+    .client_walk_resume_i      (client_walk_resume_i),
+    .walk_client_cut_o         (walk_client_cut_o),
+    .walk_client_resume_o      (walk_client_resume_o),
+    .walk_busy_o               (walk_busy_o),
     .decode_walk_layer_i       (decode_walk_layer_i),
     .sched_walk_run_i          (sched_walk_run_i),
     .sched_walk_idle_i         (sched_walk_idle_i),
@@ -18,7 +23,9 @@ bind kb_cmd_walker kb_cmd_walker_chk u_kb_cmd_walker_chk (
     .walk_sched_compute_o      (walk_sched_compute_o),
     .walk_sched_post_valid_o   (walk_sched_post_valid_o),
     .walk_sched_post_o         (walk_sched_post_o),
+    .sched_walk_post_ready_i   (sched_walk_post_ready_i),
     .walk_sched_store_valid_o  (walk_sched_store_valid_o),
     .walk_sched_store_o        (walk_sched_store_o),
+    .sched_walk_store_ready_i  (sched_walk_store_ready_i),
     .layer_q                   (layer_q)
 );

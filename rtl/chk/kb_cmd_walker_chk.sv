@@ -6,7 +6,12 @@ module kb_cmd_walker_chk
     // verilator lint_off UNUSEDSIGNAL
     input logic                            clk_i,
     input logic                            rst_ni,
-    input logic                            host_cmd_enable_i,
+    input logic                            client_walk_enable_i,
+    input logic                            client_walk_cut_i,
+    input kb_resume_t                      client_walk_resume_i,
+    input logic                            walk_client_cut_o,
+    input kb_resume_t                      walk_client_resume_o,
+    input logic                            walk_busy_o,
     input kb_layer_t                       decode_walk_layer_i,
     input logic                            sched_walk_run_i,
     input logic                            sched_walk_idle_i,
@@ -23,7 +28,9 @@ module kb_cmd_walker_chk
     input kb_compute_t                     walk_sched_compute_o,
     input logic                            walk_sched_post_valid_o,
     input kb_post_t                        walk_sched_post_o,
+    input logic                            sched_walk_post_ready_i,
     input logic                            walk_sched_store_valid_o,
+    input logic                            sched_walk_store_ready_i,
     input kb_cmd_store_t                   walk_sched_store_o,
     input kb_layer_t                       layer_q
     // verilator lint_on UNUSEDSIGNAL
@@ -43,7 +50,7 @@ module kb_cmd_walker_chk
 
   a_start_enabled :
   assert property (walk_sched_start_o || walk_sched_error_o
-      |-> host_cmd_enable_i && sched_walk_run_i);
+      |-> client_walk_enable_i && sched_walk_run_i);
 
   a_start_or_error :
   assert property (!(walk_sched_start_o && walk_sched_error_o));
@@ -346,6 +353,148 @@ module kb_cmd_walker_chk
       |-> (walk_sched_compute_o.op == OpDwConv) ? ((walk_sched_compute_o.group_odd
       == walk_sched_compute_o.dw_position[0]) && (walk_sched_compute_o.group_odd
       == walk_sched_compute_o.first_group[0])) : (walk_sched_compute_o.dw_position == '0));
+
+  // Cut and resume. A cut follows a taken STORE, at least one since the layer's start or resume,
+  // and nothing of the layer follows it. A tile layer is cut in the second cycle after the
+  // tile's last STORE was taken, at the origin of the next tile, and a resumed tile layer's
+  // first tile has the saved origin.
+  logic                       any_valid;
+  logic                       store_taken;
+  logic                       tile_layer;
+  logic                       stored_q;
+  logic                       cut_seen_q;
+  logic                       resumed_q;
+  kb_tile_resume_t            cut_position;
+  kb_tile_resume_t            next_position;
+  // verilator lint_off UNUSEDSIGNAL
+  kb_tile_resume_t            saved;
+  // verilator lint_on UNUSEDSIGNAL
+  logic            [DimW-1:0] saved_ox0_q;
+  logic            [DimW-1:0] saved_oy0_q;
+  logic            [DimW-1:0] compute_ox0;
+  logic            [DimW-1:0] compute_oy0;
+  logic            [DimW-1:0] last_ox0_q;
+  logic            [DimW-1:0] last_oy0_q;
+  logic            [     7:0] last_w_q;
+  logic            [     7:0] last_h_q;
+
+  assign any_valid = (|walk_sched_load_valid_o) || walk_sched_compute_valid_o
+      || walk_sched_post_valid_o || walk_sched_store_valid_o;
+  assign store_taken = walk_sched_store_valid_o && sched_walk_store_ready_i;
+  assign tile_layer = !layer_q.attn && !layer_q.roi;
+  assign cut_position = kb_tile_resume_t'(walk_client_resume_o);
+  assign saved = kb_tile_resume_t'(client_walk_resume_i);
+  assign compute_ox0 = DimW'((walk_sched_compute_o.origin_x + PosW'(layer_q.pad_left))
+      >> (layer_q.stride_w == 2'd2));
+  assign compute_oy0 = DimW'((walk_sched_compute_o.origin_y + PosW'(layer_q.pad_top))
+      >> (layer_q.stride_h == 2'd2));
+
+  always_comb begin
+    next_position = '0;
+    if ((last_ox0_q + DimW'(last_w_q)) < layer_q.out_w) begin
+      next_position.ox0 = last_ox0_q + DimW'(last_w_q);
+      next_position.oy0 = last_oy0_q;
+    end else begin
+      next_position.oy0 = last_oy0_q + DimW'(last_h_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_q   <= 1'b0;
+      cut_seen_q <= 1'b0;
+      resumed_q  <= 1'b0;
+    end else if (walk_sched_start_o) begin
+      stored_q <= 1'b0;
+      cut_seen_q <= 1'b0;
+      resumed_q  <= (client_walk_resume_i != '0) && !decode_walk_layer_i.attn
+          && !decode_walk_layer_i.roi;
+    end else begin
+      if (store_taken) begin
+        stored_q <= 1'b1;
+      end
+      if (walk_client_cut_o) begin
+        cut_seen_q <= 1'b1;
+      end
+      if (weighted_compute && sched_walk_compute_ready_i) begin
+        resumed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_sched_start_o) begin
+      saved_ox0_q <= saved.ox0;
+      saved_oy0_q <= saved.oy0;
+    end
+    if (weighted_compute && sched_walk_compute_ready_i) begin
+      last_ox0_q <= compute_ox0;
+      last_oy0_q <= compute_oy0;
+      last_w_q   <= walk_sched_compute_o.tile_w;
+      last_h_q   <= walk_sched_compute_o.tile_h;
+    end
+  end
+
+  a_cut_not_at_start :
+  assert property (!(walk_client_cut_o && walk_sched_start_o));
+
+  a_cut_requested :
+  assert property (walk_client_cut_o |-> client_walk_cut_i || $past(client_walk_cut_i));
+
+  a_cut_after_unit :
+  assert property (walk_client_cut_o |-> stored_q && !cut_seen_q);
+
+  a_cut_then_idle :
+  assert property (walk_client_cut_o |=> !walk_busy_o);
+
+  a_nothing_after_cut :
+  assert property (walk_client_cut_o || cut_seen_q |-> !any_valid);
+
+  a_tile_cut_boundary :
+  assert property (walk_client_cut_o && tile_layer |-> $past(
+      store_taken, 2
+  ) && !$past(
+      any_valid
+  ) && !any_valid);
+
+  a_tile_cut_position :
+  assert property (walk_client_cut_o && tile_layer
+      |-> (cut_position == next_position) && (cut_position.oy0 < layer_q.out_h));
+
+  a_tile_resume_origin :
+  assert property (weighted_compute && resumed_q
+      |-> (compute_ox0 == saved_ox0_q) && (compute_oy0 == saved_oy0_q));
+
+  c_cut_conv :
+  cover property (walk_client_cut_o && (layer_q.op == OpConv) && !layer_q.int4
+      && !layer_q.out_offsets && (layer_q.codebook == CodebookPlain));
+
+  c_cut_int4 :
+  cover property (walk_client_cut_o && layer_q.int4);
+
+  c_cut_depthwise :
+  cover property (walk_client_cut_o && (layer_q.op == OpDwConv));
+
+  c_cut_deform_fused :
+  cover property (walk_client_cut_o && layer_q.deform && !layer_q.ofs_mem);
+
+  c_cut_deform_memory :
+  cover property (walk_client_cut_o && layer_q.deform && layer_q.ofs_mem);
+
+  c_cut_offset_output :
+  cover property (walk_client_cut_o && layer_q.out_offsets);
+
+  c_cut_matmul :
+  cover property (walk_client_cut_o && (layer_q.op == OpMatmul));
+
+  c_cut_codebook :
+  cover property (walk_client_cut_o && tile_layer && (layer_q.codebook != CodebookPlain));
+
+  c_resume_tile :
+  cover property (weighted_compute && resumed_q);
+
+  c_resume_row_and_column :
+  cover property (weighted_compute && resumed_q && (saved_ox0_q != '0) && (saved_oy0_q != '0));
 
   c_codebook_index4 :
   cover property (codebook_entry_taken && (layer_q.codebook == CodebookIndex4));
