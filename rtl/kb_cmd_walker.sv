@@ -81,174 +81,171 @@ module kb_cmd_walker
 
   typedef logic signed [CoordW-1:0] coord_t;
 
-  state_e                            state_q;
-  logic                              error_q;
-  kb_layer_t                         layer_q;
+  state_e                           state_q;
+  logic                             error_q;
+  kb_layer_t                        layer_q;
 
   // tile geometry
-  logic            [            7:0] tile_w;
-  logic            [            7:0] tile_h;
-  logic                              tile_last_x;
-  logic                              tile_last_y;
-  coord_t                            origin_x;
-  coord_t                            origin_y;
-  coord_t                            window_x;
-  coord_t                            window_y;
-  logic            [           15:0] cols;
-  logic            [           15:0] rows;
-  logic            [   AxiAddrW-1:0] tile_in_base;
-  logic            [   AxiAddrW-1:0] tile_out_base;
-  logic            [   AxiAddrW-1:0] tile_ofs_base;
+  logic           [            7:0] tile_w;
+  logic           [            7:0] tile_h;
+  logic                             tile_last_x;
+  logic                             tile_last_y;
+  coord_t                           origin_x;
+  coord_t                           origin_y;
+  coord_t                           window_x;
+  coord_t                           window_y;
+  logic           [           15:0] cols;
+  logic           [           15:0] rows;
+  logic           [   AxiAddrW-1:0] tile_in_base;
+  logic           [   AxiAddrW-1:0] tile_out_base;
+  logic           [   AxiAddrW-1:0] tile_ofs_base;
 
   // phase and unit of output-channel groups
-  logic                              phase_ofs_q;
-  logic                              deform_phase_q;
-  logic                              unit_both_q;
-  logic            [        OgW-1:0] og_last_q;
-  logic                              window_pending_q;
-  logic                              ofs_pending_q;
-  logic            [        OgW-1:0] og_q;
-  logic                              par_sub_q;
-  logic                              sub_q;
-  logic            [   AxiAddrW-1:0] store_base_q;
-  logic            [   AxiAddrW-1:0] store_next_q;
-  logic                              store_next_carry_q;
-  logic            [   AxiAddrW-1:0] par_addr_q;
-  logic            [   AxiAddrW-1:0] wgt_addr_q;
-  logic            [   AxiAddrW-1:0] wgt_step_q;
-  logic                              wgt_low_q;
-  logic                              wgt_high_q;
-  logic                              wgt_carry_q;
-  logic                              codebook_pending_q;
+  logic                             phase_ofs_q;
+  logic                             deform_phase_q;
+  logic                             unit_both_q;
+  logic           [        OgW-1:0] og_last_q;
+  logic                             window_pending_q;
+  logic                             ofs_pending_q;
+  logic           [        OgW-1:0] og_q;
+  logic                             par_sub_q;
+  logic                             sub_q;
+  logic           [   AxiAddrW-1:0] store_base_q;
+  logic           [   AxiAddrW-1:0] store_next_q;
+  logic                             store_next_carry_q;
+  logic           [   AxiAddrW-1:0] par_addr_q;
+  logic           [   AxiAddrW-1:0] wgt_addr_q;
+  logic           [   AxiAddrW-1:0] wgt_step_q;
+  logic                             wgt_low_q;
+  logic                             wgt_high_q;
+  logic                             wgt_carry_q;
+  logic                             codebook_pending_q;
 
   // slice and chunk
-  logic            [GroupCountW-1:0] slice_q;
-  logic            [GroupCountW-1:0] slice_group_q;
-  logic            [   AxiAddrW-1:0] act_base_q;
-  logic            [   AxiAddrW-1:0] slice_base_q;
-  logic            [   AxiAddrW-1:0] act_next_q;
-  logic            [   AxiAddrW-1:0] slice_next_q;
-  logic                              act_next_carry_q;
-  logic                              slice_next_carry_q;
-  logic            [BlockCountW-1:0] blocks_left_q;
-  logic            [     ChunkW-1:0] plan_blocks_q;
-  logic            [       TapW-1:0] plan_taps_q;
-  logic            [ChunkGroupW-1:0] plan_groups_q;
-  logic            [GroupCountW-1:0] chunk_group_q;
-  logic            [       TapW-1:0] chunk_tap_q;
-  logic                              chunk_first_q;
-  logic                              chunk_last_q;
-  logic            [     ChunkW-1:0] chunk_size_q;
-  logic            [DwPositionW-1:0] chunk_position_q;
+  logic           [GroupCountW-1:0] slice_q;
+  logic           [GroupCountW-1:0] slice_group_q;
+  logic           [   AxiAddrW-1:0] act_base_q;
+  logic           [   AxiAddrW-1:0] slice_base_q;
+  logic           [   AxiAddrW-1:0] act_next_q;
+  logic           [   AxiAddrW-1:0] slice_next_q;
+  logic                             act_next_carry_q;
+  logic                             slice_next_carry_q;
+  logic           [BlockCountW-1:0] blocks_left_q;
+  logic           [     ChunkW-1:0] plan_blocks_q;
+  logic           [       TapW-1:0] plan_taps_q;
+  logic           [ChunkGroupW-1:0] plan_groups_q;
+  logic           [GroupCountW-1:0] chunk_group_q;
+  logic           [       TapW-1:0] chunk_tap_q;
+  logic                             chunk_first_q;
+  logic                             chunk_last_q;
+  logic           [     ChunkW-1:0] chunk_size_q;
+  logic           [DwPositionW-1:0] chunk_position_q;
 
   // buffer tokens
-  logic                              a_next_q;
-  logic                              a_cur_q;
-  logic                              w_next_q;
-  logic                              w_cur_q;
-  logic                              p_next_q;
-  logic                              p_first_q;
-  logic                              c_next_q;
+  logic                             a_next_q;
+  logic                             a_cur_q;
+  logic                             w_next_q;
+  logic                             w_cur_q;
+  logic                             p_next_q;
+  logic                             p_first_q;
+  logic                             c_next_q;
 
   // derived per step
-  logic                              is_dw;
-  logic                              multi_slice;
-  logic                              unit_pair;
-  logic                              unit_both;
-  logic                              unit_two;
-  logic                              unit_final;
-  logic                              unit_done;
-  logic                              tile_final_unit;
-  logic            [        OgW-1:0] og_post;
-  logic                              og_post_final;
-  logic                              dw_og_single;
-  logic                              dw_slice_final;
-  logic                              slice_final;
-  logic                              a_release;
-  logic                              act_needed;
-  kb_chunk_plan_t                    plan;
-  logic            [     ChunkW-1:0] chunk_size;
-  logic                              chunk_last;
-  logic            [         TapW:0] tap_sum;
-  logic                              tap_wrap;
-  logic            [GroupCountW-1:0] slice_groups;
-  logic            [   AxiAddrW-1:0] store_step;
-  logic            [            2:0] groups;
-  logic            [            1:0] wgt_narrow;
-  logic            [            3:0] wgt_shift;
-  logic            [DwPositionW-1:0] dw_position;
+  logic                             is_dw;
+  logic                             multi_slice;
+  logic                             unit_pair;
+  logic                             unit_both;
+  logic                             unit_two;
+  logic                             unit_final;
+  logic                             unit_done;
+  logic                             tile_final_unit;
+  logic           [        OgW-1:0] og_post;
+  logic                             og_post_final;
+  logic                             dw_og_single;
+  logic                             dw_slice_final;
+  logic                             slice_final;
+  logic                             a_release;
+  logic                             act_needed;
+  kb_chunk_plan_t                   plan;
+  logic           [     ChunkW-1:0] chunk_size;
+  logic                             chunk_last;
+  logic           [         TapW:0] tap_sum;
+  logic                             tap_wrap;
+  logic           [GroupCountW-1:0] slice_groups;
+  logic           [   AxiAddrW-1:0] store_step;
+  logic           [            2:0] groups;
+  logic           [            1:0] wgt_narrow;
+  logic           [            3:0] wgt_shift;
+  logic           [DwPositionW-1:0] dw_position;
 
   // handshakes
-  logic                              start;
-  logic                              report;
-  logic                              par_taken;
-  logic                              act_taken;
-  logic                              wgt_taken;
-  logic                              ofs_taken;
-  logic                              compute_taken;
-  logic                              codebook_taken;
-  logic                              post_taken;
-  logic                              store_taken;
+  logic                             start;
+  logic                             report;
+  logic                             par_taken;
+  logic                             act_taken;
+  logic                             wgt_taken;
+  logic                             ofs_taken;
+  logic                             compute_taken;
+  logic                             codebook_taken;
+  logic                             post_taken;
+  logic                             store_taken;
 
   // attention sampling, walked by its own loop
-  logic                              attn_start;
-  logic                              attn_busy;
-  logic                              attn_a_toggle;
-  logic                              attn_p_toggle;
-  logic                              attn_c_toggle;
-  logic                              attn_tile_start;
-  logic            [   AxiAddrW-1:0] attn_tile_out_base;
-  logic                              attn_tile_size;
-  logic                              attn_tile_reach;
-  logic                              attn_tile_next;
-  logic            [LoadClasses-1:0] attn_load_valid;
-  kb_load_t                          attn_load;
-  logic                              attn_load_first;
-  logic                              attn_load_last;
-  logic                              attn_compute_valid;
-  kb_compute_t                       attn_compute;
-  logic                              attn_post_valid;
-  kb_post_t                          attn_post;
-  logic                              attn_store_valid;
-  kb_cmd_store_t                     attn_store;
-  kb_layer_t                         tile_start_layer;
+  logic                             attn_start;
+  logic                             attn_busy;
+  logic                             attn_a_toggle;
+  logic                             attn_p_toggle;
+  logic                             attn_c_toggle;
+  logic                             attn_tile_start;
+  logic           [   AxiAddrW-1:0] attn_tile_out_base;
+  logic                             attn_tile_size;
+  logic                             attn_tile_reach;
+  logic                             attn_tile_next;
+  logic           [LoadClasses-1:0] attn_load_valid;
+  kb_load_t                         attn_load;
+  logic                             attn_load_first;
+  logic                             attn_load_last;
+  logic                             attn_compute_valid;
+  kb_compute_t                      attn_compute;
+  logic                             attn_post_valid;
+  kb_post_t                         attn_post;
+  logic                             attn_store_valid;
+  kb_cmd_store_t                    attn_store;
+  kb_layer_t                        tile_start_layer;
 
   // ROI alignment, walked by its own loop from the record stream
-  logic                              roi_start;
-  logic                              roi_busy;
-  logic                              roi_a_toggle;
-  logic                              roi_p_toggle;
-  logic                              roi_c_toggle;
-  logic            [LoadClasses-1:0] roi_load_valid;
-  kb_load_t                          roi_load;
-  logic                              roi_compute_valid;
-  kb_compute_t                       roi_compute;
-  logic                              roi_post_valid;
-  kb_post_t                          roi_post;
-  logic                              roi_store_valid;
-  kb_cmd_store_t                     roi_store;
+  logic                             roi_start;
+  logic                             roi_busy;
+  logic                             roi_a_toggle;
+  logic                             roi_p_toggle;
+  logic                             roi_c_toggle;
+  logic           [LoadClasses-1:0] roi_load_valid;
+  kb_load_t                         roi_load;
+  logic                             roi_compute_valid;
+  kb_compute_t                      roi_compute;
+  logic                             roi_post_valid;
+  kb_post_t                         roi_post;
+  logic                             roi_store_valid;
+  kb_cmd_store_t                    roi_store;
 
   // tile-mode instructions
-  logic            [LoadClasses-1:0] tile_load_valid;
-  kb_load_t                          tile_load;
-  logic                              tile_compute_valid;
-  kb_compute_t                       tile_compute;
-  logic                              tile_post_valid;
-  kb_post_t                          tile_post;
-  logic                              tile_store_valid;
-  kb_cmd_store_t                     tile_store;
+  logic           [LoadClasses-1:0] tile_load_valid;
+  kb_load_t                         tile_load;
+  logic                             tile_compute_valid;
+  kb_compute_t                      tile_compute;
+  logic                             tile_post_valid;
+  kb_post_t                         tile_post;
+  logic                             tile_store_valid;
+  kb_cmd_store_t                    tile_store;
 
   // cut and resume
-  kb_tile_resume_t                   tile_resume;
-  kb_tile_resume_t                   tile_cut_position;
-  logic                              tile_row_behind;
-  logic                              tile_col_behind;
-  logic                              attn_cut;
-  kb_resume_t                        attn_resume;
-  logic                              roi_cut;
-  kb_resume_t                        roi_resume;
-
-  assign tile_resume = kb_tile_resume_t'(client_walk_resume_i);
+  kb_resume_t                       tile_cut_position;
+  logic                             tile_row_behind;
+  logic                             tile_col_behind;
+  logic                             attn_cut;
+  kb_resume_t                       attn_resume;
+  logic                             roi_cut;
+  kb_resume_t                       roi_resume;
 
   // An attention layer restarts the tiles of every channel group at the group's output base.
   always_comb begin
@@ -270,7 +267,7 @@ module kb_cmd_walker
       .base_i       (state_q == WTileBase),
       .unit_i       (state_q == WUnit),
       .next_i       ((state_q == WNextTile) || attn_tile_next),
-      .resume_i     (tile_resume),
+      .resume_i     (client_walk_resume_i),
       .skip_row_i   ((state_q == WSkipRow) && tile_row_behind),
       .skip_base_i  ((state_q == WSkipRow) && !tile_row_behind),
       .skip_col_i   ((state_q == WSkipCol) && tile_col_behind),
@@ -448,7 +445,7 @@ module kb_cmd_walker
       end
       default: begin
         walk_client_cut_o    = (state_q == WCut);
-        walk_client_resume_o = kb_resume_t'(tile_cut_position);
+        walk_client_resume_o = tile_cut_position;
       end
     endcase
   end
