@@ -1,7 +1,7 @@
 CMD_TB_RTL := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_tile.sv rtl/kb_cmd_attn.sv \
-  rtl/kb_cmd_roi.sv rtl/kb_cmd_walk_emit.sv rtl/kb_cmd_walker.sv rtl/kb_cmd_sched.sv rtl/chk/kb_cmd_walker_chk.sv \
-  rtl/chk/kb_cmd_walker_bind.sv rtl/chk/kb_cmd_sched_chk.sv rtl/chk/kb_cmd_sched_bind.sv \
-  rtl/chk/kb_cmd_roi_chk.sv rtl/chk/kb_cmd_roi_bind.sv
+  rtl/kb_cmd_roi.sv rtl/kb_cmd_walk_emit.sv rtl/kb_cmd_walker.sv rtl/kb_cmd_sched.sv \
+  rtl/chk/kb_cmd_walker_chk.sv rtl/chk/kb_cmd_walker_bind.sv rtl/chk/kb_cmd_sched_chk.sv \
+  rtl/chk/kb_cmd_sched_bind.sv rtl/chk/kb_cmd_roi_chk.sv rtl/chk/kb_cmd_roi_bind.sv
 CMD_TB_LISTS := rtl/lib/kb_lib.f rtl/kb_lib_sim.f
 
 $(eval $(call kb_verilator_test,test-cmd-attn,tb_kb_cmd_attn,$(CMD_TB_LISTS),dv/unit/cmd/kb_cmd_tb.vlt $(CMD_TB_RTL) dv/unit/cmd/tb_kb_cmd_attn.sv,,+seed=$(SEED)))
@@ -32,3 +32,4 @@ CMD_CUT_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_arith.sv rtl/kb_cm
   dv/unit/cmd/tb_kb_cmd_cut.sv
 
 $(eval $(call kb_verilator_test,test-cmd-cut,tb_kb_cmd_cut,,dv/unit/cmd/kb_cmd_tb.vlt $(CMD_CUT_SOURCES),,+seed=$(SEED)))
+$(eval $(call kb_sim_sv_test,test-cmd-cut-sim,tb_kb_cmd_cut,,$(CMD_CUT_SOURCES),$(call sim_random_start,kb_cmd_walker),+seed=$(SEED)))
