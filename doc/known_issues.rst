@@ -35,6 +35,8 @@ Targets not yet met or measured
      - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation
      - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders``, ``cb_padding`` and ``ecc_inject_act`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
+   * - Cut and resume of tile layers at the top level
+     - The walker cuts tile layers at tile boundaries and resumes them from a saved tile, but the command processor still ties its cut request low and its resume position to zero, so no top-level test cuts or resumes a layer. The cut and the resume are checked only by ``make test-cmd-cut`` and the walker's checker, and the preemption latency and resume cost targets are not measured. Synthesis and layout were not run on the walker's cut logic, which the tied inputs would remove.
 
 Known weaknesses
 ----------------
@@ -91,3 +93,7 @@ Known weaknesses
      - For an injection through ``ECC_INJECT``, the reference model takes it that the layer that follows reads the word that took it. The injection tests keep that true with one-tile layers without padding, so a layer whose loads write words that it never reads is not covered by a model prediction.
    * - Activation scratchpad read path
      - The decoders of the activation scratchpad sit between the RAM outputs with their read multiplexers and the interpolator's first register, as planned. In ``make synth`` the path has room, but laid out alone the unit misses its output budget (see above). The register after the decoders that the plan names as the remedy is not built, because it would move every fixed latency of the gather path.
+   * - Resume position of a tile layer
+     - The walker does not check the position it resumes from. A position that is not the origin of one of the layer's tiles makes it step to the first tile at or past that origin, and an ``ox0`` within one tile of 4,096 can wrap the column count so that the steps do not end. Positions reach the walker only from its own cuts, through the client's context, so such a position needs a fault in the context register.
+   * - Resume cost in large layers
+     - A resume steps the tile's running sums one tile row and one tile column at a time, two cycles each, so a resume at tile column c of tile row r costs 2r + 2c + 2 cycles before its first tile. On an output of 4,095 x 4,095 pixels in tiles of 16 x 8, a resume near the layer's end costs about 1,500 cycles.

@@ -68,6 +68,36 @@ A deformable tile takes O0 and O1 together: its offset LOAD or first offset-mode
 
 A record LOAD and a first offset-mode POST can both wait for a half, from different queues. To keep them in program order, the walker holds a record LOAD while a first offset-mode POST waits in the POST queue, which is then always the older one, and such a POST yields to a record or offset LOAD at the head of its queue, which is then always the older one.
 
+Cut and resume of tile layers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The walker is built from three modules. ``kb_cmd_walker`` holds the loop nest over tiles, output-channel groups, slices and chunks, the buffer tokens and the attention and ROI loops. ``kb_cmd_tile`` keeps the tile's origin, window and bases as running sums, and ``kb_cmd_walk_emit`` forms the LOAD, COMPUTE, POST and STORE of the tile modes from the walker's registers.
+
+In the tile modes (convolution, depthwise, deformable with either offset source, offset output, matrix multiply and codebook weights) a unit is one output tile with all its output-channel groups and, in a fused deformable layer, both phases. The walker samples the cut request in its next-tile state, the cycle after the tile's last STORE was taken. If the request is high and the layer has another tile, the tile's origin steps to the next tile as usual, and the walker enters its cut state instead of the next tile's size state. In the cut state, two cycles after the STORE handshake, ``walk_client_cut_o`` is high for one cycle with the next tile's position on ``walk_client_resume_o``, and the walker is idle from the next cycle. Nothing of the next tile has been emitted, so the clear that follows discards no load. A cut always follows a tile emitted since the start or resume, so a layer that is cut again and again still makes progress. A layer whose last tile is done ends normally, whatever the request.
+
+The position (``kb_tile_resume_t``) is the next tile's origin in output pixels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:0
+     - ``ox0``
+     - First output column of the tile
+   * - 23:12
+     - ``oy0``
+     - First output row of the tile
+   * - 31:24
+     - ``reserved``
+     - Zero
+
+A start with a nonzero position steps the running sums of ``kb_cmd_tile`` to the saved tile before the first tile. A row step takes the adds of a step to a new row, the low halves in one cycle and the high halves in the next, and row steps repeat until the row reaches ``oy0``. One cycle then loads the row's output and offset bases, as the first tile of a row does, and column steps follow in the same way until the column reaches ``ox0``. A resume at tile column c and tile row r therefore costs 2r + 2c + 2 cycles before the tile's size state, and it needs no multiplier, only the 24-bit target and two 12-bit comparators. From there the layer runs as at any start: the codebook entry is sent again, the tile's window, parameters and weights are loaded, and the buffer tokens are those left by the clear. A start with position zero takes the path it took before, so a layer that is never cut keeps its cycle count.
+
+The walker's checker asserts that a cut is requested, never falls in a start cycle, follows at least one STORE since the start and is followed by no instruction before the next start, and that the walker is idle in the cycle after it. For a tile layer it asserts that the cut comes two cycles after a STORE handshake with no instruction between, that the position is the origin of the tile after the last COMPUTE's tile, and that the first COMPUTE of a resumed layer has the saved origin. ``make test-cmd-cut`` runs every tile mode with cuts at every boundary and at random points, under random engine backpressure, and requires the instructions of the cut runs, joined and with their buffer tokens left out, to equal those of the uncut run.
+
 Compute pipeline
 ----------------
 
