@@ -46,6 +46,9 @@ module tb_kb_cmd_attn;
   logic walk_roi_error;
   logic [RoiIdxW-1:0] walk_roi_index;
   logic walk_roi_start;
+  logic [RoiIdxW-1:0] walk_roi_start_index;
+  logic walk_cut;
+  kb_resume_t walk_resume;
   logic walk_roi_ready;
   logic [LoadClasses-1:0] walk_load_valid;
   kb_load_t walk_load;
@@ -104,8 +107,8 @@ module tb_kb_cmd_attn;
       .client_walk_enable_i      (1'b1),
       .client_walk_cut_i         (1'b0),
       .client_walk_resume_i      ('0),
-      .walk_client_cut_o         (),
-      .walk_client_resume_o      (),
+      .walk_client_cut_o         (walk_cut),
+      .walk_client_resume_o      (walk_resume),
       .decode_walk_valid_i       (decode_valid),
       .decode_walk_layer_i       (decode_layer),
       .walk_decode_ready_o       (decode_ready),
@@ -120,7 +123,7 @@ module tb_kb_cmd_attn;
       .walk_sched_roi_error_o    (walk_roi_error),
       .walk_sched_roi_index_o    (walk_roi_index),
       .walk_roi_start_o          (walk_roi_start),
-      .walk_roi_start_index_o    (),
+      .walk_roi_start_index_o    (walk_roi_start_index),
       .roi_walk_valid_i          (1'b0),
       .roi_walk_rec_i            ('0),
       .walk_roi_ready_o          (walk_roi_ready),

@@ -55,6 +55,9 @@ module tb_kb_cmd_roi;
   logic walk_roi_error;
   logic [RoiIdxW-1:0] walk_roi_index;
   logic walk_roi_start;
+  logic [RoiIdxW-1:0] walk_roi_start_index;
+  logic walk_cut;
+  kb_resume_t walk_resume;
   logic record_valid;
   kb_roi_rec_t record;
   logic record_ready;
@@ -126,8 +129,8 @@ module tb_kb_cmd_roi;
       .client_walk_enable_i      (1'b1),
       .client_walk_cut_i         (1'b0),
       .client_walk_resume_i      ('0),
-      .walk_client_cut_o         (),
-      .walk_client_resume_o      (),
+      .walk_client_cut_o         (walk_cut),
+      .walk_client_resume_o      (walk_resume),
       .decode_walk_valid_i       (decode_valid),
       .decode_walk_layer_i       (decode_layer),
       .walk_decode_ready_o       (decode_ready),
@@ -142,7 +145,7 @@ module tb_kb_cmd_roi;
       .walk_sched_roi_error_o    (walk_roi_error),
       .walk_sched_roi_index_o    (walk_roi_index),
       .walk_roi_start_o          (walk_roi_start),
-      .walk_roi_start_index_o    (),
+      .walk_roi_start_index_o    (walk_roi_start_index),
       .roi_walk_valid_i          (record_valid),
       .roi_walk_rec_i            (record),
       .walk_roi_ready_o          (record_ready),
