@@ -31,6 +31,13 @@ package kb_cmd_pkg;
     logic [RoiIdxW-1:0]         roi;
   } kb_roi_resume_t;
 
+  // Resume position of the tile modes: the origin of the next output tile, in output pixels.
+  typedef struct packed {
+    logic [ResumeW-2*DimW-1:0] reserved;
+    logic [DimW-1:0]           oy0;
+    logic [DimW-1:0]           ox0;
+  } kb_tile_resume_t;
+
   // scoreboard token states
   typedef enum logic [1:0] {
     BufFree      = 2'd0,
