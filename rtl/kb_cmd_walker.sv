@@ -193,13 +193,6 @@ module kb_cmd_walker
   // attention sampling, walked by its own loop
   logic                             attn_start;
   logic                             attn_busy;
-  // no cut is requested yet, so the sub-walkers never report one
-  // verilator lint_off UNUSEDSIGNAL
-  logic                             attn_cut;
-  kb_resume_t                       attn_resume;
-  logic                             roi_cut;
-  kb_resume_t                       roi_resume;
-  // verilator lint_on UNUSEDSIGNAL
   logic                             attn_a_toggle;
   logic                             attn_p_toggle;
   logic                             attn_c_toggle;
@@ -356,8 +349,6 @@ module kb_cmd_walker
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (cmd_all_clear_i),
       .walk_attn_start_i         (attn_start),
-      .walk_attn_resume_i        ('0),
-      .walk_attn_cut_i           (1'b0),
       .walk_attn_start_layer_i   (decode_walk_layer_i),
       .walk_attn_cut_i           (client_walk_cut_i),
       .walk_attn_resume_i        (client_walk_resume_i),
@@ -394,8 +385,6 @@ module kb_cmd_walker
       .attn_sched_store_valid_o  (attn_store_valid),
       .attn_sched_store_o        (attn_store),
       .sched_attn_store_ready_i  (sched_walk_store_ready_i),
-      .attn_walk_cut_o           (attn_cut),
-      .attn_walk_resume_o        (attn_resume),
       .attn_walk_busy_o          (attn_busy)
   );
 
@@ -406,8 +395,6 @@ module kb_cmd_walker
       .rst_ni                   (rst_ni),
       .cmd_all_clear_i          (cmd_all_clear_i),
       .walk_roi_start_i         (roi_start),
-      .walk_roi_resume_i        ('0),
-      .walk_roi_cut_i           (1'b0),
       .walk_roi_start_layer_i   (decode_walk_layer_i),
       .walk_roi_cut_i           (client_walk_cut_i),
       .walk_roi_resume_i        (client_walk_resume_i),
@@ -437,8 +424,6 @@ module kb_cmd_walker
       .sched_roi_store_ready_i  (sched_walk_store_ready_i),
       .roi_sched_error_o        (walk_sched_roi_error_o),
       .roi_sched_error_index_o  (walk_sched_roi_index_o),
-      .roi_walk_cut_o           (roi_cut),
-      .roi_walk_resume_o        (roi_resume),
       .roi_walk_busy_o          (roi_busy)
   );
 
@@ -446,8 +431,8 @@ module kb_cmd_walker
   assign walk_roi_start_o = roi_start;
   assign walk_roi_start_index_o = client_walk_resume_i[RoiIdxW-1:0];
 
-  // A sub-walker's cut comes in the cycle its busy output falls, which is the walker's last
-  // busy cycle.
+  // A sub-walker pulses its cut in its last busy cycle, and the walker leaves its state with it,
+  // so the walker is idle from the next cycle in every mode.
   always_comb begin
     unique case (state_q)
       WAttn: begin
@@ -505,12 +490,12 @@ module kb_cmd_walker
           end
         end
         WAttn: begin
-          if (!attn_busy) begin
+          if (!attn_busy || attn_cut) begin
             state_q <= WIdle;
           end
         end
         WRoi: begin
-          if (!roi_busy) begin
+          if (!roi_busy || roi_cut) begin
             state_q <= WIdle;
           end
         end
@@ -948,6 +933,5 @@ module kb_cmd_walker
   assign walk_sched_load_last_o = (state_q != WAttn) || attn_load_last;
 
   assign walk_busy_o = (state_q != WIdle);
-
 
 endmodule
