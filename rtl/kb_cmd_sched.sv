@@ -2,60 +2,66 @@ module kb_cmd_sched
   import kb_pkg::*;
   import kb_cmd_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic           [            3:0] host_cmd_ring_size_log2_i,
-    input  kb_host_cmd_t                     host_cmd_pulse_i,
-    output kb_cmd_status_t                   cmd_host_status_o,
-    input  logic                             walk_sched_start_i,
-    input  logic                             walk_sched_irq_en_i,
-    input  logic                             walk_sched_error_i,
-    input  kb_err_e                          walk_sched_error_code_i,
-    input  logic                             walk_sched_roi_error_i,
-    input  logic           [    RoiIdxW-1:0] walk_sched_roi_index_i,
-    input  logic           [LoadClasses-1:0] walk_sched_load_valid_i,
-    input  kb_load_t                         walk_sched_load_i,
-    input  logic                             walk_sched_load_first_i,
-    input  logic                             walk_sched_load_last_i,
-    output logic           [LoadClasses-1:0] sched_walk_load_ready_o,
-    input  logic                             walk_sched_compute_valid_i,
-    input  kb_compute_t                      walk_sched_compute_i,
-    output logic                             sched_walk_compute_ready_o,
-    input  logic                             walk_sched_post_valid_i,
-    input  kb_post_t                         walk_sched_post_i,
-    output logic                             sched_walk_post_ready_o,
-    input  logic                             walk_sched_store_valid_i,
-    input  kb_cmd_store_t                    walk_sched_store_i,
-    output logic                             sched_walk_store_ready_o,
-    output logic                             sched_walk_run_o,
-    output logic                             sched_walk_idle_o,
-    output logic                             sched_walk_room_o,
-    output logic                             sched_walk_o_post_queued_o,
-    input  logic                             walk_busy_i,
-    output logic           [   RingIdxW-1:0] sched_fetch_head_o,
-    input  logic                             fetch_busy_i,
-    input  logic                             cmd_dma_desc_valid_i,
-    input  logic                             cmd_dma_desc_ready_i,
-    output logic           [LoadClasses-1:0] cmd_dma_load_valid_o,
-    output kb_load_t       [LoadClasses-1:0] cmd_dma_load_o,
-    input  logic           [LoadClasses-1:0] cmd_dma_load_ready_i,
-    output logic                             cmd_dma_store_valid_o,
-    output kb_store_t                        cmd_dma_store_o,
-    input  logic                             cmd_dma_store_ready_i,
-    output logic                             cmd_seq_compute_valid_o,
-    output kb_compute_t                      cmd_seq_compute_o,
-    input  logic                             cmd_seq_compute_ready_i,
-    output logic                             cmd_vpu_post_valid_o,
-    output kb_post_t                         cmd_vpu_post_o,
-    input  logic                             cmd_vpu_post_ready_i,
-    input  kb_events_t                       unit_cmd_events_i,
-    input  logic                             dma_cmd_error_i,
-    input  logic                             dma_cmd_error_write_i,
-    input  logic                             dma_cmd_idle_i,
-    input  logic                             spad_sched_ue_i,
-    input  logic                             wspad_sched_ue_i,
-    output logic                             cmd_all_abort_o,
-    output logic                             cmd_all_clear_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            client_sched_abort_i,
+    input  logic                            client_sched_clear_i,
+    output logic                            sched_client_complete_o,
+    output logic                            sched_client_irq_en_o,
+    output logic                            sched_client_busy_o,
+    output logic                            sched_client_idle_o,
+    output logic                            drain_client_active_o,
+    output logic                            drain_client_aborting_o,
+    output logic                            drain_client_error_event_o,
+    output kb_err_e                         drain_client_error_code_o,
+    output logic          [    RoiIdxW-1:0] drain_client_error_roi_o,
+    output logic                            drain_client_abort_event_o,
+    input  logic                            walk_sched_start_i,
+    input  logic                            walk_sched_irq_en_i,
+    input  logic                            walk_sched_error_i,
+    input  kb_err_e                         walk_sched_error_code_i,
+    input  logic                            walk_sched_roi_error_i,
+    input  logic          [    RoiIdxW-1:0] walk_sched_roi_index_i,
+    input  logic          [LoadClasses-1:0] walk_sched_load_valid_i,
+    input  kb_load_t                        walk_sched_load_i,
+    input  logic                            walk_sched_load_first_i,
+    input  logic                            walk_sched_load_last_i,
+    output logic          [LoadClasses-1:0] sched_walk_load_ready_o,
+    input  logic                            walk_sched_compute_valid_i,
+    input  kb_compute_t                     walk_sched_compute_i,
+    output logic                            sched_walk_compute_ready_o,
+    input  logic                            walk_sched_post_valid_i,
+    input  kb_post_t                        walk_sched_post_i,
+    output logic                            sched_walk_post_ready_o,
+    input  logic                            walk_sched_store_valid_i,
+    input  kb_cmd_store_t                   walk_sched_store_i,
+    output logic                            sched_walk_store_ready_o,
+    output logic                            sched_walk_run_o,
+    output logic                            sched_walk_idle_o,
+    output logic                            sched_walk_room_o,
+    output logic                            sched_walk_o_post_queued_o,
+    input  logic                            cmd_dma_desc_valid_i,
+    input  logic                            cmd_dma_desc_ready_i,
+    output logic          [LoadClasses-1:0] cmd_dma_load_valid_o,
+    output kb_load_t      [LoadClasses-1:0] cmd_dma_load_o,
+    input  logic          [LoadClasses-1:0] cmd_dma_load_ready_i,
+    output logic                            cmd_dma_store_valid_o,
+    output kb_store_t                       cmd_dma_store_o,
+    input  logic                            cmd_dma_store_ready_i,
+    output logic                            cmd_seq_compute_valid_o,
+    output kb_compute_t                     cmd_seq_compute_o,
+    input  logic                            cmd_seq_compute_ready_i,
+    output logic                            cmd_vpu_post_valid_o,
+    output kb_post_t                        cmd_vpu_post_o,
+    input  logic                            cmd_vpu_post_ready_i,
+    input  kb_events_t                      unit_cmd_events_i,
+    input  logic                            dma_cmd_error_i,
+    input  logic                            dma_cmd_error_write_i,
+    input  logic                            dma_cmd_idle_i,
+    input  logic                            spad_sched_ue_i,
+    input  logic                            wspad_sched_ue_i,
+    output logic                            cmd_all_abort_o,
+    output logic                            cmd_all_clear_o
 );
 
   localparam int unsigned QueueDepth = 2;
@@ -65,19 +71,6 @@ module kb_cmd_sched
   localparam int unsigned ExpectCountW = $clog2(ExpectDepth + 1);
   localparam int unsigned StoreCountW = $clog2(StoreExpectDepth + 1);
   localparam int unsigned DescCountW = $clog2(DescSlots + 1);
-
-  // A drain waits for this many quiet cycles of its own. Besides letting an instruction taken
-  // just before it reach the DMA, this lets every sample that left the queue before the drain
-  // reach the MAC array ahead of the clear, where the step counter expects it.
-  localparam int unsigned DrainQuiet = 3;
-  localparam int unsigned QuietCountW = $clog2(DrainQuiet);
-
-  typedef enum logic [1:0] {
-    CtlRun,
-    CtlDrain,
-    CtlClear,
-    CtlFinish
-  } ctl_e;
 
   typedef kb_buf_state_e [1:0] buf_pair_t;
 
@@ -90,23 +83,10 @@ module kb_cmd_sched
   } load_expect_t;
 
   // recovery control
-  ctl_e                                               ctl_q;
-  logic                                               halted_q;
-  logic                                               abort_pending_q;
-  logic                                               error_pending_q;
-  kb_err_e                                            error_code_q;
-  logic                                               quiet;
-  logic          [ QuietCountW-1:0]                   quiet_count_q;
   logic                                               stop;
   logic                                               clear;
   logic                                               dma_handshake;
-  logic                                               error_seen;
-  kb_err_e                                            error_seen_code;
-  logic                                               roi_wait_q;
-  logic          [     RoiIdxW-1:0]                   roi_index_q;
-  logic          [     RoiIdxW-1:0]                   error_roi_q;
   logic                                               issued_complete;
-  logic                                               ecc_error;
 
   // queue outputs
   kb_cmd_load_t                                       load_in;
@@ -225,12 +205,7 @@ module kb_cmd_sched
   logic                                               desc_irq_en;
   logic          [  DescCountW-1:0]                   desc_count;
   logic                                               desc_complete;
-  logic          [    RingIdxW-1:0]                   head_q;
-  logic          [    RingIdxW-1:0]                   index_mask;
-  logic                                               done_event_q;
 
-  assign stop = (ctl_q != CtlRun);
-  assign clear = (ctl_q == CtlClear);
 
   // instruction queues, one per engine and load class
   assign load_in = '{
@@ -790,157 +765,54 @@ module kb_cmd_sched
       .count_o    (desc_count)
   );
 
-  assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_ring_size_log2_i) - 1'b1;
+  assign sched_client_complete_o = desc_complete && desc_valid;
+  assign sched_client_irq_en_o = desc_irq_en;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-    end else if (host_cmd_pulse_i.ring_reset) begin
-      head_q <= '0;
-    end else if (desc_complete && desc_valid) begin
-      head_q <= (head_q + 1'b1) & index_mask;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_event_q <= 1'b0;
-    end else begin
-      done_event_q <= desc_complete && desc_valid && desc_irq_en;
-    end
-  end
-
-  // errors and abort: stop, let the DMA drain, clear everything, then report
+  // errors and abort
   assign dma_handshake = (cmd_dma_desc_valid_i && cmd_dma_desc_ready_i) || (|load_fire)
       || store_fire;
 
-  // A record error waits until everything issued before it has completed, the stores with
-  // their write responses, so that every earlier ROI is in memory when it is reported.
+  // nothing issued is still waiting for its completion
   assign issued_complete = !(|load_head_valid) && !compute_head_valid && !post_head_valid
       && !store_head_valid && !(|load_expect_valid) && !a_expect_valid && !w_expect_valid
       && !c_ready_expect_valid && !c_free_expect_valid && !p_expect_valid
       && !o_ready_expect_valid && !o_free_expect_valid && !store_expect_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      roi_wait_q <= 1'b0;
-    end else if (clear) begin
-      roi_wait_q <= 1'b0;
-    end else if (walk_sched_roi_error_i) begin
-      roi_wait_q <= 1'b1;
-    end
-  end
+  kb_cmd_drain u_drain (
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_ni),
+      .client_sched_abort_i         (client_sched_abort_i),
+      .client_sched_clear_i         (client_sched_clear_i),
+      .walk_sched_error_i           (walk_sched_error_i),
+      .walk_sched_error_code_i      (walk_sched_error_code_i),
+      .walk_sched_roi_error_i       (walk_sched_roi_error_i),
+      .walk_sched_roi_index_i       (walk_sched_roi_index_i),
+      .dma_cmd_error_i              (dma_cmd_error_i),
+      .dma_cmd_error_write_i        (dma_cmd_error_write_i),
+      .dma_cmd_idle_i               (dma_cmd_idle_i),
+      .spad_sched_ue_i              (spad_sched_ue_i),
+      .wspad_sched_ue_i             (wspad_sched_ue_i),
+      .sched_drain_handshake_i      (dma_handshake),
+      .sched_drain_issued_complete_i(issued_complete),
+      .drain_sched_stop_o           (stop),
+      .drain_sched_clear_o          (clear),
+      .drain_sched_run_o            (sched_walk_run_o),
+      .drain_sched_abort_o          (cmd_all_abort_o),
+      .drain_client_active_o        (drain_client_active_o),
+      .drain_client_aborting_o      (drain_client_aborting_o),
+      .drain_client_error_event_o   (drain_client_error_event_o),
+      .drain_client_error_code_o    (drain_client_error_code_o),
+      .drain_client_error_roi_o     (drain_client_error_roi_o),
+      .drain_client_abort_event_o   (drain_client_abort_event_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (walk_sched_roi_error_i) begin
-      roi_index_q <= walk_sched_roi_index_i;
-    end
-  end
-
-  // uncorrectable scratchpad reads stop the ring as an AXI error does
-  assign ecc_error = spad_sched_ue_i || wspad_sched_ue_i;
-
-  always_comb begin
-    error_seen = 1'b0;
-    error_seen_code = ErrNone;
-    if (dma_cmd_error_i) begin
-      error_seen = 1'b1;
-      error_seen_code = dma_cmd_error_write_i ? ErrAxiWrite : ErrAxiRead;
-    end else if (spad_sched_ue_i) begin
-      error_seen = 1'b1;
-      error_seen_code = ErrEccAct;
-    end else if (wspad_sched_ue_i) begin
-      error_seen = 1'b1;
-      error_seen_code = ErrEccWgt;
-    end else if (walk_sched_error_i) begin
-      error_seen = 1'b1;
-      error_seen_code = walk_sched_error_code_i;
-    end else if (roi_wait_q && issued_complete) begin
-      error_seen = 1'b1;
-      error_seen_code = ErrRoiRecord;
-    end
-  end
-
-  assign quiet = dma_cmd_idle_i && !dma_handshake;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_q           <= CtlRun;
-      halted_q        <= 1'b0;
-      abort_pending_q <= 1'b0;
-      error_pending_q <= 1'b0;
-      error_code_q    <= ErrNone;
-      error_roi_q     <= '0;
-      quiet_count_q   <= '0;
-    end else begin
-      if ((ctl_q != CtlDrain) || !quiet) begin
-        quiet_count_q <= '0;
-      end else if (quiet_count_q != QuietCountW'(DrainQuiet - 1)) begin
-        quiet_count_q <= quiet_count_q + 1'b1;
-      end
-      if (error_seen && !error_pending_q && (ctl_q inside {CtlRun, CtlDrain})) begin
-        error_pending_q <= 1'b1;
-        error_code_q    <= error_seen_code;
-        error_roi_q     <= (error_seen_code == ErrRoiRecord) ? roi_index_q : '0;
-      end
-      if (host_cmd_pulse_i.abort_request) begin
-        abort_pending_q <= 1'b1;
-      end
-
-      // The clear acts in every state, in the same cycle as ERR_CODE and ERR_INDEX clear, so
-      // a read never sees HALTED set with ERR_CODE zero. An error recorded in CtlFinish wins.
-      if (host_cmd_pulse_i.error_clear) begin
-        halted_q <= 1'b0;
-      end
-
-      unique case (ctl_q)
-        CtlRun: begin
-          if (error_seen || host_cmd_pulse_i.abort_request) begin
-            ctl_q <= CtlDrain;
-          end
-        end
-        CtlDrain: begin
-          if (quiet && (quiet_count_q == QuietCountW'(DrainQuiet - 1))) begin
-            ctl_q <= CtlClear;
-          end
-        end
-        CtlClear: ctl_q <= CtlFinish;
-        default: begin
-          // an abort requested in this very cycle runs a drain of its own
-          ctl_q           <= host_cmd_pulse_i.abort_request ? CtlDrain : CtlRun;
-          abort_pending_q <= host_cmd_pulse_i.abort_request;
-          error_pending_q <= 1'b0;
-          if (error_pending_q) begin
-            halted_q <= 1'b1;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign cmd_all_abort_o = (ctl_q == CtlDrain) || (ctl_q == CtlClear);
   assign cmd_all_clear_o = clear;
 
-  // walker and fetch control
-  assign sched_walk_run_o   = (ctl_q == CtlRun) && !halted_q && !dma_cmd_error_i && !ecc_error
-      && !host_cmd_pulse_i.abort_request;
+  // walker and arbiter
   assign sched_walk_idle_o = !desc_valid;
   assign sched_walk_room_o = desc_ready;
-  assign sched_fetch_head_o = head_q;
-
-  // status
-  assign cmd_host_status_o.head = head_q;
-  assign cmd_host_status_o.busy = (ctl_q != CtlRun) || desc_valid || walk_busy_i || fetch_busy_i;
-  assign cmd_host_status_o.halted = halted_q;
-  assign cmd_host_status_o.aborting = abort_pending_q;
-  assign cmd_host_status_o.draining = (ctl_q != CtlRun);
-  assign cmd_host_status_o.done_event = done_event_q;
-  assign cmd_host_status_o.error_event = (ctl_q == CtlFinish) && error_pending_q;
-  assign cmd_host_status_o.error_code = error_code_q;
-  assign cmd_host_status_o.error_index = head_q;
-  assign cmd_host_status_o.error_roi = error_roi_q;
-  assign cmd_host_status_o.abort_event = (ctl_q == CtlFinish) && abort_pending_q;
-  assign cmd_host_status_o.preempted = 1'b0;
+  assign sched_client_busy_o = desc_valid;
+  assign sched_client_idle_o = issued_complete;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_counts;

@@ -4,8 +4,8 @@ module fv_cmd_sched
 (
     input logic                            clk_i,
     input logic                            rst_ni,
-    input logic          [            3:0] host_cmd_ring_size_log2_i,
-    input kb_host_cmd_t                    host_cmd_pulse_i,
+    input logic                            client_sched_abort_i,
+    input logic                            client_sched_clear_i,
     input logic                            walk_sched_start_i,
     input logic                            walk_sched_irq_en_i,
     input logic                            walk_sched_error_i,
@@ -22,8 +22,6 @@ module fv_cmd_sched
     input kb_post_t                        walk_sched_post_i,
     input logic                            walk_sched_store_valid_i,
     input kb_cmd_store_t                   walk_sched_store_i,
-    input logic                            walk_busy_i,
-    input logic                            fetch_busy_i,
     input logic                            cmd_dma_desc_valid_i,
     input logic                            cmd_dma_desc_ready_i,
     input logic          [LoadClasses-1:0] cmd_dma_load_ready_i,
@@ -46,75 +44,92 @@ module fv_cmd_sched
 
   localparam token_t TokenWriting = '{writing: 1'b1, filled: 1'b0, held: 1'b0};
 
-  kb_cmd_status_t                   cmd_host_status;
-  logic           [LoadClasses-1:0] sched_walk_load_ready;
-  logic                             sched_walk_compute_ready;
-  logic                             sched_walk_post_ready;
-  logic                             sched_walk_store_ready;
-  logic                             sched_walk_run;
-  logic                             sched_walk_idle;
-  logic                             sched_walk_room;
-  logic                             sched_walk_o_post_queued;
-  logic           [   RingIdxW-1:0] sched_fetch_head;
-  logic           [LoadClasses-1:0] cmd_dma_load_valid;
-  kb_load_t       [LoadClasses-1:0] cmd_dma_load;
-  logic                             cmd_dma_store_valid;
-  kb_store_t                        cmd_dma_store;
-  logic                             cmd_seq_compute_valid;
-  kb_compute_t                      cmd_seq_compute;
-  logic                             cmd_vpu_post_valid;
-  kb_post_t                         cmd_vpu_post;
-  logic                             cmd_all_abort;
-  logic                             cmd_all_clear;
+  logic                          sched_client_complete;
+  logic                          sched_client_irq_en;
+  logic                          sched_client_busy;
+  logic                          sched_client_idle;
+  logic                          drain_client_active;
+  logic                          drain_client_aborting;
+  logic                          drain_client_error_event;
+  kb_err_e                       drain_client_error_code;
+  logic        [    RoiIdxW-1:0] drain_client_error_roi;
+  logic                          drain_client_abort_event;
+  logic        [LoadClasses-1:0] sched_walk_load_ready;
+  logic                          sched_walk_compute_ready;
+  logic                          sched_walk_post_ready;
+  logic                          sched_walk_store_ready;
+  logic                          sched_walk_run;
+  logic                          sched_walk_idle;
+  logic                          sched_walk_room;
+  logic                          sched_walk_o_post_queued;
+  logic        [LoadClasses-1:0] cmd_dma_load_valid;
+  kb_load_t    [LoadClasses-1:0] cmd_dma_load;
+  logic                          cmd_dma_store_valid;
+  kb_store_t                     cmd_dma_store;
+  logic                          cmd_seq_compute_valid;
+  kb_compute_t                   cmd_seq_compute;
+  logic                          cmd_vpu_post_valid;
+  kb_post_t                      cmd_vpu_post;
+  logic                          cmd_all_abort;
+  logic                          cmd_all_clear;
 
-  logic                             init_q = 1'b1;
-  token_t         [            1:0] a_q;
-  token_t         [            1:0] w_q;
-  token_t         [            1:0] p_q;
-  token_t         [            1:0] c_q;
-  token_t         [            1:0] o_q;
-  token_t         [            1:0] a_d;
-  token_t         [            1:0] w_d;
-  token_t         [            1:0] p_d;
-  token_t         [            1:0] c_d;
-  token_t         [            1:0] o_d;
-  logic           [            1:0] c_open_q;
-  logic                             o_open_q;
-  logic           [            1:0] a_chain_q;
-  logic           [            1:0] r_chain_q;
-  logic           [            1:0] compute_writes;
-  logic                             c_free_half_q;
-  logic                             c_free_first_q;
-  logic                             p_free_half_q;
-  logic                             p_free_first_q;
+  logic                          init_q = 1'b1;
+  token_t      [            1:0] a_q;
+  token_t      [            1:0] w_q;
+  token_t      [            1:0] p_q;
+  token_t      [            1:0] c_q;
+  token_t      [            1:0] o_q;
+  token_t      [            1:0] a_d;
+  token_t      [            1:0] w_d;
+  token_t      [            1:0] p_d;
+  token_t      [            1:0] c_d;
+  token_t      [            1:0] o_d;
+  logic        [            1:0] c_open_q;
+  logic                          o_open_q;
+  logic        [            1:0] a_chain_q;
+  logic        [            1:0] r_chain_q;
+  logic        [            1:0] compute_writes;
+  logic                          c_free_half_q;
+  logic                          c_free_first_q;
+  logic                          p_free_half_q;
+  logic                          p_free_first_q;
 
-  logic           [LoadClasses-1:0] load_fire;
-  logic                             compute_fire;
-  logic                             post_fire;
-  kb_load_t       [LoadClasses-1:0] load;
-  kb_compute_t                      compute;
-  kb_post_t                         post;
-  logic                             load_ofs;
-  logic                             load_rec;
-  logic           [LoadClasses-1:0] load_first;
-  logic           [LoadClasses-1:0] load_last;
-  logic                             compute_attn;
-  logic                             compute_roi;
-  logic                             compute_level;
-  logic                             compute_a;
-  logic                             compute_w;
-  logic           [            1:0] compute_o;
-  logic                             post_o_write;
-  logic                             o_writers_race;
-  logic                             c_free_target;
-  logic                             p_free_target;
+  logic        [LoadClasses-1:0] load_fire;
+  logic                          compute_fire;
+  logic                          post_fire;
+  kb_load_t    [LoadClasses-1:0] load;
+  kb_compute_t                   compute;
+  kb_post_t                      post;
+  logic                          load_ofs;
+  logic                          load_rec;
+  logic        [LoadClasses-1:0] load_first;
+  logic        [LoadClasses-1:0] load_last;
+  logic                          compute_attn;
+  logic                          compute_roi;
+  logic                          compute_level;
+  logic                          compute_a;
+  logic                          compute_w;
+  logic        [            1:0] compute_o;
+  logic                          post_o_write;
+  logic                          o_writers_race;
+  logic                          c_free_target;
+  logic                          p_free_target;
 
   kb_cmd_sched u_dut (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
-      .host_cmd_ring_size_log2_i (host_cmd_ring_size_log2_i),
-      .host_cmd_pulse_i          (host_cmd_pulse_i),
-      .cmd_host_status_o         (cmd_host_status),
+      .client_sched_abort_i      (client_sched_abort_i),
+      .client_sched_clear_i      (client_sched_clear_i),
+      .sched_client_complete_o   (sched_client_complete),
+      .sched_client_irq_en_o     (sched_client_irq_en),
+      .sched_client_busy_o       (sched_client_busy),
+      .sched_client_idle_o       (sched_client_idle),
+      .drain_client_active_o     (drain_client_active),
+      .drain_client_aborting_o   (drain_client_aborting),
+      .drain_client_error_event_o(drain_client_error_event),
+      .drain_client_error_code_o (drain_client_error_code),
+      .drain_client_error_roi_o  (drain_client_error_roi),
+      .drain_client_abort_event_o(drain_client_abort_event),
       .walk_sched_start_i        (walk_sched_start_i),
       .walk_sched_irq_en_i       (walk_sched_irq_en_i),
       .walk_sched_error_i        (walk_sched_error_i),
@@ -139,9 +154,6 @@ module fv_cmd_sched
       .sched_walk_idle_o         (sched_walk_idle),
       .sched_walk_room_o         (sched_walk_room),
       .sched_walk_o_post_queued_o(sched_walk_o_post_queued),
-      .walk_busy_i               (walk_busy_i),
-      .sched_fetch_head_o        (sched_fetch_head),
-      .fetch_busy_i              (fetch_busy_i),
       .cmd_dma_desc_valid_i      (cmd_dma_desc_valid_i),
       .cmd_dma_desc_ready_i      (cmd_dma_desc_ready_i),
       .cmd_dma_load_valid_o      (cmd_dma_load_valid),
@@ -274,6 +286,8 @@ module fv_cmd_sched
       assume (!(unit_cmd_events_i.p_free && u_dut.p_expect.both && p_free_half_q)
           || (unit_cmd_events_i.p_free_buffer != p_free_first_q));
       assume (!cmd_all_clear || (unit_cmd_events_i == '0));
+      // a switch clear comes only when everything issued has completed, outside a drain
+      assume (!client_sched_clear_i || (u_dut.issued_complete && !u_dut.stop));
       // a record error comes only as the walker's mark, never as a descriptor code
       assume (walk_sched_error_code_i != ErrRoiRecord);
     end
@@ -420,7 +434,7 @@ module fv_cmd_sched
 
       // a record error is raised only when everything issued before it has completed
       a_roi_error_after_complete :
-      assert (!(u_dut.error_seen && (u_dut.error_seen_code == ErrRoiRecord))
+      assert (!(u_dut.u_drain.error_seen && (u_dut.u_drain.error_seen_code == ErrRoiRecord))
           || (u_dut.issued_complete && !u_dut.store_expect_valid));
 
       // a buffer is read only after the load or the writer that fills it has completed

@@ -38,15 +38,16 @@ bind kb_cmd_sched kb_cmd_sched_chk u_kb_cmd_sched_chk (
     .sched_walk_room_o   (sched_walk_room_o),
     .desc_complete       (desc_complete),
     .desc_valid          (desc_valid),
-    .error_seen          (error_seen),
-    .error_seen_code     (error_seen_code),
+    .error_seen          (u_drain.error_seen),
+    .error_seen_code     (u_drain.error_seen_code),
     .issued_complete     (issued_complete),
-    .roi_wait_q          (roi_wait_q),
+    .roi_wait_q          (u_drain.roi_wait_q),
     .dma_cmd_idle_i      (dma_cmd_idle_i),
     .cmd_all_abort_o     (cmd_all_abort_o),
     .cmd_all_clear_o     (cmd_all_clear_o),
     .spad_sched_ue_i     (spad_sched_ue_i),
     .wspad_sched_ue_i    (wspad_sched_ue_i),
     .dma_cmd_error_i     (dma_cmd_error_i),
-    .sched_walk_run_o    (sched_walk_run_o)
+    .sched_walk_run_o    (sched_walk_run_o),
+    .client_sched_clear_i(client_sched_clear_i)
 );

@@ -53,7 +53,8 @@ module kb_cmd_sched_chk
     input logic                              spad_sched_ue_i,
     input logic                              wspad_sched_ue_i,
     input logic                              dma_cmd_error_i,
-    input logic                              sched_walk_run_o
+    input logic                              sched_walk_run_o,
+    input logic                              client_sched_clear_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -462,14 +463,18 @@ module kb_cmd_sched_chk
   c_ecc_and_axi_error :
   cover property ((spad_sched_ue_i || wspad_sched_ue_i) && dma_cmd_error_i);
 
+  // a drain's clear comes with the abort, a switch clear without it
   a_clear_when_idle :
-  assert property (cmd_all_clear_o |-> dma_cmd_idle_i && cmd_all_abort_o);
+  assert property (cmd_all_clear_o |-> dma_cmd_idle_i && (cmd_all_abort_o || client_sched_clear_i));
+
+  a_switch_clear_alone :
+  assert property (client_sched_clear_i |-> !cmd_all_abort_o && issued_complete);
 
   a_clear_pulse :
   assert property (cmd_all_clear_o |=> !cmd_all_clear_o);
 
   a_abort_before_clear :
-  assert property ($rose(cmd_all_clear_o) |-> $past(cmd_all_abort_o));
+  assert property ($rose(cmd_all_clear_o) && !client_sched_clear_i |-> $past(cmd_all_abort_o));
 
   c_clear :
   cover property (cmd_all_clear_o);

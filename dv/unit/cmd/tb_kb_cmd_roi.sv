@@ -74,7 +74,48 @@ module tb_kb_cmd_roi;
   logic walk_store_ready;
   logic walk_busy;
   logic [RingIdxW-1:0] head;
+  logic halted;
   kb_cmd_status_t status;
+  logic sched_complete;
+  logic walk_cut;
+  kb_resume_t walk_resume;
+  logic [RoiIdxW-1:0] walk_roi_start_index;
+  logic sched_irq_en;
+  logic sched_busy;
+  logic sched_idle_all;
+  logic drain_active;
+  logic drain_aborting;
+  logic drain_abort_event;
+  logic drain_error_event;
+  kb_err_e drain_error_code;
+  logic [RoiIdxW-1:0] drain_error_roi;
+
+  // client 0's head and halt, kept here as the arbiter keeps them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head <= '0;
+      halted <= 1'b0;
+    end else begin
+      if (sched_complete) begin
+        head <= head + 1'b1;
+      end
+      if (drain_error_event) begin
+        halted <= 1'b1;
+      end else if (host_pulse.error_clear) begin
+        halted <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    status = '0;
+    status.head = head;
+    status.halted = halted;
+    status.error_event = drain_error_event;
+    status.error_code = drain_error_code;
+    status.error_index = head;
+    status.error_roi = drain_error_roi;
+  end
   kb_host_cmd_t host_pulse;
 
   // engines
@@ -123,7 +164,12 @@ module tb_kb_cmd_roi;
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
-      .host_cmd_enable_i         (1'b1),
+      .client_walk_enable_i      (!status.halted),
+      .client_walk_cut_i         (1'b0),
+      .client_walk_resume_i      ('0),
+      .walk_client_cut_o         (walk_cut),
+      .walk_client_resume_o      (walk_resume),
+      .walk_roi_start_index_o    (walk_roi_start_index),
       .decode_walk_valid_i       (decode_valid),
       .decode_walk_layer_i       (decode_layer),
       .walk_decode_ready_o       (decode_ready),
@@ -161,9 +207,18 @@ module tb_kb_cmd_roi;
   kb_cmd_sched u_sched (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
-      .host_cmd_ring_size_log2_i (4'd4),
-      .host_cmd_pulse_i          (host_pulse),
-      .cmd_host_status_o         (status),
+      .client_sched_abort_i      (host_pulse.abort_request),
+      .client_sched_clear_i      (1'b0),
+      .sched_client_complete_o   (sched_complete),
+      .sched_client_irq_en_o     (sched_irq_en),
+      .sched_client_busy_o       (sched_busy),
+      .sched_client_idle_o       (sched_idle_all),
+      .drain_client_active_o     (drain_active),
+      .drain_client_aborting_o   (drain_aborting),
+      .drain_client_error_event_o(drain_error_event),
+      .drain_client_error_code_o (drain_error_code),
+      .drain_client_error_roi_o  (drain_error_roi),
+      .drain_client_abort_event_o(drain_abort_event),
       .walk_sched_start_i        (walk_start),
       .walk_sched_irq_en_i       (walk_irq_en),
       .walk_sched_error_i        (walk_error),
@@ -188,9 +243,6 @@ module tb_kb_cmd_roi;
       .sched_walk_idle_o         (sched_idle),
       .sched_walk_room_o         (sched_room),
       .sched_walk_o_post_queued_o(o_post_queued),
-      .walk_busy_i               (walk_busy),
-      .sched_fetch_head_o        (head),
-      .fetch_busy_i              (1'b0),
       .cmd_dma_desc_valid_i      (1'b0),
       .cmd_dma_desc_ready_i      (1'b0),
       .cmd_dma_load_valid_o      (load_valid),
