@@ -5,11 +5,12 @@ module kb_cmd_fetch
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           cmd_all_clear_i,
-    input  kb_host_cfg_t                   host_cmd_cfg_i,
-    input  logic                           host_cmd_ring_reset_i,
+    input  kb_host_cfg_t                   client_fetch_cfg_i,
+    input  logic                           client_fetch_grant_i,
+    input  logic         [   RingIdxW-1:0] client_fetch_head_i,
+    input  logic                           client_fetch_hold_i,
     input  logic                           sched_fetch_run_i,
     input  logic                           spad_fetch_init_busy_i,
-    input  logic         [   RingIdxW-1:0] sched_fetch_head_i,
     output logic                           cmd_dma_desc_valid_o,
     output logic         [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
     output logic         [CmdReadLenW-1:0] cmd_dma_desc_len_o,
@@ -43,6 +44,7 @@ module kb_cmd_fetch
   localparam logic [CmdReadTagW-1:0] TagOwn = CmdReadTagW'(0);
   localparam logic [CmdReadTagW-1:0] TagRecord = CmdReadTagW'(1);
 
+  logic [ RingIdxW-1:0]               index;
   logic [ RingIdxW-1:0]               index_q;
   logic [ RingIdxW-1:0]               index_mask;
   logic                               request_q;
@@ -71,17 +73,21 @@ module kb_cmd_fetch
   logic                               shown_q;
   logic                               shown_record_q;
 
-  assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_cfg_i.ring_size_log2) - 1'b1;
+  assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << client_fetch_cfg_i.ring_size_log2) - 1'b1;
+
+  // A grant starts at the new owner's head in the same cycle.
+  assign index = client_fetch_grant_i ? client_fetch_head_i : index_q;
 
   // One descriptor read at a time, into a free slot. The first waits for the scratchpads to
   // finish their initialization, so that the window of a layer never includes it.
   assign start = !request_q && !pending_q && !desc_valid_q && sched_fetch_run_i
-      && !spad_fetch_init_busy_i && host_cmd_cfg_i.enable && (index_q != host_cmd_cfg_i.ring_tail);
+      && !spad_fetch_init_busy_i && client_fetch_cfg_i.enable
+      && (index != client_fetch_cfg_i.ring_tail);
   assign accepted = request_q && !pick_record && cmd_dma_desc_ready_i;
   assign own_beat = dma_cmd_desc_valid_i && (dma_cmd_desc_tag_i == TagOwn);
   assign beat = own_beat && pending_q;
   assign read_done = beat && dma_cmd_desc_last_i;
-  assign desc_taken = desc_valid_q && decode_fetch_ready_i;
+  assign desc_taken = desc_valid_q && !client_fetch_hold_i && decode_fetch_ready_i;
 
   // An attention descriptor's level table is read when the decoder takes the descriptor, and
   // its beats go straight to the decoder, which checks each level as it arrives. The read is
@@ -108,12 +114,12 @@ module kb_cmd_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
-    end else if (host_cmd_ring_reset_i) begin
-      index_q <= '0;
     end else if (cmd_all_clear_i) begin
-      index_q <= sched_fetch_head_i;
+      index_q <= client_fetch_head_i;
     end else if (start) begin
-      index_q <= (index_q + 1'b1) & index_mask;
+      index_q <= (index + 1'b1) & index_mask;
+    end else if (client_fetch_grant_i) begin
+      index_q <= client_fetch_head_i;
     end
   end
 
@@ -121,7 +127,7 @@ module kb_cmd_fetch
     if (!rst_ni) begin
       address_q <= '0;
     end else if (start) begin
-      address_q <= {BaseW'(host_cmd_cfg_i.ring_base + BaseW'(index_q)), 7'b0};
+      address_q <= {BaseW'(client_fetch_cfg_i.ring_base + BaseW'(index)), 7'b0};
     end else if (table_start) begin
       address_q <= {table_base, 7'b0};
     end else if (codebook_start) begin
@@ -132,7 +138,7 @@ module kb_cmd_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_phase_q <= 1'b0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       table_phase_q <= 1'b0;
     end else if (table_start) begin
       table_phase_q <= 1'b1;
@@ -144,7 +150,7 @@ module kb_cmd_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       codebook_phase_q <= 1'b0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       codebook_phase_q <= 1'b0;
     end else if (codebook_start) begin
       codebook_phase_q <= 1'b1;
@@ -156,7 +162,7 @@ module kb_cmd_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_q <= 1'b0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       request_q <= 1'b0;
     end else if (start || table_start || codebook_start) begin
       request_q <= 1'b1;
@@ -170,7 +176,7 @@ module kb_cmd_fetch
     if (!rst_ni) begin
       pending_q <= 1'b0;
       beat_q    <= '0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       pending_q <= 1'b0;
       beat_q    <= '0;
     end else begin
@@ -194,7 +200,7 @@ module kb_cmd_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_valid_q <= 1'b0;
-    end else if (cmd_all_clear_i || host_cmd_ring_reset_i) begin
+    end else if (cmd_all_clear_i) begin
       desc_valid_q <= 1'b0;
     end else if (desc_done) begin
       desc_valid_q <= 1'b1;
@@ -232,7 +238,8 @@ module kb_cmd_fetch
   assign fetch_roi_beat_slot_o = (dma_cmd_desc_tag_i != TagRecord);
   assign fetch_roi_beat_data_o = dma_cmd_desc_data_i;
 
-  assign fetch_decode_valid_o = desc_valid_q;
+  // nothing goes to the decoder while a switch is pending
+  assign fetch_decode_valid_o = desc_valid_q && !client_fetch_hold_i;
   assign fetch_decode_desc_o = kb_desc_t'(desc_q);
   assign fetch_decode_table_valid_o = beat && (table_phase_q || codebook_phase_q);
   assign fetch_decode_table_data_o = dma_cmd_desc_data_i;

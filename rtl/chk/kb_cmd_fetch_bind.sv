@@ -2,7 +2,7 @@ bind kb_cmd_fetch kb_cmd_fetch_chk u_kb_cmd_fetch_chk (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .cmd_all_clear_i       (cmd_all_clear_i),
-    .host_cmd_ring_reset_i (host_cmd_ring_reset_i),
+    .client_fetch_hold_i   (client_fetch_hold_i),
     .dma_cmd_desc_valid_i  (dma_cmd_desc_valid_i),
     .dma_cmd_desc_last_i   (dma_cmd_desc_last_i),
     .own_beat              (own_beat),

@@ -6,7 +6,7 @@ module kb_cmd_fetch_chk
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    cmd_all_clear_i,
-    input logic                    host_cmd_ring_reset_i,
+    input logic                    client_fetch_hold_i,
     input logic                    dma_cmd_desc_valid_i,
     input logic                    dma_cmd_desc_last_i,
     input logic                    own_beat,
@@ -75,7 +75,7 @@ module kb_cmd_fetch_chk
 
   a_table_after_take :
   assert property (desc_valid_q && decode_fetch_ready_i && !cmd_all_clear_i
-      && !host_cmd_ring_reset_i && (fetch_decode_desc_o.ctrl.opcode == OpAttn) |=> request_q && table_phase_q);
+      && !client_fetch_hold_i && (fetch_decode_desc_o.ctrl.opcode == OpAttn) |=> request_q && table_phase_q);
 
   a_no_table_otherwise :
   assert property ($rose(table_phase_q) |-> $past(desc_valid_q && decode_fetch_ready_i));
@@ -100,7 +100,7 @@ module kb_cmd_fetch_chk
 
   a_codebook_after_take :
   assert property (desc_valid_q && decode_fetch_ready_i && !cmd_all_clear_i
-      && !host_cmd_ring_reset_i && codebook_expected |=> request_q && codebook_phase_q);
+      && !client_fetch_hold_i && codebook_expected |=> request_q && codebook_phase_q);
 
   a_no_codebook_otherwise :
   assert property ($rose(codebook_phase_q) |-> $past(desc_valid_q && decode_fetch_ready_i));
