@@ -2,42 +2,43 @@ module kb_cmd_proc
   import kb_pkg::*;
   import kb_cmd_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  kb_host_cfg_t                     host_cmd_cfg_i,
-    input  kb_host_cmd_t                     host_cmd_pulse_i,
-    output kb_cmd_status_t                   cmd_host_status_o,
-    output logic                             cmd_dma_desc_valid_o,
-    output logic           [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
-    output logic           [CmdReadLenW-1:0] cmd_dma_desc_len_o,
-    output logic           [CmdReadTagW-1:0] cmd_dma_desc_tag_o,
-    input  logic                             cmd_dma_desc_ready_i,
-    input  logic                             dma_cmd_desc_valid_i,
-    input  logic           [   AxiDataW-1:0] dma_cmd_desc_data_i,
-    input  logic                             dma_cmd_desc_last_i,
-    input  logic           [CmdReadTagW-1:0] dma_cmd_desc_tag_i,
-    output logic           [LoadClasses-1:0] cmd_dma_load_valid_o,
-    output kb_load_t       [LoadClasses-1:0] cmd_dma_load_o,
-    input  logic           [LoadClasses-1:0] cmd_dma_load_ready_i,
-    output logic                             cmd_dma_store_valid_o,
-    output kb_store_t                        cmd_dma_store_o,
-    input  logic                             cmd_dma_store_ready_i,
-    output logic                             cmd_seq_compute_valid_o,
-    output kb_compute_t                      cmd_seq_compute_o,
-    input  logic                             cmd_seq_compute_ready_i,
-    output logic                             cmd_vpu_post_valid_o,
-    output kb_post_t                         cmd_vpu_post_o,
-    input  logic                             cmd_vpu_post_ready_i,
-    input  kb_events_t                       unit_cmd_events_i,
-    input  logic                             dma_cmd_error_i,
-    input  logic                             dma_cmd_error_write_i,
-    input  logic                             dma_cmd_idle_i,
-    input  kb_ecc_event_t                    spad_cmd_ecc_event_i,
-    input  kb_ecc_event_t                    wspad_cmd_ecc_event_i,
-    input  logic                             spad_cmd_init_busy_i,
-    input  logic                             wspad_cmd_init_busy_i,
-    output logic                             cmd_all_abort_o,
-    output logic                             cmd_all_clear_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  kb_host_cfg_t    [    Clients-1:0] host_cmd_cfg_i,
+    input  kb_host_cmd_t    [    Clients-1:0] host_cmd_pulse_i,
+    input  kb_client_ctrl_t                   host_cmd_client_i,
+    output kb_cmd_status_t  [    Clients-1:0] cmd_host_status_o,
+    output logic                              cmd_dma_desc_valid_o,
+    output logic            [   AxiAddrW-1:0] cmd_dma_desc_addr_o,
+    output logic            [CmdReadLenW-1:0] cmd_dma_desc_len_o,
+    output logic            [CmdReadTagW-1:0] cmd_dma_desc_tag_o,
+    input  logic                              cmd_dma_desc_ready_i,
+    input  logic                              dma_cmd_desc_valid_i,
+    input  logic            [   AxiDataW-1:0] dma_cmd_desc_data_i,
+    input  logic                              dma_cmd_desc_last_i,
+    input  logic            [CmdReadTagW-1:0] dma_cmd_desc_tag_i,
+    output logic            [LoadClasses-1:0] cmd_dma_load_valid_o,
+    output kb_load_t        [LoadClasses-1:0] cmd_dma_load_o,
+    input  logic            [LoadClasses-1:0] cmd_dma_load_ready_i,
+    output logic                              cmd_dma_store_valid_o,
+    output kb_store_t                         cmd_dma_store_o,
+    input  logic                              cmd_dma_store_ready_i,
+    output logic                              cmd_seq_compute_valid_o,
+    output kb_compute_t                       cmd_seq_compute_o,
+    input  logic                              cmd_seq_compute_ready_i,
+    output logic                              cmd_vpu_post_valid_o,
+    output kb_post_t                          cmd_vpu_post_o,
+    input  logic                              cmd_vpu_post_ready_i,
+    input  kb_events_t                        unit_cmd_events_i,
+    input  logic                              dma_cmd_error_i,
+    input  logic                              dma_cmd_error_write_i,
+    input  logic                              dma_cmd_idle_i,
+    input  kb_ecc_event_t                     spad_cmd_ecc_event_i,
+    input  kb_ecc_event_t                     wspad_cmd_ecc_event_i,
+    input  logic                              spad_cmd_init_busy_i,
+    input  logic                              wspad_cmd_init_busy_i,
+    output logic                              cmd_all_abort_o,
+    output logic                              cmd_all_clear_o
 );
 
   logic                            clear;
@@ -99,9 +100,34 @@ module kb_cmd_proc
   logic                            sched_walk_room;
   logic                            sched_walk_o_post_queued;
   logic                            walk_busy;
-  logic          [   RingIdxW-1:0] sched_fetch_head;
   logic                            walk_sched_roi_error;
   logic          [    RoiIdxW-1:0] walk_sched_roi_index;
+
+  // client arbiter
+  kb_host_cfg_t                    client_fetch_cfg;
+  logic                            client_fetch_grant;
+  logic          [   RingIdxW-1:0] client_fetch_head;
+  logic                            client_fetch_hold;
+  logic                            client_roi_hold;
+  logic                            roi_run;
+  logic                            client_walk_enable;
+  logic                            client_walk_cut;
+  kb_resume_t                      client_walk_resume;
+  logic                            walk_client_cut;
+  kb_resume_t                      walk_client_resume;
+  logic          [    RoiIdxW-1:0] walk_roi_start_index;
+  logic                            client_sched_abort;
+  logic                            client_sched_clear;
+  logic                            sched_client_complete;
+  logic                            sched_client_irq_en;
+  logic                            sched_client_busy;
+  logic                            sched_client_idle;
+  logic                            drain_client_active;
+  logic                            drain_client_aborting;
+  logic                            drain_client_error_event;
+  kb_err_e                         drain_client_error_code;
+  logic          [    RoiIdxW-1:0] drain_client_error_roi;
+  logic                            drain_client_abort_event;
 
   assign cmd_all_clear_o = clear;
 
@@ -111,15 +137,54 @@ module kb_cmd_proc
   assign wspad_sched_ue = wspad_cmd_ecc_event_i.ue && !wspad_cmd_ecc_event_i.drain;
   assign spad_fetch_init_busy = spad_cmd_init_busy_i || wspad_cmd_init_busy_i;
 
+  kb_cmd_client u_client (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .host_cmd_cfg_i            (host_cmd_cfg_i),
+      .host_cmd_pulse_i          (host_cmd_pulse_i),
+      .host_cmd_client_i         (host_cmd_client_i),
+      .cmd_host_status_o         (cmd_host_status_o),
+      .spad_client_init_busy_i   (spad_fetch_init_busy),
+      .client_fetch_cfg_o        (client_fetch_cfg),
+      .client_fetch_grant_o      (client_fetch_grant),
+      .client_fetch_head_o       (client_fetch_head),
+      .client_fetch_hold_o       (client_fetch_hold),
+      .fetch_client_busy_i       (fetch_busy),
+      .cmd_dma_desc_valid_i      (cmd_dma_desc_valid_o),
+      .dma_cmd_idle_i            (dma_cmd_idle_i),
+      .client_roi_hold_o         (client_roi_hold),
+      .client_walk_enable_o      (client_walk_enable),
+      .client_walk_cut_o         (client_walk_cut),
+      .client_walk_resume_o      (client_walk_resume),
+      .walk_client_start_i       (walk_sched_start),
+      .walk_client_cut_i         (walk_client_cut),
+      .walk_client_resume_i      (walk_client_resume),
+      .walk_client_busy_i        (walk_busy),
+      .client_sched_abort_o      (client_sched_abort),
+      .client_sched_clear_o      (client_sched_clear),
+      .sched_client_run_i        (sched_walk_run),
+      .sched_client_complete_i   (sched_client_complete),
+      .sched_client_irq_en_i     (sched_client_irq_en),
+      .sched_client_busy_i       (sched_client_busy),
+      .sched_client_idle_i       (sched_client_idle),
+      .drain_client_active_i     (drain_client_active),
+      .drain_client_aborting_i   (drain_client_aborting),
+      .drain_client_error_event_i(drain_client_error_event),
+      .drain_client_error_code_i (drain_client_error_code),
+      .drain_client_error_roi_i  (drain_client_error_roi),
+      .drain_client_abort_event_i(drain_client_abort_event)
+  );
+
   kb_cmd_fetch u_fetch (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (clear),
-      .host_cmd_cfg_i            (host_cmd_cfg_i),
-      .host_cmd_ring_reset_i     (host_cmd_pulse_i.ring_reset),
+      .client_fetch_cfg_i        (client_fetch_cfg),
+      .client_fetch_grant_i      (client_fetch_grant),
+      .client_fetch_head_i       (client_fetch_head),
+      .client_fetch_hold_i       (client_fetch_hold),
       .sched_fetch_run_i         (sched_walk_run),
       .spad_fetch_init_busy_i    (spad_fetch_init_busy),
-      .sched_fetch_head_i        (sched_fetch_head),
       .cmd_dma_desc_valid_o      (cmd_dma_desc_valid_o),
       .cmd_dma_desc_addr_o       (cmd_dma_desc_addr_o),
       .cmd_dma_desc_len_o        (cmd_dma_desc_len_o),
@@ -148,7 +213,7 @@ module kb_cmd_proc
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (clear),
-      .host_cmd_ring_reset_i     (host_cmd_pulse_i.ring_reset),
+      .host_cmd_ring_reset_i     (1'b0),
       .fetch_decode_valid_i      (fetch_decode_valid),
       .fetch_decode_desc_i       (fetch_decode_desc),
       .decode_fetch_ready_o      (decode_fetch_ready),
@@ -159,12 +224,16 @@ module kb_cmd_proc
       .walk_decode_ready_i       (walk_decode_ready)
   );
 
+  // Record reads stop once a cut or ended layer no longer needs them during a switch.
+  assign roi_run = sched_walk_run && !client_roi_hold;
+
   kb_cmd_roi_fetch u_roi_fetch (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cmd_all_clear_i       (clear),
-      .sched_roi_run_i       (sched_walk_run),
+      .sched_roi_run_i       (roi_run),
       .walk_roi_start_i      (walk_roi_start),
+      .walk_roi_start_index_i(walk_roi_start_index),
       .walk_roi_layer_i      (decode_walk_layer),
       .roi_fetch_read_valid_o(roi_fetch_read_valid),
       .roi_fetch_read_addr_o (roi_fetch_read_addr),
@@ -182,7 +251,12 @@ module kb_cmd_proc
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (clear),
-      .host_cmd_enable_i         (host_cmd_cfg_i.enable),
+      .client_walk_enable_i      (client_walk_enable),
+      .client_walk_cut_i         (client_walk_cut),
+      .client_walk_resume_i      (client_walk_resume),
+      .walk_client_cut_o         (walk_client_cut),
+      .walk_client_resume_o      (walk_client_resume),
+      .walk_roi_start_index_o    (walk_roi_start_index),
       .decode_walk_valid_i       (decode_walk_valid),
       .decode_walk_layer_i       (decode_walk_layer),
       .walk_decode_ready_o       (walk_decode_ready),
@@ -220,9 +294,18 @@ module kb_cmd_proc
   kb_cmd_sched u_sched (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
-      .host_cmd_ring_size_log2_i (host_cmd_cfg_i.ring_size_log2),
-      .host_cmd_pulse_i          (host_cmd_pulse_i),
-      .cmd_host_status_o         (cmd_host_status_o),
+      .client_sched_abort_i      (client_sched_abort),
+      .client_sched_clear_i      (client_sched_clear),
+      .sched_client_complete_o   (sched_client_complete),
+      .sched_client_irq_en_o     (sched_client_irq_en),
+      .sched_client_busy_o       (sched_client_busy),
+      .sched_client_idle_o       (sched_client_idle),
+      .drain_client_active_o     (drain_client_active),
+      .drain_client_aborting_o   (drain_client_aborting),
+      .drain_client_error_event_o(drain_client_error_event),
+      .drain_client_error_code_o (drain_client_error_code),
+      .drain_client_error_roi_o  (drain_client_error_roi),
+      .drain_client_abort_event_o(drain_client_abort_event),
       .walk_sched_start_i        (walk_sched_start),
       .walk_sched_irq_en_i       (walk_sched_irq_en),
       .walk_sched_error_i        (walk_sched_error),
@@ -247,9 +330,6 @@ module kb_cmd_proc
       .sched_walk_idle_o         (sched_walk_idle),
       .sched_walk_room_o         (sched_walk_room),
       .sched_walk_o_post_queued_o(sched_walk_o_post_queued),
-      .walk_busy_i               (walk_busy),
-      .sched_fetch_head_o        (sched_fetch_head),
-      .fetch_busy_i              (fetch_busy),
       .cmd_dma_desc_valid_i      (cmd_dma_desc_valid_o),
       .cmd_dma_desc_ready_i      (cmd_dma_desc_ready_i),
       .cmd_dma_load_valid_o      (cmd_dma_load_valid_o),

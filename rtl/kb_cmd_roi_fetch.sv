@@ -7,6 +7,9 @@ module kb_cmd_roi_fetch
     input  logic                       cmd_all_clear_i,
     input  logic                       sched_roi_run_i,
     input  logic                       walk_roi_start_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic        [ RoiIdxW-1:0] walk_roi_start_index_i,
+    // verilator lint_on UNUSEDSIGNAL
     // the fields of other modes and the walker's derived fields are not read here
     // verilator lint_off UNUSEDSIGNAL
     input  kb_layer_t                  walk_roi_layer_i,

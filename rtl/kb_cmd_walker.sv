@@ -5,7 +5,14 @@ module kb_cmd_walker
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            cmd_all_clear_i,
-    input  logic                            host_cmd_enable_i,
+    input  logic                            client_walk_enable_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                            client_walk_cut_i,
+    input  kb_resume_t                      client_walk_resume_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                            walk_client_cut_o,
+    output kb_resume_t                      walk_client_resume_o,
+    output logic          [    RoiIdxW-1:0] walk_roi_start_index_o,
     input  logic                            decode_walk_valid_i,
     input  kb_layer_t                       decode_walk_layer_i,
     output logic                            walk_decode_ready_o,
@@ -344,9 +351,9 @@ module kb_cmd_walker
 
   // layer start, or its decode error once every earlier layer has completed
   assign report = (state_q == WIdle) && !error_q && decode_walk_valid_i && sched_walk_run_i
-      && host_cmd_enable_i && sched_walk_idle_i && (decode_walk_layer_i.error != ErrNone);
+      && client_walk_enable_i && sched_walk_idle_i && (decode_walk_layer_i.error != ErrNone);
   assign start = (state_q == WIdle) && !error_q && decode_walk_valid_i && sched_walk_run_i
-      && host_cmd_enable_i && (decode_walk_layer_i.error == ErrNone) && sched_walk_room_i
+      && client_walk_enable_i && (decode_walk_layer_i.error == ErrNone) && sched_walk_room_i
       && (sched_walk_idle_i || !decode_walk_layer_i.fence);
 
   assign attn_start = start && decode_walk_layer_i.attn;
@@ -1038,6 +1045,11 @@ module kb_cmd_walker
   end
 
   assign walk_busy_o = (state_q != WIdle);
+
+  // layers are not cut, and every layer starts at its first unit
+  assign walk_client_cut_o = 1'b0;
+  assign walk_client_resume_o = '0;
+  assign walk_roi_start_index_o = '0;
 
   // fields only needed when the layer starts or by the tile geometry
   // verilator lint_off UNUSEDSIGNAL

@@ -14,7 +14,9 @@ rtl/kb_cmd_attn.sv
 rtl/kb_cmd_roi_fetch.sv
 rtl/kb_cmd_roi.sv
 rtl/kb_cmd_walker.sv
+rtl/kb_cmd_drain.sv
 rtl/kb_cmd_sched.sv
+rtl/kb_cmd_client.sv
 rtl/kb_cmd_proc.sv
 rtl/kb_dma_walk.sv
 rtl/kb_dma_rd_arb.sv

@@ -64,6 +64,12 @@ module kb_top
   kb_cmd_status_t                                                 cmd_host_status;
   logic                                                           mac_host_fire;
 
+  // client 1 stays idle, with normal priority and preemption enabled
+  kb_host_cfg_t                   [    Clients-1:0]               host_cmd_clients_cfg;
+  kb_host_cmd_t                   [    Clients-1:0]               host_cmd_clients_pulse;
+  kb_client_ctrl_t                                                host_cmd_client;
+  kb_cmd_status_t                 [    Clients-1:0]               cmd_host_clients_status;
+
   // descriptor fetch
   logic                                                           cmd_dma_desc_valid;
   logic                           [   AxiAddrW-1:0]               cmd_dma_desc_addr;
@@ -254,12 +260,23 @@ module kb_top
     unit_cmd_events.store_done     = dma_cmd_store_done;
   end
 
+  assign host_cmd_clients_cfg = {kb_host_cfg_t'('0), host_cmd_cfg};
+  assign host_cmd_clients_pulse = {kb_host_cmd_t'('0), host_cmd_pulse};
+  assign host_cmd_client = '{high: '0, preempt: 1'b1};
+  assign cmd_host_status = cmd_host_clients_status[0];
+
+  // verilator lint_off UNUSEDSIGNAL
+  kb_cmd_status_t unused_client_status;
+  assign unused_client_status = cmd_host_clients_status[1];
+  // verilator lint_on UNUSEDSIGNAL
+
   kb_cmd_proc u_cmd_proc (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),
-      .host_cmd_cfg_i         (host_cmd_cfg),
-      .host_cmd_pulse_i       (host_cmd_pulse),
-      .cmd_host_status_o      (cmd_host_status),
+      .host_cmd_cfg_i         (host_cmd_clients_cfg),
+      .host_cmd_pulse_i       (host_cmd_clients_pulse),
+      .host_cmd_client_i      (host_cmd_client),
+      .cmd_host_status_o      (cmd_host_clients_status),
       .cmd_dma_desc_valid_o   (cmd_dma_desc_valid),
       .cmd_dma_desc_addr_o    (cmd_dma_desc_addr),
       .cmd_dma_desc_len_o     (cmd_dma_desc_len),

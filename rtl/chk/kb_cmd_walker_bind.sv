@@ -1,7 +1,7 @@
 bind kb_cmd_walker kb_cmd_walker_chk u_kb_cmd_walker_chk (
     .clk_i                     (clk_i),
     .rst_ni                    (rst_ni),
-    .host_cmd_enable_i         (host_cmd_enable_i),
+    .host_cmd_enable_i         (client_walk_enable_i),
     .decode_walk_layer_i       (decode_walk_layer_i),
     .sched_walk_run_i          (sched_walk_run_i),
     .sched_walk_idle_i         (sched_walk_idle_i),

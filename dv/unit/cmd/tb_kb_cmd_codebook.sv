@@ -78,11 +78,20 @@ module tb_kb_cmd_codebook;
       .walk_decode_ready_i       (layer_ready)
   );
 
+  logic walk_cut;
+  kb_resume_t walk_resume;
+  logic [RoiIdxW-1:0] walk_roi_start_index;
+
   kb_cmd_walker u_walker (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (1'b0),
-      .host_cmd_enable_i         (1'b1),
+      .client_walk_enable_i      (1'b1),
+      .client_walk_cut_i         (1'b0),
+      .client_walk_resume_i      ('0),
+      .walk_client_cut_o         (walk_cut),
+      .walk_client_resume_o      (walk_resume),
+      .walk_roi_start_index_o    (walk_roi_start_index),
       .decode_walk_valid_i       (layer_valid),
       .decode_walk_layer_i       (layer),
       .walk_decode_ready_o       (layer_ready),
