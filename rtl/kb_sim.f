@@ -6,6 +6,7 @@ rtl/chk/kb_cmd_roi_fetch_chk.sv
 rtl/chk/kb_cmd_walker_chk.sv
 rtl/chk/kb_cmd_roi_chk.sv
 rtl/chk/kb_cmd_sched_chk.sv
+rtl/chk/kb_cmd_client_chk.sv
 rtl/chk/kb_cmd_proc_chk.sv
 rtl/chk/kb_act_spad_chk.sv
 rtl/chk/kb_wgt_spad_chk.sv
@@ -32,6 +33,7 @@ rtl/chk/kb_cmd_roi_fetch_bind.sv
 rtl/chk/kb_cmd_walker_bind.sv
 rtl/chk/kb_cmd_roi_bind.sv
 rtl/chk/kb_cmd_sched_bind.sv
+rtl/chk/kb_cmd_client_bind.sv
 rtl/chk/kb_agen_bind.sv
 rtl/chk/kb_agen_deform_bind.sv
 rtl/chk/kb_gather_bind.sv

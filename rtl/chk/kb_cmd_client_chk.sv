@@ -1,0 +1,186 @@
+module kb_cmd_client_chk
+  import kb_pkg::*;
+  import kb_cmd_pkg::*;
+(
+    // a checker reads only some fields of its wide ports
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input kb_host_cmd_t    [Clients-1:0] host_cmd_pulse_i,
+    input kb_client_ctrl_t               host_cmd_client_i,
+    input kb_cmd_status_t  [Clients-1:0] cmd_host_status_o,
+    input logic                          owner_valid_q,
+    input logic            [ClientW-1:0] owner_q,
+    input logic            [        1:0] phase_q,
+    input logic                          grant,
+    input logic            [ClientW-1:0] pick,
+    input logic                          idle,
+    input logic                          drain_finish,
+    input logic            [Clients-1:0] has_work,
+    input logic            [Clients-1:0] context_valid_q,
+    input kb_host_cfg_t                  client_fetch_cfg_o,
+    input logic                          client_walk_enable_o,
+    input logic                          client_walk_cut_o,
+    input kb_resume_t                    client_walk_resume_o,
+    input logic                          client_sched_clear_o,
+    input logic                          client_sched_abort_o,
+    input logic                          walk_client_start_i,
+    input logic                          walk_client_cut_i,
+    input kb_resume_t                    walk_client_resume_i,
+    input logic                          walk_client_busy_i,
+    input logic                          sched_client_run_i,
+    input logic                          drain_client_active_i
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam logic [1:0] PhaseOwn = 2'd0;
+  localparam logic [1:0] PhaseYield = 2'd1;
+  localparam logic [1:0] PhaseClear = 2'd2;
+
+  // At most three unit boundaries pass while a client of strictly higher priority waits: a
+  // layer that starts in the cycle its work arrives, the cut of that layer, and its walker
+  // stopping.
+  localparam int unsigned BoundaryMax = 3;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // ownership
+  a_phase_legal :
+  assert property (phase_q inside {PhaseOwn, PhaseYield, PhaseClear});
+
+  a_switch_from_owner :
+  assert property (phase_q != PhaseOwn |-> owner_valid_q);
+
+  a_grant_with_work :
+  assert property (grant |-> has_work[pick] && !owner_valid_q);
+
+  a_owner_changes_at_clear :
+  assert property (owner_valid_q ##1 (!owner_valid_q || $changed(
+      owner_q
+  )) |-> $past(
+      client_sched_clear_o || drain_finish
+  ));
+
+  a_owner_from_grant :
+  assert property (!owner_valid_q ##1 owner_valid_q |-> $past(grant));
+
+  // a switch clear only at idle, never with a drain
+  a_clear_at_idle :
+  assert property (client_sched_clear_o |-> idle && sched_client_run_i && !drain_client_active_i);
+
+  a_clear_after_yield :
+  assert property (client_sched_clear_o |-> $past(phase_q == PhaseYield && idle));
+
+  // no new layer and no new descriptor read of a yielding owner
+  a_yield_stops_start :
+  assert property (phase_q != PhaseOwn |-> !client_walk_enable_o && !client_fetch_cfg_o.enable);
+
+  a_start_by_owner :
+  assert property (walk_client_start_i |-> owner_valid_q && (phase_q == PhaseOwn));
+
+  a_cut_only_when_asked :
+  assert property (walk_client_cut_i |-> client_walk_cut_o || $past(client_walk_cut_o));
+
+  a_cut_for_higher :
+  assert property (client_walk_cut_o |-> host_cmd_client_i.preempt
+      && host_cmd_client_i.high[~owner_q] && !host_cmd_client_i.high[owner_q]);
+
+  // a context is taken once, at a cut, and used once, at the resumed layer's start
+  a_context_taken_once :
+  assert property (walk_client_cut_i && sched_client_run_i |-> !context_valid_q[owner_q]);
+
+  a_context_used_once :
+  assert property (walk_client_start_i && context_valid_q[owner_q] |=> !context_valid_q[$past(
+      owner_q
+  )]);
+
+  a_context_from_cut :
+  assert property (!context_valid_q[0] ##1 context_valid_q[0] |-> $past(
+      walk_client_cut_i && owner_valid_q && (owner_q == 1'b0)
+  ));
+
+  a_context_from_cut_1 :
+  assert property (!context_valid_q[1] ##1 context_valid_q[1] |-> $past(
+      walk_client_cut_i && owner_valid_q && (owner_q == 1'b1)
+  ));
+
+  a_preempted_is_context :
+  assert property (cmd_host_status_o[0].preempted == context_valid_q[0]
+      && cmd_host_status_o[1].preempted == context_valid_q[1]);
+
+  // the position given back is the one saved, and zero without a context
+  kb_resume_t [Clients-1:0] saved_q;
+
+  for (genvar c = 0; c < Clients; c++) begin : g_saved
+    always_ff @(posedge clk_i) begin
+      if (walk_client_cut_i && owner_valid_q && (owner_q == ClientW'(c))) begin
+        saved_q[c] <= walk_client_resume_i;
+      end
+    end
+  end
+
+  a_resume_saved :
+  assert property (walk_client_start_i && context_valid_q[owner_q]
+      |-> client_walk_resume_o == saved_q[owner_q]);
+
+  a_resume_first_unit :
+  assert property (walk_client_start_i && !context_valid_q[owner_q] |-> client_walk_resume_o == '0);
+
+  // abort of a client that does not own the block: reported in the next cycle
+  for (genvar c = 0; c < Clients; c++) begin : g_abort
+    a_abort_at_once :
+    assert property (host_cmd_pulse_i[c].abort_request
+        && !(client_sched_abort_o && owner_valid_q && (owner_q == ClientW'(c)))
+        |=> cmd_host_status_o[c].abort_event && !context_valid_q[c]);
+
+    a_abort_clears_context :
+    assert property (host_cmd_pulse_i[c].abort_request |=> !context_valid_q[c]);
+  end
+
+  // Progress: unit boundaries seen while a client of strictly higher priority has work and
+  // another client owns the block, or none does.
+  logic [Clients-1:0] waiting;
+  logic [Clients-1:0] boundary_over;
+  logic               boundary;
+
+  assign boundary = walk_client_start_i || walk_client_cut_i || $fell(walk_client_busy_i);
+
+  for (genvar c = 0; c < Clients; c++) begin : g_progress
+    logic [1:0] boundary_count_q;
+
+    assign waiting[c] = has_work[c] && host_cmd_client_i.preempt && host_cmd_client_i.high[c]
+        && !host_cmd_client_i.high[1-c] && !(owner_valid_q && (owner_q == ClientW'(c)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        boundary_count_q <= '0;
+      end else if (!waiting[c] || drain_client_active_i) begin
+        boundary_count_q <= '0;
+      end else if (boundary && (boundary_count_q != 2'd3)) begin
+        boundary_count_q <= boundary_count_q + 1'b1;
+      end
+    end
+
+    assign boundary_over[c] = waiting[c] && !drain_client_active_i && boundary
+        && (boundary_count_q == 2'(BoundaryMax));
+
+    a_progress :
+    assert property (!boundary_over[c]);
+
+    c_waits :
+    cover property (waiting[c] && owner_valid_q ##1 !waiting[c]);
+  end
+
+  c_switch :
+  cover property (client_sched_clear_o);
+
+  c_cut :
+  cover property (walk_client_cut_i);
+
+  c_resume :
+  cover property (walk_client_start_i && context_valid_q[owner_q]);
+
+endmodule
