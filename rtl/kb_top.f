@@ -14,6 +14,7 @@ rtl/kb_cmd_attn.sv
 rtl/kb_cmd_roi_fetch.sv
 rtl/kb_cmd_roi.sv
 rtl/kb_cmd_walker.sv
+rtl/kb_cmd_board.sv
 rtl/kb_cmd_drain.sv
 rtl/kb_cmd_sched.sv
 rtl/kb_cmd_client.sv

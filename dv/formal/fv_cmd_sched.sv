@@ -203,10 +203,10 @@ module fv_cmd_sched
   assign compute_w = !compute_level && !compute_attn && !compute_roi;
   assign compute_o = compute_level ? 2'b00 : compute.deform_phase ? 2'b11
       : compute_attn ? (2'b01 << compute.o_half) : 2'b00;
-  assign c_free_target = u_dut.c_free_expect.both ? unit_cmd_events_i.c_free_buffer
-      : u_dut.c_free_expect.buffer;
-  assign p_free_target = u_dut.p_expect.both ? unit_cmd_events_i.p_free_buffer
-      : u_dut.p_expect.buffer;
+  assign c_free_target = u_dut.u_board.c_free_expect.both ? unit_cmd_events_i.c_free_buffer
+      : u_dut.u_board.c_free_expect.buffer;
+  assign p_free_target = u_dut.u_board.p_expect.both ? unit_cmd_events_i.p_free_buffer
+      : u_dut.u_board.p_expect.buffer;
 
   // writer chains as issued: a first writer opens a buffer, its last writer closes it
   assign compute_writes = compute.pair ? 2'b11 : (2'b01 << compute.c_buffer);
@@ -271,19 +271,19 @@ module fv_cmd_sched
       assume (!(load_fire[LoadPof] && load_rec) || (load_first[LoadPof]
           ? !r_chain_q[load[LoadPof].map.buffer] : r_chain_q[load[LoadPof].map.buffer]));
       for (int k = 0; k < LoadClasses; k++) begin
-        assume (!unit_cmd_events_i.load_done[k] || u_dut.load_expect_valid[k]);
+        assume (!unit_cmd_events_i.load_done[k] || u_dut.u_board.load_expect_valid[k]);
       end
-      assume (!unit_cmd_events_i.a_free || u_dut.a_expect_valid);
-      assume (!unit_cmd_events_i.w_free || u_dut.w_expect_valid);
-      assume (!unit_cmd_events_i.c_ready || u_dut.c_ready_expect_valid);
-      assume (!unit_cmd_events_i.c_free || u_dut.c_free_expect_valid);
-      assume (!unit_cmd_events_i.p_free || u_dut.p_expect_valid);
-      assume (!unit_cmd_events_i.o_ready || u_dut.o_ready_expect_valid);
-      assume (!unit_cmd_events_i.o_free || u_dut.o_free_expect_valid);
-      assume (!unit_cmd_events_i.store_done || u_dut.store_expect_valid);
-      assume (!(unit_cmd_events_i.c_free && u_dut.c_free_expect.both && c_free_half_q)
+      assume (!unit_cmd_events_i.a_free || u_dut.u_board.a_expect_valid);
+      assume (!unit_cmd_events_i.w_free || u_dut.u_board.w_expect_valid);
+      assume (!unit_cmd_events_i.c_ready || u_dut.u_board.c_ready_expect_valid);
+      assume (!unit_cmd_events_i.c_free || u_dut.u_board.c_free_expect_valid);
+      assume (!unit_cmd_events_i.p_free || u_dut.u_board.p_expect_valid);
+      assume (!unit_cmd_events_i.o_ready || u_dut.u_board.o_ready_expect_valid);
+      assume (!unit_cmd_events_i.o_free || u_dut.u_board.o_free_expect_valid);
+      assume (!unit_cmd_events_i.store_done || u_dut.u_board.store_expect_valid);
+      assume (!(unit_cmd_events_i.c_free && u_dut.u_board.c_free_expect.both && c_free_half_q)
           || (unit_cmd_events_i.c_free_buffer != c_free_first_q));
-      assume (!(unit_cmd_events_i.p_free && u_dut.p_expect.both && p_free_half_q)
+      assume (!(unit_cmd_events_i.p_free && u_dut.u_board.p_expect.both && p_free_half_q)
           || (unit_cmd_events_i.p_free_buffer != p_free_first_q));
       assume (!cmd_all_clear || (unit_cmd_events_i == '0));
       // a switch clear comes only when everything issued has completed, outside a drain
@@ -302,30 +302,46 @@ module fv_cmd_sched
     o_d = o_q;
 
     // completions, of which only a last writer's ends the fill
-    if (unit_cmd_events_i.load_done[LoadAct] && u_dut.load_expect[LoadAct].last) begin
-      a_d[u_dut.load_expect[LoadAct].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    if (unit_cmd_events_i.load_done[LoadAct] && u_dut.u_board.load_expect[LoadAct].last) begin
+      a_d[u_dut.u_board.load_expect[LoadAct].buffer] = '{
+          writing: 1'b0,
+          filled: 1'b1,
+          held: 1'b0
+      };
     end
-    if (unit_cmd_events_i.load_done[LoadWgt] && u_dut.load_expect[LoadWgt].last) begin
-      w_d[u_dut.load_expect[LoadWgt].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    if (unit_cmd_events_i.load_done[LoadWgt] && u_dut.u_board.load_expect[LoadWgt].last) begin
+      w_d[u_dut.u_board.load_expect[LoadWgt].buffer] = '{
+          writing: 1'b0,
+          filled: 1'b1,
+          held: 1'b0
+      };
     end
-    if (unit_cmd_events_i.load_done[LoadPof] && u_dut.load_expect[LoadPof].last) begin
-      if (u_dut.load_expect[LoadPof].ofs) begin
+    if (unit_cmd_events_i.load_done[LoadPof] && u_dut.u_board.load_expect[LoadPof].last) begin
+      if (u_dut.u_board.load_expect[LoadPof].ofs) begin
         o_d[0] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
         o_d[1] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
-      end else if (u_dut.load_expect[LoadPof].rec) begin
-        o_d[u_dut.load_expect[LoadPof].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      end else if (u_dut.u_board.load_expect[LoadPof].rec) begin
+        o_d[u_dut.u_board.load_expect[LoadPof].buffer] = '{
+            writing: 1'b0,
+            filled: 1'b1,
+            held: 1'b0
+        };
       end else begin
-        p_d[u_dut.load_expect[LoadPof].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+        p_d[u_dut.u_board.load_expect[LoadPof].buffer] = '{
+            writing: 1'b0,
+            filled: 1'b1,
+            held: 1'b0
+        };
       end
     end
     if (unit_cmd_events_i.a_free) begin
-      a_d[u_dut.a_expect_buffer] = '0;
+      a_d[u_dut.u_board.a_expect_buffer] = '0;
     end
     if (unit_cmd_events_i.w_free) begin
-      w_d[u_dut.w_expect_buffer] = '0;
+      w_d[u_dut.u_board.w_expect_buffer] = '0;
     end
     if (unit_cmd_events_i.c_ready) begin
-      c_d[u_dut.c_ready_buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      c_d[u_dut.u_board.c_ready_buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
     end
     if (unit_cmd_events_i.c_free) begin
       c_d[c_free_target] = '0;
@@ -337,10 +353,10 @@ module fv_cmd_sched
       o_d[0] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
       o_d[1] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
     end
-    if (unit_cmd_events_i.o_free && u_dut.o_free_expect.both) begin
+    if (unit_cmd_events_i.o_free && u_dut.u_board.o_free_expect.both) begin
       o_d = '0;
     end else if (unit_cmd_events_i.o_free) begin
-      o_d[u_dut.o_free_expect.buffer] = '0;
+      o_d[u_dut.u_board.o_free_expect.buffer] = '0;
     end
 
     // dispatches
@@ -416,11 +432,11 @@ module fv_cmd_sched
       p_q <= p_d;
       c_q <= c_d;
       o_q <= o_d;
-      if (unit_cmd_events_i.c_free && u_dut.c_free_expect.both) begin
+      if (unit_cmd_events_i.c_free && u_dut.u_board.c_free_expect.both) begin
         c_free_half_q  <= !c_free_half_q;
         c_free_first_q <= unit_cmd_events_i.c_free_buffer;
       end
-      if (unit_cmd_events_i.p_free && u_dut.p_expect.both) begin
+      if (unit_cmd_events_i.p_free && u_dut.u_board.p_expect.both) begin
         p_free_half_q  <= !p_free_half_q;
         p_free_first_q <= unit_cmd_events_i.p_free_buffer;
       end
@@ -435,7 +451,7 @@ module fv_cmd_sched
       // a record error is raised only when everything issued before it has completed
       a_roi_error_after_complete :
       assert (!(u_dut.u_drain.error_seen && (u_dut.u_drain.error_seen_code == ErrRoiRecord))
-          || (u_dut.issued_complete && !u_dut.store_expect_valid));
+          || (u_dut.issued_complete && !u_dut.u_board.store_expect_valid));
 
       // a buffer is read only after the load or the writer that fills it has completed
       a_compute_reads_filled :
@@ -485,18 +501,19 @@ module fv_cmd_sched
           && !o_q[1].filled && (!post.o_first || (o_q == '0))));
 
       // every token is freed once, by the reader that holds it
-      a_free_a_held : assert (!unit_cmd_events_i.a_free || a_q[u_dut.a_expect_buffer].held);
-      a_free_w_held : assert (!unit_cmd_events_i.w_free || w_q[u_dut.w_expect_buffer].held);
+      a_free_a_held : assert (!unit_cmd_events_i.a_free || a_q[u_dut.u_board.a_expect_buffer].held);
+      a_free_w_held : assert (!unit_cmd_events_i.w_free || w_q[u_dut.u_board.w_expect_buffer].held);
       a_free_c_held : assert (!unit_cmd_events_i.c_free || c_q[c_free_target].held);
       a_free_p_held : assert (!unit_cmd_events_i.p_free || p_q[p_free_target].held);
       // every fill of a half is freed once, by the reader that holds it
       a_free_half_0 :
-      assert (!(unit_cmd_events_i.o_free && (u_dut.o_free_expect.both
-          || !u_dut.o_free_expect.buffer)) || (o_q[0].held && o_q[0].filled && !o_q[0].writing));
+      assert (!(unit_cmd_events_i.o_free && (u_dut.u_board.o_free_expect.both
+          || !u_dut.u_board.o_free_expect.buffer)) || (o_q[0].held && o_q[0].filled && !o_q[0].writing));
       a_free_half_1 :
-      assert (!(unit_cmd_events_i.o_free && (u_dut.o_free_expect.both
-          || u_dut.o_free_expect.buffer)) || (o_q[1].held && o_q[1].filled && !o_q[1].writing));
-      a_ready_c_writing : assert (!unit_cmd_events_i.c_ready || c_q[u_dut.c_ready_buffer].writing);
+      assert (!(unit_cmd_events_i.o_free && (u_dut.u_board.o_free_expect.both
+          || u_dut.u_board.o_free_expect.buffer)) || (o_q[1].held && o_q[1].filled && !o_q[1].writing));
+      a_ready_c_writing :
+      assert (!unit_cmd_events_i.c_ready || c_q[u_dut.u_board.c_ready_buffer].writing);
       a_ready_o_writing : assert (!unit_cmd_events_i.o_ready || (o_q[0].writing && o_q[1].writing));
     end
   end
@@ -528,60 +545,60 @@ module fv_cmd_sched
       nfa = 0;
       nfw = 0;
       for (int i = 0; i < 2; i++) begin
-        if (i < int'(u_dut.load_expect_count[LoadAct])
-            && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])) begin
+        if (i < int'(u_dut.u_board.load_expect_count[LoadAct])
+            && (u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])) begin
           nla++;
-          if (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+          if (u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
             nla_last++;
         end
-        if (i < int'(u_dut.load_expect_count[LoadWgt])
-            && (u_dut.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
+        if (i < int'(u_dut.u_board.load_expect_count[LoadWgt])
+            && (u_dut.u_board.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
           nlw++;
-        if (i < int'(u_dut.load_expect_count[LoadPof])
-            && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
-            && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
-            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
+        if (i < int'(u_dut.u_board.load_expect_count[LoadPof])
+            && !u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
+            && !u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+            && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
           nlp++;
-        if (i < int'(u_dut.a_expect_count)
-            && (u_dut.u_a_expect.g_flops.mem_q[u_dut.u_a_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
+        if (i < int'(u_dut.u_board.a_expect_count)
+            && (u_dut.u_board.u_a_expect.g_flops.mem_q[u_dut.u_board.u_a_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
           nfa++;
-        if (i < int'(u_dut.w_expect_count)
-            && (u_dut.u_w_expect.g_flops.mem_q[u_dut.u_w_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
+        if (i < int'(u_dut.u_board.w_expect_count)
+            && (u_dut.u_board.u_w_expect.g_flops.mem_q[u_dut.u_board.u_w_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
           nfw++;
       end
       // A window set is one chain of writers: it stays FILLING while the chain is open or
       // its last writer is outstanding, and nothing of the buffer follows that last writer.
-      if (!tok_ok(u_dut.a_state_q[b], a_q[b])) aux_wrong_a = 1'b1;
-      if (u_dut.a_state_q[b] == BufFilling) begin
+      if (!tok_ok(u_dut.u_board.a_state_q[b], a_q[b])) aux_wrong_a = 1'b1;
+      if (u_dut.u_board.a_state_q[b] == BufFilling) begin
         if ((nla_last + int'(a_chain_q[b])) != 1) aux_wrong_a = 1'b1;
       end else if ((nla != 0) || a_chain_q[b]) begin
         aux_wrong_a = 1'b1;
       end
-      if ((u_dut.load_expect_count[LoadAct] == 2'd2)
-          && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]) && u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].last
-          && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]))
+      if ((u_dut.u_board.load_expect_count[LoadAct] == 2'd2)
+          && (u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]) && u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].last
+          && (u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[!u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]))
         aux_wrong_a = 1'b1;
-      if (nfa != int'(u_dut.a_state_q[b] == BufReleasing)) aux_wrong_a = 1'b1;
-      if (!tok_ok(u_dut.w_state_q[b], w_q[b])) aux_wrong_w = 1'b1;
-      if ((u_dut.w_state_q[b] == BufReady) && w_q[b].held) aux_wrong_w = 1'b1;
-      if (nlw != int'(u_dut.w_state_q[b] == BufFilling)) aux_wrong_w = 1'b1;
-      if (nfw != int'(u_dut.w_state_q[b] == BufReleasing)) aux_wrong_w = 1'b1;
-      if (!tok_ok(u_dut.p_state_q[b], p_q[b])) aux_wrong_p = 1'b1;
-      if ((u_dut.p_state_q[b] == BufReady) && p_q[b].held) aux_wrong_p = 1'b1;
-      if (nlp != int'(u_dut.p_state_q[b] == BufFilling)) aux_wrong_p = 1'b1;
+      if (nfa != int'(u_dut.u_board.a_state_q[b] == BufReleasing)) aux_wrong_a = 1'b1;
+      if (!tok_ok(u_dut.u_board.w_state_q[b], w_q[b])) aux_wrong_w = 1'b1;
+      if ((u_dut.u_board.w_state_q[b] == BufReady) && w_q[b].held) aux_wrong_w = 1'b1;
+      if (nlw != int'(u_dut.u_board.w_state_q[b] == BufFilling)) aux_wrong_w = 1'b1;
+      if (nfw != int'(u_dut.u_board.w_state_q[b] == BufReleasing)) aux_wrong_w = 1'b1;
+      if (!tok_ok(u_dut.u_board.p_state_q[b], p_q[b])) aux_wrong_p = 1'b1;
+      if ((u_dut.u_board.p_state_q[b] == BufReady) && p_q[b].held) aux_wrong_p = 1'b1;
+      if (nlp != int'(u_dut.u_board.p_state_q[b] == BufFilling)) aux_wrong_p = 1'b1;
     end
     // weight, parameter and deformable offset loads are single writers
     for (int i = 0; i < 2; i++) begin
-      if ((i < int'(u_dut.load_expect_count[LoadWgt]))
-          && !u_dut.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+      if ((i < int'(u_dut.u_board.load_expect_count[LoadWgt]))
+          && !u_dut.u_board.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
         aux_wrong_w = 1'b1;
-      if ((i < int'(u_dut.load_expect_count[LoadPof]))
-          && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
-          && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+      if ((i < int'(u_dut.u_board.load_expect_count[LoadPof]))
+          && !u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+          && !u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
         aux_wrong_p = 1'b1;
-      if ((i < int'(u_dut.load_expect_count[LoadPof]))
-          && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
-          && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
+      if ((i < int'(u_dut.u_board.load_expect_count[LoadPof]))
+          && u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+          && u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
         aux_wrong_p = 1'b1;
     end
   end
@@ -609,18 +626,18 @@ module fv_cmd_sched
       cov_p = 0;
       for (int j = 0; j < 2; j++) begin
         kb_expect_t e;
-        e = u_dut.u_c_ready_expect.g_flops.mem_q[u_dut.u_c_ready_expect.g_flops.rd_ptr_q^j[0]];
-        if (j < int'(u_dut.c_ready_expect_count)) begin
+        e = u_dut.u_board.u_c_ready_expect.g_flops.mem_q[u_dut.u_board.u_c_ready_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.u_board.c_ready_expect_count)) begin
           if (!e.both) begin
             if (e.buffer == b[0]) cov_r++;
-          end else if ((j == 0) && u_dut.c_ready_half_q) begin
+          end else if ((j == 0) && u_dut.u_board.c_ready_half_q) begin
             if ((e.buffer ^ 1'b1) == b[0]) cov_r++;
           end else begin
             cov_r++;
           end
         end
-        e = u_dut.u_c_free_expect.g_flops.mem_q[u_dut.u_c_free_expect.g_flops.rd_ptr_q^j[0]];
-        if (j < int'(u_dut.c_free_expect_count)) begin
+        e = u_dut.u_board.u_c_free_expect.g_flops.mem_q[u_dut.u_board.u_c_free_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.u_board.c_free_expect_count)) begin
           if (!e.both) begin
             if (e.buffer == b[0]) cov_f++;
           end else if ((j == 0) && c_free_half_q) begin
@@ -629,8 +646,8 @@ module fv_cmd_sched
             cov_f++;
           end
         end
-        e = u_dut.u_p_expect.g_flops.mem_q[u_dut.u_p_expect.g_flops.rd_ptr_q^j[0]];
-        if (j < int'(u_dut.p_expect_count)) begin
+        e = u_dut.u_board.u_p_expect.g_flops.mem_q[u_dut.u_board.u_p_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.u_board.p_expect_count)) begin
           if (!e.both) begin
             if (e.buffer == b[0]) cov_p++;
           end else if ((j == 0) && p_free_half_q) begin
@@ -640,7 +657,7 @@ module fv_cmd_sched
           end
         end
       end
-      case (u_dut.c_state_q[b])
+      case (u_dut.u_board.c_state_q[b])
         BufFree:
         if (!((c_q[b] == '0) && !c_open_q[b] && (cov_r == 0) && (cov_f == 0))) aux_wrong_c = 1'b1;
         BufFilling:
@@ -656,15 +673,16 @@ module fv_cmd_sched
             && (cov_r == 0) && (cov_f == 1)))
           aux_wrong_c = 1'b1;
       endcase
-      if ((u_dut.p_state_q[b] == BufReleasing) != (cov_p == 1)) aux_wrong_pf = 1'b1;
+      if ((u_dut.u_board.p_state_q[b] == BufReleasing) != (cov_p == 1)) aux_wrong_pf = 1'b1;
       if (cov_p > 1) aux_wrong_pf = 1'b1;
     end
-    if (u_dut.c_free_half_q != c_free_half_q) aux_wrong_c = 1'b1;
-    if (u_dut.p_free_half_q != p_free_half_q) aux_wrong_pf = 1'b1;
-    if (u_dut.c_free_half_q && !(u_dut.c_free_expect_valid && u_dut.c_free_expect.both))
+    if (u_dut.u_board.c_free_half_q != c_free_half_q) aux_wrong_c = 1'b1;
+    if (u_dut.u_board.p_free_half_q != p_free_half_q) aux_wrong_pf = 1'b1;
+    if (u_dut.u_board.c_free_half_q && !(u_dut.u_board.c_free_expect_valid && u_dut.u_board.c_free_expect.both))
       aux_wrong_c = 1'b1;
-    if (u_dut.p_free_half_q && !(u_dut.p_expect_valid && u_dut.p_expect.both)) aux_wrong_pf = 1'b1;
-    if (u_dut.c_ready_half_q && !(u_dut.c_ready_expect_valid && u_dut.c_ready_expect.both))
+    if (u_dut.u_board.p_free_half_q && !(u_dut.u_board.p_expect_valid && u_dut.u_board.p_expect.both))
+      aux_wrong_pf = 1'b1;
+    if (u_dut.u_board.c_ready_half_q && !(u_dut.u_board.c_ready_expect_valid && u_dut.u_board.c_ready_expect.both))
       aux_wrong_c = 1'b1;
     // Each offset half has one source of its READY while FILLING: an open record chain, an
     // outstanding last writer, an open chain of offset-mode POSTs or its o_ready.
@@ -675,54 +693,54 @@ module fv_cmd_sched
       nlo_ofs = 0;
       cov_o = 0;
       for (int i = 0; i < 2; i++) begin
-        if ((i < int'(u_dut.load_expect_count[LoadPof]))
-            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
-            || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
-            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])))) begin
+        if ((i < int'(u_dut.u_board.load_expect_count[LoadPof]))
+            && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
+            || (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+            && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])))) begin
           nlo++;
-          if (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+          if (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
             nlo_last++;
-          if (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
+          if (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
             nlo_ofs++;
         end
-        if ((i < int'(u_dut.o_free_expect_count))
-            && (u_dut.u_o_free_expect.g_flops.mem_q[u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].both
-            || (u_dut.u_o_free_expect.g_flops.mem_q[u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].buffer
+        if ((i < int'(u_dut.u_board.o_free_expect_count))
+            && (u_dut.u_board.u_o_free_expect.g_flops.mem_q[u_dut.u_board.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].both
+            || (u_dut.u_board.u_o_free_expect.g_flops.mem_q[u_dut.u_board.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].buffer
             == b[0])))
           cov_o++;
       end
-      if ((u_dut.load_expect_count[LoadPof] == 2'd2) && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].last
-          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
-          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0])))
-          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
-          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0]))))
+      if ((u_dut.u_board.load_expect_count[LoadPof] == 2'd2) && u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].last
+          && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
+          && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0])))
+          && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
+          && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0]))))
         aux_wrong_o = 1'b1;
       // a fill by offset-mode POSTs or by a deformable load has no other writer in flight
-      if ((o_open_q || (u_dut.o_ready_expect_count != 0)) && (nlo != 0)) aux_wrong_o = 1'b1;
+      if ((o_open_q || (u_dut.u_board.o_ready_expect_count != 0)) && (nlo != 0)) aux_wrong_o = 1'b1;
       if ((nlo_ofs != 0) && ((nlo != 1) || r_chain_q[b])) aux_wrong_o = 1'b1;
-      case (u_dut.o_state_q[b])
+      case (u_dut.u_board.o_state_q[b])
         BufFree:
         if (!((o_q[b] == '0) && (nlo == 0) && !o_open_q && !r_chain_q[b]
-            && (u_dut.o_ready_expect_count == 0) && (cov_o == 0)))
+            && (u_dut.u_board.o_ready_expect_count == 0) && (cov_o == 0)))
           aux_wrong_o = 1'b1;
         BufFilling:
         if (!(o_q[b].writing && !o_q[b].filled && !o_q[b].held && (cov_o == 0)
             && (nlo_last + int'(o_open_q) + int'(r_chain_q[b])
-            + int'(u_dut.o_ready_expect_count) == 1)))
+            + int'(u_dut.u_board.o_ready_expect_count) == 1)))
           aux_wrong_o = 1'b1;
         BufReady:
         if (!(!o_q[b].writing && o_q[b].filled && (nlo == 0) && !o_open_q && !r_chain_q[b]
-            && (u_dut.o_ready_expect_count == 0) && (cov_o == 0)))
+            && (u_dut.u_board.o_ready_expect_count == 0) && (cov_o == 0)))
           aux_wrong_o = 1'b1;
         default:
         if (!(o_q[b].held && o_q[b].filled && !o_q[b].writing && (nlo == 0) && !o_open_q
-            && !r_chain_q[b] && (u_dut.o_ready_expect_count == 0) && (cov_o == 1)))
+            && !r_chain_q[b] && (u_dut.u_board.o_ready_expect_count == 0) && (cov_o == 1)))
           aux_wrong_o = 1'b1;
       endcase
     end
     // the POSTs' chain and o_ready fill both halves together
-    if ((o_open_q || (u_dut.o_ready_expect_count != 0))
-        && (u_dut.o_state_q != {BufFilling, BufFilling}))
+    if ((o_open_q || (u_dut.u_board.o_ready_expect_count != 0))
+        && (u_dut.u_board.o_state_q != {BufFilling, BufFilling}))
       aux_wrong_o = 1'b1;
   end
 
@@ -739,25 +757,25 @@ module fv_cmd_sched
 
   always_comb begin
     aux_wrong_fifo = 1'b0;
-    if ((u_dut.g_load_expect[0].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[0].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[0].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[0].u_expect.count_q[0])))
+    if ((u_dut.u_board.g_load_expect[0].u_expect.count_q > 2'd2) || (u_dut.u_board.g_load_expect[0].u_expect.g_flops.wr_ptr_q != (u_dut.u_board.g_load_expect[0].u_expect.g_flops.rd_ptr_q ^ u_dut.u_board.g_load_expect[0].u_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.g_load_expect[1].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[1].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[1].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[1].u_expect.count_q[0])))
+    if ((u_dut.u_board.g_load_expect[1].u_expect.count_q > 2'd2) || (u_dut.u_board.g_load_expect[1].u_expect.g_flops.wr_ptr_q != (u_dut.u_board.g_load_expect[1].u_expect.g_flops.rd_ptr_q ^ u_dut.u_board.g_load_expect[1].u_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.g_load_expect[2].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[2].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[2].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[2].u_expect.count_q[0])))
+    if ((u_dut.u_board.g_load_expect[2].u_expect.count_q > 2'd2) || (u_dut.u_board.g_load_expect[2].u_expect.g_flops.wr_ptr_q != (u_dut.u_board.g_load_expect[2].u_expect.g_flops.rd_ptr_q ^ u_dut.u_board.g_load_expect[2].u_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_a_expect.count_q > 2'd2) || (u_dut.u_a_expect.g_flops.wr_ptr_q != (u_dut.u_a_expect.g_flops.rd_ptr_q ^ u_dut.u_a_expect.count_q[0])))
+    if ((u_dut.u_board.u_a_expect.count_q > 2'd2) || (u_dut.u_board.u_a_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_a_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_a_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_w_expect.count_q > 2'd2) || (u_dut.u_w_expect.g_flops.wr_ptr_q != (u_dut.u_w_expect.g_flops.rd_ptr_q ^ u_dut.u_w_expect.count_q[0])))
+    if ((u_dut.u_board.u_w_expect.count_q > 2'd2) || (u_dut.u_board.u_w_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_w_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_w_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_c_ready_expect.count_q > 2'd2) || (u_dut.u_c_ready_expect.g_flops.wr_ptr_q != (u_dut.u_c_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_c_ready_expect.count_q[0])))
+    if ((u_dut.u_board.u_c_ready_expect.count_q > 2'd2) || (u_dut.u_board.u_c_ready_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_c_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_c_ready_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_c_free_expect.count_q > 2'd2) || (u_dut.u_c_free_expect.g_flops.wr_ptr_q != (u_dut.u_c_free_expect.g_flops.rd_ptr_q ^ u_dut.u_c_free_expect.count_q[0])))
+    if ((u_dut.u_board.u_c_free_expect.count_q > 2'd2) || (u_dut.u_board.u_c_free_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_c_free_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_c_free_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_p_expect.count_q > 2'd2) || (u_dut.u_p_expect.g_flops.wr_ptr_q != (u_dut.u_p_expect.g_flops.rd_ptr_q ^ u_dut.u_p_expect.count_q[0])))
+    if ((u_dut.u_board.u_p_expect.count_q > 2'd2) || (u_dut.u_board.u_p_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_p_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_p_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_o_ready_expect.count_q > 2'd2) || (u_dut.u_o_ready_expect.g_flops.wr_ptr_q != (u_dut.u_o_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_o_ready_expect.count_q[0])))
+    if ((u_dut.u_board.u_o_ready_expect.count_q > 2'd2) || (u_dut.u_board.u_o_ready_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_o_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_o_ready_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_o_free_expect.count_q > 2'd2) || (u_dut.u_o_free_expect.g_flops.wr_ptr_q != (u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ u_dut.u_o_free_expect.count_q[0])))
+    if ((u_dut.u_board.u_o_free_expect.count_q > 2'd2) || (u_dut.u_board.u_o_free_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_o_free_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_o_free_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
   end
 

@@ -718,8 +718,8 @@ module tb_kb_cmd_attn;
           ));
     check(expect_store_q.size() == 0, $sformatf(
           "%s: %0d STOREs missing", name, expect_store_q.size()));
-    check(u_sched.o_state_q == {BufFree, BufFree}, $sformatf("%s: offset halves not free", name));
-    check(u_sched.a_state_q == {BufFree, BufFree}, $sformatf("%s: activation buffers not free", name
+    check(u_sched.u_board.o_state_q == {BufFree, BufFree}, $sformatf("%s: offset halves not free", name));
+    check(u_sched.u_board.a_state_q == {BufFree, BufFree}, $sformatf("%s: activation buffers not free", name
           ));
   endtask
 

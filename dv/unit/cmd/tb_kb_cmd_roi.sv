@@ -782,9 +782,9 @@ module tb_kb_cmd_roi;
           ));
     check(expect_store_q.size() == 0, $sformatf(
           "%s: %0d STOREs missing", name, expect_store_q.size()));
-    check(u_sched.a_state_q == {BufFree, BufFree}, $sformatf("%s: activation buffers not free", name
+    check(u_sched.u_board.a_state_q == {BufFree, BufFree}, $sformatf("%s: activation buffers not free", name
           ));
-    check(u_sched.c_state_q == {BufFree, BufFree}, $sformatf("%s: accumulator buffers not free",
+    check(u_sched.u_board.c_state_q == {BufFree, BufFree}, $sformatf("%s: accumulator buffers not free",
                                                              name));
   endtask
 

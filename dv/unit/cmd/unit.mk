@@ -1,5 +1,6 @@
 CMD_TB_RTL := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_tile.sv rtl/kb_cmd_attn.sv \
-  rtl/kb_cmd_roi.sv rtl/kb_cmd_walker.sv rtl/kb_cmd_drain.sv rtl/kb_cmd_sched.sv rtl/chk/kb_cmd_walker_chk.sv \
+  rtl/kb_cmd_roi.sv rtl/kb_cmd_walker.sv rtl/kb_cmd_board.sv rtl/kb_cmd_drain.sv \
+  rtl/kb_cmd_sched.sv rtl/chk/kb_cmd_walker_chk.sv \
   rtl/chk/kb_cmd_walker_bind.sv rtl/chk/kb_cmd_sched_chk.sv rtl/chk/kb_cmd_sched_bind.sv \
   rtl/chk/kb_cmd_roi_chk.sv rtl/chk/kb_cmd_roi_bind.sv
 CMD_TB_LISTS := rtl/lib/kb_lib.f rtl/kb_lib_sim.f
