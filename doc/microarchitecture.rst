@@ -29,7 +29,7 @@ Units
    * - ``kb_host_if``
      - APB4 registers, ring pointers, interrupt status, performance counters, ECC status, locations, counts and injection register
    * - ``kb_cmd_proc``
-     - Descriptor fetch and decode, codebook read, ROI record fetch, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery, including uncorrectable scratchpad errors
+     - Client arbiter with one context per client, descriptor fetch and decode, codebook read, ROI record fetch, layer walker, instruction queues, buffer scoreboard (``kb_cmd_board``), completion, fence, abort and error recovery (``kb_cmd_drain``), including uncorrectable scratchpad errors
    * - ``kb_dma``
      - AXI4 manager: descriptor, level-table, codebook and ROI record reads, 4-D box loads into the on-chip buffers, gather line reads, 4-D box stores from the store stream
    * - ``kb_act_spad``
@@ -566,6 +566,45 @@ Scratchpad ports
    * - ``spad_all_init_busy_o`` (``wspad_all_init_busy_o``)
      - out
      - Registered, high from reset until the last initialization write
+
+Two clients
+-----------
+
+The command processor serves two clients, each with its own ring, registers and interrupt, and runs the work of one of them at a time. The client arbiter (``kb_cmd_client``) keeps everything that belongs to a client: RING_HEAD, the halt, the abort of a client that does not own the block, the done, error and abort events, and one context (a valid bit and the walker's resume position). Fetch, decode, walker, queues, scoreboard and drain are shared, and only the owner has work in them. The compute pipeline and the DMA know nothing of clients.
+
+Ownership
+~~~~~~~~~
+
+With no owner, a client with work is granted in the cycle in which its work is seen, the higher priority first and client 0 on a tie, and the fetch starts at that client's head in the same cycle. Nothing is granted while the scratchpads initialize. The owner keeps the block until it yields to the other client under the rules of the interface specification, or until a drain ends, after which the block has no owner and the next grant follows the priorities.
+
+A yield is seen in one cycle and acts from the next. From then on the walker's enable and the fetch's enable are low, the fetch hands no descriptor to the decoder (so no level-table or codebook read starts), and the walker is asked to cut when preemption is enabled and the other client has strictly higher priority. A layer that starts in the cycle in which the yield is seen runs on and is cut or completes. Once the walker has stopped, the record fetch raises no further reads. The wait for idle ends in the first cycle in which the walker is idle, the scheduler's queues and expected completions are empty, the fetch has no read requested or outstanding, no read is offered on the descriptor port and the DMA is idle. The switch clear follows in the next cycle. It is the drain's clear without ``cmd_all_abort``, so every unit returns to its reset state, and it changes no status and raises no event. Ownership then passes to the other client if it has work, else stays with the owner if it has work, else the block has no owner.
+
+An error or an abort of the owner during the wait abandons the switch. The drain runs as in release 1.0 and reports to the owner, and at its end the block has no owner, unless the owner aborts in that very cycle and a second drain starts. An abort of the owner in the cycle of a switch clear is handled at once, as the abort of a client that does not own the block.
+
+A ring write of the owner is accepted only while it is not busy, but a descriptor may still wait in the fetch or the decoder when ENABLE is clear. Such a write therefore runs a switch (the wait is then immediate), which drops the prefetched descriptors. A ring write of any other client resets that client's head only.
+
+Context
+~~~~~~~
+
+A cut of the owner's layer sets its context from the walker's position, unless the owner is aborted or a drain runs in that cycle. The context is cleared when the owner's next layer starts (the walker takes the position with the start), by an abort of the client, by the end of a drain of the owner and by reset. The walker's resume input is the owner's saved position while its context is valid and zero otherwise. A held context counts as work and keeps the client busy, and the walker may start the resumed layer while ENABLE is clear. In that case the fetch is given a tail one past the head, so it reads the held descriptor alone.
+
+The error code and ROI of a drain are held once, in the drain, and appear in the status of both clients. Only the owner's status carries the error event that the host interface records. The abort of a client that does not own the block shows ABORTING and BUSY and raises its abort event in the cycle after the write, and its context is cleared with the write.
+
+Checkers and proofs
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Checker
+     - Assertions
+   * - ``kb_cmd_client_chk``
+     - Ownership changes only at a switch clear or the end of a drain, and a grant needs work. A switch clear comes only after a cycle of idle, outside a drain. A yielding owner starts no layer and reads no new descriptor. A cut comes only while asked for and only toward a client of strictly higher priority. A context is set only by a cut of its client, never twice, and cleared by the start that uses it. The resume position at a start is the saved one, or zero without a context. An abort of a client that does not own the block is reported in the next cycle. While a client of strictly higher priority has work and preemption is enabled, at most three unit boundaries (layer starts, cuts and walker stops) pass outside drains before it owns the block.
+   * - ``kb_cmd_proc_chk``
+     - Every instruction that the walker hands over belongs to the owner, which keeps the block until all of it has completed or been cleared. A switch clear finds the walker idle, nothing outstanding and the DMA idle. A ring write of a client that does not own the block leaves the fetch's index, descriptor slot and outstanding read alone.
+
+``make formal-cmd_client`` proves the arbiter with a ring of 8 entries and a 4-bit resume position. The walker, the drain and the idle signals are free inputs of the environment, bounded to three cycles for a walker that has been asked to cut, for the wait after it stops, and for a drain. The job proves that the two clients' work never overlaps, that a switch clear comes only at idle, that each context is set by one cut and used by one start with the saved position, and that a client of strictly higher priority is granted within ten cycles outside drains and the scratchpad initialization.
 
 Activation scratchpad mapping
 -----------------------------
