@@ -10,7 +10,6 @@ module kb_cmd_client
     output kb_cmd_status_t  [ Clients-1:0] cmd_host_status_o,
     input  logic                           spad_client_init_busy_i,
     output kb_host_cfg_t                   client_fetch_cfg_o,
-    output logic                           client_fetch_grant_o,
     output logic            [RingIdxW-1:0] client_fetch_head_o,
     output logic                           client_fetch_hold_o,
     input  logic                           fetch_client_busy_i,
@@ -48,18 +47,17 @@ module kb_cmd_client
   } phase_e;
 
   // ownership
-  logic                                   owner_valid_q;
   client_t                                owner_q;
+  logic                                   parked_q;
   client_t                                other;
   phase_e                                 phase_q;
   logic                                   started_q;
-  logic                                   grant;
   client_t                                pick;
-  client_t                                select;
-  client_t                                next_owner;
-  logic                                   next_valid;
+  logic                                   claim;
   logic                                   yield;
   logic                                   idle;
+  client_t                                next_owner;
+  logic                                   next_valid;
   logic                                   drain_finish;
   logic                                   owner_abort;
 
@@ -84,7 +82,7 @@ module kb_cmd_client
 
   // work of each client
   for (genvar c = 0; c < Clients; c++) begin : g_work
-    assign own[c] = owner_valid_q && (owner_q == client_t'(c));
+    assign own[c] = (owner_q == client_t'(c));
     assign index_mask[c] = RingIdxW'((RingIdxW + 1)'(1) << host_cmd_cfg_i[c].ring_size_log2) - 1'b1;
     assign head_next[c] = (head_q[c] + 1'b1) & index_mask[c];
     assign ring_pending[c] = host_cmd_cfg_i[c].enable && (head_q[c] != host_cmd_cfg_i[c].ring_tail);
@@ -92,41 +90,51 @@ module kb_cmd_client
         && !(own[c] && drain_client_aborting_i) && (context_valid_q[c] || ring_pending[c]);
   end
 
-  // With no owner the higher priority goes first, client 0 on a tie. Nothing is granted while
-  // the scratchpads initialize, so that both clients wait for the end of it.
+  // A parked owner has nothing in flight and stands for a block without an owner: after
+  // reset, after a drain, and after a switch that left neither client with work. The fetch
+  // index stays at its head, so it takes the block back in the cycle in which its work is seen,
+  // as a single client always did. The other client is reached through a switch. Between the
+  // two, the higher priority goes first and client 0 on a tie, and neither is chosen while the
+  // scratchpads initialize, so that both wait for the end of it.
   assign pick = (has_work[1] && (!has_work[0] || (host_cmd_client_i.high[1]
       && !host_cmd_client_i.high[0]))) ? client_t'(1) : client_t'(0);
-  assign grant = !owner_valid_q && !drain_client_active_i && !spad_client_init_busy_i
-      && (|has_work);
-  assign select = owner_valid_q ? owner_q : pick;
+  assign claim = parked_q && !spad_client_init_busy_i && has_work[owner_q] && (pick == owner_q);
 
   // The owner yields when the other client has work and either it has none, the other has the
   // higher priority, or both are equal and it has started a layer since its grant.
-  assign yield = has_work[other] && (!has_work[owner_q]
-      || (host_cmd_client_i.high[other] && !host_cmd_client_i.high[owner_q])
-      || ((host_cmd_client_i.high[other] == host_cmd_client_i.high[owner_q]) && started_q));
+  always_comb begin
+    if (parked_q) begin
+      yield = has_work[other] && (pick == other);
+    end else begin
+      yield = has_work[other] && (!has_work[owner_q]
+          || (host_cmd_client_i.high[other] && !host_cmd_client_i.high[owner_q])
+          || ((host_cmd_client_i.high[other] == host_cmd_client_i.high[owner_q]) && started_q));
+    end
+  end
 
   // The wait for idle ends when the walker has stopped, every issued instruction has its
   // completion, and no read or write is outstanding or offered on the read port.
   assign idle = !walk_client_busy_i && sched_client_idle_i && !fetch_client_busy_i
       && !cmd_dma_desc_valid_i && dma_cmd_idle_i;
 
-  // after a switch clear: the other client if it has work, else the same one
+  // After a switch clear the other client owns the block if it has work, else the same one,
+  // which is parked when neither has work. A switch away from a parked owner goes by priority.
   assign next_valid = has_work[other] || has_work[owner_q];
-  assign next_owner = has_work[other] ? other : owner_q;
+  assign next_owner = parked_q ? pick : has_work[other] ? other : owner_q;
 
-  // An abort of the owner drains, except in the clear cycle of a switch, when nothing of the
-  // owner is in flight and it is handled at once like the abort of any other client.
-  assign owner_abort = owner_valid_q && host_cmd_pulse_i[owner_q].abort_request
+  // An abort of the owner drains, except while it is parked or in the clear cycle of a switch,
+  // when nothing of it is in flight and it is handled at once like the abort of any other
+  // client.
+  assign owner_abort = host_cmd_pulse_i[owner_q].abort_request && !parked_q
       && (phase_q != PhaseClear);
   assign client_sched_abort_o = owner_abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owner_valid_q <= 1'b0;
-      owner_q       <= '0;
-      phase_q       <= PhaseOwn;
-      started_q     <= 1'b0;
+      owner_q   <= '0;
+      parked_q  <= 1'b1;
+      phase_q   <= PhaseOwn;
+      started_q <= 1'b0;
     end else begin
       if (walk_client_start_i) begin
         started_q <= 1'b1;
@@ -136,14 +144,13 @@ module kb_cmd_client
         PhaseOwn: begin
           if (drain_finish) begin
             // another drain starts when the owner aborts in this very cycle
-            owner_valid_q <= owner_abort;
-            started_q     <= 1'b0;
-          end else if (grant) begin
-            owner_valid_q <= 1'b1;
-            owner_q       <= pick;
-            started_q     <= 1'b0;
-          end else if (owner_valid_q && sched_client_run_i && (yield
-              || host_cmd_pulse_i[owner_q].ring_reset)) begin
+            parked_q  <= !owner_abort;
+            started_q <= 1'b0;
+          end else if (claim) begin
+            parked_q  <= 1'b0;
+            started_q <= 1'b0;
+          end else if (sched_client_run_i && (host_cmd_pulse_i[owner_q].ring_reset
+              || (yield && !(parked_q && spad_client_init_busy_i)))) begin
             phase_q <= PhaseYield;
           end
         end
@@ -155,10 +162,10 @@ module kb_cmd_client
           end
         end
         default: begin
-          phase_q       <= PhaseOwn;
-          owner_valid_q <= next_valid;
-          owner_q       <= next_owner;
-          started_q     <= 1'b0;
+          phase_q   <= PhaseOwn;
+          owner_q   <= next_owner;
+          parked_q  <= !next_valid;
+          started_q <= 1'b0;
         end
       endcase
     end
@@ -166,30 +173,28 @@ module kb_cmd_client
 
   assign client_sched_clear_o = (phase_q == PhaseClear);
 
-  // fetch: the selected client's ring, a single descriptor while a held layer waits to resume
-  // with ENABLE clear
+  // fetch: the owner's ring, a single descriptor while a held layer waits to resume with
+  // ENABLE clear
   always_comb begin
-    client_fetch_cfg_o = host_cmd_cfg_i[select];
-    if (context_valid_q[select] && !host_cmd_cfg_i[select].enable) begin
-      client_fetch_cfg_o.ring_tail = head_next[select];
+    client_fetch_cfg_o = host_cmd_cfg_i[owner_q];
+    if (context_valid_q[owner_q] && !host_cmd_cfg_i[owner_q].enable) begin
+      client_fetch_cfg_o.ring_tail = head_next[owner_q];
     end
-    client_fetch_cfg_o.enable = (owner_valid_q || grant) && (phase_q == PhaseOwn)
-        && !halted_q[select] && !host_cmd_pulse_i[select].ring_reset
-        && (host_cmd_cfg_i[select].enable || context_valid_q[select]);
+    client_fetch_cfg_o.enable = (!parked_q || claim) && (phase_q == PhaseOwn)
+        && !halted_q[owner_q] && !host_cmd_pulse_i[owner_q].ring_reset
+        && (host_cmd_cfg_i[owner_q].enable || context_valid_q[owner_q]);
   end
 
-  assign client_fetch_grant_o = grant;
-  assign client_fetch_head_o = head_q[(phase_q==PhaseClear)?next_owner : select];
+  assign client_fetch_head_o = head_q[(phase_q==PhaseClear)?next_owner : owner_q];
   assign client_fetch_hold_o = (phase_q != PhaseOwn);
   assign client_roi_hold_o = (phase_q != PhaseOwn) && !walk_client_busy_i;
 
   // walker
-  assign client_walk_enable_o = owner_valid_q && (phase_q == PhaseOwn) && !halted_q[owner_q]
+  assign client_walk_enable_o = !parked_q && (phase_q == PhaseOwn) && !halted_q[owner_q]
       && !host_cmd_pulse_i[owner_q].ring_reset
       && (host_cmd_cfg_i[owner_q].enable || context_valid_q[owner_q]);
-  assign client_walk_cut_o = owner_valid_q && (phase_q == PhaseYield)
-      && host_cmd_client_i.preempt && host_cmd_client_i.high[other]
-      && !host_cmd_client_i.high[owner_q];
+  assign client_walk_cut_o = !parked_q && (phase_q == PhaseYield) && host_cmd_client_i.preempt
+      && host_cmd_client_i.high[other] && !host_cmd_client_i.high[owner_q];
   assign client_walk_resume_o = context_valid_q[owner_q] ? context_q[owner_q] : '0;
 
   // per-client registers

@@ -6,7 +6,6 @@ module kb_cmd_fetch
     input  logic                           rst_ni,
     input  logic                           cmd_all_clear_i,
     input  kb_host_cfg_t                   client_fetch_cfg_i,
-    input  logic                           client_fetch_grant_i,
     input  logic         [   RingIdxW-1:0] client_fetch_head_i,
     input  logic                           client_fetch_hold_i,
     input  logic                           sched_fetch_run_i,
@@ -44,7 +43,6 @@ module kb_cmd_fetch
   localparam logic [CmdReadTagW-1:0] TagOwn = CmdReadTagW'(0);
   localparam logic [CmdReadTagW-1:0] TagRecord = CmdReadTagW'(1);
 
-  logic [ RingIdxW-1:0]               index;
   logic [ RingIdxW-1:0]               index_q;
   logic [ RingIdxW-1:0]               index_mask;
   logic                               request_q;
@@ -75,14 +73,11 @@ module kb_cmd_fetch
 
   assign index_mask = RingIdxW'((RingIdxW + 1)'(1) << client_fetch_cfg_i.ring_size_log2) - 1'b1;
 
-  // A grant starts at the new owner's head in the same cycle.
-  assign index = client_fetch_grant_i ? client_fetch_head_i : index_q;
-
   // One descriptor read at a time, into a free slot. The first waits for the scratchpads to
   // finish their initialization, so that the window of a layer never includes it.
   assign start = !request_q && !pending_q && !desc_valid_q && sched_fetch_run_i
       && !spad_fetch_init_busy_i && client_fetch_cfg_i.enable
-      && (index != client_fetch_cfg_i.ring_tail);
+      && (index_q != client_fetch_cfg_i.ring_tail);
   assign accepted = request_q && !pick_record && cmd_dma_desc_ready_i;
   assign own_beat = dma_cmd_desc_valid_i && (dma_cmd_desc_tag_i == TagOwn);
   assign beat = own_beat && pending_q;
@@ -117,9 +112,7 @@ module kb_cmd_fetch
     end else if (cmd_all_clear_i) begin
       index_q <= client_fetch_head_i;
     end else if (start) begin
-      index_q <= (index + 1'b1) & index_mask;
-    end else if (client_fetch_grant_i) begin
-      index_q <= client_fetch_head_i;
+      index_q <= (index_q + 1'b1) & index_mask;
     end
   end
 
@@ -127,7 +120,7 @@ module kb_cmd_fetch
     if (!rst_ni) begin
       address_q <= '0;
     end else if (start) begin
-      address_q <= {BaseW'(client_fetch_cfg_i.ring_base + BaseW'(index)), 7'b0};
+      address_q <= {BaseW'(client_fetch_cfg_i.ring_base + BaseW'(index_q)), 7'b0};
     end else if (table_start) begin
       address_q <= {table_base, 7'b0};
     end else if (codebook_start) begin

@@ -105,7 +105,6 @@ module kb_cmd_proc
 
   // client arbiter
   kb_host_cfg_t                    client_fetch_cfg;
-  logic                            client_fetch_grant;
   logic          [   RingIdxW-1:0] client_fetch_head;
   logic                            client_fetch_hold;
   logic                            client_roi_hold;
@@ -146,7 +145,6 @@ module kb_cmd_proc
       .cmd_host_status_o         (cmd_host_status_o),
       .spad_client_init_busy_i   (spad_fetch_init_busy),
       .client_fetch_cfg_o        (client_fetch_cfg),
-      .client_fetch_grant_o      (client_fetch_grant),
       .client_fetch_head_o       (client_fetch_head),
       .client_fetch_hold_o       (client_fetch_hold),
       .fetch_client_busy_i       (fetch_busy),
@@ -180,7 +178,6 @@ module kb_cmd_proc
       .rst_ni                    (rst_ni),
       .cmd_all_clear_i           (clear),
       .client_fetch_cfg_i        (client_fetch_cfg),
-      .client_fetch_grant_i      (client_fetch_grant),
       .client_fetch_head_i       (client_fetch_head),
       .client_fetch_hold_i       (client_fetch_hold),
       .sched_fetch_run_i         (sched_walk_run),

@@ -2,27 +2,27 @@ module fv_cmd_client
   import kb_pkg::*;
   import kb_cmd_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input kb_host_cfg_t    [      Clients-1:0] host_cmd_cfg_i,
-    input kb_host_cmd_t    [      Clients-1:0] host_cmd_pulse_i,
-    input kb_client_ctrl_t                     host_cmd_client_i,
-    input logic                                spad_client_init_busy_i,
-    input logic                                fetch_client_busy_i,
-    input logic                                cmd_dma_desc_valid_i,
-    input logic                                dma_cmd_idle_i,
-    input logic                                sched_client_complete_i,
-    input logic                                sched_client_irq_en_i,
-    input logic                                sched_client_busy_i,
-    input logic                                sched_client_idle_i,
-    input kb_err_e                             drain_client_error_code_i,
-    input logic            [      RoiIdxW-1:0] drain_client_error_roi_i,
-    input logic                                walk_start_choice,
-    input logic                                walk_end_choice,
-    input logic                                walk_cut_choice,
-    input kb_resume_t                          walk_resume_choice,
-    input logic                                error_choice,
-    input logic                                drain_end_choice
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input kb_host_cfg_t    [Clients-1:0] host_cmd_cfg_i,
+    input kb_host_cmd_t    [Clients-1:0] host_cmd_pulse_i,
+    input kb_client_ctrl_t               host_cmd_client_i,
+    input logic                          spad_client_init_busy_i,
+    input logic                          fetch_client_busy_i,
+    input logic                          cmd_dma_desc_valid_i,
+    input logic                          dma_cmd_idle_i,
+    input logic                          sched_client_complete_i,
+    input logic                          sched_client_irq_en_i,
+    input logic                          sched_client_busy_i,
+    input logic                          sched_client_idle_i,
+    input kb_err_e                       drain_client_error_code_i,
+    input logic            [RoiIdxW-1:0] drain_client_error_roi_i,
+    input logic                          walk_start_choice,
+    input logic                          walk_end_choice,
+    input logic                          walk_cut_choice,
+    input kb_resume_t                    walk_resume_choice,
+    input logic                          error_choice,
+    input logic                          drain_end_choice
 );
 
   // Longest run, in cycles, of each bounded step of the environment: the walker's way to its
@@ -38,46 +38,45 @@ module fv_cmd_client
 
   typedef logic [ClientW-1:0] client_t;
 
-  kb_cmd_status_t [Clients-1:0] cmd_host_status;
-  kb_host_cfg_t                 client_fetch_cfg;
-  logic                         client_fetch_grant;
-  logic           [RingIdxW-1:0] client_fetch_head;
-  logic                         client_fetch_hold;
-  logic                         client_roi_hold;
-  logic                         client_walk_enable;
-  logic                         client_walk_cut;
-  kb_resume_t                   client_walk_resume;
-  logic                         client_sched_abort;
-  logic                         client_sched_clear;
+  kb_cmd_status_t [ Clients-1:0]            cmd_host_status;
+  kb_host_cfg_t                             client_fetch_cfg;
+  logic           [RingIdxW-1:0]            client_fetch_head;
+  logic                                     client_fetch_hold;
+  logic                                     client_roi_hold;
+  logic                                     client_walk_enable;
+  logic                                     client_walk_cut;
+  kb_resume_t                               client_walk_resume;
+  logic                                     client_sched_abort;
+  logic                                     client_sched_clear;
 
   // environment: walker, drain and the idle signals
-  logic                         init_q = 1'b1;
-  logic                         init_done_q;
-  logic                         idle_q;
-  logic                         walk_busy_q;
-  logic                         walk_start;
-  logic                         walk_cut;
-  logic                         walk_end;
-  logic          [CountW-1:0]   walk_count_q;
-  logic          [CountW-1:0]   idle_count_q;
-  logic                         env_idle;
-  logic          [       1:0]   drain_q;
-  logic                         drain_abort_q;
-  logic                         drain_error_q;
-  logic          [CountW-1:0]   drain_count_q;
-  logic                         drain_start;
-  logic                         drain_active;
-  logic                         drain_run;
-  logic                         drain_error_event;
-  logic                         drain_abort_event;
+  logic                                     init_q = 1'b1;
+  logic                                     init_done_q;
+  logic                                     idle_q;
+  logic                                     walk_busy_q;
+  logic                                     walk_start;
+  logic                                     walk_cut;
+  logic                                     walk_end;
+  logic           [  CountW-1:0]            walk_count_q;
+  logic           [  CountW-1:0]            idle_count_q;
+  logic                                     env_idle;
+  logic           [         1:0]            drain_q;
+  logic                                     drain_abort_q;
+  logic                                     drain_error_q;
+  logic           [  CountW-1:0]            drain_count_q;
+  logic                                     drain_start;
+  logic                                     drain_active;
+  logic                                     drain_run;
+  logic                                     drain_error_event;
+  logic                                     drain_abort_event;
 
   // reference: the client of the work in flight and the saved positions
-  logic                         work_q;
-  client_t                      work_client_q;
-  kb_resume_t    [Clients-1:0]  saved_q;
-  logic          [Clients-1:0]  saved_valid_q;
-  logic          [Clients-1:0]  waiting;
-  logic          [Clients-1:0][WaitW-1:0] wait_count_q;
+  logic                                     work_q;
+  client_t                                  work_client_q;
+  kb_resume_t     [ Clients-1:0]            saved_q;
+  logic           [ Clients-1:0]            saved_valid_q;
+  logic           [ Clients-1:0]            waiting;
+  logic           [ Clients-1:0][WaitW-1:0] wait_count_q;
 
   kb_cmd_client u_dut (
       .clk_i                     (clk_i),
@@ -88,7 +87,6 @@ module fv_cmd_client
       .cmd_host_status_o         (cmd_host_status),
       .spad_client_init_busy_i   (spad_client_init_busy_i),
       .client_fetch_cfg_o        (client_fetch_cfg),
-      .client_fetch_grant_o      (client_fetch_grant),
       .client_fetch_head_o       (client_fetch_head),
       .client_fetch_hold_o       (client_fetch_hold),
       .fetch_client_busy_i       (fetch_client_busy_i),
@@ -120,8 +118,8 @@ module fv_cmd_client
   // The walker starts a layer when enabled, ends it or, when asked, cuts it at a boundary, and
   // goes idle in the next cycle. A clear stops it.
   assign walk_start = walk_start_choice && client_walk_enable && !walk_busy_q && drain_run;
-  assign walk_cut = walk_busy_q && walk_cut_choice && client_walk_cut && drain_run;
-  assign walk_end = walk_busy_q && walk_end_choice && !walk_cut;
+  assign walk_cut   = walk_busy_q && walk_cut_choice && client_walk_cut && drain_run;
+  assign walk_end   = walk_busy_q && walk_end_choice && !walk_cut;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
@@ -157,7 +155,7 @@ module fv_cmd_client
 
   // A drain starts on the owner's abort or on an error of its work, and reports at its end.
   assign drain_start = (drain_q == 2'd0) && (client_sched_abort || (error_choice
-      && u_dut.owner_valid_q));
+      && !u_dut.parked_q));
   assign drain_active = (drain_q != 2'd0);
   assign drain_run = !drain_active && !drain_start;
   assign drain_error_event = (drain_q == 2'd3) && drain_error_q;
@@ -200,7 +198,7 @@ module fv_cmd_client
   for (genvar c = 0; c < Clients; c++) begin : g_reference
     assign waiting[c] = u_dut.has_work[c] && host_cmd_client_i.preempt && host_cmd_client_i.high[c]
         && !host_cmd_client_i.high[1-c] && !spad_client_init_busy_i && !drain_active
-        && !(u_dut.owner_valid_q && (u_dut.owner_q == client_t'(c)));
+        && !(!u_dut.parked_q && (u_dut.owner_q == client_t'(c)));
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || !waiting[c]) begin
@@ -237,9 +235,9 @@ module fv_cmd_client
       assume (idle_count_q != CountW'(StepMax) || env_idle);
       assume (drain_count_q != CountW'(StepMax) || drain_end_choice);
       // completions and reads only while the owner has work
-      assume (!sched_client_complete_i || (u_dut.owner_valid_q && work_q));
-      assume (!sched_client_busy_i || u_dut.owner_valid_q);
-      assume (!fetch_client_busy_i || u_dut.owner_valid_q);
+      assume (!sched_client_complete_i || (!u_dut.parked_q && work_q));
+      assume (!sched_client_busy_i || !u_dut.parked_q);
+      assume (!fetch_client_busy_i || !u_dut.parked_q);
       // the scratchpads initialize only after reset
       assume (!(init_done_q && spad_client_init_busy_i));
       // nothing is outstanding in the clear cycle of a switch, so no error arrives then
@@ -250,9 +248,9 @@ module fv_cmd_client
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       // no work of one client while the other's is in flight
-      a_one_owner : assert (!walk_start || (u_dut.owner_valid_q && (!work_q
-          || (u_dut.owner_q == work_client_q))));
-      a_owner_kept : assert (!work_q || (u_dut.owner_valid_q && (u_dut.owner_q == work_client_q)));
+      a_one_owner :
+      assert (!walk_start || (!u_dut.parked_q && (!work_q || (u_dut.owner_q == work_client_q))));
+      a_owner_kept : assert (!work_q || (!u_dut.parked_q && (u_dut.owner_q == work_client_q)));
 
       // a switch clear only at idle
       a_clear_idle : assert (!client_sched_clear || (!walk_busy_q && idle_q && drain_run));
@@ -261,7 +259,8 @@ module fv_cmd_client
       a_context_matches_0 : assert (u_dut.context_valid_q[0] == saved_valid_q[0]);
       a_context_matches_1 : assert (u_dut.context_valid_q[1] == saved_valid_q[1]);
       a_taken_once : assert (!walk_cut || !u_dut.context_valid_q[u_dut.owner_q]);
-      a_resume_saved : assert (!walk_start || (client_walk_resume == (saved_valid_q[u_dut.owner_q]
+      a_resume_saved :
+      assert (!walk_start || (client_walk_resume == (saved_valid_q[u_dut.owner_q]
           ? saved_q[u_dut.owner_q] : '0)));
 
       // progress of a client of strictly higher priority
@@ -275,7 +274,6 @@ module fv_cmd_client
   assign unused_outputs = ^{
     cmd_host_status,
     client_fetch_cfg,
-    client_fetch_grant,
     client_fetch_head,
     client_fetch_hold,
     client_roi_hold

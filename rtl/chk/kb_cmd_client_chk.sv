@@ -9,10 +9,10 @@ module kb_cmd_client_chk
     input kb_host_cmd_t    [Clients-1:0] host_cmd_pulse_i,
     input kb_client_ctrl_t               host_cmd_client_i,
     input kb_cmd_status_t  [Clients-1:0] cmd_host_status_o,
-    input logic                          owner_valid_q,
+    input logic                          parked_q,
     input logic            [ClientW-1:0] owner_q,
     input logic            [        1:0] phase_q,
-    input logic                          grant,
+    input logic                          claim,
     input logic            [ClientW-1:0] pick,
     input logic                          idle,
     input logic                          drain_finish,
@@ -51,21 +51,17 @@ module kb_cmd_client_chk
   a_phase_legal :
   assert property (phase_q inside {PhaseOwn, PhaseYield, PhaseClear});
 
-  a_switch_from_owner :
-  assert property (phase_q != PhaseOwn |-> owner_valid_q);
-
-  a_grant_with_work :
-  assert property (grant |-> has_work[pick] && !owner_valid_q);
+  a_claim_with_work :
+  assert property (claim |-> parked_q && has_work[owner_q] && (pick == owner_q));
 
   a_owner_changes_at_clear :
-  assert property (owner_valid_q ##1 (!owner_valid_q || $changed(
-      owner_q
-  )) |-> $past(
-      client_sched_clear_o || drain_finish
-  ));
+  assert property ($changed(owner_q) |-> $past(client_sched_clear_o));
 
-  a_owner_from_grant :
-  assert property (!owner_valid_q ##1 owner_valid_q |-> $past(grant));
+  a_park_at_end :
+  assert property ($rose(parked_q) |-> $past(client_sched_clear_o || drain_finish));
+
+  a_unpark :
+  assert property ($fell(parked_q) |-> $past(claim || client_sched_clear_o));
 
   // a switch clear only at idle, never with a drain
   a_clear_at_idle :
@@ -74,12 +70,15 @@ module kb_cmd_client_chk
   a_clear_after_yield :
   assert property (client_sched_clear_o |-> $past(phase_q == PhaseYield && idle));
 
-  // no new layer and no new descriptor read of a yielding owner
+  // no new layer and no new descriptor read of a yielding or parked owner
   a_yield_stops_start :
   assert property (phase_q != PhaseOwn |-> !client_walk_enable_o && !client_fetch_cfg_o.enable);
 
+  a_parked_stops_start :
+  assert property (parked_q && !claim |-> !client_walk_enable_o && !client_fetch_cfg_o.enable);
+
   a_start_by_owner :
-  assert property (walk_client_start_i |-> owner_valid_q && (phase_q == PhaseOwn));
+  assert property (walk_client_start_i |-> !parked_q && (phase_q == PhaseOwn));
 
   a_cut_only_when_asked :
   assert property (walk_client_cut_i |-> client_walk_cut_o || $past(client_walk_cut_o));
@@ -97,26 +96,22 @@ module kb_cmd_client_chk
       owner_q
   )]);
 
-  a_context_from_cut :
-  assert property (!context_valid_q[0] ##1 context_valid_q[0] |-> $past(
-      walk_client_cut_i && owner_valid_q && (owner_q == 1'b0)
-  ));
+  for (genvar c = 0; c < Clients; c++) begin : g_context
+    a_context_from_cut :
+    assert property (!context_valid_q[c] ##1 context_valid_q[c] |-> $past(
+        walk_client_cut_i && !parked_q && (owner_q == ClientW'(c))
+    ));
 
-  a_context_from_cut_1 :
-  assert property (!context_valid_q[1] ##1 context_valid_q[1] |-> $past(
-      walk_client_cut_i && owner_valid_q && (owner_q == 1'b1)
-  ));
-
-  a_preempted_is_context :
-  assert property (cmd_host_status_o[0].preempted == context_valid_q[0]
-      && cmd_host_status_o[1].preempted == context_valid_q[1]);
+    a_preempted_is_context :
+    assert property (cmd_host_status_o[c].preempted == context_valid_q[c]);
+  end
 
   // the position given back is the one saved, and zero without a context
   kb_resume_t [Clients-1:0] saved_q;
 
   for (genvar c = 0; c < Clients; c++) begin : g_saved
     always_ff @(posedge clk_i) begin
-      if (walk_client_cut_i && owner_valid_q && (owner_q == ClientW'(c))) begin
+      if (walk_client_cut_i && (owner_q == ClientW'(c))) begin
         saved_q[c] <= walk_client_resume_i;
       end
     end
@@ -129,11 +124,11 @@ module kb_cmd_client_chk
   a_resume_first_unit :
   assert property (walk_client_start_i && !context_valid_q[owner_q] |-> client_walk_resume_o == '0);
 
-  // abort of a client that does not own the block: reported in the next cycle
+  // abort of a client whose work is not in flight: reported in the next cycle
   for (genvar c = 0; c < Clients; c++) begin : g_abort
     a_abort_at_once :
     assert property (host_cmd_pulse_i[c].abort_request
-        && !(client_sched_abort_o && owner_valid_q && (owner_q == ClientW'(c)))
+        && !(client_sched_abort_o && (owner_q == ClientW'(c)))
         |=> cmd_host_status_o[c].abort_event && !context_valid_q[c]);
 
     a_abort_clears_context :
@@ -141,7 +136,7 @@ module kb_cmd_client_chk
   end
 
   // Progress: unit boundaries seen while a client of strictly higher priority has work and
-  // another client owns the block, or none does.
+  // the other client owns the block, or it is itself parked.
   logic [Clients-1:0] waiting;
   logic [Clients-1:0] boundary_over;
   logic               boundary;
@@ -152,7 +147,7 @@ module kb_cmd_client_chk
     logic [1:0] boundary_count_q;
 
     assign waiting[c] = has_work[c] && host_cmd_client_i.preempt && host_cmd_client_i.high[c]
-        && !host_cmd_client_i.high[1-c] && !(owner_valid_q && (owner_q == ClientW'(c)));
+        && !host_cmd_client_i.high[1-c] && !(!parked_q && (owner_q == ClientW'(c)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -171,7 +166,7 @@ module kb_cmd_client_chk
     assert property (!boundary_over[c]);
 
     c_waits :
-    cover property (waiting[c] && owner_valid_q ##1 !waiting[c]);
+    cover property (waiting[c] && !parked_q ##1 !waiting[c]);
   end
 
   c_switch :

@@ -31,7 +31,7 @@ bind kb_cmd_proc kb_cmd_proc_chk u_kb_cmd_proc_chk (
     .roi_error_ready(u_sched.u_drain.roi_wait_q && u_sched.issued_complete),
     .head(u_client.head_q),
     .host_cmd_pulse_i(host_cmd_pulse_i),
-    .owner_valid(u_client.owner_valid_q),
+    .owner_valid(!u_client.parked_q),
     .owner(u_client.owner_q),
     .switch_clear(client_sched_clear),
     .emit                   (walk_sched_start || (|(walk_sched_load_valid & sched_walk_load_ready))
@@ -43,7 +43,6 @@ bind kb_cmd_proc kb_cmd_proc_chk u_kb_cmd_proc_chk (
     .fetch_busy(fetch_busy),
     .dma_cmd_idle_i(dma_cmd_idle_i),
     .fetch_start(u_fetch.start),
-    .fetch_grant(client_fetch_grant),
     .fetch_desc_taken(u_fetch.desc_taken),
     .fetch_read_done(u_fetch.read_done),
     .fetch_desc_valid(u_fetch.desc_valid_q),

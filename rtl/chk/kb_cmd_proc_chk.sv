@@ -44,7 +44,6 @@ module kb_cmd_proc_chk
     input logic                                          fetch_busy,
     input logic                                          dma_cmd_idle_i,
     input logic                                          fetch_start,
-    input logic                                          fetch_grant,
     input logic                                          fetch_desc_taken,
     input logic                                          fetch_read_done,
     input logic                                          fetch_desc_valid,
@@ -209,7 +208,7 @@ module kb_cmd_proc_chk
     assert property (other_ring_reset && fetch_pending && !fetch_read_done |=> fetch_pending);
 
     a_ring_reset_keeps_index :
-    assert property (other_ring_reset && !fetch_start && !fetch_grant |=> $stable(fetch_index));
+    assert property (other_ring_reset && !fetch_start |=> $stable(fetch_index));
   end
 
   a_outputs_known :
