@@ -575,13 +575,13 @@ The command processor serves two clients, each with its own ring, registers and 
 Ownership
 ~~~~~~~~~
 
-With no owner, a client with work is granted in the cycle in which its work is seen, the higher priority first and client 0 on a tie, and the fetch starts at that client's head in the same cycle. Nothing is granted while the scratchpads initialize. The owner keeps the block until it yields to the other client under the rules of the interface specification, or until a drain ends, after which the block has no owner and the next grant follows the priorities.
+Where the interface specification has no owner (after reset, after a drain, and after a switch that left neither client with work), the last owner stays parked: it has nothing in flight, and the fetch index stays at its head. When clients get work, the higher priority is chosen, client 0 on a tie. A parked owner that is chosen takes the block back in the cycle in which its work is seen, so a single client fetches in the same cycle as in release 1.0. The other client is reached through a switch, a few cycles later. Neither is chosen while the scratchpads initialize. An owner that is not parked keeps the block until it yields to the other client under the rules of the interface specification, or until a drain ends.
 
-A yield is seen in one cycle and acts from the next. From then on the walker's enable and the fetch's enable are low, the fetch hands no descriptor to the decoder (so no level-table or codebook read starts), and the walker is asked to cut when preemption is enabled and the other client has strictly higher priority. A layer that starts in the cycle in which the yield is seen runs on and is cut or completes. Once the walker has stopped, the record fetch raises no further reads. The wait for idle ends in the first cycle in which the walker is idle, the scheduler's queues and expected completions are empty, the fetch has no read requested or outstanding, no read is offered on the descriptor port and the DMA is idle. The switch clear follows in the next cycle. It is the drain's clear without ``cmd_all_abort``, so every unit returns to its reset state, and it changes no status and raises no event. Ownership then passes to the other client if it has work, else stays with the owner if it has work, else the block has no owner.
+A yield is seen in one cycle and acts from the next. From then on the walker's enable and the fetch's enable are low, the fetch hands no descriptor to the decoder (so no level-table or codebook read starts), and the walker is asked to cut when preemption is enabled and the other client has strictly higher priority. A layer that starts in the cycle in which the yield is seen runs on and is cut or completes. Once the walker has stopped, the record fetch raises no further reads. The wait for idle ends in the first cycle in which the walker is idle, the scheduler's queues and expected completions are empty, the fetch has no read requested or outstanding, no read is offered on the descriptor port and the DMA is idle. The switch clear follows in the next cycle. It is the drain's clear without ``cmd_all_abort``, so every unit returns to its reset state, and it changes no status and raises no event. Ownership then passes to the other client if it has work, else stays with the owner if it has work, else the owner is parked. A switch away from a parked owner ends with the client of higher priority that has work, client 0 on a tie.
 
-An error or an abort of the owner during the wait abandons the switch. The drain runs as in release 1.0 and reports to the owner, and at its end the block has no owner, unless the owner aborts in that very cycle and a second drain starts. An abort of the owner in the cycle of a switch clear is handled at once, as the abort of a client that does not own the block.
+An error or an abort of the owner during the wait abandons the switch. The drain runs as in release 1.0 and reports to the owner, which is parked at its end, unless it aborts in that very cycle and a second drain starts. An abort of a parked owner, or of the owner in the cycle of a switch clear, is handled at once, as the abort of a client that does not own the block.
 
-A ring write of the owner is accepted only while it is not busy, but a descriptor may still wait in the fetch or the decoder when ENABLE is clear. Such a write therefore runs a switch (the wait is then immediate), which drops the prefetched descriptors. A ring write of any other client resets that client's head only.
+A ring write of the owner is accepted only while it is not busy, but a descriptor may still wait in the fetch or the decoder when ENABLE is clear. Such a write therefore runs a switch (the wait is then immediate), which drops the prefetched descriptors and loads the fetch index from the new head. A ring write of any other client resets that client's head only.
 
 Context
 ~~~~~~~
@@ -600,7 +600,7 @@ Checkers and proofs
    * - Checker
      - Assertions
    * - ``kb_cmd_client_chk``
-     - Ownership changes only at a switch clear or the end of a drain, and a grant needs work. A switch clear comes only after a cycle of idle, outside a drain. A yielding owner starts no layer and reads no new descriptor. A cut comes only while asked for and only toward a client of strictly higher priority. A context is set only by a cut of its client, never twice, and cleared by the start that uses it. The resume position at a start is the saved one, or zero without a context. An abort of a client that does not own the block is reported in the next cycle. While a client of strictly higher priority has work and preemption is enabled, at most three unit boundaries (layer starts, cuts and walker stops) pass outside drains before it owns the block.
+     - Ownership changes only at a switch clear, an owner is parked only by a switch clear or the end of a drain, and a parked owner takes the block back only with work and the priority. A switch clear comes only after a cycle of idle, outside a drain. A yielding or parked owner starts no layer and reads no new descriptor. A cut comes only while asked for and only toward a client of strictly higher priority. A context is set only by a cut of its client, never twice, and cleared by the start that uses it. The resume position at a start is the saved one, or zero without a context. An abort of a client that does not own the block is reported in the next cycle. While a client of strictly higher priority has work and preemption is enabled, at most three unit boundaries (layer starts, cuts and walker stops) pass outside drains before it owns the block.
    * - ``kb_cmd_proc_chk``
      - Every instruction that the walker hands over belongs to the owner, which keeps the block until all of it has completed or been cleared. A switch clear finds the walker idle, nothing outstanding and the DMA idle. A ring write of a client that does not own the block leaves the fetch's index, descriptor slot and outstanding read alone.
 
