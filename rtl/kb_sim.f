@@ -8,6 +8,7 @@ rtl/chk/kb_cmd_walker_chk.sv
 rtl/chk/kb_cmd_attn_chk.sv
 rtl/chk/kb_cmd_roi_chk.sv
 rtl/chk/kb_cmd_sched_chk.sv
+rtl/chk/kb_cmd_client_chk.sv
 rtl/chk/kb_cmd_proc_chk.sv
 rtl/chk/kb_act_spad_chk.sv
 rtl/chk/kb_wgt_spad_chk.sv
@@ -36,6 +37,7 @@ rtl/chk/kb_cmd_walker_bind.sv
 rtl/chk/kb_cmd_attn_bind.sv
 rtl/chk/kb_cmd_roi_bind.sv
 rtl/chk/kb_cmd_sched_bind.sv
+rtl/chk/kb_cmd_client_bind.sv
 rtl/chk/kb_agen_bind.sv
 rtl/chk/kb_agen_deform_bind.sv
 rtl/chk/kb_gather_bind.sv

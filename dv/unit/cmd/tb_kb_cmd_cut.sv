@@ -81,7 +81,6 @@ module tb_kb_cmd_cut;
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
-      .host_cmd_ring_reset_i     (1'b0),
       .fetch_decode_valid_i      (desc_valid),
       .fetch_decode_desc_i       (desc),
       .decode_fetch_ready_o      (desc_ready),
