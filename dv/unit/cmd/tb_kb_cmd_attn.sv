@@ -69,8 +69,6 @@ module tb_kb_cmd_attn;
   logic halted;
   kb_cmd_status_t status;
   logic sched_complete;
-  logic walk_cut;
-  kb_resume_t walk_resume;
   logic sched_irq_en;
   logic sched_busy;
   logic sched_idle_all;
@@ -150,8 +148,8 @@ module tb_kb_cmd_attn;
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
       .client_walk_enable_i      (1'b1),
-      .client_walk_cut_i         (1'b0),
-      .client_walk_resume_i      ('0),
+      .client_walk_cut_i         (cut_request),
+      .client_walk_resume_i      (resume_start),
       .walk_client_cut_o         (walk_cut),
       .walk_client_resume_o      (walk_resume),
       .decode_walk_valid_i       (decode_valid),
@@ -893,8 +891,6 @@ module tb_kb_cmd_attn;
     cut_after = 0;
     resume_start = '0;
     stores_emitted = 0;
-    force u_walker.u_attn.walk_attn_cut_i = cut_request;
-    force u_walker.u_attn.walk_attn_resume_i = resume_start;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);

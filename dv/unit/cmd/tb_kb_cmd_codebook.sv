@@ -80,8 +80,6 @@ module tb_kb_cmd_codebook;
       .walk_decode_ready_i       (layer_ready)
   );
 
-  logic walk_cut;
-  kb_resume_t walk_resume;
 
   kb_cmd_walker u_walker (
       .clk_i                     (clk),

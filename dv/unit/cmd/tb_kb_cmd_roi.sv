@@ -80,8 +80,6 @@ module tb_kb_cmd_roi;
   logic halted;
   kb_cmd_status_t status;
   logic sched_complete;
-  logic walk_cut;
-  kb_resume_t walk_resume;
   logic sched_irq_en;
   logic sched_busy;
   logic sched_idle_all;
@@ -174,8 +172,8 @@ module tb_kb_cmd_roi;
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
       .client_walk_enable_i      (!status.halted),
-      .client_walk_cut_i         (1'b0),
-      .client_walk_resume_i      ('0),
+      .client_walk_cut_i         (cut_request),
+      .client_walk_resume_i      (resume_start),
       .walk_client_cut_o         (walk_cut),
       .walk_client_resume_o      (walk_resume),
       .decode_walk_valid_i       (decode_valid),
@@ -997,8 +995,6 @@ module tb_kb_cmd_roi;
     cut_after = 0;
     stores_emitted = 0;
     resume_start = '0;
-    force u_walker.u_roi.walk_roi_cut_i = cut_request;
-    force u_walker.u_roi.walk_roi_resume_i = resume_start;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);

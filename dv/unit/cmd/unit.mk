@@ -29,7 +29,7 @@ CMD_CODEBOOK_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_arith.sv rtl/
 $(eval $(call kb_verilator_test,test-cmd-codebook,tb_kb_cmd_codebook,,dv/unit/cmd/kb_cmd_tb.vlt $(CMD_CODEBOOK_SOURCES),,+seed=$(SEED)))
 
 CMD_CUT_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_arith.sv rtl/kb_cmd_check.sv \
-  rtl/kb_cmd_decode.sv rtl/chk/kb_cmd_decode_chk.sv rtl/chk/kb_cmd_decode_bind.sv \
+  rtl/kb_cmd_decode_level.sv rtl/kb_cmd_decode.sv rtl/chk/kb_cmd_decode_chk.sv rtl/chk/kb_cmd_decode_bind.sv \
   rtl/kb_cmd_tile.sv rtl/kb_cmd_attn.sv rtl/kb_cmd_roi.sv rtl/kb_cmd_walk_emit.sv \
   rtl/kb_cmd_walker.sv rtl/chk/kb_cmd_walker_chk.sv rtl/chk/kb_cmd_walker_bind.sv \
   dv/unit/cmd/tb_kb_cmd_cut.sv
