@@ -82,7 +82,7 @@ module tb_kb_cmd_attn;
   // client 0's head and halt, kept here as the arbiter keeps them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head <= '0;
+      head   <= '0;
       halted <= 1'b0;
     end else begin
       if (sched_complete) begin
@@ -718,9 +718,10 @@ module tb_kb_cmd_attn;
           ));
     check(expect_store_q.size() == 0, $sformatf(
           "%s: %0d STOREs missing", name, expect_store_q.size()));
-    check(u_sched.u_board.o_state_q == {BufFree, BufFree}, $sformatf("%s: offset halves not free", name));
-    check(u_sched.u_board.a_state_q == {BufFree, BufFree}, $sformatf("%s: activation buffers not free", name
-          ));
+    check(u_sched.u_board.o_state_q == {BufFree, BufFree}, $sformatf(
+          "%s: offset halves not free", name));
+    check(u_sched.u_board.a_state_q == {BufFree, BufFree}, $sformatf(
+          "%s: activation buffers not free", name));
   endtask
 
   initial begin

@@ -65,6 +65,7 @@ module tb_kb_cmd_roi_fetch;
       .cmd_all_clear_i       (clear),
       .sched_roi_run_i       (run),
       .walk_roi_start_i      (start),
+      .walk_roi_start_index_i('0),
       .walk_roi_layer_i      (layer),
       .roi_fetch_read_valid_o(read_valid),
       .roi_fetch_read_addr_o (read_addr),
