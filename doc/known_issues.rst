@@ -18,7 +18,7 @@ Features not yet built
    * - Feature
      - Status
    * - Two clients with preemption
-     - Specified in the interface specification (section "Two clients", with client 1's registers, ``CLIENT_CTRL``, ``STATUS.PREEMPTED`` and the two-bit ``irq_o``) but not yet built in the RTL, so the block still serves one client and none of the tests of the design review record's rows 43 to 46 exists. Its preemption latency and resume cost targets are not measured.
+     - Built in the RTL and run at the top level by the directed tests of both clients and of a cut in every mode, but not yet closed: the error, abort, reset and random tests of two clients, their coverage, proofs and mutants, the preemption latency and resume cost, synthesis, layout and equivalence of the changed units are not all run on this revision.
 
 Targets not yet met or measured
 -------------------------------
@@ -47,24 +47,10 @@ Targets not yet met or measured
      - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation
      - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders``, ``cb_padding`` and ``ecc_inject_act`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
-   * - Cut and resume of tile layers at the top level
-     - The walker cuts tile layers at tile boundaries and resumes them from a saved tile, but the command processor still ties its cut request low and its resume position to zero, so no top-level test cuts or resumes a layer. The cut and the resume are checked only by ``make test-cmd-cut`` and the walker's checker, and the preemption latency and resume cost targets are not measured. Synthesis and layout were not run on the walker's cut logic, which the tied inputs would remove.
-
-Known weaknesses
-----------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - Weakness
      - Reason
    * - Attention resume time
-     - A resumed attention layer steps the tile unit three cycles for every tile of the saved group before the saved tile, because the tile unit has no start position. With the specification's largest query grid and one query a tile this can reach millions of cycles. Only the unit tests of ``make test-cmd-attn`` have run cuts and resumes.
-   * - ROI record read after a cut
-     - The record fetch may raise one more record read after the ROI walk has been cut, until the switch clear. The wait for idle must count it as an outstanding read.
-   * - Cut and resume in the unit tests
-     - ``make test-cmd-attn`` and ``make test-cmd-roi`` force the cut and resume onto the sub-walker's ports and reset the walker and the scheduler in place of the switch clear. No top-level test has cut or resumed an attention or ROI layer.
+     - A resumed attention layer steps the tile unit three cycles for every tile of the saved group before the saved tile, because the tile unit has no start position. With the specification's largest query grid and one query a tile this can reach millions of cycles.
    * - Fixed pop-to-copy latency
      - The weight feeder and the accumulator's hazard rule rely on exactly three cycles from the sample queue's pop to the array's input register. The host interface relies on it as well, because it counts a step in ``PERF_MAC`` four cycles after its pop, when the array takes it, and the command processor's drain waits three quiet cycles so that no counted step is cleared before then. The sequencer's, accumulator's and host interface's checkers assert the latency, so a change of that pipeline fails every test until all three and the drain are updated.
    * - Short passes
@@ -111,10 +97,6 @@ Known weaknesses
      - For an injection through ``ECC_INJECT``, the reference model takes it that the layer that follows reads the word that took it. The injection tests keep that true with one-tile layers without padding, so a layer whose loads write words that it never reads is not covered by a model prediction.
    * - Activation scratchpad read path
      - The decoders of the activation scratchpad sit between the RAM outputs with their read multiplexers and the interpolator's first register, as planned. In ``make synth`` the path has room, but laid out alone the unit misses its output budget (see above). The register after the decoders that the plan names as the remedy is not built, because it would move every fixed latency of the gather path.
-   * - Client 1 not yet served
-     - The host interface holds both clients' registers and interrupt lines, but ``kb_top`` drives the command processor from client 0's registers alone and gives client 1 an idle status. A doorbell of client 1 therefore runs nothing, and its ``STATUS.BUSY`` stays set while its ring is not empty and ``ENABLE`` is set.
-   * - Decoded layer kept across a ring write
-     - A ring write no longer clears the decoder, because one client's ring write must not touch shared state. With the command processor serving client 0 alone, a layer that was decoded before ``ENABLE`` was cleared stays in the decoder when software then writes a new ring base or size, and the walker would start it once ``ENABLE`` is set again. No test writes a ring while such a layer waits. The command processor's ring control for two clients has to drop that layer.
    * - Resume position of a tile layer
      - The walker does not check the position it resumes from. A position that is not the origin of one of the layer's tiles makes it step to the first tile at or past that origin, and an ``ox0`` within one tile of 4,096 can wrap the column count so that the steps do not end. Positions reach the walker only from its own cuts, through the client's context, so such a position needs a fault in the context register.
    * - Resume cost in large layers
