@@ -17,59 +17,47 @@ module kb_act_spad
 );
 
   localparam int unsigned Lanes = 4;
-  localparam int unsigned LaneBankW = 2;
-  localparam int unsigned CountW = $clog2(Lanes * ActCodewords + 1);
+  localparam int unsigned Pairs = ActBanksPerBuf;
+  localparam int unsigned PairW = $clog2(Pairs);
+  localparam int unsigned CountW = $clog2(Pairs * ActCodewords + 1);
 
-  logic          [    ActBanks-1:0]                   bank_write;
-  logic          [    ActBanks-1:0]                   bank_read;
-  logic          [    ActBanks-1:0][    ActAddrW-1:0] bank_read_addr;
-  logic          [    ActBanks-1:0][    ActAddrW-1:0] bank_addr;
-  logic          [    ActBanks-1:0][    ActWordW-1:0] bank_rdata;
-  logic          [    ActBanks-1:0][   ActCheckW-1:0] bank_rcheck;
+  logic          [ ActBanks-1:0]                   bank_write;
+  logic          [ ActBanks-1:0]                   bank_read;
+  logic          [ ActBanks-1:0][    ActAddrW-1:0] bank_read_addr;
+  logic          [ ActBanks-1:0][    ActAddrW-1:0] bank_addr;
+  logic          [ ActBanks-1:0][    ActWordW-1:0] bank_rdata;
+  logic          [ ActBanks-1:0][   ActCheckW-1:0] bank_rcheck;
 
-  logic                                               init_busy_q;
-  logic          [    ActAddrW-1:0]                   init_addr_q;
+  logic                                            init_busy;
+  logic          [ ActAddrW-1:0]                   init_addr;
+  logic                                            act_write;
+  logic                                            inject_take;
+  logic          [ ActWordW-1:0]                   write_data;
+  logic          [ActCheckW-1:0]                   write_check;
 
-  logic                                               act_write;
-  logic                                               inject_take;
-  logic          [ActCodewords-1:0][    EccCodeW-1:0] inject_flip;
-  logic          [    ActWordW-1:0]                   write_data;
-  logic          [   ActCheckW-1:0]                   write_check;
-  logic          [ActCodewords-1:0][   EccCheckW-1:0] encoded_check;
+  logic          [    Pairs-1:0]                   pair_read;
+  logic          [    Pairs-1:0][    ActAddrW-1:0] pair_addr;
 
-  logic                                               rd_valid_q;
-  logic                                               rd_buffer_q;
-  logic                                               rd_draining_q;
-  logic          [       Lanes-1:0]                   rd_lane_en_q;
-  logic          [       Lanes-1:0][   LaneBankW-1:0] rd_lane_bank_q;
-  logic          [       Lanes-1:0][    ActAddrW-1:0] rd_lane_addr_q;
+  logic                                            rd_buffer_q;
+  logic                                            rd_draining_q;
+  logic          [    Pairs-1:0]                   rd_pair_read_q;
+  logic          [    Pairs-1:0][    ActAddrW-1:0] rd_pair_addr_q;
+  logic                                            rd_valid_q;
+  logic          [    Lanes-1:0][       Pairs-1:0] rd_lane_select_q;
 
-  logic          [       Lanes-1:0][    ActWordW-1:0] lane_raw_data;
-  logic          [       Lanes-1:0][   ActCheckW-1:0] lane_raw_check;
-  logic          [       Lanes-1:0][    ActWordW-1:0] lane_data;
-  logic          [       Lanes-1:0][ActCodewords-1:0] lane_ce;
-  logic          [       Lanes-1:0][ActCodewords-1:0] lane_ue;
-  logic          [       Lanes-1:0][ActCodewords-1:0] lane_ce_read;
-  logic          [       Lanes-1:0][ActCodewords-1:0] lane_ue_read;
+  logic          [    Pairs-1:0][    ActWordW-1:0] pair_raw_data;
+  logic          [    Pairs-1:0][   ActCheckW-1:0] pair_raw_check;
+  logic          [    Pairs-1:0][    ActWordW-1:0] pair_data;
+  logic          [    Pairs-1:0][ActCodewords-1:0] pair_ce;
+  logic          [    Pairs-1:0][ActCodewords-1:0] pair_ue;
+  logic          [    Pairs-1:0][ActCodewords-1:0] pair_ce_read;
+  logic          [    Pairs-1:0][ActCodewords-1:0] pair_ue_read;
+  logic          [    Lanes-1:0][    ActWordW-1:0] lane_data;
+  logic          [    Lanes-1:0][    ActWordW-1:0] data_q;
 
-  kb_ecc_event_t                                      ecc_event_d;
-  kb_ecc_event_t                                      ecc_event_q;
-  logic          [      CountW-1:0]                   ce_count;
-
-  // initialization: the all-zero codeword into every word of every bank after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b1;
-      init_addr_q <= '0;
-    end else if (init_busy_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == ActAddrW'(ActBankWords - 1)) begin
-        init_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  assign spad_all_init_busy_o = init_busy_q;
+  kb_ecc_event_t                                   ecc_event_d;
+  kb_ecc_event_t                                   ecc_event_q;
+  logic          [   CountW-1:0]                   ce_count;
 
   // bank requests: a DMA write and the lanes of a compute read
   assign act_write = dma_spad_wr_valid_i && (dma_spad_wr_i.dst == DstAct);
@@ -86,8 +74,8 @@ module kb_act_spad
           bank_read_addr[b] = bank_read_addr[b] | gather_spad_rd_lane_i[l].addr;
         end
       end
-      if (init_busy_q) begin
-        bank_addr[b] = init_addr_q;
+      if (init_busy) begin
+        bank_addr[b] = init_addr;
       end else if (bank_write[b]) begin
         bank_addr[b] = dma_spad_wr_i.addr[ActAddrW-1:0];
       end else begin
@@ -96,21 +84,25 @@ module kb_act_spad
     end
   end
 
-  // error injection into the stored bits of one DMA write
-  assign inject_take = act_write && !init_busy_q && host_spad_inject_i.arm
-      && (host_spad_inject_i.mem == EccMemAct);
+  // initialization, injection and write codewords
+  kb_ecc_write #(
+      .Codewords(ActCodewords),
+      .Words    (ActBankWords),
+      .Mem      (EccMemAct)
+  ) u_write (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_valid_i   (act_write),
+      .wr_data_i    (dma_spad_wr_i.data[ActWordW-1:0]),
+      .inject_i     (host_spad_inject_i),
+      .inject_take_o(inject_take),
+      .init_busy_o  (init_busy),
+      .init_addr_o  (init_addr),
+      .data_o       (write_data),
+      .check_o      (write_check)
+  );
 
-  always_comb begin
-    for (int unsigned k = 0; k < ActCodewords; k++) begin
-      inject_flip[k] = '0;
-      if (inject_take && (host_spad_inject_i.codeword == EccCodewordW'(k))) begin
-        for (int unsigned p = 0; p < EccCodeW; p++) begin
-          inject_flip[k][p] = (host_spad_inject_i.bit_a == EccBitW'(p))
-              || (host_spad_inject_i.double_bit && (host_spad_inject_i.bit_b == EccBitW'(p)));
-        end
-      end
-    end
-  end
+  assign spad_all_init_busy_o = init_busy;
 
   always_comb begin
     spad_host_inject_taken_o.valid = inject_take;
@@ -119,34 +111,14 @@ module kb_act_spad
     spad_host_inject_taken_o.loc.word = dma_spad_wr_i.addr[ActAddrW-1:0];
   end
 
-  // write codewords
-  for (genvar k = 0; k < ActCodewords; k++) begin : g_encode
-    kb_ecc_enc u_enc (
-        .data_i (dma_spad_wr_i.data[k*EccDataW+:EccDataW]),
-        .check_o(encoded_check[k])
-    );
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < ActCodewords; k++) begin
-      write_data[k*EccDataW+:EccDataW] = dma_spad_wr_i.data[k*EccDataW+:EccDataW]
-          ^ inject_flip[k][EccDataW-1:0];
-      write_check[k*EccCheckW+:EccCheckW] = encoded_check[k] ^ inject_flip[k][EccCodeW-1:EccDataW];
-    end
-    if (init_busy_q) begin
-      write_data  = '0;
-      write_check = '0;
-    end
-  end
-
   for (genvar b = 0; b < ActBanks; b++) begin : g_bank
     kb_ram_sp #(
         .Depth(ActBankWords),
         .Width(ActWordW)
     ) u_ram (
         .clk_i  (clk_i),
-        .req_i  (init_busy_q || bank_write[b] || bank_read[b]),
-        .we_i   (init_busy_q || bank_write[b]),
+        .req_i  (init_busy || bank_write[b] || bank_read[b]),
+        .we_i   (init_busy || bank_write[b]),
         .addr_i (bank_addr[b]),
         .wdata_i(write_data),
         .rdata_o(bank_rdata[b])
@@ -157,30 +129,37 @@ module kb_act_spad
         .Width(ActCheckW)
     ) u_check_ram (
         .clk_i  (clk_i),
-        .req_i  (init_busy_q || bank_write[b] || bank_read[b]),
-        .we_i   (init_busy_q || bank_write[b]),
+        .req_i  (init_busy || bank_write[b] || bank_read[b]),
+        .we_i   (init_busy || bank_write[b]),
         .addr_i (bank_addr[b]),
         .wdata_i(write_check),
         .rdata_o(bank_rcheck[b])
     );
   end
 
-  // lane order on return
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-    end else begin
-      rd_valid_q <= gather_spad_rd_valid_i;
+  // Bank p of both buffers forms pair p. The lanes of one read take distinct banks of one
+  // buffer, so each pair serves at most one lane and one decoder pair per pair suffices.
+  always_comb begin
+    for (int unsigned p = 0; p < Pairs; p++) begin
+      pair_read[p] = 1'b0;
+      pair_addr[p] = '0;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (gather_spad_rd_lane_i[l].en && (gather_spad_rd_lane_i[l].bank == PairW'(p))) begin
+          pair_read[p] = 1'b1;
+          pair_addr[p] = pair_addr[p] | gather_spad_rd_lane_i[l].addr;
+        end
+      end
     end
   end
 
+  // read registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_lane_en_q <= '0;
-    end else if (gather_spad_rd_valid_i) begin
-      for (int unsigned l = 0; l < Lanes; l++) begin
-        rd_lane_en_q[l] <= gather_spad_rd_lane_i[l].en;
-      end
+      rd_valid_q <= 1'b0;
+      rd_pair_read_q <= '0;
+    end else begin
+      rd_valid_q <= gather_spad_rd_valid_i;
+      rd_pair_read_q <= gather_spad_rd_valid_i ? pair_read : '0;
     end
   end
 
@@ -188,67 +167,89 @@ module kb_act_spad
     if (!rst_ni) begin
       rd_buffer_q <= 1'b0;
       rd_draining_q <= 1'b0;
-      rd_lane_bank_q <= '0;
-      rd_lane_addr_q <= '0;
+      rd_pair_addr_q <= '0;
+      rd_lane_select_q <= '0;
     end else if (gather_spad_rd_valid_i) begin
-      rd_buffer_q   <= gather_spad_rd_buffer_i;
+      rd_buffer_q <= gather_spad_rd_buffer_i;
       rd_draining_q <= cmd_spad_draining_i;
+      rd_pair_addr_q <= pair_addr;
       for (int unsigned l = 0; l < Lanes; l++) begin
-        rd_lane_bank_q[l] <= gather_spad_rd_lane_i[l].bank;
-        rd_lane_addr_q[l] <= gather_spad_rd_lane_i[l].addr;
+        for (int unsigned p = 0; p < Pairs; p++) begin
+          rd_lane_select_q[l][p] <= gather_spad_rd_lane_i[l].en
+              && (gather_spad_rd_lane_i[l].bank == PairW'(p));
+        end
       end
     end
   end
 
-  // read correction, one decoder per codeword of every lane
+  // buffer select ahead of the decoders
   always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      lane_raw_data[l]  = bank_rdata[{rd_buffer_q, rd_lane_bank_q[l]}];
-      lane_raw_check[l] = bank_rcheck[{rd_buffer_q, rd_lane_bank_q[l]}];
+    for (int unsigned p = 0; p < Pairs; p++) begin
+      pair_raw_data[p]  = rd_buffer_q ? bank_rdata[Pairs+p] : bank_rdata[p];
+      pair_raw_check[p] = rd_buffer_q ? bank_rcheck[Pairs+p] : bank_rcheck[p];
     end
   end
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+  // read correction, one decoder per codeword of every pair
+  for (genvar p = 0; p < Pairs; p++) begin : g_pair
     for (genvar k = 0; k < ActCodewords; k++) begin : g_decode
       kb_ecc_dec u_dec (
-          .data_i (lane_raw_data[l][k*EccDataW+:EccDataW]),
-          .check_i(lane_raw_check[l][k*EccCheckW+:EccCheckW]),
-          .data_o (lane_data[l][k*EccDataW+:EccDataW]),
-          .ce_o   (lane_ce[l][k]),
-          .ue_o   (lane_ue[l][k])
+          .data_i (pair_raw_data[p][k*EccDataW+:EccDataW]),
+          .check_i(pair_raw_check[p][k*EccCheckW+:EccCheckW]),
+          .data_o (pair_data[p][k*EccDataW+:EccDataW]),
+          .ce_o   (pair_ce[p][k]),
+          .ue_o   (pair_ue[p][k])
       );
     end
   end
 
-  // Lanes without a read return zero, so no stale or unwritten word reaches the blend.
+  // Lanes take their pair's corrected word through a one-hot select. A lane without a read
+  // has no select bit set and returns zero, so no stale or unwritten word reaches the blend.
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      spad_gather_rd_data_o[l] = rd_lane_en_q[l] ? lane_data[l] : '0;
-      lane_ce_read[l] = (rd_valid_q && rd_lane_en_q[l]) ? lane_ce[l] : '0;
-      lane_ue_read[l] = (rd_valid_q && rd_lane_en_q[l]) ? lane_ue[l] : '0;
+      lane_data[l] = '0;
+      for (int unsigned p = 0; p < Pairs; p++) begin
+        lane_data[l] = lane_data[l] | (pair_data[p] & {ActWordW{rd_lane_select_q[l][p]}});
+      end
+    end
+  end
+
+  // The corrected words are registered before they leave, because the decoders take most of
+  // the cycle after the RAM access. The gather buffer takes them two cycles after the read.
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      data_q <= lane_data;
+    end
+  end
+
+  assign spad_gather_rd_data_o = data_q;
+
+  // flags of pairs that a lane read
+  always_comb begin
+    for (int unsigned p = 0; p < Pairs; p++) begin
+      pair_ce_read[p] = rd_pair_read_q[p] ? pair_ce[p] : '0;
+      pair_ue_read[p] = rd_pair_read_q[p] ? pair_ue[p] : '0;
     end
   end
 
   // error event: the lowest bank, then the lowest codeword, of each kind
   always_comb begin
     ecc_event_d = '0;
-    ce_count = CountW'($countones(lane_ce_read));
+    ce_count = CountW'($countones(pair_ce_read));
     ecc_event_d.ce_count = EccEventCountW'(ce_count);
-    for (int b = ActBanksPerBuf - 1; b >= 0; b--) begin
+    for (int p = Pairs - 1; p >= 0; p--) begin
       for (int k = ActCodewords - 1; k >= 0; k--) begin
-        for (int unsigned l = 0; l < Lanes; l++) begin
-          if (lane_ce_read[l][k] && (rd_lane_bank_q[l] == LaneBankW'(b))) begin
-            ecc_event_d.ce = 1'b1;
-            ecc_event_d.ce_loc.bank = {rd_buffer_q, rd_lane_bank_q[l]};
-            ecc_event_d.ce_loc.codeword = EccCodewordW'(k);
-            ecc_event_d.ce_loc.word = rd_lane_addr_q[l];
-          end
-          if (lane_ue_read[l][k] && (rd_lane_bank_q[l] == LaneBankW'(b))) begin
-            ecc_event_d.ue = 1'b1;
-            ecc_event_d.ue_loc.bank = {rd_buffer_q, rd_lane_bank_q[l]};
-            ecc_event_d.ue_loc.codeword = EccCodewordW'(k);
-            ecc_event_d.ue_loc.word = rd_lane_addr_q[l];
-          end
+        if (pair_ce_read[p][k]) begin
+          ecc_event_d.ce = 1'b1;
+          ecc_event_d.ce_loc.bank = {rd_buffer_q, PairW'(p)};
+          ecc_event_d.ce_loc.codeword = EccCodewordW'(k);
+          ecc_event_d.ce_loc.word = rd_pair_addr_q[p];
+        end
+        if (pair_ue_read[p][k]) begin
+          ecc_event_d.ue = 1'b1;
+          ecc_event_d.ue_loc.bank = {rd_buffer_q, PairW'(p)};
+          ecc_event_d.ue_loc.codeword = EccCodewordW'(k);
+          ecc_event_d.ue_loc.word = rd_pair_addr_q[p];
         end
       end
     end

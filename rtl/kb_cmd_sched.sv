@@ -69,7 +69,7 @@ module kb_cmd_sched
   // A drain waits for this many quiet cycles of its own. Besides letting an instruction taken
   // just before it reach the DMA, this lets every sample that left the queue before the drain
   // reach the MAC array ahead of the clear, where the step counter expects it.
-  localparam int unsigned DrainQuiet = 3;
+  localparam int unsigned DrainQuiet = 4;
   localparam int unsigned QuietCountW = $clog2(DrainQuiet);
 
   typedef enum logic [1:0] {

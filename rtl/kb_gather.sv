@@ -69,9 +69,11 @@ module kb_gather
   logic                                          weights_ok;
   kb_stall_t                                     stall;
 
+  logic                                          access_valid_q;
+  gather_read_t                                  access_q;
+  gather_read_t                                  read_d;
   logic                                          read_valid_q;
   gather_read_t                                  read_q;
-  gather_read_t                                  read_d;
 
   // line lookup, miss slots and line reads in front of the queue
   kb_gather_miss u_miss (
@@ -180,33 +182,44 @@ module kb_gather
     read_d.pad_value = head.pad_value;
   end
 
+  // The access stage holds a step while the scratchpad or the line RAM reads its corners, and
+  // the read stage while the corner words arrive, two cycles after the pop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
+      access_valid_q <= 1'b0;
+      read_valid_q   <= 1'b0;
     end else if (cmd_all_clear_i) begin
-      read_valid_q <= 1'b0;
+      access_valid_q <= 1'b0;
+      read_valid_q   <= 1'b0;
     end else begin
-      read_valid_q <= pop;
+      access_valid_q <= pop;
+      read_valid_q   <= access_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      read_q <= read_d;
+      access_q <= read_d;
     end
   end
 
-  // The weight fields go to the interpolator at the pop, so it forms the scaled corner
-  // weights a cycle before the corner words arrive.
-  assign gather_interp_frac_valid_o = pop;
-  assign gather_interp_frac_o.corner_valid = head.corner_valid;
-  assign gather_interp_frac_o.frac_y = head.frac_y;
-  assign gather_interp_frac_o.frac_x = head.frac_x;
-  assign gather_interp_frac_o.mask = head.mask;
-  assign gather_interp_frac_o.mask_en = head.mask_en;
+  always_ff @(posedge clk_i) begin
+    if (access_valid_q) begin
+      read_q <= access_q;
+    end
+  end
+
+  // The weight fields go to the interpolator from the access stage, so it forms the scaled
+  // corner weights a cycle before the corner words arrive.
+  assign gather_interp_frac_valid_o = access_valid_q;
+  assign gather_interp_frac_o.corner_valid = access_q.corner_valid;
+  assign gather_interp_frac_o.frac_y = access_q.frac_y;
+  assign gather_interp_frac_o.frac_x = access_q.frac_x;
+  assign gather_interp_frac_o.mask = access_q.mask;
+  assign gather_interp_frac_o.mask_en = access_q.mask_en;
 
   // The corner words go to the interpolator as the scratchpad or the line RAM returns them,
-  // unregistered, so hits and misses reach it one cycle after the pop.
+  // unregistered, so hits and misses reach it two cycles after the pop.
   assign gather_interp_valid_o = read_valid_q;
 
   always_comb begin
@@ -224,8 +237,8 @@ module kb_gather
   end
 
   // A buffer release
-  assign gather_cmd_a_free_o = read_valid_q && read_q.tag.a_done;
-  assign gather_cmd_a_free_buffer_o = read_q.tag.a_buffer;
+  assign gather_cmd_a_free_o = access_valid_q && access_q.tag.a_done;
+  assign gather_cmd_a_free_buffer_o = access_q.tag.a_buffer;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_signals;

@@ -132,7 +132,7 @@ module kb_gather_miss
   logic                                                             free_q3;
   logic          [ProductRows-1:0][  LineAddrW-1:0]                 term_d1;
   redundant_t                                                       address_d1;
-  logic          [  LineAddrW-1:0]                                  addr_row_d2      [Rows];
+  logic          [  LineAddrW-1:0]                                  addr_row_d2        [Rows];
 
   // line table
   kb_line_key_t  [  LinePools-1:0][PoolEntries-1:0]                 key_q;
@@ -167,6 +167,9 @@ module kb_gather_miss
   logic          [  LinePools-1:0]                                  slot_line_ok_new;
   logic                                                             release_miss;
   logic          [  LinePools-1:0]                                  line_release;
+  logic          [  LinePools-1:0]                                  line_read_q;
+  logic          [  LinePools-1:0][     EntryW-1:0]                 line_read_entry_q;
+  logic                                                             line_read_y0_odd_q;
   logic                                                             read_y0_odd_q;
 
   // line arrivals
@@ -541,7 +544,25 @@ module kb_gather_miss
     end
   end
 
-  // line RAM, read at the release of a miss, corner words the cycle after
+  // The line RAM is read in the cycle after the release, so the corner words of a miss arrive
+  // two cycles after its pop, as those of a hit do. No beat writes a released entry in that
+  // cycle, because its line had arrived and a new owner has no request out yet.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_read_q <= '0;
+    end else begin
+      line_read_q <= line_release;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (release_miss) begin
+      line_read_entry_q  <= head_slot.entry;
+      line_read_y0_odd_q <= head_slot.y0_odd;
+    end
+  end
+
+  // line RAM, corner words the cycle after the read
   // The banks sit at the flop limit of the wrapper, and register-file macros take a
   // fraction of the cell area of 4,096 flops, so the limit is lowered for them.
   for (genvar p = 0; p < LinePools; p++) begin : g_pool
@@ -552,8 +573,8 @@ module kb_gather_miss
           .FlopBits(LineFlopBits)
       ) u_line_ram (
           .clk_i    (clk_i),
-          .rd_en_i  (line_release[p]),
-          .rd_addr_i(head_slot.entry[p]),
+          .rd_en_i  (line_read_q[p]),
+          .rd_addr_i(line_read_entry_q[p]),
           .rd_data_o(bank_rd_data[p][x]),
           .wr_en_i  (beat_pool[p] && (beat_pixel == x[0])),
           .wr_addr_i(beat_entry),
@@ -565,8 +586,8 @@ module kb_gather_miss
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_y0_odd_q <= 1'b0;
-    end else if (release_miss) begin
-      read_y0_odd_q <= head_slot.y0_odd;
+    end else if (line_read_q != '0) begin
+      read_y0_odd_q <= line_read_y0_odd_q;
     end
   end
 

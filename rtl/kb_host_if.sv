@@ -38,7 +38,7 @@ module kb_host_if
   localparam int unsigned StallCauses = $bits(kb_stall_t);
 
   // cycles from a sample leaving the queue to its step in the MAC array
-  localparam int unsigned StepLag = 4;
+  localparam int unsigned StepLag = 5;
 
   // stall counters, indexed by the bit of their cause in kb_stall_t
   localparam int unsigned StallHazard = 0;

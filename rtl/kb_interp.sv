@@ -51,7 +51,7 @@ module kb_interp
   typedef logic [Corners-1:0][ActWordW-1:0] corners_t;
   typedef logic [ChanPerGroup-1:0][SumW-1:0] sums_t;
 
-  // stage 0, at the pop
+  // stage 0, a cycle ahead of the corner words
   logic         [    FactorW-1:0] near_x_d0;
   logic         [    FactorW-1:0] far_x_d0;
   logic         [    FactorW-1:0] near_y_d0;
@@ -111,7 +111,7 @@ module kb_interp
   logic         [   ActWordW-1:0] replay_wr_data_d3;
 
   // corner products, shared by all channels
-  // The weight fields are known at the pop, a cycle before the corner words, so the products
+  // The weight fields arrive a cycle before the corner words, so the products
   // and the mask are registered then and the mask scaling starts from flops.
   assign far_x_d0  = FactorW'(gather_interp_frac_i.frac_x);
   assign far_y_d0  = FactorW'(gather_interp_frac_i.frac_y);
@@ -378,7 +378,7 @@ module kb_interp
   assign interp_mac_o.int4  = int4_q2;
   assign interp_mac_o.data  = {upper_q2, lower_q2};
 
-  // the weight fields of stage 1 are taken a cycle earlier from the pop
+  // the weight fields of stage 1 are taken a cycle earlier from the gather buffer
   // verilator lint_off UNUSEDSIGNAL
   logic unused_signals;
   assign unused_signals = ^{gather_interp_i.frac_x, gather_interp_i.frac_y, gather_interp_i.mask};

@@ -671,7 +671,7 @@ package kb_pkg;
     logic [7:0]               pad_value;
   } kb_blend_in_t;
 
-  // weight fields of the step at the pop, a cycle ahead of kb_blend_in_t
+  // weight fields of the step, a cycle ahead of kb_blend_in_t
   typedef struct packed {
     logic [3:0]       corner_valid;
     logic [FracW-1:0] frac_y;

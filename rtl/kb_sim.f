@@ -10,6 +10,7 @@ rtl/chk/kb_cmd_proc_chk.sv
 rtl/chk/kb_act_spad_chk.sv
 rtl/chk/kb_wgt_spad_chk.sv
 rtl/chk/kb_ecc_chk.sv
+rtl/chk/kb_ecc_write_chk.sv
 rtl/chk/kb_tile_seq_chk.sv
 rtl/chk/kb_tile_seq_roi_chk.sv
 rtl/chk/kb_agen_chk.sv

@@ -2,7 +2,7 @@ module kb_tile_seq
   import kb_pkg::*;
   import kb_gather_pkg::*;
 #(
-    parameter int unsigned PopToCopy = 3
+    parameter int unsigned PopToCopy = 4
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,

@@ -1,7 +1,7 @@
 module kb_tile_seq_feed
   import kb_pkg::*;
 #(
-    parameter int unsigned PopToCopy = 3
+    parameter int unsigned PopToCopy = 4
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,

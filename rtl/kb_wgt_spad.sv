@@ -25,15 +25,12 @@ module kb_wgt_spad
   logic          [    WgtBanks-1:0][ WgtWordW-1:0] bank_rdata;
   logic          [    WgtBanks-1:0][WgtCheckW-1:0] bank_rcheck;
 
-  logic                                            init_busy_q;
-  logic          [    WgtAddrW-1:0]                init_addr_q;
-
+  logic                                            init_busy;
+  logic          [    WgtAddrW-1:0]                init_addr;
   logic                                            wgt_write;
   logic                                            inject_take;
-  logic          [WgtCodewords-1:0][ EccCodeW-1:0] inject_flip;
   logic          [    WgtWordW-1:0]                write_data;
   logic          [   WgtCheckW-1:0]                write_check;
-  logic          [WgtCodewords-1:0][EccCheckW-1:0] encoded_check;
 
   logic                                            rd_valid_q;
   logic                                            rd_buffer_q;
@@ -50,21 +47,6 @@ module kb_wgt_spad
   kb_ecc_event_t                                   ecc_event_q;
   logic          [      CountW-1:0]                ce_count;
 
-  // initialization: the all-zero codeword into every word of both banks after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b1;
-      init_addr_q <= '0;
-    end else if (init_busy_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == WgtAddrW'(WgtBankWords - 1)) begin
-        init_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  assign wspad_all_init_busy_o = init_busy_q;
-
   // bank requests
   assign wgt_write = dma_spad_wr_valid_i && (dma_spad_wr_i.dst == DstWgt);
 
@@ -72,8 +54,8 @@ module kb_wgt_spad
     for (int unsigned b = 0; b < WgtBanks; b++) begin
       bank_write[b] = wgt_write && (dma_spad_wr_i.bank[0] == b[0]);
       bank_read[b]  = seq_wspad_rd_valid_i && (seq_wspad_rd_buffer_i == b[0]);
-      if (init_busy_q) begin
-        bank_addr[b] = init_addr_q;
+      if (init_busy) begin
+        bank_addr[b] = init_addr;
       end else if (bank_write[b]) begin
         bank_addr[b] = dma_spad_wr_i.addr[WgtAddrW-1:0];
       end else begin
@@ -82,21 +64,25 @@ module kb_wgt_spad
     end
   end
 
-  // error injection into the stored bits of one DMA write
-  assign inject_take = wgt_write && !init_busy_q && host_wspad_inject_i.arm
-      && (host_wspad_inject_i.mem == EccMemWgt);
+  // initialization, injection and write codewords
+  kb_ecc_write #(
+      .Codewords(WgtCodewords),
+      .Words    (WgtBankWords),
+      .Mem      (EccMemWgt)
+  ) u_write (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_valid_i   (wgt_write),
+      .wr_data_i    (dma_spad_wr_i.data),
+      .inject_i     (host_wspad_inject_i),
+      .inject_take_o(inject_take),
+      .init_busy_o  (init_busy),
+      .init_addr_o  (init_addr),
+      .data_o       (write_data),
+      .check_o      (write_check)
+  );
 
-  always_comb begin
-    for (int unsigned k = 0; k < WgtCodewords; k++) begin
-      inject_flip[k] = '0;
-      if (inject_take && (host_wspad_inject_i.codeword == EccCodewordW'(k))) begin
-        for (int unsigned p = 0; p < EccCodeW; p++) begin
-          inject_flip[k][p] = (host_wspad_inject_i.bit_a == EccBitW'(p))
-              || (host_wspad_inject_i.double_bit && (host_wspad_inject_i.bit_b == EccBitW'(p)));
-        end
-      end
-    end
-  end
+  assign wspad_all_init_busy_o = init_busy;
 
   always_comb begin
     wspad_host_inject_taken_o.valid = inject_take;
@@ -105,34 +91,14 @@ module kb_wgt_spad
     wspad_host_inject_taken_o.loc.word = ActAddrW'(dma_spad_wr_i.addr[WgtAddrW-1:0]);
   end
 
-  // write codewords
-  for (genvar k = 0; k < WgtCodewords; k++) begin : g_encode
-    kb_ecc_enc u_enc (
-        .data_i (dma_spad_wr_i.data[k*EccDataW+:EccDataW]),
-        .check_o(encoded_check[k])
-    );
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < WgtCodewords; k++) begin
-      write_data[k*EccDataW+:EccDataW] = dma_spad_wr_i.data[k*EccDataW+:EccDataW]
-          ^ inject_flip[k][EccDataW-1:0];
-      write_check[k*EccCheckW+:EccCheckW] = encoded_check[k] ^ inject_flip[k][EccCodeW-1:EccDataW];
-    end
-    if (init_busy_q) begin
-      write_data  = '0;
-      write_check = '0;
-    end
-  end
-
   for (genvar b = 0; b < WgtBanks; b++) begin : g_bank
     kb_ram_sp #(
         .Depth(WgtBankWords),
         .Width(WgtWordW)
     ) u_ram (
         .clk_i  (clk_i),
-        .req_i  (init_busy_q || bank_write[b] || bank_read[b]),
-        .we_i   (init_busy_q || bank_write[b]),
+        .req_i  (init_busy || bank_write[b] || bank_read[b]),
+        .we_i   (init_busy || bank_write[b]),
         .addr_i (bank_addr[b]),
         .wdata_i(write_data),
         .rdata_o(bank_rdata[b])
@@ -143,8 +109,8 @@ module kb_wgt_spad
         .Width(WgtCheckW)
     ) u_check_ram (
         .clk_i  (clk_i),
-        .req_i  (init_busy_q || bank_write[b] || bank_read[b]),
-        .we_i   (init_busy_q || bank_write[b]),
+        .req_i  (init_busy || bank_write[b] || bank_read[b]),
+        .we_i   (init_busy || bank_write[b]),
         .addr_i (bank_addr[b]),
         .wdata_i(write_check),
         .rdata_o(bank_rcheck[b])

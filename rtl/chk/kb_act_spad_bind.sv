@@ -12,11 +12,8 @@ bind kb_act_spad kb_act_spad_chk u_kb_act_spad_chk (
     .spad_host_inject_taken_o(spad_host_inject_taken_o),
     .spad_all_ecc_event_o    (spad_all_ecc_event_o),
     .spad_all_init_busy_o    (spad_all_init_busy_o),
-    .init_addr_q             (init_addr_q),
-    .write_data              (write_data),
-    .write_check             (write_check),
-    .lane_ce_read            (lane_ce_read),
-    .lane_ue_read            (lane_ue_read),
-    .lane_raw_data           (lane_raw_data),
-    .lane_raw_check          (lane_raw_check)
+    .pair_ce_read            (pair_ce_read),
+    .pair_ue_read            (pair_ue_read),
+    .pair_raw_data           (pair_raw_data),
+    .pair_raw_check          (pair_raw_check)
 );

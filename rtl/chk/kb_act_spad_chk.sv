@@ -2,30 +2,28 @@ module kb_act_spad_chk
   import kb_pkg::*;
 (
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                             clk_i,
-    input logic                                             rst_ni,
-    input logic                                             dma_spad_wr_valid_i,
-    input kb_dma_wr_t                                       dma_spad_wr_i,
-    input logic                                             gather_spad_rd_valid_i,
-    input logic                                             gather_spad_rd_buffer_i,
-    input kb_act_lane_t   [          3:0]                   gather_spad_rd_lane_i,
-    input logic           [          3:0][    ActWordW-1:0] spad_gather_rd_data_o,
-    input logic                                             cmd_spad_draining_i,
-    input kb_ecc_inject_t                                   host_spad_inject_i,
-    input kb_ecc_taken_t                                    spad_host_inject_taken_o,
-    input kb_ecc_event_t                                    spad_all_ecc_event_o,
-    input logic                                             spad_all_init_busy_o,
-    input logic           [ ActAddrW-1:0]                   init_addr_q,
-    input logic           [ ActWordW-1:0]                   write_data,
-    input logic           [ActCheckW-1:0]                   write_check,
-    input logic           [          3:0][ActCodewords-1:0] lane_ce_read,
-    input logic           [          3:0][ActCodewords-1:0] lane_ue_read,
-    input logic           [          3:0][    ActWordW-1:0] lane_raw_data,
-    input logic           [          3:0][   ActCheckW-1:0] lane_raw_check
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   dma_spad_wr_valid_i,
+    input kb_dma_wr_t                             dma_spad_wr_i,
+    input logic                                   gather_spad_rd_valid_i,
+    input logic                                   gather_spad_rd_buffer_i,
+    input kb_act_lane_t   [3:0]                   gather_spad_rd_lane_i,
+    input logic           [3:0][    ActWordW-1:0] spad_gather_rd_data_o,
+    input logic                                   cmd_spad_draining_i,
+    input kb_ecc_inject_t                         host_spad_inject_i,
+    input kb_ecc_taken_t                          spad_host_inject_taken_o,
+    input kb_ecc_event_t                          spad_all_ecc_event_o,
+    input logic                                   spad_all_init_busy_o,
+    input logic           [3:0][ActCodewords-1:0] pair_ce_read,
+    input logic           [3:0][ActCodewords-1:0] pair_ue_read,
+    input logic           [3:0][    ActWordW-1:0] pair_raw_data,
+    input logic           [3:0][   ActCheckW-1:0] pair_raw_check
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Lanes = 4;
+  localparam int unsigned Pairs = ActBanksPerBuf;
   localparam int unsigned InitCountW = $clog2(ActBankWords + 1);
 
   logic act_write;
@@ -81,7 +79,7 @@ module kb_act_spad_chk
   c_write_during_read :
   cover property (act_write && gather_spad_rd_valid_i);
 
-  // initialization: word n in cycle n after reset, every bank, zero data and check bits
+  // initialization length, for the shadow below
   logic [InitCountW-1:0] init_cycles_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -95,25 +93,11 @@ module kb_act_spad_chk
   a_init_length :
   assert property (spad_all_init_busy_o == (init_cycles_q < InitCountW'(ActBankWords)));
 
-  a_init_address :
-  assert property (spad_all_init_busy_o |-> init_addr_q == init_cycles_q[ActAddrW-1:0]);
-
-  a_init_zero :
-  assert property (spad_all_init_busy_o |-> write_data == '0 && write_check == '0);
-
   // no descriptor is fetched before the initialization ends, so no load or compute runs
   a_idle_during_init :
   assert property (spad_all_init_busy_o |-> !act_write && !(gather_spad_rd_valid_i && read_any));
 
   // injection
-  logic inject_due;
-
-  assign inject_due = act_write && !spad_all_init_busy_o && host_spad_inject_i.arm
-      && (host_spad_inject_i.mem == EccMemAct);
-
-  a_inject_taken :
-  assert property (spad_host_inject_taken_o.valid == inject_due);
-
   a_inject_location :
   assert property (spad_host_inject_taken_o.valid
                    |-> spad_host_inject_taken_o.loc.bank == dma_spad_wr_i.bank
@@ -121,15 +105,16 @@ module kb_act_spad_chk
                    && spad_host_inject_taken_o.loc.codeword == host_spad_inject_i.codeword);
 
   // Shadow of every written word. A read returns it, corrected, in every codeword that is not
-  // flagged uncorrectable.
+  // flagged uncorrectable, two cycles after the read.
   logic [ActWordW-1:0] shadow[ActBanks][ActBankWords];
   logic [Lanes-1:0] expect_valid_q;
+  logic [Lanes-1:0][1:0] expect_bank_q;
   logic [Lanes-1:0][ActWordW-1:0] expect_data_q;
 
   always_ff @(posedge clk_i) begin
     if (spad_all_init_busy_o) begin
       for (int unsigned b = 0; b < ActBanks; b++) begin
-        shadow[b][init_addr_q] <= '0;
+        shadow[b][init_cycles_q[ActAddrW-1:0]] <= '0;
       end
     end else if (act_write) begin
       shadow[dma_spad_wr_i.bank][dma_spad_wr_i.addr[ActAddrW-1:0]] <=
@@ -150,6 +135,7 @@ module kb_act_spad_chk
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (gather_spad_rd_valid_i && gather_spad_rd_lane_i[l].en) begin
+        expect_bank_q[l] <= gather_spad_rd_lane_i[l].bank;
         expect_data_q[l] <= shadow[{
           gather_spad_rd_buffer_i, gather_spad_rd_lane_i[l].bank
         }][gather_spad_rd_lane_i[l].addr];
@@ -164,7 +150,22 @@ module kb_act_spad_chk
   endfunction
 
   // Stored bits that differ from the codeword of the written word decide the outcome. Beyond two
-  // the code promises nothing, so such reads are not checked.
+  // the code promises nothing, so such reads are not checked. A lane's raw word and flags are
+  // those of the bank pair that it read.
+  logic [Lanes-1:0][ActWordW-1:0] lane_raw_data;
+  logic [Lanes-1:0][ActCheckW-1:0] lane_raw_check;
+  logic [Lanes-1:0][ActCodewords-1:0] lane_ce_read;
+  logic [Lanes-1:0][ActCodewords-1:0] lane_ue_read;
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      lane_raw_data[l]  = pair_raw_data[expect_bank_q[l]];
+      lane_raw_check[l] = pair_raw_check[expect_bank_q[l]];
+      lane_ce_read[l]   = expect_valid_q[l] ? pair_ce_read[expect_bank_q[l]] : '0;
+      lane_ue_read[l]   = expect_valid_q[l] ? pair_ue_read[expect_bank_q[l]] : '0;
+    end
+  end
+
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_read
     for (genvar k = 0; k < ActCodewords; k++) begin : g_codeword
       logic        [EccDataW-1:0] written;
@@ -179,9 +180,30 @@ module kb_act_spad_chk
       ), written};
       assign upsets = $countones(upset);
 
+      // flags in the decode cycle, the corrected word a cycle later from the output register
+      logic                corrected_due_q;
+      logic                as_read_due_q;
+      logic [EccDataW-1:0] written_q;
+      logic [EccDataW-1:0] read_data_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          corrected_due_q <= 1'b0;
+          as_read_due_q   <= 1'b0;
+        end else begin
+          corrected_due_q <= expect_valid_q[l] && upsets <= 2 && !lane_ue_read[l][k];
+          as_read_due_q   <= expect_valid_q[l] && upsets == 2;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        written_q   <= written;
+        read_data_q <= read_data;
+      end
+
       a_read_corrected :
-      assert property (expect_valid_q[l] && upsets <= 2 && !lane_ue_read[l][k]
-                       |-> spad_gather_rd_data_o[l][k*EccDataW+:EccDataW] == written);
+      assert property (corrected_due_q
+                       |-> spad_gather_rd_data_o[l][k*EccDataW+:EccDataW] == written_q);
 
       a_clean_read :
       assert property (expect_valid_q[l] && upsets == 0
@@ -193,12 +215,33 @@ module kb_act_spad_chk
 
       a_double_flagged :
       assert property (expect_valid_q[l] && upsets == 2
-                       |-> lane_ue_read[l][k] && !lane_ce_read[l][k]
-                       && spad_gather_rd_data_o[l][k*EccDataW+:EccDataW] == read_data);
+                       |-> lane_ue_read[l][k] && !lane_ce_read[l][k]);
+
+      a_double_as_read :
+      assert property (as_read_due_q
+                       |-> spad_gather_rd_data_o[l][k*EccDataW+:EccDataW] == read_data_q);
+    end
+
+    a_lane_without_read :
+    assert property ($past(
+        gather_spad_rd_valid_i, 2
+    ) && !$past(
+        expect_valid_q[l]
+    ) |-> spad_gather_rd_data_o[l] == '0);
+  end
+
+  for (genvar p = 0; p < Pairs; p++) begin : g_pair
+    logic read_by_lane;
+
+    always_comb begin
+      read_by_lane = 1'b0;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        read_by_lane = read_by_lane || (expect_valid_q[l] && expect_bank_q[l] == 2'(p));
+      end
     end
 
     a_flags_issued :
-    assert property ((lane_ce_read[l] != '0 || lane_ue_read[l] != '0) |-> expect_valid_q[l]);
+    assert property ((pair_ce_read[p] != '0 || pair_ue_read[p] != '0) |-> read_by_lane);
   end
 
   // error events

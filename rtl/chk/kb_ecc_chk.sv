@@ -1,14 +1,10 @@
 module kb_ecc_chk
   import kb_pkg::*;
 #(
-    parameter int unsigned Encoders = 1,
     parameter int unsigned Decoders = 1
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
-    input logic                               enc_valid_i,
-    input logic [Encoders-1:0][ EccDataW-1:0] enc_data_i,
-    input logic [Encoders-1:0][EccCheckW-1:0] enc_check_i,
     input logic [Decoders-1:0]                dec_valid_i,
     input logic [Decoders-1:0][ EccDataW-1:0] dec_data_i,
     input logic [Decoders-1:0][EccCheckW-1:0] dec_check_i,
@@ -60,12 +56,6 @@ module kb_ecc_chk
   endclocking
 
   default disable iff (!rst_ni);
-
-  // encoder against the check rows
-  for (genvar e = 0; e < Encoders; e++) begin : g_encoder
-    a_enc_rows :
-    assert property (enc_valid_i |-> enc_check_i[e] == parity_of(enc_data_i[e]));
-  end
 
   // Each decoder is held to the decode rule on every read, whatever the stored word. A single
   // flip names one column and a double flip gives an even nonzero syndrome.

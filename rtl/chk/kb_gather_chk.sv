@@ -32,6 +32,7 @@ module kb_gather_chk
   logic sample_stall;
   logic prev_pop_q;
   logic prev_pop_miss_q;
+  logic data_pop_q;
 
   assign sample_stall = agen_gather_sample_valid_i && !agen_gather_sample_ready_o
       && !cmd_all_clear_i;
@@ -40,9 +41,11 @@ module kb_gather_chk
     if (!rst_ni) begin
       prev_pop_q <= 1'b0;
       prev_pop_miss_q <= 1'b0;
+      data_pop_q <= 1'b0;
     end else begin
       prev_pop_q <= pop && !cmd_all_clear_i;
       prev_pop_miss_q <= pop && !head.hit;
+      data_pop_q <= prev_pop_q && !cmd_all_clear_i;
     end
   end
 
@@ -95,7 +98,7 @@ module kb_gather_chk
 
   // read stage
   a_read_follows_pop :
-  assert property (gather_interp_valid_o == prev_pop_q);
+  assert property (gather_interp_valid_o == data_pop_q);
 
   a_read_lanes :
   assert property (gather_spad_rd_valid_o |-> pop && head.hit && !head.pad);
@@ -108,7 +111,7 @@ module kb_gather_chk
   assert property (gather_spad_rd_valid_o |-> head.corner_valid != '0);
 
   a_fixed_latency :
-  assert property (gather_interp_valid_o |-> gather_interp_o.tag == $past(head.tag));
+  assert property (gather_interp_valid_o |-> gather_interp_o.tag == $past(head.tag, 2));
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     a_lane_only_with_read :
@@ -136,11 +139,12 @@ module kb_gather_chk
 
   // A release
   a_a_free :
-  assert property (gather_cmd_a_free_o == (gather_interp_valid_o && gather_interp_o.tag.a_done));
+  assert property (gather_cmd_a_free_o == (prev_pop_q && $past(head.tag.a_done)));
 
   a_a_free_buffer :
-  assert property (gather_cmd_a_free_o
-                   |-> gather_cmd_a_free_buffer_o == gather_interp_o.tag.a_buffer);
+  assert property (gather_cmd_a_free_o |-> prev_pop_q && gather_cmd_a_free_buffer_o == $past(
+      head.tag.a_buffer
+  ));
 
   c_hazard_wait :
   cover property (gather_host_stall_o.hazard);
@@ -157,13 +161,16 @@ module kb_gather_chk
   c_queue_full :
   cover property (agen_gather_sample_valid_i && !agen_gather_sample_ready_o);
 
-  // fractions at the pop, a cycle ahead of the read stage
-  a_fractions_with_pop :
-  assert property (gather_interp_frac_valid_o == pop);
+  // fractions in the cycle after the pop, a cycle ahead of the corner words
+  a_fractions_after_pop :
+  assert property (gather_interp_frac_valid_o == prev_pop_q);
 
   a_fractions_of_head :
-  assert property (pop |-> gather_interp_frac_o.frac_y == head.frac_y
-      && gather_interp_frac_o.frac_x == head.frac_x);
+  assert property (gather_interp_frac_valid_o |-> gather_interp_frac_o.frac_y == $past(
+      head.frac_y
+  ) && gather_interp_frac_o.frac_x == $past(
+      head.frac_x
+  ));
 
   // test plan bins
   c_stall_empty :

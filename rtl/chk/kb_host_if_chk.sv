@@ -41,7 +41,7 @@ module kb_host_if_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned StepLag = 4;
+  localparam int unsigned StepLag = 5;
 
   logic transfer_open;
   logic ecc_ce_any;

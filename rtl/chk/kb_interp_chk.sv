@@ -346,7 +346,7 @@ module kb_interp_chk
       && gather_interp_i.integer_pos
       |-> gather_interp_i.frac_x == '0 && gather_interp_i.frac_y == '0);
 
-  // The weight fields of a step are taken at its pop, the cycle before its corner words.
+  // The weight fields of a step are taken in the cycle before its corner words.
   a_fractions_at_pop :
   assert property (gather_interp_valid_i && !gather_interp_i.tag.replay |-> frac_valid_q
       && frac_q.frac_y == gather_interp_i.frac_y && frac_q.frac_x == gather_interp_i.frac_x

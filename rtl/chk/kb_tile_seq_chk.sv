@@ -2,7 +2,7 @@ module kb_tile_seq_chk
   import kb_pkg::*;
   import kb_gather_pkg::*;
 #(
-    parameter int unsigned PopToCopy = 3
+    parameter int unsigned PopToCopy = 4
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                           clk_i,

@@ -15,9 +15,6 @@ module kb_wgt_spad_chk
     input kb_ecc_taken_t                     wspad_host_inject_taken_o,
     input kb_ecc_event_t                     wspad_all_ecc_event_o,
     input logic                              wspad_all_init_busy_o,
-    input logic           [    WgtAddrW-1:0] init_addr_q,
-    input logic           [    WgtWordW-1:0] write_data,
-    input logic           [   WgtCheckW-1:0] write_check,
     input logic           [WgtCodewords-1:0] word_ce_read,
     input logic           [WgtCodewords-1:0] word_ue_read,
     input logic           [    WgtWordW-1:0] raw_data,
@@ -57,7 +54,7 @@ module kb_wgt_spad_chk
   c_write_during_read :
   cover property (wgt_write && seq_wspad_rd_valid_i);
 
-  // initialization: word n in cycle n after reset, both banks, zero data and check bits
+  // initialization length, for the shadow below
   logic [InitCountW-1:0] init_cycles_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,24 +68,10 @@ module kb_wgt_spad_chk
   a_init_length :
   assert property (wspad_all_init_busy_o == (init_cycles_q < InitCountW'(WgtBankWords)));
 
-  a_init_address :
-  assert property (wspad_all_init_busy_o |-> init_addr_q == init_cycles_q[WgtAddrW-1:0]);
-
-  a_init_zero :
-  assert property (wspad_all_init_busy_o |-> write_data == '0 && write_check == '0);
-
   a_idle_during_init :
   assert property (wspad_all_init_busy_o |-> !wgt_write && !seq_wspad_rd_valid_i);
 
   // injection
-  logic inject_due;
-
-  assign inject_due = wgt_write && !wspad_all_init_busy_o && host_wspad_inject_i.arm
-      && (host_wspad_inject_i.mem == EccMemWgt);
-
-  a_inject_taken :
-  assert property (wspad_host_inject_taken_o.valid == inject_due);
-
   a_inject_location :
   assert property (wspad_host_inject_taken_o.valid
                    |-> wspad_host_inject_taken_o.loc.bank == ActBankW'(dma_spad_wr_i.bank[0])
@@ -104,7 +87,7 @@ module kb_wgt_spad_chk
   always_ff @(posedge clk_i) begin
     if (wspad_all_init_busy_o) begin
       for (int unsigned b = 0; b < WgtBanks; b++) begin
-        shadow[b][init_addr_q] <= '0;
+        shadow[b][init_cycles_q[WgtAddrW-1:0]] <= '0;
       end
     end else if (wgt_write) begin
       shadow[dma_spad_wr_i.bank[0]][dma_spad_wr_i.addr[WgtAddrW-1:0]] <= dma_spad_wr_i.data;

@@ -7,3 +7,4 @@ rtl/lib/kb_fifo.sv
 rtl/lib/kb_reset_sync.sv
 rtl/lib/kb_ecc_enc.sv
 rtl/lib/kb_ecc_dec.sv
+rtl/lib/kb_ecc_write.sv

@@ -57,6 +57,8 @@ module tb_kb_gather;
   kb_act_lane_t    [         3:0]               spad_lane_q;
   logic                                         spad_buffer_q;
   logic            [         3:0][ActWordW-1:0] spad_data;
+  logic                                         popped_q;
+  logic            [ 2*FracW-1:0]               popped_frac_q;
   logic                                         frac_valid;
   kb_blend_frac_t                               frac;
   logic                                         interp_valid;
@@ -176,7 +178,7 @@ module tb_kb_gather;
     end
   end
 
-  // scratchpad: one registered read of each enabled lane
+  // scratchpad: each enabled lane's word two cycles after the read, from the output register
   always_ff @(posedge clk) begin
     spad_buffer_q <= spad_buffer;
     for (int l = 0; l < 4; l++) begin
@@ -185,9 +187,9 @@ module tb_kb_gather;
     end
   end
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
-      spad_data[l] = spad_lane_q[l].en ?
+      spad_data[l] <= spad_lane_q[l].en ?
           spad_word(spad_buffer_q, spad_lane_q[l].bank, spad_lane_q[l].addr) : '0;
     end
   end
@@ -341,6 +343,8 @@ module tb_kb_gather;
   // environment, one step per rising edge
   always @(posedge clk) begin
     cycle++;
+    popped_q <= queue_pop;
+    popped_frac_q <= {queue_head.frac_y, queue_head.frac_x};
     if (!rst_n || clear) begin
       in_valid   <= 1'b0;
       req_ready  <= 1'b0;
@@ -360,7 +364,7 @@ module tb_kb_gather;
         end
       end
 
-      // corner words one cycle after the pop: line data for misses, scratchpad words for hits
+      // corner words two cycles after the pop: line data for misses, scratchpad words for hits
       if (interp_valid) begin
         automatic sample_info_t s;
         if (popped.size() == 0) begin
@@ -416,12 +420,12 @@ module tb_kb_gather;
         end
       end
 
-      // fractions at the pop, a cycle ahead of the corner words
-      if (frac_valid != queue_pop) begin
+      // fractions in the cycle after the pop, a cycle ahead of the corner words
+      if (frac_valid != popped_q) begin
         fail("fractions without a pop, or a pop without them");
       end
-      if (queue_pop && ({frac.frac_y, frac.frac_x} != {queue_head.frac_y, queue_head.frac_x})) begin
-        fail("fractions at the pop differ from the head's");
+      if (frac_valid && ({frac.frac_y, frac.frac_x} != popped_frac_q)) begin
+        fail("fractions after the pop differ from the head's");
       end
 
       // release
