@@ -123,6 +123,8 @@ module kb_tile_seq_roi
   roi_sum_t                      step_v;
   roi_sum_t                      step_bin;
   roi_sum_t                      step_row;
+  roi_sum_t                      step_bin_q;
+  roi_sum_t                      step_row_q;
   roi_sum_t                      next_sample;
   roi_sum_t                      next_step;
   roi_sum_t                      next_start;
@@ -270,16 +272,27 @@ module kb_tile_seq_roi
 
   // Exact Q16.16 sums. One adder steps along a sample row, the other starts the next sample
   // row, bin or bin row from its own start register.
-  assign start.y = RoiSumW'(affine_q.p0_y);
-  assign start.x = RoiSumW'(affine_q.p0_x);
+  assign start.y  = RoiSumW'(affine_q.p0_y);
+  assign start.x  = RoiSumW'(affine_q.p0_x);
   assign step_u.y = RoiSumW'(affine_q.u_y);
   assign step_u.x = RoiSumW'(affine_q.u_x);
   assign step_v.y = RoiSumW'(affine_q.v_y);
   assign step_v.x = RoiSumW'(affine_q.v_x);
-  assign step_bin.y = step_u.y <<< map_q.samples_log2;
-  assign step_bin.x = step_u.x <<< map_q.samples_log2;
-  assign step_row.y = step_v.y <<< map_q.samples_log2;
-  assign step_row.x = step_v.x <<< map_q.samples_log2;
+
+  // The bin and bin-row steps are shifted when a COMPUTE writes the sample count, so that no
+  // shift by a register sits in front of the position adders. The ROI entry that loads the
+  // steps precedes every COMPUTE of its ROI.
+  always_ff @(posedge clk_i) begin
+    if (compute_accept) begin
+      step_bin_q.y <= step_u.y <<< cmd_roi_i.roi_samples_log2;
+      step_bin_q.x <= step_u.x <<< cmd_roi_i.roi_samples_log2;
+      step_row_q.y <= step_v.y <<< cmd_roi_i.roi_samples_log2;
+      step_row_q.x <= step_v.x <<< cmd_roi_i.roi_samples_log2;
+    end
+  end
+
+  assign step_bin = step_bin_q;
+  assign step_row = step_row_q;
 
   assign next_sample.y = pos_q.y + step_u.y;
   assign next_sample.x = pos_q.x + step_u.x;

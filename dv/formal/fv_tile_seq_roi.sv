@@ -168,6 +168,13 @@ module fv_tile_seq_roi
       assert (!(gen_busy || pair_open_q) || (u_dut.map_q.samples_log2 != 2'd3
           && u_dut.map_q.cols_last < PixelW'(1 << BinIndexW)));
       a_roi_started_open : assert (!started_q || pair_open_q);
+
+      // the bin and bin-row steps that the COMPUTEs of the open ROI wrote
+      a_roi_steps_shifted :
+      assert (!pair_open_q || (u_dut.step_bin_q.y == (u_dut.step_u.y << u_dut.map_q.samples_log2)
+          && u_dut.step_bin_q.x == (u_dut.step_u.x << u_dut.map_q.samples_log2)
+          && u_dut.step_row_q.y == (u_dut.step_v.y << u_dut.map_q.samples_log2)
+          && u_dut.step_row_q.x == (u_dut.step_v.x << u_dut.map_q.samples_log2)));
     end
   end
 

@@ -29,5 +29,9 @@ bind kb_tile_seq_roi kb_tile_seq_roi_chk u_kb_tile_seq_roi_chk (
     .bin_start_y_q       (bin_start_q.y),
     .bin_start_x_q       (bin_start_q.x),
     .row_start_y_q       (row_start_q.y),
-    .row_start_x_q       (row_start_q.x)
+    .row_start_x_q       (row_start_q.x),
+    .step_bin_y_q        (step_bin_q.y),
+    .step_bin_x_q        (step_bin_q.x),
+    .step_row_y_q        (step_row_q.y),
+    .step_row_x_q        (step_row_q.x)
 );

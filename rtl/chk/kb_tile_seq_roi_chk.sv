@@ -34,7 +34,11 @@ module kb_tile_seq_roi_chk
     input logic signed     [RoiSumW-1:0] bin_start_y_q,
     input logic signed     [RoiSumW-1:0] bin_start_x_q,
     input logic signed     [RoiSumW-1:0] row_start_y_q,
-    input logic signed     [RoiSumW-1:0] row_start_x_q
+    input logic signed     [RoiSumW-1:0] row_start_x_q,
+    input logic signed     [RoiSumW-1:0] step_bin_y_q,
+    input logic signed     [RoiSumW-1:0] step_bin_x_q,
+    input logic signed     [RoiSumW-1:0] step_row_y_q,
+    input logic signed     [RoiSumW-1:0] step_row_x_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -294,6 +298,14 @@ module kb_tile_seq_roi_chk
                    * longint'(affine_q.u_y))
                    && pos_x_q == sample_row_start_x_q + RoiSumW'(longint'(sample_q)
                    * longint'(affine_q.u_x)));
+
+  // the bin and bin-row steps that the COMPUTE's own sample count gives
+  a_roi_steps_shifted :
+  assert property (gen_valid_q
+                   |-> step_bin_y_q == (RoiSumW'(affine_q.u_y) << samples_log2)
+                   && step_bin_x_q == (RoiSumW'(affine_q.u_x) << samples_log2)
+                   && step_row_y_q == (RoiSumW'(affine_q.v_y) << samples_log2)
+                   && step_row_x_q == (RoiSumW'(affine_q.v_x) << samples_log2));
 
   // the walk counters stay inside the bin grid, and an idle generator waits at a row start
   a_roi_gen_counters :
