@@ -1665,11 +1665,11 @@ Performance
 
 ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
 
-The scratchpad checks add no cycle to any layer. The initialization after reset ends before the first descriptor fetch request, so it lies outside the measured window of every layer. Cycles of the initialization in which ``STATUS.BUSY`` is set (a doorbell was rung during it) are counted cycles with an empty sample queue, so they advance ``PERF_CYCLES`` and ``PERF_STALL_EMPTY``.
+The scratchpad checks change no rate of this section. The activation scratchpad registers its corrected read data, which adds one cycle between the sample queue and the array, so a layer can take a few cycles more than without the check, and none of the rates or targets moves. The initialization after reset ends before the first descriptor fetch request, so it lies outside the measured window of every layer. Cycles of the initialization in which ``STATUS.BUSY`` is set (a doorbell was rung during it) are counted cycles with an empty sample queue, so they advance ``PERF_CYCLES`` and ``PERF_STALL_EMPTY``.
 
 The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, from the cycle in which ``ecc_ue_o`` is high for an uncorrectable scratchpad error that starts a drain, from the cycle after an invalid descriptor reaches the point where it would start, or from the cycle after every earlier descriptor and every earlier ROI of a failing record have completed (see `Errors`_), until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
 
-The stall counters split the counted cycles in which no sample left the sample queue, the point after which every step reaches the array four cycles later. In each such cycle exactly one counter advances, chosen in this order: ``PERF_STALL_EMPTY`` when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding, ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_MAC`` counts a step of the array when the cycle in which its sample left the queue was counted, so it can still advance in the first four cycles of a drain and after the last counted cycle of a layer.
+The stall counters split the counted cycles in which no sample left the sample queue, the point after which every step reaches the array five cycles later. In each such cycle exactly one counter advances, chosen in this order: ``PERF_STALL_EMPTY`` when the queue is empty, which includes the time between layers and while a layer's first loads are outstanding, ``PERF_STALL_MISS`` when the head sample is a window miss whose two lines have not both arrived, ``PERF_STALL_WEIGHT`` when the head sample starts a pass and the array's next weight block is not yet loaded, and ``PERF_STALL_HAZARD`` otherwise (the accumulator rule holds the head back). ``PERF_MAC`` counts a step of the array when the cycle in which its sample left the queue was counted, so it can still advance in the first five cycles of a drain and after the last counted cycle of a layer.
 
 Every sample that leaves the queue makes one step, except in an INT4 deformable layer, where the even channel group's sample of each pixel is staged and makes no step of its own, in an attention layer, where only the last point of each query and channel group makes a step, and in an ROI-alignment layer, where only the last sample of each bin and channel group makes a step. So, once the array has taken its last step, ``PERF_MAC`` and the four stall counters add up to ``PERF_CYCLES`` when the counters were cleared while the block was idle and no INT4 deformable, attention or ROI-alignment layer ran since, and to less otherwise.
 

@@ -106,7 +106,7 @@ Compute pipeline
      - ``kb_vpu``
      - Requantization of the other accumulator buffer, 16 channels per cycle
 
-The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and three cycles later, when that step enters the array, the shadow block becomes active. The pop clears the feeder's ready at the next clock edge, so a second pass start cannot claim the same block. The array copies the shadow block at the end of cycle P + 3, P being the cycle of the pop, when the step is in the array's input register. In every weight mode the bank's read data is registered before the codebook lookup (see `Codebook weights`_), so a row read in cycle c is written into the shadow registers at the end of cycle c + 2, and row r of a block whose first read issues in cycle F is written at the end of F + 2 + r whether a bank word holds one, two or four rows. A unit block reads nothing, but its rows take the same stages. The feeder issues the first read of the next block in P + 1 at the earliest, so row 0 is written at the copy's own clock edge and the copy still takes the old row. Ready rises in F + 15, 16 cycles after the claiming pop at the earliest, which for a plain block is the cycle that reads row 15. A pass start popped in that cycle has its copy one clock edge after row 15 is written. Pass starts are therefore at least 16 cycles apart, and passes of 16 or more pixels never wait for weights, with plain, INT4 or codebook weights. The sequencer's checker asserts the swap latency and the copy latency, so a change of the pipeline depth between the queue and the array, or between the bank and the shadow registers, is caught.
+The weight feeder follows the array, not the walker. When a pass-start step leaves the sample queue it claims the block held in the shadow registers, and four cycles later, when that step enters the array, the shadow block becomes active. The pop clears the feeder's ready at the next clock edge, so a second pass start cannot claim the same block. The array copies the shadow block at the end of cycle P + 4, P being the cycle of the pop, when the step is in the array's input register. In every weight mode the bank's read data is registered before the codebook lookup (see `Codebook weights`_), so a row read in cycle c is written into the shadow registers at the end of cycle c + 2, and row r of a block whose first read issues in cycle F is written at the end of F + 2 + r whether a bank word holds one, two or four rows. A unit block reads nothing, but its rows take the same stages. The feeder issues the first read of the next block in P + 2 at the earliest, so row 0 is written at the copy's own clock edge and the copy still takes the old row. Ready rises in F + 14, 16 cycles after the claiming pop at the earliest, which for a plain block is the cycle that reads row 14. A pass start popped in that cycle has its copy one clock edge after row 15 is written. Pass starts are therefore at least 16 cycles apart, and passes of 16 or more pixels never wait for weights, with plain, INT4 or codebook weights. The sequencer's checker asserts the swap latency and the copy latency, so a change of the pipeline depth between the queue and the array, or between the bank and the shadow registers, is caught.
 
 Depthwise layers keep 16 weights per channel group and tap, two such vectors to a 256-bit weight word. The feeder reads the word for each row and writes a diagonal row: row r holds the weight of channel r in column r + 16 (g mod 2) and zeros elsewhere, so the pass adds zero to the other half of the 32 accumulator channels and the array does 16 MACs per cycle. One window load brings the output-channel group's two input groups.
 
@@ -128,7 +128,7 @@ The replay RAM holds one pass, 128 pixels of two 16-channel samples, in a 1R1W m
 Sampler timing
 ~~~~~~~~~~~~~~
 
-Every step that leaves the sample queue is in the interpolator's output register, which the array takes as its input, exactly three cycles after its pop. This holds for blended, bypassed, pad and replay steps alike. The weight feeder, the accumulator hazard rule, the host interface's ``PERF_MAC`` count and the command processor's drain rely on it. In the table, P is the cycle of the pop.
+Every step that leaves the sample queue is in the interpolator's output register, which the array takes as its input, exactly four cycles after its pop. This holds for blended, bypassed, pad and replay steps alike. The weight feeder, the accumulator hazard rule, the host interface's ``PERF_MAC`` count and the command processor's drain rely on it. In the table, P is the cycle of the pop.
 
 .. list-table::
    :header-rows: 1
@@ -138,29 +138,34 @@ Every step that leaves the sample queue is in the interpolator's output register
      - Unit
      - Operation
    * - P
-     - ``kb_gather``, ``kb_interp``
-     - The pop is decided from registers only: the queue's output buffer, the line flags of the head's miss slot, the hazard rule's record of the two steps issued before, the feeder's weight readiness and the clear. A hit issues its scratchpad read, and a miss its line RAM read and the release of its slot and lines. The head's fractions, corner flags and mask go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits), zeroes the product of a corner outside the image and registers the products with the mask scale (the mask, or 256 without one).
+     - ``kb_gather``, ``kb_act_spad``
+     - The pop is decided from registers only: the queue's output buffer, the line flags of the head's miss slot, the hazard rule's record of the two steps issued before, the feeder's weight readiness and the clear. A hit issues its scratchpad read, and a miss releases its slot and lines.
    * - P + 1
-     - ``kb_gather``, ``kb_interp``
-     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad, through its decoders, or the line RAM returns the corner words. The interpolator multiplies each registered product by the registered mask scale, adds 128 and keeps bits 8 to 20, so every operand of this multiply comes from a register. It zeroes the corner word of a corner outside the image, because the scratchpad and the line RAM return an undefined word for such a corner. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
+     - ``kb_gather``, ``kb_act_spad``, ``kb_interp``
+     - The gather access register holds the step. The scratchpad's decoders correct the words read, and the corrected words are registered at the end of the cycle. A miss reads the line RAM. The step's fractions, corner flags and mask go to the interpolator, which forms the four corner products (64 - fx or fx, times 64 - fy or fy, 13 bits), zeroes the product of a corner outside the image and registers the products with the mask scale (the mask, or 256 without one).
    * - P + 2
+     - ``kb_gather``, ``kb_interp``
+     - The gather read register holds the step's tag, corner flags, mask and mode bits, and the scratchpad's output register or the line RAM supplies the corner words. The interpolator multiplies each registered product by the registered mask scale, adds 128 and keeps bits 8 to 20, so every operand of this multiply comes from a register. It zeroes the corner word of a corner outside the image, because the scratchpad and the line RAM return an undefined word for such a corner. The weights and the corner words are registered side by side. A replay step reads the replay RAM.
+   * - P + 3
      - ``kb_interp``
      - The blend of 16 channels, or the bypass, pad or replay word, is registered in the output register. A stage_low step loads only the low half and sends nothing, and so does an attention point before the last of its query, which stores its partial sums instead.
-   * - P + 3
+   * - P + 4
      - ``kb_interp``
      - The output register drives the array's input. A step tagged ``replay_write`` writes its word into the replay RAM.
 
-A miss slot holds one flag per row pool, set at allocation when the row needs no line or its line is already complete, and set at the end of the cycle in which the beat that completes the line is written. The head's readiness is the flag pair of its slot, so a miss whose last beat is written in cycle t pops in t + 1 at the earliest and reads the line RAM in that cycle. A miss that shares a line in the cycle in which the line's last beat is written has its flag set at allocation, because the flag at allocation is the line's complete bit ORed with a match on that beat. When the head miss releases the last reference to a line in the cycle in which a miss in the allocation stage shares it, the share wins: the line's user count stays at one and the entry stays held. A share whose line was released in an earlier cycle is dropped, and the line is allocated again.
+The miss engine reads the line RAM one cycle after the release, from registers that hold the released entries, so that the corner words of a miss arrive with those of a hit. No beat can write a released entry in that cycle, because its line had arrived and an entry allocated again has no line request out yet.
+
+A miss slot holds one flag per row pool, set at allocation when the row needs no line or its line is already complete, and set at the end of the cycle in which the beat that completes the line is written. The head's readiness is the flag pair of its slot, so a miss whose last beat is written in cycle t pops in t + 1 at the earliest and reads the line RAM in the cycle after. A miss that shares a line in the cycle in which the line's last beat is written has its flag set at allocation, because the flag at allocation is the line's complete bit ORed with a match on that beat. When the head miss releases the last reference to a line in the cycle in which a miss in the allocation stage shares it, the share wins: the line's user count stays at one and the entry stays held. A share whose line was released in an earlier cycle is dropped, and the line is allocated again.
 
 The miss engine forms the two line addresses of a miss in two stages. In the first, the base, x0, y0 times the row stride and the channel group times the group stride are reduced to carry-save form, and in the second the two halves are added, once for row y0 and once with the row stride for row y0 + 1. A line table key is the address of the first pixel read (x0 + 1 when x0 lies left of the image) together with the in-image flags of pixels x0 and x0 + 1, so a line request is the key itself and needs no add. New lines wait in one request queue per row pool. The pick between the two queue heads registers the chosen entry, and the key of that entry is read into the request register in the next cycle.
 
 An attention point's lines are formed the same way from its level's memory base and strides, which the step carries. Because a key is a memory address, lines of two levels share an entry only when they name the same bytes, and a line is read once however many levels and points use it. The miss engine's checker asserts that point k of every query of a COMPUTE carries the base, strides and channel group that point k of the COMPUTE's first query carried.
 
-A replay step popped in cycle P reads the word of its live step from the replay RAM in P + 1. A live step popped in P - 2 writes its word in P + 1, and the far register captures that word for the replay step. A live step popped in P - 1 would still be in the output register, from which the word is then selected in P + 2. Because pass starts are at least 16 cycles apart, the far register can be reached in two cases only: the replay stage_low step of a one-pixel INT4 pass when it pops two cycles after its live stage_low step, and replay pixel 1 of a two-pixel INT8 pass when live pixel 1 left the queue 15 or more cycles after live pixel 0, for example behind a miss. No step reaches the output-register select at the top level. The select is kept and is exercised by the interpolator's unit testbench.
+A replay step popped in cycle P reads the word of its live step from the replay RAM in P + 2. A live step popped in P - 2 writes its word in P + 2, and the far register captures that word for the replay step. A live step popped in P - 1 would still be in the output register, from which the word is then selected in P + 3. Because pass starts are at least 16 cycles apart, the far register can be reached in two cases only: the replay stage_low step of a one-pixel INT4 pass when it pops two cycles after its live stage_low step, and replay pixel 1 of a two-pixel INT8 pass when live pixel 1 left the queue 15 or more cycles after live pixel 0, for example behind a miss. No step reaches the output-register select at the top level. The select is kept and is exercised by the interpolator's unit testbench.
 
-A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector three cycles after its own pop. The hazard rule ignores stage_low steps. Steps of one buffer and pixel are at least 16 cycles apart in one-pixel passes and at least two cycles apart in two-pixel passes, so the rule's same-pixel check against the step one cycle earlier is never met at the top level, and the check against the step two cycles earlier only in an unpaired two-pixel pass whose pixel 1 left the queue 15 or more cycles after its pixel 0.
+A deformable INT4 pixel pops its stage_low step and then its partner, which carries the accumulator tags and sends the 256-bit vector four cycles after its own pop. The hazard rule ignores stage_low steps. Steps of one buffer and pixel are at least 16 cycles apart in one-pixel passes and at least two cycles apart in two-pixel passes, so the rule's same-pixel check against the step one cycle earlier is never met at the top level, and the check against the step two cycles earlier only in an unpaired two-pixel pass whose pixel 1 left the queue 15 or more cycles after its pixel 0.
 
-The command processor's drain after an abort, an AXI error or an invalid descriptor (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for three consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and no line request is picked or loaded into the request register. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage four cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
+The command processor's drain after an abort, an AXI error or an invalid descriptor (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for four consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and no line request is picked or loaded into the request register. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage five cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
 
 Offset buffer
 ~~~~~~~~~~~~~
@@ -349,7 +354,7 @@ The generator walks a COMPUTE bin row by bin row and bin by bin. Within a bin it
    * - Bin-row start
      - P0 + i s v
 
-In each cycle one adder adds u to the position, and the other adds v to the sample-row start, s x u to the bin start or s x v to the bin-row start, whichever the walk begins next. The products by s are shifts. A COMPUTE with ``roi_restart`` loads P0 into all four registers. A later tile of the same pair continues from the bin row that the previous tile stepped to on its last sample, so the sums are carried across the tiles of a pair and restart for every group.
+In each cycle one adder adds u to the position, and the other adds v to the sample-row start, s x u to the bin start or s x v to the bin-row start, whichever the walk begins next. The products by s are shifts, registered as s x u and s x v when a COMPUTE is taken, so that no shift by a register sits in front of the adders. A COMPUTE with ``roi_restart`` loads P0 into all four registers. A later tile of the same pair continues from the bin row that the previous tile stepped to on its last sample, so the sums are carried across the tiles of a pair and restart for every group.
 
 Each position is rounded to 1/64 pixel by adding bit 9 to bits 41:10, and then placed on each axis by the rules below, with p the rounded coordinate and S the map's width or height. A far position is replaced so that every corner of the sample is outside the map and the value fits the sampler's 20-bit position field (``AttnPosW``), because a larger value would wrap back into the map.
 
@@ -466,7 +471,7 @@ Checkers
 Scratchpad ECC
 --------------
 
-Both scratchpads store a Hsiao (72, 64) code with every 64 data bits, as the interface specification defines it in its section "Scratchpad ECC". One encoder, ``kb_ecc_enc``, and one decoder, ``kb_ecc_dec``, sit in ``rtl/lib`` and serve both scratchpads. Both are combinational and parameter-free, and take the widths and the check rows (``EccCheckRows``) from ``kb_pkg``. The encoder is the eight parity trees of the rows. The decoder forms the same trees over the data read, XORs them with the check bits read, matches the syndrome against the 72 columns and inverts the one position that matches. It flags ``ce_o`` for a match and ``ue_o`` for any other nonzero syndrome. The DMA, the sampler, the array, the accumulator and the post-processor are unchanged.
+Both scratchpads store a Hsiao (72, 64) code with every 64 data bits, as the interface specification defines it in its section "Scratchpad ECC". One encoder, ``kb_ecc_enc``, and one decoder, ``kb_ecc_dec``, sit in ``rtl/lib`` and serve both scratchpads, and so does the write path ``kb_ecc_write``, which holds the initialization counter, the injection mask and the encoders, with the number of codewords, the bank depth and the scratchpad's ``mem`` code as its parameters. Both are combinational and parameter-free, and take the widths and the check rows (``EccCheckRows``) from ``kb_pkg``. The encoder is the eight parity trees of the rows. The decoder forms the same trees over the data read, XORs them with the check bits read, matches the syndrome against the 72 columns and inverts the one position that matches. It flags ``ce_o`` for a match and ``ue_o`` for any other nonzero syndrome. The DMA, the sampler, the array, the accumulator and the post-processor are unchanged.
 
 Check arrays
 ~~~~~~~~~~~~
@@ -495,19 +500,19 @@ The check arrays add 131,072 bits to the activation scratchpad (32 ``fakeram_512
 Encoders and injection
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every scratchpad write is a whole word, so each scratchpad encodes its own write data and no write reads first. The activation scratchpad has two encoders and the weight scratchpad four, one per codeword of the DMA's write word. The injection is applied after the encoders. The host interface drives the pending injection (``kb_ecc_inject_t``, with ``arm`` as the pending bit) to both scratchpads. The scratchpad whose ``mem`` matches builds a 72-bit mask per codeword from ``codeword``, ``bit_a``, ``bit_b`` and ``double_bit``, XORs it into the data and check words of a DMA write in the same cycle, and asserts ``kb_ecc_taken_t.valid`` with the bank, word and codeword combinationally in that cycle. The host interface clears ``ARM`` at that clock edge and records ``ECC_INJECT_LOC``, unless an APB write of ``ECC_INJECT`` commits at the same edge, which wins. A position above 71, or codeword 2 or 3 in the activation scratchpad, sets no mask bit, and the injection is still taken. Initialization writes bypass the injection.
+Every scratchpad write is a whole word, so each scratchpad encodes its own write data and no write reads first. Each scratchpad's ``kb_ecc_write`` has one encoder per codeword of the DMA's write word, two for activations and four for weights. The injection is applied after the encoders. The host interface drives the pending injection (``kb_ecc_inject_t``, with ``arm`` as the pending bit) to both scratchpads. The scratchpad whose ``mem`` matches builds a 72-bit mask per codeword from ``codeword``, ``bit_a``, ``bit_b`` and ``double_bit``, XORs it into the data and check words of a DMA write in the same cycle, and asserts ``kb_ecc_taken_t.valid`` with the bank, word and codeword combinationally in that cycle (the scratchpad forms the location, because the two scratchpads number their banks and words differently). The host interface clears ``ARM`` at that clock edge and records ``ECC_INJECT_LOC``, unless an APB write of ``ECC_INJECT`` commits at the same edge, which wins. A position above 71, or codeword 2 or 3 in the activation scratchpad, sets no mask bit, and the injection is still taken. Initialization writes bypass the injection.
 
 Initialization
 ~~~~~~~~~~~~~~
 
-Each scratchpad has an initialization engine, a word counter that starts at 0 when reset is released and writes the all-zero codeword into that word of every bank at once, one word per cycle. The weight scratchpad finishes after 512 cycles and the activation scratchpad after 1,024. Each drives its ``init_busy`` output from a flop that is set by reset and cleared after the last write. The host interface shows the OR of both as ``STATUS.ECC_INIT``, and the command processor's fetch unit raises no descriptor read while either is set. The bank ports therefore see no DMA write and no compute read during initialization, and the engine needs no arbitration. It does not run again after an abort, an error drain or ``ERR_CLR``.
+The initialization engine of each scratchpad's ``kb_ecc_write`` is a word counter that starts at 0 when reset is released and writes the all-zero codeword into that word of every bank at once, one word per cycle. The weight scratchpad finishes after 512 cycles and the activation scratchpad after 1,024. Each drives its ``init_busy`` output from a flop that is set by reset and cleared after the last write. The host interface shows the OR of both as ``STATUS.ECC_INIT``, and the command processor's fetch unit raises no descriptor read while either is set. The bank ports therefore see no DMA write and no compute read during initialization, and the engine needs no arbitration. It does not run again after an abort, an error drain or ``ERR_CLR``.
 
 Decoders
 ~~~~~~~~
 
-The decoders sit after the read-port multiplexers, not behind every bank. The activation scratchpad has eight, two for each of the four read lanes. A lane selects its bank's data and check words by the bank that it registered with the read, the decoders correct the two codewords, and the lane's AND with its read enable follows, so a lane without a read still returns zero and reports nothing. The corrected words go to the interpolator's stage-1 register in the cycle after the read, P + 1 in the sampler timing, in place of the raw words. The weight scratchpad has four decoders on the word of the bank that the feeder read, and the corrected word goes into the feeder's bank-read register. A weight cycle reports only when the feeder issued a read in the cycle before.
+The activation scratchpad decodes per bank pair. Bank p of buffer 0 and bank p of buffer 1 form pair p, and the lanes of one read take distinct banks of one buffer, so a pair serves at most one lane. Each pair selects the data and check words of the buffer that the read registered and corrects them in two decoders, eight in all. Each lane then takes its pair's corrected word through a one-hot select registered with the read, which is zero for a lane without a read, so such a lane returns zero and reports nothing. The corrected words are registered at the end of the cycle after the read, P + 1 in the sampler timing, and reach the interpolator's stage-1 register in P + 2. The weight scratchpad has four decoders on the word of the bank that the feeder read, and the corrected word goes into the feeder's bank-read register. A weight cycle reports only when the feeder issued a read in the cycle before.
 
-The path from the RAM output through the lane multiplexer, the syndrome trees, the column match and the correcting XOR to the stage-1 register or the bank-read register adds about 250 ps to the RAM's read access in the same cycle. If synthesis shows that it does not fit the 2.5 ns cycle, a register is placed after the decoders, and every fixed latency that crosses the scratchpad port moves by one cycle with it: the pop-to-array latency of the sampler, the feeder's row timing and copy latency, the accumulator hazard distances and the drain's count of steps. The rates and targets stay as they are.
+The path from the RAM output through the multiplexers, the syndrome trees, the column match and the correcting XOR takes most of a cycle after the RAM's read access (about 0.8 ns of logic at the slow corner in synthesis). Laid out alone, the activation scratchpad could not deliver the corrected words to its outputs within the port budget in the read cycle, whatever the order of multiplexers and decoders (section "Layout by unit" of the synthesis and layout notes), so its output register was added and every fixed latency behind the sample queue moved by one cycle: the gather buffer's read stage and line RAM read, the pop-to-array latency of the sampler (now four cycles), the feeder's copy latency, the host interface's ``PERF_MAC`` lag and the drain's quiet cycles. The accumulator hazard distances are unchanged, because every step moves by the same cycle. The weight scratchpad's corrected word still reaches the feeder in the cycle after its read.
 
 Error events
 ~~~~~~~~~~~~
