@@ -22,9 +22,7 @@ Targets not yet met or measured
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved. The ROI position generator is proved on narrowed coordinates (8-bit coordinates and 14-bit sums) for walks of up to 4 bins a row and 8 bin rows a pair (``formal-tile_seq_roi``). At full width the same proof was not decided within 15 minutes, so the generator at full width is covered only in simulation, by the assertions ``a_roi_gen_*`` and ``a_roi_step_position`` of ``kb_tile_seq_roi_chk`` in ``test-seq`` and in every top-level ROI test.
    * - Layout of the whole block
-     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Scratchpad ECC changed the RTL of ``kb_act_spad``, ``kb_wgt_spad``, ``kb_host_if`` and ``kb_cmd_proc``, and those four units were laid out and proved again on the shipped RTL. All but ``kb_act_spad`` (see below) passed ``make pnr-UNIT`` and ``make eq-UNIT``, with every net routed, no router violation and no negative setup or hold slack at WC and BC. The other eight units keep their results of the previous revisions (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC). ``make pnr`` and ``make eq`` were not run as whole targets.
-   * - Layout of the activation scratchpad
-     - With its check macros, ``kb_act_spad`` laid out alone misses setup at WC by 186.1 ps (``make pnr-kb_act_spad``, core utilization 33), on the paths from its read-select and row registers through the read multiplexers and the decoders to the read-data outputs, which carry the 500 ps output budget of a block port. Every net is routed, the router leaves no violation, hold and the BC corner pass and the routed netlist is proved equal to the RTL. Five floorplans from a utilization of 20 to 40 were tried, and the best, -27.5 ps at 35, was on the RTL before the last scratchpad change; at 35 the current RTL stops in the power grid step. Inside ``kb_top`` the same data reaches the interpolator's first register within the clock in ``make synth``. A register after the decoders would take the decoders out of the path.
+     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. At revision 5d0c43a, which registers the activation scratchpad's read data and moves the sampler's fixed latencies with it, ``kb_act_spad`` and ``kb_wgt_spad`` passed ``make pnr-UNIT`` and ``make eq-UNIT`` with every net routed, no router violation and no negative setup or hold slack at WC and BC (``syn/README.rst``). The registered read moved fixed latencies in ``kb_gather``, ``kb_tile_seq``, ``kb_host_if`` and ``kb_cmd_proc``, and those four passed the same checks at 5d0c43a, ``kb_tile_seq`` also at 3400392. The other units keep their results of the previous revisions. The smallest hold margin is 0.6 ps (``kb_accum``, BC). ``make pnr`` and ``make eq`` were not run as whole targets.
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
@@ -46,7 +44,7 @@ Known weaknesses
    * - Weakness
      - Reason
    * - Fixed pop-to-copy latency
-     - The weight feeder and the accumulator's hazard rule rely on exactly three cycles from the sample queue's pop to the array's input register. The host interface relies on it as well, because it counts a step in ``PERF_MAC`` four cycles after its pop, when the array takes it, and the command processor's drain waits three quiet cycles so that no counted step is cleared before then. The sequencer's, accumulator's and host interface's checkers assert the latency, so a change of that pipeline fails every test until all three and the drain are updated.
+     - The weight feeder and the accumulator's hazard rule rely on exactly four cycles from the sample queue's pop to the array's input register. The host interface relies on it as well, because it counts a step in ``PERF_MAC`` five cycles after its pop, when the array takes it, and the command processor's drain waits four quiet cycles so that no counted step is cleared before then. The sequencer's, gather buffer's and host interface's checkers assert the latency, so a change of that pipeline fails every test until all of them and the drain are updated.
    * - Short passes
      - The feeder loads a block in 16 cycles and holds one shadow block, so a pass takes at least 16 cycles. Passes shorter than 16 pixels, and deformable INT4 passes shorter than 8 pixels, wait for their weights. The walker does not yet split an edge remainder across the last two tiles to avoid them.
    * - Small fenced layers
@@ -89,5 +87,5 @@ Known weaknesses
      - The check that ``make synth`` runs compares the RAM-wrapper instances and their macro counts with the specification's table, not the bit counts that the table gives, and the table's flop arrays are not compared with the netlist.
    * - Injection tests and the model
      - For an injection through ``ECC_INJECT``, the reference model takes it that the layer that follows reads the word that took it. The injection tests keep that true with one-tile layers without padding, so a layer whose loads write words that it never reads is not covered by a model prediction.
-   * - Activation scratchpad read path
-     - The decoders of the activation scratchpad sit between the RAM outputs with their read multiplexers and the interpolator's first register, as planned. In ``make synth`` the path has room, but laid out alone the unit misses its output budget (see above). The register after the decoders that the plan names as the remedy is not built, because it would move every fixed latency of the gather path.
+   * - Activation scratchpad read latency
+     - The activation scratchpad registers its corrected words, so a hit's corner words reach the interpolator two cycles after its pop instead of one, and the miss path reads the line RAM a cycle later to match. The rates and targets are unchanged, but every layer's last step reaches the array one cycle later. Each performance test was run on one seed at the fixed latency as a single test of the top-level model (``+seeds=1 +perf_memory=fixed``), at revision 5d0c43a and, for the ROI layer, at 3400392. ``perf_head_chain``, ``perf_matmul``, ``perf_counters``, ``perf_attention``, ``perf_deformable_misses`` and ``perf_roi_align`` were run again with the same arguments at 148c380, and the others are compared with the figures of the README. ``perf_attention_misses`` was not run. Every test that was run passes its target with the utilization or rate figure it had. The deformable target layer keeps its 234,004 cycles from the first descriptor fetch to the interrupt, and ``perf_conv``, ``perf_int4``, ``perf_codebook``, ``perf_deformable_codebook``, ``perf_head_chain``, ``perf_matmul`` and ``perf_counters`` keep their cycles. The layer with 5% misses takes 222,746 cycles instead of 222,716 (66.2% both), attention 364,821 instead of 364,820 and the ROI layer 202,814 instead of 202,836. The 30 cycles of the layer with misses are taken to be one cycle at each point where the next COMPUTE waits for the last accumulator write of the one before, which now comes a cycle later. This cause was inferred from the counts and was not traced. Two read paths that kept the latency, with the decoders per bank pair or per bank, missed setup at WC by 338.7 and 434.9 ps. Laid out alone, the unit could not deliver decoded words to its outputs in the read cycle within the port budget (``syn/README.rst``, Layout by unit).

@@ -47,9 +47,9 @@ export SETUP_SLACK_MARGIN = 60
 endif
 
 # The 64 macros of the activation scratchpad spread over a 512 um die at 20, where the clock
-# reached the read-select register about 890 ps late and the decoded read data missed its
-# output budget by 702 ps. A denser floorplan shortens the tree, but the unit still misses setup
-# at WC (see syn/README.rst), and at 35 the power grid left rows between macros unconnected.
+# reached the read-select register about 890 ps late and the read data, then decoded in the
+# output cycle, missed its output budget by 702 ps. A denser floorplan shortens the clock tree
+# (see syn/README.rst).
 ifeq ($(DESIGN_NAME),kb_act_spad)
 export CORE_UTILIZATION = 33
 endif

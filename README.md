@@ -57,9 +57,9 @@ Every codebook test of the test plan passes bit for bit against the reference mo
 
 ## Scratchpad ECC
 
-ECC on the scratchpads is the fourth feature after release 1.0 and is complete on the current revision, with one layout target missed. Every 64 data bits of the activation and weight scratchpads carry eight check bits of a Hsiao (72, 64) code, held in check arrays of their own beside each bank (fakeram_512x8 for activations, fakeram7_256x32 for weights, 36 macros). Each scratchpad encodes its own write data, and the decoders sit after the read multiplexers, so a single-bit error is corrected in the cycle in which the word is used and no layer takes a cycle more. After reset both scratchpads write the all-zero codeword into every word in 1,024 cycles, during which APB accesses and doorbells are accepted and no descriptor is fetched. A corrected error sets a sticky bit, records the first location and a count, raises an interrupt bit and pulses `ecc_ce_o`. An uncorrectable error pulses `ecc_ue_o` and stops the ring as an AXI read error does, with code 0x23 or 0x24, except for reads issued during an abort or error drain, which are reported only. A register injects one or two inverted bits into the next DMA write of either scratchpad. The code, the registers, the rules for errors that meet in one cycle and the list of every unprotected memory are in `doc/interface.rst`, and the units in `doc/microarchitecture.rst`.
+ECC on the scratchpads is the fourth feature after release 1.0 and is complete on the current revision. Every 64 data bits of the activation and weight scratchpads carry eight check bits of a Hsiao (72, 64) code, held in check arrays of their own beside each bank (fakeram_512x8 for activations, fakeram7_256x32 for weights, 36 macros). Each scratchpad encodes its own write data through one shared write path, which also holds the initialization and the injection. The weight scratchpad corrects a word in the cycle after its read. The activation scratchpad decodes per bank pair and registers the corrected words, because laid out alone it could not deliver them at its outputs in the read cycle, so its hits reach the interpolator one cycle later than the plan's read path and every fixed latency behind the sample queue moved with them. No rate or target moved. After reset both scratchpads write the all-zero codeword into every word in 1,024 cycles, during which APB accesses and doorbells are accepted and no descriptor is fetched. A corrected error sets a sticky bit, records the first location and a count, raises an interrupt bit and pulses `ecc_ce_o`. An uncorrectable error pulses `ecc_ue_o` and stops the ring as an AXI read error does, with code 0x23 or 0x24, except for reads issued during an abort or error drain, which are reported only. A register injects one or two inverted bits into the next DMA write of either scratchpad. The code, the registers, the rules for errors that meet in one cycle and the list of every unprotected memory are in `doc/interface.rst`, and the units in `doc/microarchitecture.rst`.
 
-Every ECC test of the test plan passes against the reference model on both simulators (the second simulator runs 17 of them in CI and all of them in `make test-top-alt-full`): single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. On the current RTL, `make synth` was run on the whole design, `make pnr-<unit>` with the routed-netlist proof on the four units whose RTL changed (`kb_act_spad`, `kb_wgt_spad`, `kb_host_if`, `kb_cmd_proc`), `make netlist-sim` with `ecc_inject_act` and `make netlist-xstart` on the synthesized netlist, and the performance tests of `make test-top-long` as single tests of its binary. `kb_act_spad` laid out alone misses setup at WC by 186.1 ps on its read-data outputs, which `doc/known_issues.rst` lists with the floorplans tried.
+Every ECC test of the test plan passes against the reference model on both simulators (the second simulator runs 17 of them in CI and all of them in `make test-top-alt-full`): single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. The ECC tests ran on both simulators on revision a65aef7. On revision 5d0c43a, which adds the shared write path and the registered activation read, and 3400392, which registers the ROI generator's shifted steps, the following were run: the top-level tests of group `ci` (`test-top`, `test-sampler`) on Verilator, the ROI tests again on the later revision, the unit tests of the gather buffer (both simulators), the sequencer, the host interface and the library, the proofs of the ECC code, the weight feeder, the miss engine, the scoreboard and the ROI generator, `make lint`, `make elab`, `make synth`, `make pnr-<unit>` with the routed-netlist proof on the six units whose RTL changed, and each performance test of `make test-top-long` on one seed as a single test of the top-level model. On the second simulator, 25 of the top-level tests listed for it (every listed ECC test, `conv_smoke`, `deform_corner_cases`, `bounds_deformable`, `reg_perf_counters`, `abort_compute`, `deform_abort_lines`, `roi_borders` and `attn_edge_points`) passed at 3400392. The rest of its list, `make coverage`, `make mutants` as a whole, `make netlist-sim` and `make netlist-xstart` were not run on these revisions.
 
 The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were taken before scratchpad ECC. On the current revision both are 1,010 higher in every performance test, because the tests ring the doorbell while the scratchpads initialize and the specification counts those busy cycles. Every window from the first descriptor fetch to the interrupt, and so every utilization, is unchanged (`make test-top-long`, single tests of its binary on both revisions).
 
@@ -82,19 +82,19 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 | Accuracy of attention sampling, reduced values against double-precision grid sampling at the specified positions | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
 | ROI alignment, text-line layer: 160 x 96 map of 64 channels, 48 ROIs of 8 x 32 bins, s = 2, tile_h 4, boxes 24 to 64 pixels long and 6 to 10 high within 20 degrees, w_r half the box length, windows the box's bounding rectangle widened by one pixel, memory latency 200 | Cycles from the first descriptor fetch to the interrupt are 1.092 to 1.146 times the sum over (ROI, group) pairs of max(point steps, AXI read beats), median 1.117, over five seeds. Highest-ratio seed: `PERF_CYCLES` 221,413 (bound 193,252), `PERF_MAC` 49,152, stalls empty 61,750, miss 0, weight 111, hazard 0, reads in flight 9.68 on average, 12 at the peak. Idle array cycles 409 to 683 on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group (0 where one load brings every group) | at most 1.25 on every seed | `make test-top-long` (`perf_roi_align`) |
 | Accuracy of ROI alignment, bins against a double-precision model of rotated RoIAlign at the specified positions | 100.0000% of the 786,432 bin values of every seed of the text-line layer within 1 LSB, none beyond 2 LSB, largest error 0.67 LSB; 100% on the layer with misses, empty windows and every border case of `make test-sampler` (largest 0.61 LSB). At the unrounded record positions, 99.94% to 99.99% within 1 LSB, with up to 403 values beyond 2 LSB (a known weakness) | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
-| Standard-cell and macro area | 56,940 µm² of standard cells (416,974 cells), 96,286 µm² of SRAM and register-file macros (128 macros). Against the revision before scratchpad ECC (`make synth` on both the same day), the block gains 931 µm² of standard cells and 6,880 µm² of macros. The units ECC changed and the glue of `kb_top`, which holds most of the decoders after synthesis flattens them, gain 1,358 µm² together | ECC at most 2,000 µm² of standard cells and 7,000 µm² of macros | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.9% of 56,940 µm² | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | +14.5 ps with an ideal clock (the ROI walker's window base, which ECC did not change, against +104.0 ps before), +59 ps by the synthesis layout estimate. The scratchpads' event registers behind the decoders have 380.5 ps (activation) and 607.3 ps (weight) to spare | 0 or more | `make synth` |
-| Layout, unit by unit | Of the four units whose RTL scratchpad ECC changed, `kb_host_if`, `kb_wgt_spad` and `kb_cmd_proc` routed with no router violation and no negative setup or hold slack at WC and BC (setup 427.4, 134.4 and 610.3 ps at WC, hold 11.3, 14.6 and 10.4 ps at BC). `kb_act_spad`, with its 64 macros, routed with no violation and passes hold and BC, but misses setup at WC by 186.1 ps on its read-data outputs (core utilization 33, the best of five floorplans on the shipped RTL, a known issue). The routed netlists of all four were proved equal to their RTL. The other eight units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
+| Standard-cell and macro area | 57,149 µm² of standard cells (416,440 cells), 96,286 µm² of SRAM and register-file macros (128 macros), on revision 3400392. Against the revision before scratchpad ECC, the block gains 1,141 µm² of standard cells and 6,880 µm² of macros. The registered activation read adds 210 µm² to the block against 148c380 | ECC at most 2,000 µm² of standard cells and 7,000 µm² of macros | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.6% of 57,149 µm² | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | +57.5 ps with an ideal clock (the host interface's ECC count from the APB address), +132 ps by the synthesis layout estimate, on revision 3400392. The scratchpads' event registers behind the decoders have 470.0 ps (activation) and 640.4 ps (weight) to spare | 0 or more | `make synth` |
+| Layout, unit by unit | The six units whose RTL the scratchpad read change touched, `kb_act_spad`, `kb_wgt_spad`, `kb_gather`, `kb_tile_seq`, `kb_host_if` and `kb_cmd_proc`, routed with no router violation and no negative setup or hold slack at WC and BC (setup 353.7, 359.1, 558.1, 542.1, 503.2 and 568.1 ps at WC, hold 18.8, 24.5, 10.1, 14.1, 11.1 and 11.0 ps at BC), and their routed netlists were proved equal to their RTL. The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
 | Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding` and `ecc_inject_act` pass on the `kb_top` netlist against the reference model. From unknown values, every control output, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
 | Line and branch coverage of the design | 99.8% of 3,769 line points and 99.5% of 2,321 branch points over the design, merged over the Verilator runs of `make test`. The files that scratchpad ECC changed or added are at 100% of lines: `kb_act_spad.sv`, `kb_wgt_spad.sv`, the encoder and the decoder at 100% of branches too, `kb_host_if.sv` at 99.4% of branches (165 of 166) and `kb_cmd_sched.sv` at 99.3% (137 of 138). The new logic of `kb_cmd_proc.sv`, `kb_cmd_fetch.sv` and `kb_top.sv` is continuous assignments, which the simulator does not count, and mutants M062 and M063 cover its drain rule. `kb_tile_seq_roi.sv` keeps its holes in the early returns of its placement function, which the simulator does not count although the checker's border and far-coordinate cover points show them taken. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 379 bins (195 counted by the testbench at the ports, 184 cover properties in the checkers), 376 hit, every bin of attention sampling, ROI alignment and codebook weights and all but one of scratchpad ECC among them. Three are listed gaps: the full line-request queue of each row pool, and uncorrectable reads of both scratchpads reaching the command processor in one cycle | every bin hit or listed as a gap | `make coverage` |
-| Formal proofs | 130 properties of nine jobs proved, none bounded: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (with the ROI record error raised only after every earlier instruction has completed, codebook entries taking no token, and the scratchpads' uncorrectable reports as free inputs) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4), the weight feeder (every row written into the shadow registers expanded with its own COMPUTE's codebook and index width, also after that COMPUTE has left the queue, bank reads only in the slots of the width, and one W release after the last read) by induction (depth 2) at the shipped size, and the (72, 64) encoder and decoder for every data word (every single flip of the 72 positions corrected and flagged, every double flip flagged uncorrectable with the data as read, no flag on a clean word) in one step. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
-| Mutants | 54 rows, 53 killed, 1 waived. M044 to M053 were drawn from the lines of ROI alignment, M054 to M057 from those of codebook weights, and M058 to M063 from those of scratchpad ECC (a syndrome, the correcting match, the end of the initialization, the injection's taken pulse, and the drain rule of both scratchpads' uncorrectable reports in the command processor). M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
+| Formal proofs | 131 properties of nine jobs proved, none bounded. On revision 3400392 the five jobs whose units changed were run again and proved all their 92 properties, with the ROI generator's registered steps as a new one (`a_roi_steps_shifted`), and the other four jobs keep their results: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (with the ROI record error raised only after every earlier instruction has completed, codebook entries taking no token, and the scratchpads' uncorrectable reports as free inputs) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4), the weight feeder (every row written into the shadow registers expanded with its own COMPUTE's codebook and index width, also after that COMPUTE has left the queue, bank reads only in the slots of the width, and one W release after the last read) by induction (depth 2) at the shipped size, and the (72, 64) encoder and decoder for every data word (every single flip of the 72 positions corrected and flagged, every double flip flagged uncorrectable with the data as read, no flag on a clean word) in one step. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
+| Mutants | 54 rows, 53 killed, 1 waived. M044 to M053 were drawn from the lines of ROI alignment, M054 to M057 from those of codebook weights, and M058, M059 and M061 to M064 from those of scratchpad ECC (a syndrome, the correcting match, the injection's taken pulse, the drain rule of both scratchpads' uncorrectable reports in the command processor, and the initialization counter of the shared write path). M060 left the table when its line moved into the shared write path. At revision 3400392 only M064 and the four rows whose lines moved (M027, M028, M029, M061) were run, and all five were killed. M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
 | MAC utilization, matrix multiply of 16 rows by 512 inputs to 1,024 outputs, memory latency 200 | 73.2% with 4-bit indices (`PERF_STALL_WEIGHT` 248, 187 idle array cycles per chunk from fetch to interrupt), 88.9% with 2-bit indices (`PERF_STALL_WEIGHT` 8, 64 per chunk). With INT8 weights 45.5% (`PERF_CYCLES` 36,038), bound by its 32,768 weight beats | at least 65% with 4-bit and 85% with 2-bit indices | `make test-top-long` (`perf_codebook`) |
 | The deformable target layer with 4-bit main weights (fused offset convolution in INT8) | 89.6% on each of five seeds (the deformable convolution's own share 63.0%). On a random memory of each seed 88.8% to 89.5% | at least 75% on every seed | `make test-top-long` (`perf_deformable_codebook`) |
 | Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
-| Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both | the same count with ECC | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`) |
+| Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both. With the registered activation read (revision 5d0c43a, one seed) the target layer keeps 234,004 cycles and the layer with misses takes 30 cycles more than before it on the same seed (`doc/known_issues.rst`) | the same count with ECC | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`) |
 | Scratchpad ECC at the top level | Single-bit upsets in data and check bits of loaded words of both scratchpads in every mode (convolution with kernels 1 to 7, strides and dilations, depthwise 3 x 3 and 5 x 5, deformable with fused and memory offsets, matrix multiply, INT4, 4-bit and 2-bit codebooks, attention, ROI): outputs bit-exact, sticky bits and locations exact, counts within their bounds. Double-bit upsets in either scratchpad halt with code 0x23 or 0x24, index and location, with no byte of the tile written, and the ring completes after `ERR_CLR` | every case of the test plan passes | `make test` |
 | Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the current revision | | `make test-top-alt-full` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
