@@ -1665,7 +1665,7 @@ Performance
 
 ``PERF_CYCLES`` and ``PERF_MAC`` together give the array utilization of a run. The utilization of a layer is the number of multiply-accumulates that the layer needs on real channels (output pixels x ``out_c`` x ``in_c`` x taps for a convolution, plus those of the fused offset convolution for a deformable layer with 27 x G output channels, and output pixels x ``out_c`` x taps for a depthwise layer) divided by 512 x the cycles from the first descriptor fetch request on ``axi_ar*`` to the rising edge of ``irq_o``. The testbench measures it with a fixed memory latency.
 
-The scratchpad checks change no rate of this section. The activation scratchpad registers its corrected read data, which adds one cycle between the sample queue and the array, so a layer can take a few cycles more than without the check, and none of the rates or targets moves. The initialization after reset ends before the first descriptor fetch request, so it lies outside the measured window of every layer. Cycles of the initialization in which ``STATUS.BUSY`` is set (a doorbell was rung during it) are counted cycles with an empty sample queue, so they advance ``PERF_CYCLES`` and ``PERF_STALL_EMPTY``.
+The scratchpad checks change no rate of this section. The activation scratchpad registers its corrected read data, which adds one cycle between the sample queue and the array, so a layer can end some cycles later than with an unregistered read, and none of the rates or targets moves. The initialization after reset ends before the first descriptor fetch request, so it lies outside the measured window of every layer. Cycles of the initialization in which ``STATUS.BUSY`` is set (a doorbell was rung during it) are counted cycles with an empty sample queue, so they advance ``PERF_CYCLES`` and ``PERF_STALL_EMPTY``.
 
 The performance counters advance only in counted cycles, which are the cycles with ``STATUS.BUSY`` set in which no drain runs. An abort or error drain runs from the cycle after the ``ABORT`` write's access phase, from the second cycle after the failing AXI response, from the cycle in which ``ecc_ue_o`` is high for an uncorrectable scratchpad error that starts a drain, from the cycle after an invalid descriptor reaches the point where it would start, or from the cycle after every earlier descriptor and every earlier ROI of a failing record have completed (see `Errors`_), until the cycle in which ``STATUS.ABORTING`` clears or ``STATUS.HALTED`` is set.
 
