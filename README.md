@@ -59,7 +59,7 @@ Every codebook test of the test plan passes bit for bit against the reference mo
 
 ECC on the scratchpads is the fourth feature after release 1.0 and is complete on the current revision. Every 64 data bits of the activation and weight scratchpads carry eight check bits of a Hsiao (72, 64) code, held in check arrays of their own beside each bank (fakeram_512x8 for activations, fakeram7_256x32 for weights, 36 macros). Each scratchpad encodes its own write data through one shared write path, which also holds the initialization and the injection. The weight scratchpad corrects a word in the cycle after its read. The activation scratchpad decodes per bank pair and registers the corrected words, because laid out alone it could not deliver them at its outputs in the read cycle, so its hits reach the interpolator one cycle later than the plan's read path and every fixed latency behind the sample queue moved with them. No rate or target moved. After reset both scratchpads write the all-zero codeword into every word in 1,024 cycles, during which APB accesses and doorbells are accepted and no descriptor is fetched. A corrected error sets a sticky bit, records the first location and a count, raises an interrupt bit and pulses `ecc_ce_o`. An uncorrectable error pulses `ecc_ue_o` and stops the ring as an AXI read error does, with code 0x23 or 0x24, except for reads issued during an abort or error drain, which are reported only. A register injects one or two inverted bits into the next DMA write of either scratchpad. The code, the registers, the rules for errors that meet in one cycle and the list of every unprotected memory are in `doc/interface.rst`, and the units in `doc/microarchitecture.rst`.
 
-Every ECC test of the test plan passes against the reference model on both simulators (the second simulator runs 17 of them in CI and all of them in `make test-top-alt-full`): single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. The ECC tests ran on both simulators on revision a65aef7. On revision 5d0c43a, which adds the shared write path and the registered activation read, and 3400392, which registers the ROI generator's shifted steps, the following were run: the top-level tests of group `ci` on Verilator on both revisions (`test-top` 131 passed, `test-sampler` 34 passed, with 100.0000% of 4,918,512 channel samples within 1 LSB), the unit tests of the gather buffer (both simulators), the sequencer, the host interface and the library, the proofs of the ECC code, the weight feeder, the miss engine, the scoreboard and the ROI generator, `make lint`, `make elab`, `make synth`, `make pnr-<unit>` with the routed-netlist proof on the six units whose RTL changed, and each performance test of `make test-top-long` on one seed as a single test of the top-level model. On the second simulator, 25 of the top-level tests listed for it (every listed ECC test, `conv_smoke`, `deform_corner_cases`, `bounds_deformable`, `reg_perf_counters`, `abort_compute`, `deform_abort_lines`, `roi_borders` and `attn_edge_points`) passed at 3400392. The rest of its list, `make coverage`, `make mutants` as a whole, `make netlist-sim` and `make netlist-xstart` were not run on these revisions.
+Every ECC test of the test plan passes against the reference model on both simulators (the second simulator runs 17 of them in CI and all of them in `make test-top-alt-full`): single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. The ECC tests ran on both simulators on revision a65aef7. On revision 5d0c43a, which adds the shared write path and the registered activation read, and 3400392, which registers the ROI generator's shifted steps, the following were run: the top-level tests of group `ci` on Verilator on both revisions (`test-top` 131 passed, `test-sampler` 34 passed, with 100.0000% of 4,918,512 channel samples within 1 LSB), the unit tests of the gather buffer (both simulators), the sequencer, the host interface and the library, the proofs of the ECC code, the weight feeder, the miss engine, the scoreboard and the ROI generator, `make lint`, `make elab`, `make synth`, `make pnr-<unit>` with the routed-netlist proof on the six units whose RTL changed, and each performance test of `make test-top-long` on one seed as a single test of the top-level model. On the second simulator, 25 of the top-level tests listed for it (every listed ECC test, `conv_smoke`, `deform_corner_cases`, `bounds_deformable`, `reg_perf_counters`, `abort_compute`, `deform_abort_lines`, `roi_borders` and `attn_edge_points`) passed at 3400392. `make netlist-xstart` and `make netlist-sim` (its six tests, `ecc_inject_act` among them) passed on the synthesized netlist of 3400392. The rest of the second simulator's list, `make coverage` and `make mutants` as a whole were not run on these revisions.
 
 The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were taken before scratchpad ECC. On the current revision both are 1,010 higher in every performance test, because the tests ring the doorbell while the scratchpads initialize and the specification counts those busy cycles. Every window from the first descriptor fetch to the interrupt, and so every utilization, is unchanged (`make test-top-long`, single tests of its binary on both revisions).
 
