@@ -38,8 +38,8 @@ module kb_cmd_roi_fetch
   logic         [   RoiIdxW-1:0]              last_q;
   logic         [   RoiIdxW-1:0]              stop_index_q;
   logic         [  AxiAddrW-1:0]              next_addr_q;
-  logic         [  AxiAddrW-1:0]              addr_from;
-  logic         [  AxiAddrW-1:0]              addr_step;
+  logic         [  AxiAddrW-1:0]              start_addr;
+  logic         [  AxiAddrW-1:0]              step_addr;
   logic         [      DimW-1:0]              map_w_q;
   logic         [      DimW-1:0]              map_h_q;
   logic         [      DimW-1:0]              bins_q;
@@ -160,16 +160,19 @@ module kb_cmd_roi_fetch
     end
   end
 
-  // The first record is at ofs_base + 32 r for a layer started at ROI r. One adder serves the
-  // start and every later step.
-  assign addr_from = walk_roi_start_i ? walk_roi_layer_i.ofs_base : next_addr_q;
-  assign addr_step = walk_roi_start_i ? {
+  // The first record is at ofs_base + 32 r for a layer started at ROI r. Both sums are formed
+  // ahead of the start, which arrives late from the APB decode through the walker, so that it
+  // only selects between them.
+  assign start_addr = walk_roi_layer_i.ofs_base + {
     (AxiAddrW - RoiIdxW - RecordShift)'(0), walk_roi_start_index_i, RecordShift'(0)
-  } : AxiAddrW'(RoiRecordBytes);
+  };
+  assign step_addr = next_addr_q + AxiAddrW'(RoiRecordBytes);
 
   always_ff @(posedge clk_i) begin
-    if (walk_roi_start_i || raise) begin
-      next_addr_q <= addr_from + addr_step;
+    if (walk_roi_start_i) begin
+      next_addr_q <= start_addr;
+    end else if (raise) begin
+      next_addr_q <= step_addr;
     end
   end
 
