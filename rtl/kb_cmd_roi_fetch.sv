@@ -38,8 +38,8 @@ module kb_cmd_roi_fetch
   logic         [   RoiIdxW-1:0]              last_q;
   logic         [   RoiIdxW-1:0]              stop_index_q;
   logic         [  AxiAddrW-1:0]              next_addr_q;
-  logic         [  AxiAddrW-1:0]              start_addr;
-  logic         [  AxiAddrW-1:0]              step_addr;
+  logic         [  AxiAddrW-1:0]              addr_step;
+  logic                                       skip_q;
   logic         [      DimW-1:0]              map_w_q;
   logic         [      DimW-1:0]              map_h_q;
   logic         [      DimW-1:0]              bins_q;
@@ -119,6 +119,17 @@ module kb_cmd_roi_fetch
     end
   end
 
+  // a layer resumed at a later ROI steps its record address in the cycle after the start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= 1'b0;
+    end else if (cmd_all_clear_i) begin
+      skip_q <= 1'b0;
+    end else begin
+      skip_q <= walk_roi_start_i && (walk_roi_start_index_i != '0);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (walk_roi_start_i) begin
       last_q        <= walk_roi_layer_i.rois_last;
@@ -132,8 +143,8 @@ module kb_cmd_roi_fetch
   // Records are read in ROI order into the two slots in turn, each slot once it is empty, and
   // none past R - 1 or after a failing record.
   assign busy = pending_q | held_q | (check_q ? (Slots'(1) << check_slot_q) : '0);
-  assign raise = active_q && !walk_roi_start_i && !all_q && !stop_q && sched_roi_run_i
-      && !request_q && !busy[next_slot_q];
+  assign raise = active_q && !walk_roi_start_i && !skip_q && !all_q && !stop_q
+      && sched_roi_run_i && !request_q && !busy[next_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,19 +171,17 @@ module kb_cmd_roi_fetch
     end
   end
 
-  // The first record is at ofs_base + 32 r for a layer started at ROI r. Both sums are formed
-  // ahead of the start, which arrives late from the APB decode through the walker, so that it
-  // only selects between them.
-  assign start_addr = walk_roi_layer_i.ofs_base + {
-    (AxiAddrW - RoiIdxW - RecordShift)'(0), walk_roi_start_index_i, RecordShift'(0)
-  };
-  assign step_addr = next_addr_q + AxiAddrW'(RoiRecordBytes);
+  // The first record is at ofs_base + 32 r for a layer started at ROI r. The start, which
+  // arrives late from the APB decode through the walker, only loads ofs_base, and the 32 r of a
+  // resumed layer is added in the next cycle, before the first record read.
+  assign addr_step = skip_q ? {(AxiAddrW - RoiIdxW - RecordShift)'(0), index_q, RecordShift'(0)}
+      : AxiAddrW'(RoiRecordBytes);
 
   always_ff @(posedge clk_i) begin
     if (walk_roi_start_i) begin
-      next_addr_q <= start_addr;
-    end else if (raise) begin
-      next_addr_q <= step_addr;
+      next_addr_q <= walk_roi_layer_i.ofs_base;
+    end else if (skip_q || raise) begin
+      next_addr_q <= next_addr_q + addr_step;
     end
   end
 
