@@ -7,9 +7,11 @@ NETLIST_MACROS := rtl/lib/macros/macros.f
 
 # the shortest deformable and attention tests of the CI set, the latter with points on two
 # levels, the ROI test with samples on every border case, a short codebook test with
-# convolution, matrix-multiply, depthwise and deformable layers of both index widths, and
-# single-bit and double-bit injections into the activation scratchpad
-NETLIST_TESTS := conv_smoke,deform_corner_cases,attn_edge_points,roi_borders,cb_padding,ecc_inject_act
+# convolution, matrix-multiply, depthwise and deformable layers of both index widths,
+# single-bit and double-bit injections into the activation scratchpad, and a layer of client 0
+# cut by client 1 and resumed
+NETLIST_TESTS := conv_smoke,deform_corner_cases,attn_edge_points,roi_borders,cb_padding
+NETLIST_TESTS := $(NETLIST_TESTS),ecc_inject_act,preempt_conv_int8
 
 .PHONY: netlist-sim netlist-xstart
 
