@@ -18,7 +18,7 @@ Features not yet built
    * - Feature
      - Status
    * - Two clients with preemption
-     - Built in the RTL and run at the top level by the directed tests of both clients and of a cut in every mode, but not yet closed: the error, abort, reset and random tests of two clients, their coverage, proofs and mutants, the preemption latency and resume cost, synthesis, layout and equivalence of the changed units are not all run on this revision.
+     - Built in the RTL and run at the top level by the directed tests of both clients and of a cut in every mode, but not yet closed: the error, abort, reset and random tests of two clients, their coverage, proofs and mutants, and the preemption latency and resume cost are not all run on this revision. ``make synth`` fails timing (see the next table), and the changed units must be laid out and proved again once that is mended.
 
 Targets not yet met or measured
 -------------------------------
@@ -33,8 +33,10 @@ Targets not yet met or measured
      - The RAM wrappers' macro form has no proof, because the macro models are simulation models with unknown values. Its checker assertion runs in simulation.
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved. The ROI position generator is proved on narrowed coordinates (8-bit coordinates and 14-bit sums) for walks of up to 4 bins a row and 8 bin rows a pair (``formal-tile_seq_roi``). At full width the same proof was not decided within 15 minutes, so the generator at full width is covered only in simulation, by the assertions ``a_roi_gen_*`` and ``a_roi_step_position`` of ``kb_tile_seq_roi_chk`` in ``test-seq`` and in every top-level ROI test.
+   * - Timing of two clients
+     - ``make synth`` at revision dd62730 misses setup by 58.8 ps at the ideal clock, at bits 35 to 39 of the ROI record fetch's ``next_addr_q``. The path runs in one cycle from ``apb_paddr_i`` through the host interface's decode of a ``CTRL`` write that aborts, the client arbiter's ``owner_abort`` and the drain's run signal to the enable and adder of that register (Synthesis, layout and equivalence, section Synthesis with two clients). Before two clients the worst slack was 14.5 ps. Area passes (221.1 µm² added to the block, 295.2 µm² in the changed units, no macro). ``make pnr-kb_host_if``, ``make pnr-kb_cmd_proc`` and both proofs pass, but a unit laid out alone sees the path at its ports only.
    * - Layout of the whole block
-     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Scratchpad ECC changed the RTL of ``kb_act_spad``, ``kb_wgt_spad``, ``kb_host_if`` and ``kb_cmd_proc``, and those four units were laid out and proved again on the shipped RTL. All but ``kb_act_spad`` (see below) passed ``make pnr-UNIT`` and ``make eq-UNIT``, with every net routed, no router violation and no negative setup or hold slack at WC and BC. The other eight units keep their results of the previous revisions (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC). ``make pnr`` and ``make eq`` were not run as whole targets.
+     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Scratchpad ECC changed the RTL of ``kb_act_spad``, ``kb_wgt_spad``, ``kb_host_if`` and ``kb_cmd_proc``, and those four units were laid out and proved again, ``kb_host_if`` and ``kb_cmd_proc`` once more at revision dd62730 after two clients changed them. All but ``kb_act_spad`` (see below) passed ``make pnr-UNIT`` and ``make eq-UNIT``, with every net routed, no router violation and no negative setup or hold slack at WC and BC. The other eight units keep their results of the previous revisions (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC). ``make pnr`` and ``make eq`` were not run as whole targets.
    * - Layout of the activation scratchpad
      - With its check macros, ``kb_act_spad`` laid out alone misses setup at WC by 186.1 ps (``make pnr-kb_act_spad``, core utilization 33), on the paths from its read-select and row registers through the read multiplexers and the decoders to the read-data outputs, which carry the 500 ps output budget of a block port. Every net is routed, the router leaves no violation, hold and the BC corner pass and the routed netlist is proved equal to the RTL. Five floorplans from a utilization of 20 to 40 were tried, and the best, -27.5 ps at 35, was on the RTL before the last scratchpad change; at 35 the current RTL stops in the power grid step. Inside ``kb_top`` the same data reaches the interpolator's first register within the clock in ``make synth``. A register after the decoders would take the decoders out of the path.
    * - Equivalence of the whole block
@@ -46,7 +48,7 @@ Targets not yet met or measured
    * - Idle cycles at attention group changes
      - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation
-     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders``, ``cb_padding`` and ``ecc_inject_act`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
+     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders``, ``cb_padding``, ``ecc_inject_act`` and ``preempt_conv_int8`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
    * - Weakness
      - Reason
    * - Attention resume time
