@@ -34,7 +34,7 @@ Targets not yet met or measured
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved. The ROI position generator is proved on narrowed coordinates (8-bit coordinates and 14-bit sums) for walks of up to 4 bins a row and 8 bin rows a pair (``formal-tile_seq_roi``). At full width the same proof was not decided within 15 minutes, so the generator at full width is covered only in simulation, by the assertions ``a_roi_gen_*`` and ``a_roi_step_position`` of ``kb_tile_seq_roi_chk`` in ``test-seq`` and in every top-level ROI test.
    * - Timing of two clients
-     - ``make synth`` at revision dd62730 misses setup by 58.8 ps at the ideal clock, at bits 35 to 39 of the ROI record fetch's ``next_addr_q``. The path runs in one cycle from ``apb_paddr_i`` through the host interface's decode of a ``CTRL`` write that aborts, the client arbiter's ``owner_abort`` and the drain's run signal to the enable and adder of that register (Synthesis, layout and equivalence, section Synthesis with two clients). Before two clients the worst slack was 14.5 ps. Area passes (221.1 µm² added to the block, 295.2 µm² in the changed units, no macro). ``make pnr-kb_host_if``, ``make pnr-kb_cmd_proc`` and both proofs pass, but a unit laid out alone sees the path at its ports only.
+     - ``make synth`` at revision dd62730 misses setup by 58.8 ps at the ideal clock, at bits 35 to 39 of the ROI record fetch's ``next_addr_q``. The path runs in one cycle from ``apb_paddr_i`` through the host interface's decode of a ``CTRL`` write that aborts, the client arbiter's ``owner_abort`` and the drain's run signal to the enable and adder of that register, and a second one through the owner's ``ring_reset``, the arbiter's ``client_walk_enable_o`` and the walker's start to the select of the same adder (Synthesis, layout and equivalence, section Synthesis with two clients). Before two clients the worst slack was 14.5 ps. Area passes (221.1 µm² added to the block, 295.2 µm² in the changed units, no macro). ``make pnr-kb_host_if``, ``make pnr-kb_cmd_proc`` and both proofs pass, but a unit laid out alone sees the path at its ports only.
    * - Layout of the whole block
      - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. Scratchpad ECC changed the RTL of ``kb_act_spad``, ``kb_wgt_spad``, ``kb_host_if`` and ``kb_cmd_proc``, and those four units were laid out and proved again, ``kb_host_if`` and ``kb_cmd_proc`` once more at revision dd62730 after two clients changed them. All but ``kb_act_spad`` (see below) passed ``make pnr-UNIT`` and ``make eq-UNIT``, with every net routed, no router violation and no negative setup or hold slack at WC and BC. The other eight units keep their results of the previous revisions (``syn/README.rst``). The smallest hold margin is 0.6 ps (``kb_accum``, BC). ``make pnr`` and ``make eq`` were not run as whole targets.
    * - Layout of the activation scratchpad
