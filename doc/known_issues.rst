@@ -18,7 +18,7 @@ Features not yet built
    * - Feature
      - Status
    * - Two clients with preemption
-     - Built in the RTL and run at the top level by the directed tests of both clients and of a cut in every mode, but not yet closed: the error, abort, reset and random tests of two clients, their coverage, proofs and mutants, the preemption latency and resume cost, synthesis, layout and equivalence of the changed units are not all run on this revision.
+     - Built in the RTL and run at the top level by the directed tests of both clients and of a cut in every mode, but not yet closed: the error, abort, reset and random tests of two clients, their coverage, proofs and mutants, and the preemption latency and resume cost are not all run on this revision. ``make synth`` fails timing (see the next table), and the changed units must be laid out and proved again once that is mended.
 
 Targets not yet met or measured
 -------------------------------
@@ -44,7 +44,7 @@ Targets not yet met or measured
    * - Idle cycles at attention group changes
      - A channel-group change of an attention layer should cost only a few array cycles, because the next group's windows load into the other activation buffer while the current group samples. The walker now offers the next group's window loads between tiles instead of blocking on them, which brought the idle stretch at a change of the encoder layer of ``perf_attention`` from 792 to 900 cycles (median 864) down to 540 to 576 (median 576), and the rate from 94.6% to 95.4% (minimum over five seeds). The rest is DMA read-ID contention: the next group's window load of 64 bursts starts together with the next tile's record load and takes most of the read IDs, so the record, reference-point and parameter loads that the next tile needs wait behind it. A trial that gave record and parameter loads priority and held activation loads to 6 read IDs brought the stretch to 252 to 288 cycles on one seed, but it changes the DMA for every mode and was not adopted.
    * - Synthesized netlist in simulation
-     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders``, ``cb_padding`` and ``ecc_inject_act`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
+     - ``make netlist-sim`` runs only ``conv_smoke``, ``deform_corner_cases``, ``attn_edge_points``, ``roi_borders``, ``cb_padding``, ``ecc_inject_act`` and ``preempt_conv_int8`` on the synthesized netlist, and the monitor of the interpolator is not bound there, so the netlist runs are checked at the ports only. ``make netlist-xstart`` covers reset from unknown values and the first register reads. No other test was run on a netlist, and no routed netlist was simulated.
    * - Weakness
      - Reason
    * - Attention resume time
