@@ -17,15 +17,6 @@ LayerShape tiled_layer(unsigned tiles_x, unsigned tiles_y) {
   return shape;
 }
 
-ByteRange output_span(const Session& session, const Descriptor& d) {
-  ByteRange span{~uint64_t{0}, 0};
-  for (const ByteRange& range : Layer(d, session.expected).output_ranges()) {
-    span.low = std::min(span.low, range.low);
-    span.high = std::max(span.high, range.high);
-  }
-  return span;
-}
-
 ByteRange tile_row(const Descriptor& d, unsigned tile_x, unsigned tile_y) {
   const uint64_t low = d.out_base + uint64_t{tile_y} * d.tile_h * d.out_row_stride +
                        uint64_t{tile_x} * d.tile_w * d.out_pixel_stride;

@@ -4,6 +4,7 @@
 #include <functional>
 #include <vector>
 
+#include "common.h"
 #include "session.h"
 
 namespace kb {
@@ -11,8 +12,6 @@ namespace kb {
 // a 3 x 3 convolution of tiles_x x tiles_y output tiles of 4 x 4 pixels, 16 to 16 channels
 LayerShape tiled_layer(unsigned tiles_x, unsigned tiles_y);
 
-// lowest and highest output byte of a layer
-ByteRange output_span(const Session& session, const Descriptor& d);
 // the first output row of a tile of a standard layer, channel group 0
 ByteRange tile_row(const Descriptor& d, unsigned tile_x, unsigned tile_y);
 // one input pixel, channel group 0

@@ -28,6 +28,8 @@ bool run_again(Session& session, unsigned client, const Descriptor& d, const cha
 // right after an abort of a client that does not own the block: ABORTED at once, no context, the
 // ring emptied, and the owner still at work
 void expect_at_once(Session& session, unsigned client, unsigned owner, const char* label) {
+  // a read set up in the second cycle after the write's access phase sees the abort
+  session.tb.step(1);
   const uint32_t int_status = peek_client(session, client, reg::kIntStatus);
   const uint32_t status = peek_client(session, client, reg::kStatus);
   const uint32_t owner_status = peek_client(session, owner, reg::kStatus);

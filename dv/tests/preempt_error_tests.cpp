@@ -116,12 +116,12 @@ void ecc_while_preempted(TestContext& context, Spad spad) {
   check_ecc(session, EccExpected{}, baseline, "faulty layer run again");
 }
 
-enum class AtResume { kDescriptor, kLevelTable, kCodebook, kRoiRecord };
+enum class AtResume { kDescriptorRead, kLevelTableRead, kCodebookRead, kRoiRecord };
 
-// Client 0 (normal) is cut by client 1 (high), and while it holds its context its descriptor,
-// level table or codebook read goes bad, or a later ROI record was bad from the start. The resume
-// checks them again and fails, the context is cleared, and ERR_CLR runs the layer from its first
-// unit once the fault is repaired.
+// Client 0 (normal) is cut by client 1 (high). While it holds its context, the memory starts to
+// answer the read of its descriptor, level table or codebook with an error, which the resume
+// repeats; or a later ROI record was invalid from the start and is reached after the resume. The
+// context is cleared, and ERR_CLR runs the layer from its first unit once the fault is gone.
 void error_at_resume(TestContext& context, AtResume kind) {
   Session session(context);
   session.start_clients(3, 3);
@@ -131,7 +131,7 @@ void error_at_resume(TestContext& context, AtResume kind) {
   Descriptor victim;
   unsigned failing_roi = 0;
   RoiRecord good_record;
-  if (kind == AtResume::kLevelTable) {
+  if (kind == AtResume::kLevelTableRead) {
     AttentionShape shape;
     shape.out_w = 32;
     shape.tile_w = 8;
@@ -148,14 +148,16 @@ void error_at_resume(TestContext& context, AtResume kind) {
     session.stimulus.set_roi_record(victim, failing_roi, broken);
   } else {
     LayerShape shape = tiled_layer(4, 4);
-    if (kind == AtResume::kCodebook) shape.codebook = kCodebookIndex4;
+    if (kind == AtResume::kCodebookRead) shape.codebook = kCodebookIndex4;
     victim = session.build(shape);
   }
   const Descriptor urgent = session.build(tiled_layer(2, 1));
-  if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
+  const DescriptorWords words = encode(victim);
+  const bool invalid_record = kind == AtResume::kRoiRecord;
+  if ((!invalid_record && !valid(session, victim, "victim")) || !valid(session, urgent, "urgent")) return;
 
-  // a record fault is in memory from the start, so the model may run the layer at once
-  if (kind != AtResume::kRoiRecord) model.set_auto_run(false);
+  // a fault of the memory is known to the model only once it is placed
+  if (!invalid_record) model.set_auto_run(false);
   const unsigned index = model.tail();
   session.submit(victim, 0);
   const ByteRange span = output_span(session, victim);
@@ -163,36 +165,19 @@ void error_at_resume(TestContext& context, AtResume kind) {
   session.submit(urgent, 1);
   if (!wait_preempted(session, 0)) return;
 
-  const DescriptorWords words = encode(victim);
-  const uint64_t table_base = victim.level_table_base();
-  LevelTableWords good_table{};
-  unsigned code = kErrRoiRecord;
+  const uint64_t entry = model.ring_base() + uint64_t{kDescriptorBytes} * index;
+  unsigned code = kErrAxiRead;
   switch (kind) {
-    case AtResume::kDescriptor: {
-      Descriptor bad = victim;
-      bad.opcode = 6;
-      session.place(index, encode(bad), 0);
-      code = kErrOpcode;
+    case AtResume::kDescriptorRead: add_fault(session, 0, {entry, entry + 16}, false); break;
+    case AtResume::kLevelTableRead:
+      add_fault(session, 0, {victim.level_table_base(), victim.level_table_base() + 16}, false);
       break;
-    }
-    case AtResume::kLevelTable: {
-      for (unsigned word = 0; word < kLevelTableWords; ++word) good_table[word] = session.expected.read32(table_base + 4 * word);
-      LevelTable levels = decode_levels(good_table);
-      levels[0].row_stride += 8;
-      LevelTableWords bad = encode_levels(levels);
-      for (unsigned word = kLevelEntryWords * victim.levels; word < kLevelTableWords; ++word) bad[word] = good_table[word];
-      session.stimulus.write_level_table(victim, bad);
-      code = validate(words, session.expected);
-      if (code == kErrNone) context.log.error("the changed level table passes the model's check");
-      break;
-    }
-    case AtResume::kCodebook:
+    case AtResume::kCodebookRead:
       add_fault(session, 0, {codebook_address(words), codebook_address(words) + 16}, false);
-      code = kErrAxiRead;
       break;
-    case AtResume::kRoiRecord: break;
+    case AtResume::kRoiRecord: code = kErrRoiRecord; break;
   }
-  // the tiles stored before the cut are the block's; the layer runs whole after ERR_CLR
+  // the tiles stored before the cut are the block's, and the layer runs whole after ERR_CLR
   model.mark_undefined(victim);
   model.set_auto_run(true);
   model.run();
@@ -201,13 +186,78 @@ void error_at_resume(TestContext& context, AtResume kind) {
   expect_halt(session, 0, code, index, failing_roi, "halted at the resume");
   expect_order(session, 1, 0, "error after the other client's layer");
 
-  switch (kind) {
-    case AtResume::kDescriptor: session.place(index, words, 0); break;
-    case AtResume::kLevelTable: session.stimulus.write_level_table(victim, good_table); break;
-    case AtResume::kCodebook: clear_faults(session); break;
-    case AtResume::kRoiRecord: session.stimulus.set_roi_record(victim, failing_roi, good_record); break;
-  }
+  if (kind == AtResume::kRoiRecord) session.stimulus.set_roi_record(victim, failing_roi, good_record);
+  clear_faults(session);
   clear_and_finish(session, 0, "layer from its first unit");
+}
+
+// An invalid descriptor, or an attention descriptor with an invalid level table, behind a layer of
+// client 0: first behind a layer that client 1 cuts and that resumes and completes, then behind a
+// one-tile layer, which has no boundary, so that client 1's doorbell leaves a wait for idle in
+// which the invalid descriptor may be decoded.
+void invalid_behind(TestContext& context, bool level_table) {
+  Session session(context);
+  session.start_clients(3, 3);
+  session.client_control(false, true, true);
+  auto bad_layer = [&](unsigned* code) {
+    if (!level_table) {
+      Descriptor d = session.build(tiled_layer(2, 2));
+      d.opcode = 6;
+      *code = kErrOpcode;
+      return encode(d);
+    }
+    AttentionShape shape;
+    const Descriptor d = session.stimulus.build_attention(shape);
+    const uint64_t base = d.level_table_base();
+    LevelTableWords table{};
+    for (unsigned word = 0; word < kLevelTableWords; ++word) table[word] = session.expected.read32(base + 4 * word);
+    LevelTable levels = decode_levels(table);
+    levels[0].row_stride += 8;
+    LevelTableWords bad = encode_levels(levels);
+    for (unsigned word = kLevelEntryWords * d.levels; word < kLevelTableWords; ++word) bad[word] = table[word];
+    session.stimulus.write_level_table(d, bad);
+    *code = validate(encode(d), session.expected);
+    if (*code == kErrNone) session.log.error("the changed level table passes the model's check");
+    return encode(d);
+  };
+
+  for (const bool cut : {true, false}) {
+    const char* label = cut ? "invalid behind a cut layer" : "invalid behind a one-tile layer";
+    Descriptor first;
+    if (level_table && cut) {
+      AttentionShape shape;
+      shape.out_w = 32;
+      shape.tile_w = 8;
+      first = session.stimulus.build_attention(shape);
+    } else {
+      first = session.build(cut ? tiled_layer(4, 4) : tiled_layer(1, 1));
+    }
+    const Descriptor urgent = session.build(tiled_layer(2, 1));
+    unsigned code = 0;
+    const DescriptorWords bad = bad_layer(&code);
+    if (!valid(session, first, label) || !valid(session, urgent, label)) return;
+
+    const unsigned bad_index = (session.client_model(0).tail() + 1) % session.client_model(0).entries();
+    session.submit({encode(first), bad}, 0);
+    if (cut) {
+      const ByteRange span = output_span(session, first);
+      if (!session.run_until_write_burst(span.low, span.high, 1)) return;
+    } else if (!session.run_until_fetch(0, 1)) {
+      return;
+    }
+    session.submit(urgent, 1);
+    if (cut && !wait_preempted(session, 0)) return;
+    if (!session.wait_idle()) return;
+    session.check(label);
+    expect_halt(session, 0, code, bad_index, 0, label);
+
+    // repaired in memory, the descriptor runs after ERR_CLR
+    LayerShape repair = tiled_layer(2, 2);
+    session.place(bad_index, encode(session.build(repair)), 0);
+    if (!clear_and_finish(session, 0, label)) return;
+    for (unsigned client = 0; client < reg::kClients; ++client)
+      session.write_client(client, reg::kIntStatus, reg::kIntDone);
+  }
 }
 
 // Client 0 (normal) stores tile 1 when client 1 (high) rings; tile 2, emitted before the cut,
@@ -293,9 +343,15 @@ KB_TEST(preempt_error_axi_read, "ci") { error_after_resume(context, false); }
 KB_TEST(preempt_error_axi_write, "ci") { error_after_resume(context, true); }
 KB_TEST(preempt_error_ecc_act, "ci") { ecc_while_preempted(context, Spad::Act); }
 KB_TEST(preempt_error_ecc_wgt, "ci") { ecc_while_preempted(context, Spad::Wgt); }
-KB_TEST(preempt_error_descriptor, "ci") { error_at_resume(context, AtResume::kDescriptor); }
-KB_TEST(preempt_error_level_table, "ci") { error_at_resume(context, AtResume::kLevelTable); }
-KB_TEST(preempt_error_codebook, "ci") { error_at_resume(context, AtResume::kCodebook); }
+KB_TEST(preempt_error_descriptor, "ci") {
+  error_at_resume(context, AtResume::kDescriptorRead);
+  invalid_behind(context, false);
+}
+KB_TEST(preempt_error_level_table, "ci") {
+  error_at_resume(context, AtResume::kLevelTableRead);
+  invalid_behind(context, true);
+}
+KB_TEST(preempt_error_codebook, "ci") { error_at_resume(context, AtResume::kCodebookRead); }
 KB_TEST(preempt_error_roi_record, "ci") { error_at_resume(context, AtResume::kRoiRecord); }
 KB_TEST(preempt_error_wait_idle, "ci") { error_in_wait(context); }
 KB_TEST(client_error_doorbell, "ci") { error_at_doorbell(context); }
