@@ -298,8 +298,9 @@ void error_in_wait(TestContext& context) {
   clear_and_finish(session, 0, "layer run again from its first tile");
 }
 
-// Client 0 meets a read error in the cycle of client 1's doorbell, and a few cycles either side.
-// The memory answers every read a fixed time after its address, so the error's cycle is known.
+// Client 0 meets a read error in the cycle of client 1's doorbell, and in the cycles around it.
+// The memory answers every read a fixed time after its address without gaps, so the error beat's
+// cycle follows from the faulty burst's address handshake and the beat's place in it.
 void error_at_doorbell(TestContext& context) {
   constexpr unsigned kLatency = 60;
   const AxiMemoryConfig config = fixed_memory(kLatency);
@@ -307,26 +308,35 @@ void error_at_doorbell(TestContext& context) {
   session.start_clients(3, 3);
   session.client_control(false, true, true);
   uint64_t fault_low = 0;
-  uint64_t fault_cycle = 0;
+  BusEvent faulty{};
   observe_bus(session, [&](const BusEvent& event) {
-    if (event.kind == BusEvent::kReadAddress && fault_cycle == 0 && fault_low != 0 && event.address <= fault_low &&
+    if (event.kind == BusEvent::kReadAddress && faulty.cycle == 0 && fault_low != 0 && event.address <= fault_low &&
         fault_low < event.address + 16ull * event.beats)
-      fault_cycle = event.cycle;
+      faulty = event;
   });
 
-  for (int offset = -2; offset <= 2 && !session.tb.halted(); ++offset) {
-    const Descriptor victim = session.build(tiled_layer(4, 2));
+  for (int offset = -3; offset <= 3 && !session.tb.halted(); ++offset) {
+    const Descriptor victim = session.build(tiled_layer(2, 2));
     const Descriptor urgent = session.build(tiled_layer(2, 1));
     if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
     const ByteRange fault = input_pixel(victim, victim.in_w - 1, victim.in_h - 1);
     add_fault(session, 0, fault, false);
     fault_low = fault.low;
-    fault_cycle = 0;
+    faulty = BusEvent{};
     const unsigned index = session.client_model(0).tail();
     session.submit(victim, 0);
-    if (!session.run_until([&] { return fault_cycle != 0; }, 400000, "the faulty read")) return;
+    if (!session.run_until([&] { return faulty.cycle != 0; }, 400000, "the faulty read")) return;
+    const uint64_t beat = (fault.low - (faulty.address & ~uint64_t{15})) / 16;
+    const uint64_t error_beat = faulty.cycle + kLatency + beat;
+    const uint64_t errors = session.tb.axi.statistics().read_error_beats;
     const unsigned tail = session.prepare({encode(urgent)}, 1);
-    session.doorbell_at(1, tail, fault_cycle + kLatency + offset);
+    session.doorbell_at(1, tail, error_beat + offset);
+    if (!session.run_until([&] { return session.tb.axi.statistics().read_error_beats != errors; }, 400000,
+                           "the error beat"))
+      return;
+    context.log.note("doorbell access phase in cycle %" PRIu64 ", error beat expected in %" PRIu64
+                     ", counted by the memory after cycle %" PRIu64,
+                     session.doorbell_cycle(1), error_beat, session.tb.cycle());
     if (!session.wait_idle()) return;
     char label[80];
     std::snprintf(label, sizeof label, "doorbell %+d cycles from the error", offset);
