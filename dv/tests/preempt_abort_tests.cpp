@@ -16,8 +16,21 @@ bool valid(Session& session, const Descriptor& d, const char* label) {
   return false;
 }
 
+// A layer that an abort will stop: the model must not run it, so that the abort leaves its
+// output undefined and its descriptor not completed.
+void submit_unrun(Session& session, const Descriptor& d, unsigned client) {
+  session.client_model(client).set_auto_run(false);
+  session.submit(d, client);
+}
+
+// the switch has passed the block to the other client once that client fetches
+bool wait_owner(Session& session, unsigned client) {
+  return session.run_until([&] { return !session.fetches(client).empty(); }, 400000, "the other client's fetch");
+}
+
 // the aborted client rings its layer again and it runs from its first tile
 bool run_again(Session& session, unsigned client, const Descriptor& d, const char* label) {
+  session.client_model(client).set_auto_run(true);
   restart_counting(session);
   session.write_client(client, reg::kIntStatus, reg::kIntAborted | reg::kIntDone | reg::kIntError);
   session.submit(d, client);
@@ -61,7 +74,7 @@ KB_TEST(preempt_abort_running, "ci") {
   if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent") || !valid(session, waiting, "waiting"))
     return;
 
-  session.submit(victim, 0);
+  submit_unrun(session, victim, 0);
   const ByteRange span = output_span(session, victim);
   if (!session.run_until_write_burst(span.low, span.high, 1)) return;
   session.submit(urgent, 1);
@@ -90,11 +103,11 @@ KB_TEST(preempt_abort_preempted, "ci") {
   const Descriptor urgent = session.build(tiled_layer(4, 4));
   if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
 
-  session.submit(victim, 0);
+  submit_unrun(session, victim, 0);
   const ByteRange span = output_span(session, victim);
   if (!session.run_until_write_burst(span.low, span.high, 1)) return;
   session.submit(urgent, 1);
-  if (!wait_preempted(session, 0)) return;
+  if (!wait_preempted(session, 0) || !wait_owner(session, 1)) return;
   const size_t fetched = session.fetches(0).size();
   session.write_client(0, reg::kCtrl, kAbort);
   expect_at_once(session, 0, 1, "preempted client aborted");
@@ -132,7 +145,7 @@ KB_TEST(preempt_abort_idle, "ci") {
   const ByteRange second_span = output_span(session, second);
   if (!session.run_until_write_burst(second_span.low, second_span.high, 1)) return;
   const size_t fetched = session.fetches(0).size();
-  session.submit(waiting, 0);
+  submit_unrun(session, waiting, 0);
   session.tb.step(20);
   session.write_client(0, reg::kCtrl, kAbort);
   expect_at_once(session, 0, 1, "waiting client aborted");
@@ -155,7 +168,7 @@ KB_TEST(preempt_abort_wait_idle, "ci") {
     char label[80];
     std::snprintf(label, sizeof label, "abort %u cycles after the doorbell", delay);
 
-    session.submit(victim, 0);
+    submit_unrun(session, victim, 0);
     const ByteRange span = output_span(session, victim);
     if (!session.run_until_write_burst(span.low, span.high, 1)) return;
     session.submit(urgent, 1);
@@ -193,7 +206,9 @@ struct Scene {
     urgent = session.build(tiled_layer(2, 2));
   }
 
-  bool start() {
+  // the calibration run lets the model run the layer, which completes there
+  bool start(bool aborted) {
+    session.client_model(0).set_auto_run(!aborted);
     session.submit(victim, 0);
     if (!session.run_until_fetch(0, 1)) return false;
     stage.first_fetch = session.fetches(0).back().cycle;
@@ -213,7 +228,7 @@ struct Scene {
 // set and first seen clear again, from reads in every second cycle
 bool calibrate(TestContext& context, Stage* stage) {
   Scene scene(context);
-  if (!scene.start()) return false;
+  if (!scene.start(false)) return false;
   uint64_t cut = 0;
   uint64_t resume = 0;
   Session& session = scene.session;
@@ -239,7 +254,7 @@ void abort_around(TestContext& context, bool at_resume) {
   for (int offset = -5; offset <= 1; ++offset) {
     Scene scene(context);
     Session& session = scene.session;
-    if (!scene.start()) return;
+    if (!scene.start(true)) return;
     if (scene.stage.first_fetch != calibrated.first_fetch) {
       context.log.error("first fetch in cycle %" PRIu64 ", in cycle %" PRIu64 " in the calibration run",
                         scene.stage.first_fetch, calibrated.first_fetch);
