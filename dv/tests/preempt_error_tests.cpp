@@ -298,50 +298,71 @@ void error_in_wait(TestContext& context) {
   clear_and_finish(session, 0, "layer run again from its first tile");
 }
 
-// Client 0 meets a read error in the cycle of client 1's doorbell, and in the cycles around it.
-// The memory answers every read a fixed time after its address without gaps, so the error beat's
-// cycle follows from the faulty burst's address handshake and the beat's place in it.
-void error_at_doorbell(TestContext& context) {
-  constexpr unsigned kLatency = 60;
-  const AxiMemoryConfig config = fixed_memory(kLatency);
-  Session session(context, &config);
-  session.start_clients(3, 3);
-  session.client_control(false, true, true);
-  uint64_t fault_low = 0;
-  BusEvent faulty{};
-  observe_bus(session, [&](const BusEvent& event) {
-    if (event.kind == BusEvent::kReadAddress && faulty.cycle == 0 && fault_low != 0 && event.address <= fault_low &&
-        fault_low < event.address + 16ull * event.beats)
-      faulty = event;
-  });
+// One run of client 0's layer with a read error on an input pixel of its last tile, on a memory
+// of fixed latency, so that every run with the same stimulus meets the error in the same cycle.
+struct DoorbellScene {
+  static constexpr unsigned kLatency = 60;
 
-  for (int offset = -3; offset <= 3 && !session.tb.halted(); ++offset) {
-    const Descriptor victim = session.build(tiled_layer(2, 2));
-    const Descriptor urgent = session.build(tiled_layer(2, 1));
-    if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
-    const ByteRange fault = input_pixel(victim, victim.in_w - 1, victim.in_h - 1);
-    add_fault(session, 0, fault, false);
-    fault_low = fault.low;
-    faulty = BusEvent{};
-    const unsigned index = session.client_model(0).tail();
+  explicit DoorbellScene(TestContext& context) : config(fixed_memory(kLatency)), session(context, &config) {
+    session.start_clients(3, 3);
+    session.client_control(false, true, true);
+    victim = session.build(tiled_layer(2, 2));
+    urgent = session.build(tiled_layer(2, 1));
+    add_fault(session, 0, input_pixel(victim, victim.in_w - 1, victim.in_h - 1), false);
+  }
+
+  // the cycle in which the memory gives the error beat, with the doorbell's access phase in the
+  // given cycle unless it is zero
+  uint64_t run(uint64_t doorbell) {
+    index = session.client_model(0).tail();
     session.submit(victim, 0);
-    if (!session.run_until([&] { return faulty.cycle != 0; }, 400000, "the faulty read")) return;
-    const uint64_t beat = (fault.low - (faulty.address & ~uint64_t{15})) / 16;
-    const uint64_t error_beat = faulty.cycle + kLatency + beat;
     const uint64_t errors = session.tb.axi.statistics().read_error_beats;
-    const unsigned tail = session.prepare({encode(urgent)}, 1);
-    session.doorbell_at(1, tail, error_beat + offset);
+    if (doorbell != 0) {
+      const unsigned tail = session.prepare({encode(urgent)}, 1);
+      session.doorbell_at(1, tail, doorbell);
+    }
     if (!session.run_until([&] { return session.tb.axi.statistics().read_error_beats != errors; }, 400000,
                            "the error beat"))
-      return;
-    context.log.note("doorbell access phase in cycle %" PRIu64 ", error beat expected in %" PRIu64
-                     ", counted by the memory after cycle %" PRIu64,
-                     session.doorbell_cycle(1), error_beat, session.tb.cycle());
-    if (!session.wait_idle()) return;
+      return 0;
+    return session.tb.cycle();
+  }
+
+  AxiMemoryConfig config;
+  Session session;
+  Descriptor victim;
+  Descriptor urgent;
+  unsigned index = 0;
+};
+
+// Client 0 meets a read error in the cycle of client 1's doorbell, and in the cycles around it.
+// A first run finds the error beat's cycle, and each later run, from reset with the same
+// stimulus, puts the doorbell's access phase at one distance from it.
+void error_at_doorbell(TestContext& context) {
+  uint64_t error_cycle = 0;
+  {
+    DoorbellScene scene(context);
+    error_cycle = scene.run(0);
+    if (error_cycle == 0 || !scene.session.wait_idle()) return;
+    scene.session.check("calibration");
+    expect_halt(scene.session, 0, kErrAxiRead, scene.index, 0, "calibration");
+  }
+  context.log.note("the error beat is counted in cycle %" PRIu64, error_cycle);
+  for (int offset = -3; offset <= 3; ++offset) {
+    DoorbellScene scene(context);
+    Session& session = scene.session;
+    const uint64_t seen = scene.run(error_cycle + offset);
+    if (seen == 0) return;
     char label[80];
     std::snprintf(label, sizeof label, "doorbell %+d cycles from the error", offset);
+    if (seen != error_cycle)
+      context.log.error("%s: error beat in cycle %" PRIu64 ", in cycle %" PRIu64 " in the first run", label, seen,
+                        error_cycle);
+    if (session.doorbell_cycle(1) != error_cycle + offset)
+      context.log.error("%s: doorbell in cycle %" PRIu64, label, session.doorbell_cycle(1));
+    if (!session.wait_idle()) return;
     session.check(label);
-    expect_halt(session, 0, kErrAxiRead, index, 0, label);
+    expect_halt(session, 0, kErrAxiRead, scene.index, 0, label);
+    if (offset != 0) continue;
     clear_faults(session);
     if (!clear_and_finish(session, 0, "layer run again")) return;
   }
