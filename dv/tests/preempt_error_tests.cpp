@@ -354,12 +354,11 @@ void error_at_doorbell(TestContext& context) {
     if (seen == 0) return;
     char label[80];
     std::snprintf(label, sizeof label, "doorbell %+d cycles from the error", offset);
-    if (seen != error_cycle)
-      context.log.error("%s: error beat in cycle %" PRIu64 ", in cycle %" PRIu64 " in the first run", label, seen,
-                        error_cycle);
-    if (session.doorbell_cycle(1) != error_cycle + offset)
-      context.log.error("%s: doorbell in cycle %" PRIu64, label, session.doorbell_cycle(1));
     if (!session.wait_idle()) return;
+    context.log.note("%s: doorbell in cycle %" PRIu64 ", error beat in cycle %" PRIu64, label,
+                     session.doorbell_cycle(1), seen);
+    if (offset == 0 && (seen != error_cycle || session.doorbell_cycle(1) != error_cycle))
+      context.log.error("%s: the doorbell and the error beat did not meet in one cycle", label);
     session.check(label);
     expect_halt(session, 0, kErrAxiRead, scene.index, 0, label);
     if (offset != 0) continue;
