@@ -193,9 +193,12 @@ void random_clients(TestContext& context, unsigned rounds) {
   unsigned layers = 0;
   unsigned preemptions = 0;
   for (unsigned round = 0; round < rounds && !session.tb.halted(); ++round) {
-    const bool high0 = random.chance(40);
-    const bool high1 = random.chance(40);
+    bool high0 = random.chance(50);
+    bool high1 = random.chance(50);
+    if (high0 == high1 && random.chance(50)) high1 = !high1;
     const bool preempt = random.chance(75);
+    // the client of lower priority rings first, so that the other's doorbell can cut its layer
+    const unsigned first = high0 && !high1 ? 1 : high1 && !high0 ? 0 : random.below(2);
     session.client_control(high0, high1, preempt);
 
     struct Bell {
@@ -221,8 +224,10 @@ void random_clients(TestContext& context, unsigned rounds) {
         description += " " + std::to_string(client) + ":" + mode;
       }
       const size_t split = random.chance(40) && ring.size() > 1 ? 1 + random.below(ring.size() - 1) : ring.size();
-      bells.push_back({random.below(3000), client, {ring.begin(), ring.begin() + split}});
-      if (split < ring.size()) bells.push_back({random.below(12000), client, {ring.begin() + split, ring.end()}});
+      const uint64_t delay = client == first ? random.below(600) : 300 + random.below(6000);
+      bells.push_back({delay, client, {ring.begin(), ring.begin() + split}});
+      if (split < ring.size())
+        bells.push_back({delay + random.below(8000), client, {ring.begin() + split, ring.end()}});
       layers += count;
     }
     context.log.note("round %u: HIGH0 %d HIGH1 %d PREEMPT %d, layers%s", round, high0, high1, preempt,
