@@ -34,7 +34,8 @@ LayerShape deformable_target() {
 
 int largest_offset(Session& session, const Descriptor& d) {
   int largest = 0;
-  for (const OffsetRecord& record : Layer(d, session.expected).data().offsets)
+  const Layer layer(d, session.expected);
+  for (const OffsetRecord& record : layer.data().offsets)
     for (unsigned tap = 0; tap < 9; ++tap) largest = std::max({largest, std::abs(record.dy[tap]), std::abs(record.dx[tap])});
   return largest;
 }
