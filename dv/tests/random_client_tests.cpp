@@ -19,8 +19,8 @@ bool window_fits(const LayerShape& shape) {
 
 // small tiles, so that a layer has several units to cut between
 void small_tile(Random& random, LayerShape& shape, unsigned pixels) {
-  shape.tile_w = 1 + random.below(8);
-  shape.tile_h = 1 + random.below(std::max(1u, std::min(8u, pixels / shape.tile_w)));
+  shape.tile_w = 1 + random.below(6);
+  shape.tile_h = 1 + random.below(std::max(1u, std::min(4u, pixels / shape.tile_w)));
   while (!window_fits(shape) && (shape.tile_h > 1 || shape.tile_w > 1)) {
     if (shape.tile_h > 1) --shape.tile_h;
     else --shape.tile_w;
@@ -201,13 +201,16 @@ void random_clients(TestContext& context, unsigned rounds) {
     const unsigned first = high0 && !high1 ? 1 : high1 && !high0 ? 0 : random.below(2);
     session.client_control(high0, high1, preempt);
 
+    // a bell with bursts set waits also for that many stores into the first client's first layer
     struct Bell {
       uint64_t delay;
       unsigned client;
       std::vector<DescriptorWords> ring;
+      unsigned bursts;
     };
     std::vector<Bell> bells;
     std::string description;
+    ByteRange first_output{0, 0};
     for (unsigned client = 0; client < reg::kClients; ++client) {
       const unsigned count = 1 + random.below(3);
       std::vector<DescriptorWords> ring;
@@ -221,13 +224,15 @@ void random_clients(TestContext& context, unsigned rounds) {
           return;
         }
         ring.push_back(words);
+        if (client == first && index == 0) first_output = output_span(session, d);
         description += " " + std::to_string(client) + ":" + mode;
       }
       const size_t split = random.chance(40) && ring.size() > 1 ? 1 + random.below(ring.size() - 1) : ring.size();
-      const uint64_t delay = client == first ? random.below(600) : 300 + random.below(6000);
-      bells.push_back({delay, client, {ring.begin(), ring.begin() + split}});
+      const unsigned bursts = client != first && random.chance(70) ? 1 + random.below(3) : 0;
+      const uint64_t delay = client == first ? random.below(600) : bursts > 0 ? random.below(300) : 300 + random.below(6000);
+      bells.push_back({delay, client, {ring.begin(), ring.begin() + split}, bursts});
       if (split < ring.size())
-        bells.push_back({delay + random.below(8000), client, {ring.begin() + split, ring.end()}});
+        bells.push_back({delay + random.below(8000), client, {ring.begin() + split, ring.end()}, 0});
       layers += count;
     }
     context.log.note("round %u: HIGH0 %d HIGH1 %d PREEMPT %d, layers%s", round, high0, high1, preempt,
@@ -239,6 +244,14 @@ void random_clients(TestContext& context, unsigned rounds) {
     const uint64_t change_at = random.below(8000);
     bool changed = false;
     const uint64_t start = session.tb.cycle();
+    const size_t burst_start = session.write_bursts().size();
+    auto stored = [&] {
+      unsigned count = 0;
+      for (size_t index = burst_start; index < session.write_bursts().size(); ++index)
+        count += session.write_bursts()[index].address >= first_output.low &&
+                 session.write_bursts()[index].address < first_output.high;
+      return count;
+    };
     for (const Bell& bell : bells) {
       if (change && !changed && change_at < bell.delay) {
         session.run_until_cycle(start + change_at);
@@ -246,6 +259,10 @@ void random_clients(TestContext& context, unsigned rounds) {
         changed = true;
       }
       session.run_until_cycle(std::max(session.tb.cycle(), start + bell.delay));
+      if (bell.bursts > 0) {
+        const uint64_t limit = session.tb.cycle() + 30000;
+        while (stored() < bell.bursts && session.tb.cycle() < limit && !session.tb.halted()) session.tb.step(4);
+      }
       session.submit(bell.ring, bell.client);
     }
     if (change && !changed) {
