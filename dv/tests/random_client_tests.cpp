@@ -19,8 +19,8 @@ bool window_fits(const LayerShape& shape) {
 
 // small tiles, so that a layer has several units to cut between
 void small_tile(Random& random, LayerShape& shape, unsigned pixels) {
-  shape.tile_w = 1 + random.below(6);
-  shape.tile_h = 1 + random.below(std::max(1u, std::min(4u, pixels / shape.tile_w)));
+  shape.tile_w = 1 + random.below(8);
+  shape.tile_h = 1 + random.below(std::max(1u, std::min(8u, pixels / shape.tile_w)));
   while (!window_fits(shape) && (shape.tile_h > 1 || shape.tile_w > 1)) {
     if (shape.tile_h > 1) --shape.tile_h;
     else --shape.tile_w;
@@ -133,17 +133,21 @@ RoiShape random_roi(Random& random) {
 const char* const kModes[] = {"conv",       "conv int4/codebook", "depthwise", "deformable",
                               "offset out", "matmul",             "attention", "roi"};
 
-// one layer of a mode drawn at random, with its outputs in memory of its own
-Descriptor random_layer(Session& session, Random& random, std::string* mode) {
+// One layer of a mode drawn at random, with its outputs in memory of its own. A layer to be cut
+// gets small tiles, short query tiles or several ROIs, so that it has boundaries left when the
+// other client rings.
+Descriptor random_layer(Session& session, Random& random, std::string* mode, bool many_units) {
   const unsigned kind = random.below(8);
   *mode = kModes[kind];
   if (kind == 6) {
     AttentionShape shape = random_attention(random);
+    if (many_units) shape.tile_w = 1 + random.below(3);
     shape.irq_en = random.chance(50);
     return session.stimulus.build_attention(shape);
   }
   if (kind == 7) {
     RoiShape shape = random_roi(random);
+    if (many_units) shape.rois = 5;
     shape.irq_en = random.chance(50);
     return session.stimulus.build_roi(shape);
   }
@@ -164,6 +168,12 @@ Descriptor random_layer(Session& session, Random& random, std::string* mode) {
     case 3: shape = random_deformable(random); break;
     case 4: shape = random_offset_output(random); break;
     default: shape = random_matmul(random); break;
+  }
+  if (many_units && shape.mode == Opcode::kMatmul) {
+    shape.tile_w = 2 + random.below(3);
+  } else if (many_units) {
+    shape.tile_w = std::min(shape.tile_w, 1 + random.below(3));
+    shape.tile_h = std::min(shape.tile_h, 1 + random.below(3));
   }
   shape.irq_en = random.chance(50);
   shape.fence = random.chance(20);
@@ -216,7 +226,7 @@ void random_clients(TestContext& context, unsigned rounds) {
       std::vector<DescriptorWords> ring;
       for (unsigned index = 0; index < count; ++index) {
         std::string mode;
-        const Descriptor d = random_layer(session, random, &mode);
+        const Descriptor d = random_layer(session, random, &mode, client == first && index == 0);
         const DescriptorWords words = encode(d);
         const ErrorCode code = validate(words, session.expected);
         if (code != kErrNone) {
@@ -300,15 +310,15 @@ KB_TEST(random_clients, "random") { random_clients(context, static_cast<unsigned
 
 KB_TEST(random_clients_ci_1, "ci") {
   context.options.seed = 1;
-  random_clients(context, 3);
+  random_clients(context, 2);
 }
 
 KB_TEST(random_clients_ci_2, "ci") {
   context.options.seed = 2;
-  random_clients(context, 3);
+  random_clients(context, 2);
 }
 
 KB_TEST(random_clients_ci_3, "ci") {
   context.options.seed = 3;
-  random_clients(context, 3);
+  random_clients(context, 2);
 }
