@@ -205,8 +205,8 @@ void random_clients(TestContext& context, unsigned rounds) {
   for (unsigned round = 0; round < rounds && !session.tb.halted(); ++round) {
     bool high0 = random.chance(50);
     bool high1 = random.chance(50);
-    if (high0 == high1 && random.chance(50)) high1 = !high1;
-    const bool preempt = random.chance(75);
+    if (high0 == high1 && random.chance(75)) high1 = !high1;
+    const bool preempt = random.chance(80);
     // the client of lower priority rings first, so that the other's doorbell can cut its layer
     const unsigned first = high0 && !high1 ? 1 : high1 && !high0 ? 0 : random.below(2);
     session.client_control(high0, high1, preempt);
