@@ -106,15 +106,14 @@ KB_TEST(perf_preempt_latency, "perf long") {
     const uint64_t first_fetch = session.fetches(0).back().cycle;
     const uint64_t at = first_fetch + alone * (2 * point + 1) / (2 * kDoorbells);
     if (!session.run_until_cycle(at)) return;
+    // the resume, or the layer's end when the doorbell came in its last tile
+    const size_t fetched = session.fetches(0).size();
+    const uint64_t irq_before = session.tb.irq_rise_cycle(0);
     const unsigned tail = session.prepare({encode(urgent)}, 1);
     session.doorbell_at(1, tail, at + 2);
     if (!session.run_until_fetch(1, 1)) return;
     const uint64_t doorbell = session.doorbell_cycle(1);
     const uint64_t switched = session.fetches(1).back().cycle;
-
-    // the resume, or the layer's end when the doorbell came in its last tile
-    const size_t fetched = session.fetches(0).size();
-    const uint64_t irq_before = session.tb.irq_rise_cycle(0);
     if (!session.run_until([&] { return session.fetches(0).size() > fetched || session.tb.irq_rise_cycle(0) != irq_before; },
                            4000000, "the resume"))
       return;
