@@ -156,25 +156,31 @@ KB_TEST(preempt_abort_idle, "ci") {
   run_again(session, 0, waiting, "waiting layer rung again");
 }
 
-// the owner is aborted while it waits for idle after client 1's doorbell, at three distances
+// The owner is aborted during the wait for idle that client 1's doorbell starts: two cycles after
+// the doorbell, before the walker reaches a boundary, and as soon as STATUS.PREEMPTED shows the
+// cut, while the cut layer's last units still complete. In both, client 1 has not fetched yet.
 KB_TEST(preempt_abort_wait_idle, "ci") {
   Session session(context);
   session.start_clients(3, 3);
   session.client_control(false, true, true);
-  for (const unsigned delay : {2u, 60u, 300u}) {
+  for (const bool after_cut : {false, true}) {
     const Descriptor victim = session.build(tiled_layer(4, 2));
     const Descriptor urgent = session.build(tiled_layer(2, 1));
     if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
-    char label[80];
-    std::snprintf(label, sizeof label, "abort %u cycles after the doorbell", delay);
+    const char* label = after_cut ? "abort once the layer is cut" : "abort before the cut";
 
     submit_unrun(session, victim, 0);
     const ByteRange span = output_span(session, victim);
     if (!session.run_until_write_burst(span.low, span.high, 1)) return;
+    const size_t fetched = session.fetches(1).size();
     session.submit(urgent, 1);
-    session.tb.step(delay);
-    if (peek_client(session, 0, reg::kStatus) & reg::kStatusPreempted)
-      context.log.note("%s: the switch had already happened", label);
+    if (after_cut) {
+      if (!wait_preempted(session, 0)) return;
+    } else {
+      session.tb.step(2);
+    }
+    if (session.fetches(1).size() != fetched)
+      context.log.error("%s: client 1 fetched before the abort; the case did not happen", label);
     session.write_client(0, reg::kCtrl, kAbort);
     if (!session.wait_idle()) return;
     session.check(label);
