@@ -27,9 +27,9 @@ Units
    * - Unit
      - Function
    * - ``kb_host_if``
-     - APB4 registers, ring pointers, interrupt status, performance counters, ECC status, locations, counts and injection register
+     - APB4 registers in two halves, one ``kb_host_client`` per client (control, status, interrupt status and enable, ring pointers, error registers, interrupt line), and once the ID, ``CLIENT_CTRL``, performance counters, ECC status, locations, counts and injection register
    * - ``kb_cmd_proc``
-     - Descriptor fetch and decode, codebook read, ROI record fetch, layer walker, instruction queues, buffer scoreboard, completion, fence, abort and error recovery, including uncorrectable scratchpad errors
+     - Client arbiter with one context per client, descriptor fetch and decode, codebook read, ROI record fetch, layer walker, instruction queues, buffer scoreboard (``kb_cmd_board``), completion, fence, abort and error recovery (``kb_cmd_drain``), including uncorrectable scratchpad errors
    * - ``kb_dma``
      - AXI4 manager: descriptor, level-table, codebook and ROI record reads, 4-D box loads into the on-chip buffers, gather line reads, 4-D box stores from the store stream
    * - ``kb_act_spad``
@@ -51,6 +51,15 @@ Units
    * - ``kb_vpu``
      - Requantization in 16 lanes, pooling, sigmoid and offset conversion, the two parameter buffers
 
+Host interface
+--------------
+
+Address bit 11 splits the register window into two halves of 2 KiB, one per client. Each half holds one instance of ``kb_host_client``, with the client's ``CTRL``, ``STATUS``, ``INT_STATUS``, ``INT_ENABLE``, ring, error registers and interrupt line at the same offsets. The global registers (``ID``, the performance counters, the ECC registers and ``CLIENT_CTRL``) answer only in client 0's half. An offset that no register of its half claims is refused with an error response and reads as zero.
+
+The address is decoded in the setup phase. Each client returns a hit, a refusal and a read word that is zero unless the client is addressed, and ``kb_host_if`` ORs the words and registers the response, so the access phase has no wait state. Each client forms its write strobes from its own decode in the access phase.
+
+Only client 0's instance has the ``ECC_CE`` interrupt bit (parameter ``EccInt``), and ``ECC_CLR`` stays a bit of client 0's ``CTRL``. Each client forms ``BUSY`` from its own command status, which includes a saved context, and from its own ``ENABLE``, tail and head. The performance counters count the cycles in which either client is busy and neither drains. ``CLIENT_CTRL`` goes to the command processor unchanged (``host_cmd_client_o``).
+
 Instructions and tokens
 -----------------------
 
@@ -67,6 +76,36 @@ A LOAD carries two role bits, first writer and last writer. Most LOADs are both.
 A deformable tile takes O0 and O1 together: its offset LOAD or first offset-mode POST needs both FREE, its COMPUTEs need both READY, and its last offset read frees both with one event. An attention tile takes the half named by the COMPUTE's ``o_half``, and the halves alternate by tile across layers. An attention COMPUTE names no weight bank, and one whose layer has only empty windows names no activation buffer (``a_unused``). A level entry in the COMPUTE queue takes no token and expects no event.
 
 A record LOAD and a first offset-mode POST can both wait for a half, from different queues. To keep them in program order, the walker holds a record LOAD while a first offset-mode POST waits in the POST queue, which is then always the older one, and such a POST yields to a record or offset LOAD at the head of its queue, which is then always the older one.
+
+Cut and resume of tile layers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The walker is built from three modules. ``kb_cmd_walker`` holds the loop nest over tiles, output-channel groups, slices and chunks, the buffer tokens and the attention and ROI loops. ``kb_cmd_tile`` keeps the tile's origin, window and bases as running sums, and ``kb_cmd_walk_emit`` forms the LOAD, COMPUTE, POST and STORE of the tile modes from the walker's registers.
+
+In the tile modes (convolution, depthwise, deformable with either offset source, offset output, matrix multiply and codebook weights) a unit is one output tile with all its output-channel groups and, in a fused deformable layer, both phases. The walker samples the cut request in its next-tile state, the cycle after the tile's last STORE was taken. If the request is high and the layer has another tile, the tile's origin steps to the next tile as usual, and the walker enters its cut state instead of the next tile's size state. In the cut state, two cycles after the STORE handshake, ``walk_client_cut_o`` is high for one cycle with the next tile's position on ``walk_client_resume_o``, and the walker is idle from the next cycle. Nothing of the next tile has been emitted, so the clear that follows discards no load. A cut always follows a tile emitted since the start or resume, so a layer that is cut again and again still makes progress. A layer whose last tile is done ends normally, whatever the request.
+
+The position (``kb_tile_resume_t``) is the next tile's origin in output pixels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:0
+     - ``ox0``
+     - First output column of the tile
+   * - 23:12
+     - ``oy0``
+     - First output row of the tile
+   * - 31:24
+     - ``reserved``
+     - Zero
+
+A start with a nonzero position steps the running sums of ``kb_cmd_tile`` to the saved tile before the first tile. A row step takes the adds of a step to a new row, the low halves in one cycle and the high halves in the next, and row steps repeat until the row reaches ``oy0``. One cycle then loads the row's output and offset bases, as the first tile of a row does, and column steps follow in the same way until the column reaches ``ox0``. A resume at tile column c and tile row r therefore costs 2r + 2c + 2 cycles before the tile's size state, and it needs no multiplier, only the 24-bit target and two 12-bit comparators. From there the layer runs as at any start: the codebook entry is sent again, the tile's window, parameters and weights are loaded, and the buffer tokens are those left by the clear. A start with position zero takes the path it took before, so a layer that is never cut keeps its cycle count.
+
+The walker's checker asserts that a cut is requested, never falls in a start cycle, follows at least one STORE since the start and is followed by no instruction before the next start, and that the walker is idle in the cycle after it. For a tile layer it asserts that the cut comes two cycles after a STORE handshake with no instruction between, that the position is the origin of the tile after the last COMPUTE's tile, and that the first COMPUTE of a resumed layer has the saved origin. ``make test-cmd-cut`` runs every tile mode with cuts at every boundary and at random points, under random engine backpressure, and requires the instructions of the cut runs, joined and with their buffer tokens left out, to equal those of the uncut run.
 
 Compute pipeline
 ----------------
@@ -188,6 +227,11 @@ The windows of group 0 are emitted before its first tile. Those of group g + 1 a
 
 For each tile of ``tile_w`` queries the walker emits a LOAD of the tile's records, one run of ``tile_w`` x L x P x 8 bytes of the head of group g packed from word 0 of the tile's half of the offset buffer, and a LOAD of its reference points, one run of ``tile_w`` x 4 bytes packed from word ceil(``tile_w`` x L x P / 2) (``ref_word``). Both go to the destination ``DstRec``, which names the half in the map's buffer bit. Then follow the LOAD of the parameters of the group's 32-channel output group, which every tile repeats because every POST frees its parameter buffer, the COMPUTE, the POST and the STORE of ``tile_w`` queries x 16 channels. The COMPUTE is the first and last writer of its accumulator buffer, the last reader of the tile's half, and the last reader of the activation buffer on the group's last tile. The records of a head are read once for each of its D / 16 channel groups.
 
+Cut and resume
+~~~~~~~~~~~~~~
+
+A unit of an attention layer is one query tile of one channel group. When the walker asks for a cut, the attention walk stops after the STORE of the current tile, provided the layer has a tile left, and reports the next tile as its group, its query row and its tile index within the row (``kb_attn_resume_t``). It offers no further window LOADs once a cut is pending, but the next group's LOADs offered before that may already be queued. A resumed layer sends its level entries as at any start, then steps its group addresses (record head, output, parameters and every level's window base) one group per two cycles, loads the saved group's window set, and steps the tile unit and the record and reference-point addresses one tile per three cycles up to the saved tile without emitting anything. The record step of a skipped tile is taken from the layer (``rec_tile_step`` or, for the last tile of a row, ``rec_last_step``), so no multiply is needed. The skip costs three cycles for every tile of the group before the saved one, which is small against the work of those tiles.
+
 Offset-buffer halves
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -196,7 +240,7 @@ In this mode the offset buffer is two halves of 256 words with tokens O0 and O1,
 Level table
 ~~~~~~~~~~~
 
-The fetch unit reads the 128-byte level table when the decoder takes an attention descriptor, as one eight-beat read from ``in_base`` aligned down to 128 bytes, so that it never crosses 4 KiB, and the next descriptor read waits for it. The beats go straight to the decoder, which holds no copy of the table. It checks each used level when the second of its two beats arrives, adding the level rules to the descriptor's own, and keeps the level's size, window and half width. The memory address of the window starts from the level's base and adds the window's origin column one cycle after the second beat, so that no carry chain hangs off the beat's arrival. The row offset of each window and the scratchpad bases of the levels follow in the decoder's arithmetic steps after the table. The decoded table is therefore held once per layer in flight, in the layer that the decoder hands to the walker.
+The fetch unit reads the 128-byte level table when the decoder takes an attention descriptor, as one eight-beat read from ``in_base`` aligned down to 128 bytes, so that it never crosses 4 KiB, and the next descriptor read waits for it. The beats go straight to the decoder, which holds no copy of the table. It checks each used level when the second of its two beats arrives, adding the level rules to the descriptor's own, and keeps the level's size, window and half width. The memory address of the window starts from the level's base and adds the window's origin column one cycle after the second beat, so that no carry chain hangs off the beat's arrival. The row offset of each window and the scratchpad bases of the levels follow in the decoder's arithmetic steps after the table. The decoded table is therefore held once per layer in flight, in the layer that the decoder hands to the walker. The beat counter, the level rules, the decoded levels, the window bases and the area sum sit in ``kb_cmd_decode_level``, which also places the map of an ROI layer in level 0.
 
 The table reaches the tile sequencer in COMPUTE order. Before the first COMPUTE of a layer the walker sends one level entry per used level through the COMPUTE queue. A level entry is a COMPUTE-queue entry with ``level_entry`` set, whose geometry fields carry one decoded level (``kb_level_entry`` in the package), so the queue is no wider. The tile sequencer writes the entry into its level table and emits no step for it. A COMPUTE therefore always walks with the table of its own layer, even when the next descriptor's table has already been fetched.
 
@@ -287,6 +331,8 @@ The decoder places the map of an ROI layer in level 0 of the decoded layer, with
 Window loads are planned by units. A unit is a whole ROI when the windows of all its channel groups fit one activation buffer (``groups_fit``), and otherwise one (ROI, group) pair. An ROI with an empty window forms no unit. It gets no LOAD, and its COMPUTEs name no activation buffer (``a_unused``). The window of a unit is one LOAD, a 3-D box of 16-byte pixels: the window's width and height at the row stride, and all C / 16 groups at the group stride for a whole ROI or the one group of a pair. The LOAD is both the first and the last writer of its buffer. The DMA places group k of a LOAD at scratchpad word k x plane with bank parity k[0], so group g of a whole ROI lies at word g x plane with parity g[0], and the group of a pair at word 0 with parity 0. Loaded units alternate between A0 and A1 in walk order, and the last tile of a unit (for a whole ROI, the last tile of its last group) is the last reader of its buffer.
 
 The walker emits the window LOAD of the next unit before the COMPUTEs of the current one. The LOAD then waits in the activation queue for the buffer that the unit before the current one frees, and issues as soon as that buffer is free. For a pair with groups left, the next unit is the next group, whose memory address is the current one plus the group stride. Otherwise it is the next ROI, and before the COMPUTEs of ROI r the walker waits until record r + 1 is at the head of the record stream. It reads that record's window there without taking the record, and emits no LOAD when the record failed or its window is empty. The memory address of a record's window takes one multiply per ROI, its origin row times the row stride, in a state of its own. The first window LOAD of a layer follows its first ROI entry.
+
+A unit of an ROI-alignment layer for a cut is one ROI with all its groups and tiles. The ROI walk stops after the last STORE of the current ROI when a cut is requested and the layer has an ROI left, and reports the next ROI (``kb_roi_resume_t``). While a cut is pending it does not load the next ROI's window ahead. That ROI's entry then emits the window LOAD itself, as the first entry of a layer does. A layer resumed at ROI r steps its ROI index and output base r times, two cycles each, while the record fetch reads record r at ``ofs_base`` + 32r, formed with a shift, so the record's latency hides most of the steps. The first entry after a resume loads its own window, and a failing record is reported with its own index.
 
 .. list-table:: ROI COMPUTE
    :header-rows: 1
@@ -566,6 +612,45 @@ Scratchpad ports
    * - ``spad_all_init_busy_o`` (``wspad_all_init_busy_o``)
      - out
      - Registered, high from reset until the last initialization write
+
+Two clients
+-----------
+
+The command processor serves two clients, each with its own ring, registers and interrupt, and runs the work of one of them at a time. The client arbiter (``kb_cmd_client``) keeps everything that belongs to a client: RING_HEAD, the halt, the abort of a client that does not own the block, the done, error and abort events, and one context (a valid bit and the walker's resume position). Fetch, decode, walker, queues, scoreboard and drain are shared, and only the owner has work in them. The compute pipeline and the DMA know nothing of clients.
+
+Ownership
+~~~~~~~~~
+
+Where the interface specification has no owner (after reset, after a drain, and after a switch that left neither client with work), the last owner stays parked: it has nothing in flight, and the fetch index stays at its head. When clients get work, the higher priority is chosen, client 0 on a tie. A parked owner that is chosen takes the block back in the cycle in which its work is seen, so a single client fetches in the same cycle as in release 1.0. The other client is reached through a switch, a few cycles later. Neither is chosen while the scratchpads initialize. An owner that is not parked keeps the block until it yields to the other client under the rules of the interface specification, or until a drain ends.
+
+A yield is seen in one cycle and acts from the next. From then on the walker's enable and the fetch's enable are low, the fetch hands no descriptor to the decoder (so no level-table or codebook read starts), and the walker is asked to cut when preemption is enabled and the other client has strictly higher priority. A layer that starts in the cycle in which the yield is seen runs on and is cut or completes. Once the walker has stopped, the record fetch raises no further reads. The wait for idle ends in the first cycle in which the walker is idle, the scheduler's queues and expected completions are empty, the fetch has no read requested or outstanding, no read is offered on the descriptor port and the DMA is idle. The switch clear follows in the next cycle. It is the drain's clear without ``cmd_all_abort``, so every unit returns to its reset state, and it changes no status and raises no event. Ownership then passes to the other client if it has work, else stays with the owner if it has work, else the owner is parked. A switch away from a parked owner ends with the client of higher priority that has work, client 0 on a tie.
+
+An error or an abort of the owner during the wait abandons the switch. The drain runs as in release 1.0 and reports to the owner, which is parked at its end, unless it aborts in that very cycle and a second drain starts. An abort of a parked owner, or of the owner in the cycle of a switch clear, is handled at once, as the abort of a client that does not own the block.
+
+A ring write of the owner is accepted only while it is not busy, but a descriptor may still wait in the fetch or the decoder when ENABLE is clear. Such a write therefore runs a switch (the wait is then immediate), which drops the prefetched descriptors and loads the fetch index from the new head. A ring write of any other client resets that client's head only.
+
+Context
+~~~~~~~
+
+A cut of the owner's layer sets its context from the walker's position, unless the owner is aborted or a drain runs in that cycle. The context is cleared when the owner's next layer starts (the walker takes the position with the start), by an abort of the client, by the end of a drain of the owner and by reset. The walker's resume input is the owner's saved position while its context is valid and zero otherwise. A held context counts as work and keeps the client busy, and the walker may start the resumed layer while ENABLE is clear. In that case the fetch is given a tail one past the head, so it reads the held descriptor alone.
+
+The error code and ROI of a drain are held once, in the drain, and appear in the status of both clients. Only the owner's status carries the error event that the host interface records. The abort of a client that does not own the block shows ABORTING and BUSY and raises its abort event in the cycle after the write, and its context is cleared with the write.
+
+Checkers and proofs
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Checker
+     - Assertions
+   * - ``kb_cmd_client_chk``
+     - Ownership changes only at a switch clear, an owner is parked only by a switch clear or the end of a drain, and a parked owner takes the block back only with work and the priority. A switch clear comes only after a cycle of idle, outside a drain. A yielding or parked owner starts no layer and reads no new descriptor. A cut comes only while asked for and only toward a client of strictly higher priority. A context is set only by a cut of its client, never twice, and cleared by the start that uses it. The resume position at a start is the saved one, or zero without a context. An abort of a client that does not own the block is reported in the next cycle. While a client of strictly higher priority has work and preemption is enabled, at most three unit boundaries (layer starts, cuts and walker stops) pass outside drains before it owns the block.
+   * - ``kb_cmd_proc_chk``
+     - Every instruction that the walker hands over belongs to the owner, which keeps the block until all of it has completed or been cleared. A switch clear finds the walker idle, nothing outstanding and the DMA idle. A ring write of a client that does not own the block leaves the fetch's index, descriptor slot and outstanding read alone.
+
+``make formal-cmd_client`` proves the arbiter with a ring of 8 entries and a 4-bit resume position. The walker, the drain and the idle signals are free inputs of the environment, bounded to three cycles for a walker that has been asked to cut, for the wait after it stops, and for a drain. The job proves that the two clients' work never overlaps, that a switch clear comes only at idle, that each context is set by one cut and used by one start with the saved position, and that a client of strictly higher priority is granted within ten cycles outside drains and the scratchpad initialization.
 
 Activation scratchpad mapping
 -----------------------------

@@ -4,17 +4,23 @@ rtl/kb_dma_pkg.sv
 rtl/kb_gather_pkg.sv
 rtl/kb_vpu_pkg.sv
 -f rtl/lib/kb_lib.f
+rtl/kb_host_client.sv
 rtl/kb_host_if.sv
 rtl/kb_cmd_arith.sv
 rtl/kb_cmd_fetch.sv
 rtl/kb_cmd_check.sv
+rtl/kb_cmd_decode_level.sv
 rtl/kb_cmd_decode.sv
 rtl/kb_cmd_tile.sv
 rtl/kb_cmd_attn.sv
 rtl/kb_cmd_roi_fetch.sv
 rtl/kb_cmd_roi.sv
+rtl/kb_cmd_walk_emit.sv
 rtl/kb_cmd_walker.sv
+rtl/kb_cmd_board.sv
+rtl/kb_cmd_drain.sv
 rtl/kb_cmd_sched.sv
+rtl/kb_cmd_client.sv
 rtl/kb_cmd_proc.sv
 rtl/kb_dma_walk.sv
 rtl/kb_dma_rd_arb.sv

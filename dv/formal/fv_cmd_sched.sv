@@ -4,8 +4,8 @@ module fv_cmd_sched
 (
     input logic                            clk_i,
     input logic                            rst_ni,
-    input logic          [            3:0] host_cmd_ring_size_log2_i,
-    input kb_host_cmd_t                    host_cmd_pulse_i,
+    input logic                            client_sched_abort_i,
+    input logic                            client_sched_clear_i,
     input logic                            walk_sched_start_i,
     input logic                            walk_sched_irq_en_i,
     input logic                            walk_sched_error_i,
@@ -22,8 +22,6 @@ module fv_cmd_sched
     input kb_post_t                        walk_sched_post_i,
     input logic                            walk_sched_store_valid_i,
     input kb_cmd_store_t                   walk_sched_store_i,
-    input logic                            walk_busy_i,
-    input logic                            fetch_busy_i,
     input logic                            cmd_dma_desc_valid_i,
     input logic                            cmd_dma_desc_ready_i,
     input logic          [LoadClasses-1:0] cmd_dma_load_ready_i,
@@ -46,75 +44,92 @@ module fv_cmd_sched
 
   localparam token_t TokenWriting = '{writing: 1'b1, filled: 1'b0, held: 1'b0};
 
-  kb_cmd_status_t                   cmd_host_status;
-  logic           [LoadClasses-1:0] sched_walk_load_ready;
-  logic                             sched_walk_compute_ready;
-  logic                             sched_walk_post_ready;
-  logic                             sched_walk_store_ready;
-  logic                             sched_walk_run;
-  logic                             sched_walk_idle;
-  logic                             sched_walk_room;
-  logic                             sched_walk_o_post_queued;
-  logic           [   RingIdxW-1:0] sched_fetch_head;
-  logic           [LoadClasses-1:0] cmd_dma_load_valid;
-  kb_load_t       [LoadClasses-1:0] cmd_dma_load;
-  logic                             cmd_dma_store_valid;
-  kb_store_t                        cmd_dma_store;
-  logic                             cmd_seq_compute_valid;
-  kb_compute_t                      cmd_seq_compute;
-  logic                             cmd_vpu_post_valid;
-  kb_post_t                         cmd_vpu_post;
-  logic                             cmd_all_abort;
-  logic                             cmd_all_clear;
+  logic                          sched_client_complete;
+  logic                          sched_client_irq_en;
+  logic                          sched_client_busy;
+  logic                          sched_client_idle;
+  logic                          drain_client_active;
+  logic                          drain_client_aborting;
+  logic                          drain_client_error_event;
+  kb_err_e                       drain_client_error_code;
+  logic        [    RoiIdxW-1:0] drain_client_error_roi;
+  logic                          drain_client_abort_event;
+  logic        [LoadClasses-1:0] sched_walk_load_ready;
+  logic                          sched_walk_compute_ready;
+  logic                          sched_walk_post_ready;
+  logic                          sched_walk_store_ready;
+  logic                          sched_walk_run;
+  logic                          sched_walk_idle;
+  logic                          sched_walk_room;
+  logic                          sched_walk_o_post_queued;
+  logic        [LoadClasses-1:0] cmd_dma_load_valid;
+  kb_load_t    [LoadClasses-1:0] cmd_dma_load;
+  logic                          cmd_dma_store_valid;
+  kb_store_t                     cmd_dma_store;
+  logic                          cmd_seq_compute_valid;
+  kb_compute_t                   cmd_seq_compute;
+  logic                          cmd_vpu_post_valid;
+  kb_post_t                      cmd_vpu_post;
+  logic                          cmd_all_abort;
+  logic                          cmd_all_clear;
 
-  logic                             init_q = 1'b1;
-  token_t         [            1:0] a_q;
-  token_t         [            1:0] w_q;
-  token_t         [            1:0] p_q;
-  token_t         [            1:0] c_q;
-  token_t         [            1:0] o_q;
-  token_t         [            1:0] a_d;
-  token_t         [            1:0] w_d;
-  token_t         [            1:0] p_d;
-  token_t         [            1:0] c_d;
-  token_t         [            1:0] o_d;
-  logic           [            1:0] c_open_q;
-  logic                             o_open_q;
-  logic           [            1:0] a_chain_q;
-  logic           [            1:0] r_chain_q;
-  logic           [            1:0] compute_writes;
-  logic                             c_free_half_q;
-  logic                             c_free_first_q;
-  logic                             p_free_half_q;
-  logic                             p_free_first_q;
+  logic                          init_q = 1'b1;
+  token_t      [            1:0] a_q;
+  token_t      [            1:0] w_q;
+  token_t      [            1:0] p_q;
+  token_t      [            1:0] c_q;
+  token_t      [            1:0] o_q;
+  token_t      [            1:0] a_d;
+  token_t      [            1:0] w_d;
+  token_t      [            1:0] p_d;
+  token_t      [            1:0] c_d;
+  token_t      [            1:0] o_d;
+  logic        [            1:0] c_open_q;
+  logic                          o_open_q;
+  logic        [            1:0] a_chain_q;
+  logic        [            1:0] r_chain_q;
+  logic        [            1:0] compute_writes;
+  logic                          c_free_half_q;
+  logic                          c_free_first_q;
+  logic                          p_free_half_q;
+  logic                          p_free_first_q;
 
-  logic           [LoadClasses-1:0] load_fire;
-  logic                             compute_fire;
-  logic                             post_fire;
-  kb_load_t       [LoadClasses-1:0] load;
-  kb_compute_t                      compute;
-  kb_post_t                         post;
-  logic                             load_ofs;
-  logic                             load_rec;
-  logic           [LoadClasses-1:0] load_first;
-  logic           [LoadClasses-1:0] load_last;
-  logic                             compute_attn;
-  logic                             compute_roi;
-  logic                             compute_level;
-  logic                             compute_a;
-  logic                             compute_w;
-  logic           [            1:0] compute_o;
-  logic                             post_o_write;
-  logic                             o_writers_race;
-  logic                             c_free_target;
-  logic                             p_free_target;
+  logic        [LoadClasses-1:0] load_fire;
+  logic                          compute_fire;
+  logic                          post_fire;
+  kb_load_t    [LoadClasses-1:0] load;
+  kb_compute_t                   compute;
+  kb_post_t                      post;
+  logic                          load_ofs;
+  logic                          load_rec;
+  logic        [LoadClasses-1:0] load_first;
+  logic        [LoadClasses-1:0] load_last;
+  logic                          compute_attn;
+  logic                          compute_roi;
+  logic                          compute_level;
+  logic                          compute_a;
+  logic                          compute_w;
+  logic        [            1:0] compute_o;
+  logic                          post_o_write;
+  logic                          o_writers_race;
+  logic                          c_free_target;
+  logic                          p_free_target;
 
   kb_cmd_sched u_dut (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
-      .host_cmd_ring_size_log2_i (host_cmd_ring_size_log2_i),
-      .host_cmd_pulse_i          (host_cmd_pulse_i),
-      .cmd_host_status_o         (cmd_host_status),
+      .client_sched_abort_i      (client_sched_abort_i),
+      .client_sched_clear_i      (client_sched_clear_i),
+      .sched_client_complete_o   (sched_client_complete),
+      .sched_client_irq_en_o     (sched_client_irq_en),
+      .sched_client_busy_o       (sched_client_busy),
+      .sched_client_idle_o       (sched_client_idle),
+      .drain_client_active_o     (drain_client_active),
+      .drain_client_aborting_o   (drain_client_aborting),
+      .drain_client_error_event_o(drain_client_error_event),
+      .drain_client_error_code_o (drain_client_error_code),
+      .drain_client_error_roi_o  (drain_client_error_roi),
+      .drain_client_abort_event_o(drain_client_abort_event),
       .walk_sched_start_i        (walk_sched_start_i),
       .walk_sched_irq_en_i       (walk_sched_irq_en_i),
       .walk_sched_error_i        (walk_sched_error_i),
@@ -139,9 +154,6 @@ module fv_cmd_sched
       .sched_walk_idle_o         (sched_walk_idle),
       .sched_walk_room_o         (sched_walk_room),
       .sched_walk_o_post_queued_o(sched_walk_o_post_queued),
-      .walk_busy_i               (walk_busy_i),
-      .sched_fetch_head_o        (sched_fetch_head),
-      .fetch_busy_i              (fetch_busy_i),
       .cmd_dma_desc_valid_i      (cmd_dma_desc_valid_i),
       .cmd_dma_desc_ready_i      (cmd_dma_desc_ready_i),
       .cmd_dma_load_valid_o      (cmd_dma_load_valid),
@@ -191,10 +203,10 @@ module fv_cmd_sched
   assign compute_w = !compute_level && !compute_attn && !compute_roi;
   assign compute_o = compute_level ? 2'b00 : compute.deform_phase ? 2'b11
       : compute_attn ? (2'b01 << compute.o_half) : 2'b00;
-  assign c_free_target = u_dut.c_free_expect.both ? unit_cmd_events_i.c_free_buffer
-      : u_dut.c_free_expect.buffer;
-  assign p_free_target = u_dut.p_expect.both ? unit_cmd_events_i.p_free_buffer
-      : u_dut.p_expect.buffer;
+  assign c_free_target = u_dut.u_board.c_free_expect.both ? unit_cmd_events_i.c_free_buffer
+      : u_dut.u_board.c_free_expect.buffer;
+  assign p_free_target = u_dut.u_board.p_expect.both ? unit_cmd_events_i.p_free_buffer
+      : u_dut.u_board.p_expect.buffer;
 
   // writer chains as issued: a first writer opens a buffer, its last writer closes it
   assign compute_writes = compute.pair ? 2'b11 : (2'b01 << compute.c_buffer);
@@ -259,21 +271,23 @@ module fv_cmd_sched
       assume (!(load_fire[LoadPof] && load_rec) || (load_first[LoadPof]
           ? !r_chain_q[load[LoadPof].map.buffer] : r_chain_q[load[LoadPof].map.buffer]));
       for (int k = 0; k < LoadClasses; k++) begin
-        assume (!unit_cmd_events_i.load_done[k] || u_dut.load_expect_valid[k]);
+        assume (!unit_cmd_events_i.load_done[k] || u_dut.u_board.load_expect_valid[k]);
       end
-      assume (!unit_cmd_events_i.a_free || u_dut.a_expect_valid);
-      assume (!unit_cmd_events_i.w_free || u_dut.w_expect_valid);
-      assume (!unit_cmd_events_i.c_ready || u_dut.c_ready_expect_valid);
-      assume (!unit_cmd_events_i.c_free || u_dut.c_free_expect_valid);
-      assume (!unit_cmd_events_i.p_free || u_dut.p_expect_valid);
-      assume (!unit_cmd_events_i.o_ready || u_dut.o_ready_expect_valid);
-      assume (!unit_cmd_events_i.o_free || u_dut.o_free_expect_valid);
-      assume (!unit_cmd_events_i.store_done || u_dut.store_expect_valid);
-      assume (!(unit_cmd_events_i.c_free && u_dut.c_free_expect.both && c_free_half_q)
+      assume (!unit_cmd_events_i.a_free || u_dut.u_board.a_expect_valid);
+      assume (!unit_cmd_events_i.w_free || u_dut.u_board.w_expect_valid);
+      assume (!unit_cmd_events_i.c_ready || u_dut.u_board.c_ready_expect_valid);
+      assume (!unit_cmd_events_i.c_free || u_dut.u_board.c_free_expect_valid);
+      assume (!unit_cmd_events_i.p_free || u_dut.u_board.p_expect_valid);
+      assume (!unit_cmd_events_i.o_ready || u_dut.u_board.o_ready_expect_valid);
+      assume (!unit_cmd_events_i.o_free || u_dut.u_board.o_free_expect_valid);
+      assume (!unit_cmd_events_i.store_done || u_dut.u_board.store_expect_valid);
+      assume (!(unit_cmd_events_i.c_free && u_dut.u_board.c_free_expect.both && c_free_half_q)
           || (unit_cmd_events_i.c_free_buffer != c_free_first_q));
-      assume (!(unit_cmd_events_i.p_free && u_dut.p_expect.both && p_free_half_q)
+      assume (!(unit_cmd_events_i.p_free && u_dut.u_board.p_expect.both && p_free_half_q)
           || (unit_cmd_events_i.p_free_buffer != p_free_first_q));
       assume (!cmd_all_clear || (unit_cmd_events_i == '0));
+      // a switch clear comes only when everything issued has completed, outside a drain
+      assume (!client_sched_clear_i || (u_dut.issued_complete && !u_dut.stop));
       // a record error comes only as the walker's mark, never as a descriptor code
       assume (walk_sched_error_code_i != ErrRoiRecord);
     end
@@ -288,30 +302,46 @@ module fv_cmd_sched
     o_d = o_q;
 
     // completions, of which only a last writer's ends the fill
-    if (unit_cmd_events_i.load_done[LoadAct] && u_dut.load_expect[LoadAct].last) begin
-      a_d[u_dut.load_expect[LoadAct].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    if (unit_cmd_events_i.load_done[LoadAct] && u_dut.u_board.load_expect[LoadAct].last) begin
+      a_d[u_dut.u_board.load_expect[LoadAct].buffer] = '{
+          writing: 1'b0,
+          filled: 1'b1,
+          held: 1'b0
+      };
     end
-    if (unit_cmd_events_i.load_done[LoadWgt] && u_dut.load_expect[LoadWgt].last) begin
-      w_d[u_dut.load_expect[LoadWgt].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+    if (unit_cmd_events_i.load_done[LoadWgt] && u_dut.u_board.load_expect[LoadWgt].last) begin
+      w_d[u_dut.u_board.load_expect[LoadWgt].buffer] = '{
+          writing: 1'b0,
+          filled: 1'b1,
+          held: 1'b0
+      };
     end
-    if (unit_cmd_events_i.load_done[LoadPof] && u_dut.load_expect[LoadPof].last) begin
-      if (u_dut.load_expect[LoadPof].ofs) begin
+    if (unit_cmd_events_i.load_done[LoadPof] && u_dut.u_board.load_expect[LoadPof].last) begin
+      if (u_dut.u_board.load_expect[LoadPof].ofs) begin
         o_d[0] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
         o_d[1] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
-      end else if (u_dut.load_expect[LoadPof].rec) begin
-        o_d[u_dut.load_expect[LoadPof].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      end else if (u_dut.u_board.load_expect[LoadPof].rec) begin
+        o_d[u_dut.u_board.load_expect[LoadPof].buffer] = '{
+            writing: 1'b0,
+            filled: 1'b1,
+            held: 1'b0
+        };
       end else begin
-        p_d[u_dut.load_expect[LoadPof].buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+        p_d[u_dut.u_board.load_expect[LoadPof].buffer] = '{
+            writing: 1'b0,
+            filled: 1'b1,
+            held: 1'b0
+        };
       end
     end
     if (unit_cmd_events_i.a_free) begin
-      a_d[u_dut.a_expect_buffer] = '0;
+      a_d[u_dut.u_board.a_expect_buffer] = '0;
     end
     if (unit_cmd_events_i.w_free) begin
-      w_d[u_dut.w_expect_buffer] = '0;
+      w_d[u_dut.u_board.w_expect_buffer] = '0;
     end
     if (unit_cmd_events_i.c_ready) begin
-      c_d[u_dut.c_ready_buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
+      c_d[u_dut.u_board.c_ready_buffer] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
     end
     if (unit_cmd_events_i.c_free) begin
       c_d[c_free_target] = '0;
@@ -323,10 +353,10 @@ module fv_cmd_sched
       o_d[0] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
       o_d[1] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
     end
-    if (unit_cmd_events_i.o_free && u_dut.o_free_expect.both) begin
+    if (unit_cmd_events_i.o_free && u_dut.u_board.o_free_expect.both) begin
       o_d = '0;
     end else if (unit_cmd_events_i.o_free) begin
-      o_d[u_dut.o_free_expect.buffer] = '0;
+      o_d[u_dut.u_board.o_free_expect.buffer] = '0;
     end
 
     // dispatches
@@ -402,11 +432,11 @@ module fv_cmd_sched
       p_q <= p_d;
       c_q <= c_d;
       o_q <= o_d;
-      if (unit_cmd_events_i.c_free && u_dut.c_free_expect.both) begin
+      if (unit_cmd_events_i.c_free && u_dut.u_board.c_free_expect.both) begin
         c_free_half_q  <= !c_free_half_q;
         c_free_first_q <= unit_cmd_events_i.c_free_buffer;
       end
-      if (unit_cmd_events_i.p_free && u_dut.p_expect.both) begin
+      if (unit_cmd_events_i.p_free && u_dut.u_board.p_expect.both) begin
         p_free_half_q  <= !p_free_half_q;
         p_free_first_q <= unit_cmd_events_i.p_free_buffer;
       end
@@ -420,8 +450,8 @@ module fv_cmd_sched
 
       // a record error is raised only when everything issued before it has completed
       a_roi_error_after_complete :
-      assert (!(u_dut.error_seen && (u_dut.error_seen_code == ErrRoiRecord))
-          || (u_dut.issued_complete && !u_dut.store_expect_valid));
+      assert (!(u_dut.u_drain.error_seen && (u_dut.u_drain.error_seen_code == ErrRoiRecord))
+          || (u_dut.issued_complete && !u_dut.u_board.store_expect_valid));
 
       // a buffer is read only after the load or the writer that fills it has completed
       a_compute_reads_filled :
@@ -471,18 +501,19 @@ module fv_cmd_sched
           && !o_q[1].filled && (!post.o_first || (o_q == '0))));
 
       // every token is freed once, by the reader that holds it
-      a_free_a_held : assert (!unit_cmd_events_i.a_free || a_q[u_dut.a_expect_buffer].held);
-      a_free_w_held : assert (!unit_cmd_events_i.w_free || w_q[u_dut.w_expect_buffer].held);
+      a_free_a_held : assert (!unit_cmd_events_i.a_free || a_q[u_dut.u_board.a_expect_buffer].held);
+      a_free_w_held : assert (!unit_cmd_events_i.w_free || w_q[u_dut.u_board.w_expect_buffer].held);
       a_free_c_held : assert (!unit_cmd_events_i.c_free || c_q[c_free_target].held);
       a_free_p_held : assert (!unit_cmd_events_i.p_free || p_q[p_free_target].held);
       // every fill of a half is freed once, by the reader that holds it
       a_free_half_0 :
-      assert (!(unit_cmd_events_i.o_free && (u_dut.o_free_expect.both
-          || !u_dut.o_free_expect.buffer)) || (o_q[0].held && o_q[0].filled && !o_q[0].writing));
+      assert (!(unit_cmd_events_i.o_free && (u_dut.u_board.o_free_expect.both
+          || !u_dut.u_board.o_free_expect.buffer)) || (o_q[0].held && o_q[0].filled && !o_q[0].writing));
       a_free_half_1 :
-      assert (!(unit_cmd_events_i.o_free && (u_dut.o_free_expect.both
-          || u_dut.o_free_expect.buffer)) || (o_q[1].held && o_q[1].filled && !o_q[1].writing));
-      a_ready_c_writing : assert (!unit_cmd_events_i.c_ready || c_q[u_dut.c_ready_buffer].writing);
+      assert (!(unit_cmd_events_i.o_free && (u_dut.u_board.o_free_expect.both
+          || u_dut.u_board.o_free_expect.buffer)) || (o_q[1].held && o_q[1].filled && !o_q[1].writing));
+      a_ready_c_writing :
+      assert (!unit_cmd_events_i.c_ready || c_q[u_dut.u_board.c_ready_buffer].writing);
       a_ready_o_writing : assert (!unit_cmd_events_i.o_ready || (o_q[0].writing && o_q[1].writing));
     end
   end
@@ -514,60 +545,60 @@ module fv_cmd_sched
       nfa = 0;
       nfw = 0;
       for (int i = 0; i < 2; i++) begin
-        if (i < int'(u_dut.load_expect_count[LoadAct])
-            && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])) begin
+        if (i < int'(u_dut.u_board.load_expect_count[LoadAct])
+            && (u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])) begin
           nla++;
-          if (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+          if (u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
             nla_last++;
         end
-        if (i < int'(u_dut.load_expect_count[LoadWgt])
-            && (u_dut.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
+        if (i < int'(u_dut.u_board.load_expect_count[LoadWgt])
+            && (u_dut.u_board.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
           nlw++;
-        if (i < int'(u_dut.load_expect_count[LoadPof])
-            && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
-            && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
-            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
+        if (i < int'(u_dut.u_board.load_expect_count[LoadPof])
+            && !u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
+            && !u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+            && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0]))
           nlp++;
-        if (i < int'(u_dut.a_expect_count)
-            && (u_dut.u_a_expect.g_flops.mem_q[u_dut.u_a_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
+        if (i < int'(u_dut.u_board.a_expect_count)
+            && (u_dut.u_board.u_a_expect.g_flops.mem_q[u_dut.u_board.u_a_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
           nfa++;
-        if (i < int'(u_dut.w_expect_count)
-            && (u_dut.u_w_expect.g_flops.mem_q[u_dut.u_w_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
+        if (i < int'(u_dut.u_board.w_expect_count)
+            && (u_dut.u_board.u_w_expect.g_flops.mem_q[u_dut.u_board.u_w_expect.g_flops.rd_ptr_q ^ i[0]] == b[0]))
           nfw++;
       end
       // A window set is one chain of writers: it stays FILLING while the chain is open or
       // its last writer is outstanding, and nothing of the buffer follows that last writer.
-      if (!tok_ok(u_dut.a_state_q[b], a_q[b])) aux_wrong_a = 1'b1;
-      if (u_dut.a_state_q[b] == BufFilling) begin
+      if (!tok_ok(u_dut.u_board.a_state_q[b], a_q[b])) aux_wrong_a = 1'b1;
+      if (u_dut.u_board.a_state_q[b] == BufFilling) begin
         if ((nla_last + int'(a_chain_q[b])) != 1) aux_wrong_a = 1'b1;
       end else if ((nla != 0) || a_chain_q[b]) begin
         aux_wrong_a = 1'b1;
       end
-      if ((u_dut.load_expect_count[LoadAct] == 2'd2)
-          && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]) && u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].last
-          && (u_dut.g_load_expect[LoadAct].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]))
+      if ((u_dut.u_board.load_expect_count[LoadAct] == 2'd2)
+          && (u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]) && u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].last
+          && (u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.mem_q[!u_dut.u_board.g_load_expect[LoadAct].u_expect.g_flops.rd_ptr_q].buffer == b[0]))
         aux_wrong_a = 1'b1;
-      if (nfa != int'(u_dut.a_state_q[b] == BufReleasing)) aux_wrong_a = 1'b1;
-      if (!tok_ok(u_dut.w_state_q[b], w_q[b])) aux_wrong_w = 1'b1;
-      if ((u_dut.w_state_q[b] == BufReady) && w_q[b].held) aux_wrong_w = 1'b1;
-      if (nlw != int'(u_dut.w_state_q[b] == BufFilling)) aux_wrong_w = 1'b1;
-      if (nfw != int'(u_dut.w_state_q[b] == BufReleasing)) aux_wrong_w = 1'b1;
-      if (!tok_ok(u_dut.p_state_q[b], p_q[b])) aux_wrong_p = 1'b1;
-      if ((u_dut.p_state_q[b] == BufReady) && p_q[b].held) aux_wrong_p = 1'b1;
-      if (nlp != int'(u_dut.p_state_q[b] == BufFilling)) aux_wrong_p = 1'b1;
+      if (nfa != int'(u_dut.u_board.a_state_q[b] == BufReleasing)) aux_wrong_a = 1'b1;
+      if (!tok_ok(u_dut.u_board.w_state_q[b], w_q[b])) aux_wrong_w = 1'b1;
+      if ((u_dut.u_board.w_state_q[b] == BufReady) && w_q[b].held) aux_wrong_w = 1'b1;
+      if (nlw != int'(u_dut.u_board.w_state_q[b] == BufFilling)) aux_wrong_w = 1'b1;
+      if (nfw != int'(u_dut.u_board.w_state_q[b] == BufReleasing)) aux_wrong_w = 1'b1;
+      if (!tok_ok(u_dut.u_board.p_state_q[b], p_q[b])) aux_wrong_p = 1'b1;
+      if ((u_dut.u_board.p_state_q[b] == BufReady) && p_q[b].held) aux_wrong_p = 1'b1;
+      if (nlp != int'(u_dut.u_board.p_state_q[b] == BufFilling)) aux_wrong_p = 1'b1;
     end
     // weight, parameter and deformable offset loads are single writers
     for (int i = 0; i < 2; i++) begin
-      if ((i < int'(u_dut.load_expect_count[LoadWgt]))
-          && !u_dut.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+      if ((i < int'(u_dut.u_board.load_expect_count[LoadWgt]))
+          && !u_dut.u_board.g_load_expect[LoadWgt].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadWgt].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
         aux_wrong_w = 1'b1;
-      if ((i < int'(u_dut.load_expect_count[LoadPof]))
-          && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
-          && !u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+      if ((i < int'(u_dut.u_board.load_expect_count[LoadPof]))
+          && !u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+          && !u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
         aux_wrong_p = 1'b1;
-      if ((i < int'(u_dut.load_expect_count[LoadPof]))
-          && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
-          && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
+      if ((i < int'(u_dut.u_board.load_expect_count[LoadPof]))
+          && u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+          && u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
         aux_wrong_p = 1'b1;
     end
   end
@@ -595,18 +626,18 @@ module fv_cmd_sched
       cov_p = 0;
       for (int j = 0; j < 2; j++) begin
         kb_expect_t e;
-        e = u_dut.u_c_ready_expect.g_flops.mem_q[u_dut.u_c_ready_expect.g_flops.rd_ptr_q^j[0]];
-        if (j < int'(u_dut.c_ready_expect_count)) begin
+        e = u_dut.u_board.u_c_ready_expect.g_flops.mem_q[u_dut.u_board.u_c_ready_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.u_board.c_ready_expect_count)) begin
           if (!e.both) begin
             if (e.buffer == b[0]) cov_r++;
-          end else if ((j == 0) && u_dut.c_ready_half_q) begin
+          end else if ((j == 0) && u_dut.u_board.c_ready_half_q) begin
             if ((e.buffer ^ 1'b1) == b[0]) cov_r++;
           end else begin
             cov_r++;
           end
         end
-        e = u_dut.u_c_free_expect.g_flops.mem_q[u_dut.u_c_free_expect.g_flops.rd_ptr_q^j[0]];
-        if (j < int'(u_dut.c_free_expect_count)) begin
+        e = u_dut.u_board.u_c_free_expect.g_flops.mem_q[u_dut.u_board.u_c_free_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.u_board.c_free_expect_count)) begin
           if (!e.both) begin
             if (e.buffer == b[0]) cov_f++;
           end else if ((j == 0) && c_free_half_q) begin
@@ -615,8 +646,8 @@ module fv_cmd_sched
             cov_f++;
           end
         end
-        e = u_dut.u_p_expect.g_flops.mem_q[u_dut.u_p_expect.g_flops.rd_ptr_q^j[0]];
-        if (j < int'(u_dut.p_expect_count)) begin
+        e = u_dut.u_board.u_p_expect.g_flops.mem_q[u_dut.u_board.u_p_expect.g_flops.rd_ptr_q^j[0]];
+        if (j < int'(u_dut.u_board.p_expect_count)) begin
           if (!e.both) begin
             if (e.buffer == b[0]) cov_p++;
           end else if ((j == 0) && p_free_half_q) begin
@@ -626,7 +657,7 @@ module fv_cmd_sched
           end
         end
       end
-      case (u_dut.c_state_q[b])
+      case (u_dut.u_board.c_state_q[b])
         BufFree:
         if (!((c_q[b] == '0) && !c_open_q[b] && (cov_r == 0) && (cov_f == 0))) aux_wrong_c = 1'b1;
         BufFilling:
@@ -642,15 +673,16 @@ module fv_cmd_sched
             && (cov_r == 0) && (cov_f == 1)))
           aux_wrong_c = 1'b1;
       endcase
-      if ((u_dut.p_state_q[b] == BufReleasing) != (cov_p == 1)) aux_wrong_pf = 1'b1;
+      if ((u_dut.u_board.p_state_q[b] == BufReleasing) != (cov_p == 1)) aux_wrong_pf = 1'b1;
       if (cov_p > 1) aux_wrong_pf = 1'b1;
     end
-    if (u_dut.c_free_half_q != c_free_half_q) aux_wrong_c = 1'b1;
-    if (u_dut.p_free_half_q != p_free_half_q) aux_wrong_pf = 1'b1;
-    if (u_dut.c_free_half_q && !(u_dut.c_free_expect_valid && u_dut.c_free_expect.both))
+    if (u_dut.u_board.c_free_half_q != c_free_half_q) aux_wrong_c = 1'b1;
+    if (u_dut.u_board.p_free_half_q != p_free_half_q) aux_wrong_pf = 1'b1;
+    if (u_dut.u_board.c_free_half_q && !(u_dut.u_board.c_free_expect_valid && u_dut.u_board.c_free_expect.both))
       aux_wrong_c = 1'b1;
-    if (u_dut.p_free_half_q && !(u_dut.p_expect_valid && u_dut.p_expect.both)) aux_wrong_pf = 1'b1;
-    if (u_dut.c_ready_half_q && !(u_dut.c_ready_expect_valid && u_dut.c_ready_expect.both))
+    if (u_dut.u_board.p_free_half_q && !(u_dut.u_board.p_expect_valid && u_dut.u_board.p_expect.both))
+      aux_wrong_pf = 1'b1;
+    if (u_dut.u_board.c_ready_half_q && !(u_dut.u_board.c_ready_expect_valid && u_dut.u_board.c_ready_expect.both))
       aux_wrong_c = 1'b1;
     // Each offset half has one source of its READY while FILLING: an open record chain, an
     // outstanding last writer, an open chain of offset-mode POSTs or its o_ready.
@@ -661,54 +693,54 @@ module fv_cmd_sched
       nlo_ofs = 0;
       cov_o = 0;
       for (int i = 0; i < 2; i++) begin
-        if ((i < int'(u_dut.load_expect_count[LoadPof]))
-            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
-            || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
-            && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])))) begin
+        if ((i < int'(u_dut.u_board.load_expect_count[LoadPof]))
+            && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs
+            || (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].rec
+            && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].buffer == b[0])))) begin
           nlo++;
-          if (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
+          if (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].last)
             nlo_last++;
-          if (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
+          if (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q ^ i[0]].ofs)
             nlo_ofs++;
         end
-        if ((i < int'(u_dut.o_free_expect_count))
-            && (u_dut.u_o_free_expect.g_flops.mem_q[u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].both
-            || (u_dut.u_o_free_expect.g_flops.mem_q[u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].buffer
+        if ((i < int'(u_dut.u_board.o_free_expect_count))
+            && (u_dut.u_board.u_o_free_expect.g_flops.mem_q[u_dut.u_board.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].both
+            || (u_dut.u_board.u_o_free_expect.g_flops.mem_q[u_dut.u_board.u_o_free_expect.g_flops.rd_ptr_q ^ i[0]].buffer
             == b[0])))
           cov_o++;
       end
-      if ((u_dut.load_expect_count[LoadPof] == 2'd2) && u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].last
-          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
-          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0])))
-          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
-          && (u_dut.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0]))))
+      if ((u_dut.u_board.load_expect_count[LoadPof] == 2'd2) && u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].last
+          && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
+          && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0])))
+          && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].ofs || (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].rec
+          && (u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.mem_q[!u_dut.u_board.g_load_expect[LoadPof].u_expect.g_flops.rd_ptr_q].buffer == b[0]))))
         aux_wrong_o = 1'b1;
       // a fill by offset-mode POSTs or by a deformable load has no other writer in flight
-      if ((o_open_q || (u_dut.o_ready_expect_count != 0)) && (nlo != 0)) aux_wrong_o = 1'b1;
+      if ((o_open_q || (u_dut.u_board.o_ready_expect_count != 0)) && (nlo != 0)) aux_wrong_o = 1'b1;
       if ((nlo_ofs != 0) && ((nlo != 1) || r_chain_q[b])) aux_wrong_o = 1'b1;
-      case (u_dut.o_state_q[b])
+      case (u_dut.u_board.o_state_q[b])
         BufFree:
         if (!((o_q[b] == '0) && (nlo == 0) && !o_open_q && !r_chain_q[b]
-            && (u_dut.o_ready_expect_count == 0) && (cov_o == 0)))
+            && (u_dut.u_board.o_ready_expect_count == 0) && (cov_o == 0)))
           aux_wrong_o = 1'b1;
         BufFilling:
         if (!(o_q[b].writing && !o_q[b].filled && !o_q[b].held && (cov_o == 0)
             && (nlo_last + int'(o_open_q) + int'(r_chain_q[b])
-            + int'(u_dut.o_ready_expect_count) == 1)))
+            + int'(u_dut.u_board.o_ready_expect_count) == 1)))
           aux_wrong_o = 1'b1;
         BufReady:
         if (!(!o_q[b].writing && o_q[b].filled && (nlo == 0) && !o_open_q && !r_chain_q[b]
-            && (u_dut.o_ready_expect_count == 0) && (cov_o == 0)))
+            && (u_dut.u_board.o_ready_expect_count == 0) && (cov_o == 0)))
           aux_wrong_o = 1'b1;
         default:
         if (!(o_q[b].held && o_q[b].filled && !o_q[b].writing && (nlo == 0) && !o_open_q
-            && !r_chain_q[b] && (u_dut.o_ready_expect_count == 0) && (cov_o == 1)))
+            && !r_chain_q[b] && (u_dut.u_board.o_ready_expect_count == 0) && (cov_o == 1)))
           aux_wrong_o = 1'b1;
       endcase
     end
     // the POSTs' chain and o_ready fill both halves together
-    if ((o_open_q || (u_dut.o_ready_expect_count != 0))
-        && (u_dut.o_state_q != {BufFilling, BufFilling}))
+    if ((o_open_q || (u_dut.u_board.o_ready_expect_count != 0))
+        && (u_dut.u_board.o_state_q != {BufFilling, BufFilling}))
       aux_wrong_o = 1'b1;
   end
 
@@ -725,25 +757,25 @@ module fv_cmd_sched
 
   always_comb begin
     aux_wrong_fifo = 1'b0;
-    if ((u_dut.g_load_expect[0].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[0].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[0].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[0].u_expect.count_q[0])))
+    if ((u_dut.u_board.g_load_expect[0].u_expect.count_q > 2'd2) || (u_dut.u_board.g_load_expect[0].u_expect.g_flops.wr_ptr_q != (u_dut.u_board.g_load_expect[0].u_expect.g_flops.rd_ptr_q ^ u_dut.u_board.g_load_expect[0].u_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.g_load_expect[1].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[1].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[1].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[1].u_expect.count_q[0])))
+    if ((u_dut.u_board.g_load_expect[1].u_expect.count_q > 2'd2) || (u_dut.u_board.g_load_expect[1].u_expect.g_flops.wr_ptr_q != (u_dut.u_board.g_load_expect[1].u_expect.g_flops.rd_ptr_q ^ u_dut.u_board.g_load_expect[1].u_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.g_load_expect[2].u_expect.count_q > 2'd2) || (u_dut.g_load_expect[2].u_expect.g_flops.wr_ptr_q != (u_dut.g_load_expect[2].u_expect.g_flops.rd_ptr_q ^ u_dut.g_load_expect[2].u_expect.count_q[0])))
+    if ((u_dut.u_board.g_load_expect[2].u_expect.count_q > 2'd2) || (u_dut.u_board.g_load_expect[2].u_expect.g_flops.wr_ptr_q != (u_dut.u_board.g_load_expect[2].u_expect.g_flops.rd_ptr_q ^ u_dut.u_board.g_load_expect[2].u_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_a_expect.count_q > 2'd2) || (u_dut.u_a_expect.g_flops.wr_ptr_q != (u_dut.u_a_expect.g_flops.rd_ptr_q ^ u_dut.u_a_expect.count_q[0])))
+    if ((u_dut.u_board.u_a_expect.count_q > 2'd2) || (u_dut.u_board.u_a_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_a_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_a_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_w_expect.count_q > 2'd2) || (u_dut.u_w_expect.g_flops.wr_ptr_q != (u_dut.u_w_expect.g_flops.rd_ptr_q ^ u_dut.u_w_expect.count_q[0])))
+    if ((u_dut.u_board.u_w_expect.count_q > 2'd2) || (u_dut.u_board.u_w_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_w_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_w_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_c_ready_expect.count_q > 2'd2) || (u_dut.u_c_ready_expect.g_flops.wr_ptr_q != (u_dut.u_c_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_c_ready_expect.count_q[0])))
+    if ((u_dut.u_board.u_c_ready_expect.count_q > 2'd2) || (u_dut.u_board.u_c_ready_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_c_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_c_ready_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_c_free_expect.count_q > 2'd2) || (u_dut.u_c_free_expect.g_flops.wr_ptr_q != (u_dut.u_c_free_expect.g_flops.rd_ptr_q ^ u_dut.u_c_free_expect.count_q[0])))
+    if ((u_dut.u_board.u_c_free_expect.count_q > 2'd2) || (u_dut.u_board.u_c_free_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_c_free_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_c_free_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_p_expect.count_q > 2'd2) || (u_dut.u_p_expect.g_flops.wr_ptr_q != (u_dut.u_p_expect.g_flops.rd_ptr_q ^ u_dut.u_p_expect.count_q[0])))
+    if ((u_dut.u_board.u_p_expect.count_q > 2'd2) || (u_dut.u_board.u_p_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_p_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_p_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_o_ready_expect.count_q > 2'd2) || (u_dut.u_o_ready_expect.g_flops.wr_ptr_q != (u_dut.u_o_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_o_ready_expect.count_q[0])))
+    if ((u_dut.u_board.u_o_ready_expect.count_q > 2'd2) || (u_dut.u_board.u_o_ready_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_o_ready_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_o_ready_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
-    if ((u_dut.u_o_free_expect.count_q > 2'd2) || (u_dut.u_o_free_expect.g_flops.wr_ptr_q != (u_dut.u_o_free_expect.g_flops.rd_ptr_q ^ u_dut.u_o_free_expect.count_q[0])))
+    if ((u_dut.u_board.u_o_free_expect.count_q > 2'd2) || (u_dut.u_board.u_o_free_expect.g_flops.wr_ptr_q != (u_dut.u_board.u_o_free_expect.g_flops.rd_ptr_q ^ u_dut.u_board.u_o_free_expect.count_q[0])))
       aux_wrong_fifo = 1'b1;
   end
 

@@ -46,6 +46,9 @@ module tb_kb_cmd_attn;
   logic walk_roi_error;
   logic [RoiIdxW-1:0] walk_roi_index;
   logic walk_roi_start;
+  logic [RoiIdxW-1:0] walk_roi_start_index;
+  logic walk_cut;
+  kb_resume_t walk_resume;
   logic walk_roi_ready;
   logic [LoadClasses-1:0] walk_load_valid;
   kb_load_t walk_load;
@@ -63,7 +66,45 @@ module tb_kb_cmd_attn;
   logic walk_store_ready;
   logic walk_busy;
   logic [RingIdxW-1:0] head;
+  logic halted;
   kb_cmd_status_t status;
+  logic sched_complete;
+  logic sched_irq_en;
+  logic sched_busy;
+  logic sched_idle_all;
+  logic drain_active;
+  logic drain_aborting;
+  logic drain_abort_event;
+  logic drain_error_event;
+  kb_err_e drain_error_code;
+  logic [RoiIdxW-1:0] drain_error_roi;
+
+  // client 0's head and halt, kept here as the arbiter keeps them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head   <= '0;
+      halted <= 1'b0;
+    end else begin
+      if (sched_complete) begin
+        head <= head + 1'b1;
+      end
+      if (drain_error_event) begin
+        halted <= 1'b1;
+      end else if (1'b0) begin
+        halted <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    status = '0;
+    status.head = head;
+    status.halted = halted;
+    status.error_event = drain_error_event;
+    status.error_code = drain_error_code;
+    status.error_index = head;
+    status.error_roi = drain_error_roi;
+  end
 
   // engines
   logic [LoadClasses-1:0] load_valid;
@@ -97,11 +138,20 @@ module tb_kb_cmd_attn;
   int stores_done;
   int ready_percent;
 
+  // cut and resume, driven into the attention walker
+  logic cut_request;
+  kb_resume_t resume_start;
+  int stores_emitted;
+
   kb_cmd_walker u_walker (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
-      .host_cmd_enable_i         (1'b1),
+      .client_walk_enable_i      (1'b1),
+      .client_walk_cut_i         (cut_request),
+      .client_walk_resume_i      (resume_start),
+      .walk_client_cut_o         (walk_cut),
+      .walk_client_resume_o      (walk_resume),
       .decode_walk_valid_i       (decode_valid),
       .decode_walk_layer_i       (decode_layer),
       .walk_decode_ready_o       (decode_ready),
@@ -116,6 +166,7 @@ module tb_kb_cmd_attn;
       .walk_sched_roi_error_o    (walk_roi_error),
       .walk_sched_roi_index_o    (walk_roi_index),
       .walk_roi_start_o          (walk_roi_start),
+      .walk_roi_start_index_o    (walk_roi_start_index),
       .roi_walk_valid_i          (1'b0),
       .roi_walk_rec_i            ('0),
       .walk_roi_ready_o          (walk_roi_ready),
@@ -139,9 +190,18 @@ module tb_kb_cmd_attn;
   kb_cmd_sched u_sched (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
-      .host_cmd_ring_size_log2_i (4'd4),
-      .host_cmd_pulse_i          ('0),
-      .cmd_host_status_o         (status),
+      .client_sched_abort_i      (1'b0),
+      .client_sched_clear_i      (1'b0),
+      .sched_client_complete_o   (sched_complete),
+      .sched_client_irq_en_o     (sched_irq_en),
+      .sched_client_busy_o       (sched_busy),
+      .sched_client_idle_o       (sched_idle_all),
+      .drain_client_active_o     (drain_active),
+      .drain_client_aborting_o   (drain_aborting),
+      .drain_client_error_event_o(drain_error_event),
+      .drain_client_error_code_o (drain_error_code),
+      .drain_client_error_roi_o  (drain_error_roi),
+      .drain_client_abort_event_o(drain_abort_event),
       .walk_sched_start_i        (walk_start),
       .walk_sched_irq_en_i       (walk_irq_en),
       .walk_sched_error_i        (walk_error),
@@ -166,9 +226,6 @@ module tb_kb_cmd_attn;
       .sched_walk_idle_o         (sched_idle),
       .sched_walk_room_o         (sched_room),
       .sched_walk_o_post_queued_o(o_post_queued),
-      .walk_busy_i               (walk_busy),
-      .sched_fetch_head_o        (head),
-      .fetch_busy_i              (1'b0),
       .cmd_dma_desc_valid_i      (1'b0),
       .cmd_dma_desc_ready_i      (1'b0),
       .cmd_dma_load_valid_o      (load_valid),
@@ -237,6 +294,9 @@ module tb_kb_cmd_attn;
     layer.level_points = 5'(levels * points);
     layer.head_groups_last = 2'(head_groups - 1);
     layer.ref_word = OfsHalfAddrW'(ceil_div(tile_w * levels * points, 2));
+    layer.tile_last_w = 8'((out_w % tile_w == 0) ? tile_w : out_w % tile_w);
+    layer.rec_tile_step = RecStepW'(tile_w * levels * points * 8);
+    layer.rec_last_step = RecStepW'(int'(layer.tile_last_w) * levels * points * 8);
     layer.og_last = OgW'(ceil_div(groups, 2) - 1);
     layer.last_og_single = groups[0];
     layer.relu = seed[0];
@@ -331,7 +391,7 @@ module tb_kb_cmd_attn;
   bit c_next_m;
   bit o_half_m;
 
-  task automatic expect_layer(kb_layer_t layer);
+  task automatic expect_layer(kb_layer_t layer, kb_attn_resume_t from = '0);
     int levels;
     int points;
     int groups;
@@ -340,6 +400,7 @@ module tb_kb_cmd_attn;
     int last_live;
     bit a_used;
     bit a_group;
+    bit group_first;
     levels = int'(layer.levels_last) + 1;
     points = int'(layer.points_last) + 1;
     head_groups = int'(layer.head_groups_last) + 1;
@@ -356,10 +417,11 @@ module tb_kb_cmd_attn;
 
     // windows of group 0, and of group g + 1 after the first tile of group g
     a_group = a_next_m;
-    for (int g = 0; g < groups; g++) begin
+    for (int g = int'(from.group); g < groups; g++) begin
       int h;
       h = g / head_groups;
-      if ((g == 0) && a_used) begin
+      group_first = 1'b1;
+      if ((g == int'(from.group)) && a_used) begin
         bit first;
         first = 1'b1;
         for (int l = 0; l < levels; l++) begin
@@ -379,6 +441,10 @@ module tb_kb_cmd_attn;
           kb_compute_t c;
           kb_post_t p;
           kb_cmd_store_t s;
+          // tiles before the resume position were stored by the cut run
+          if ((g == int'(from.group)) && ((oy < int'(from.row))
+              || ((oy == int'(from.row)) && (ox < int'(from.column) * int'(layer.tile_w)))))
+            continue;
           n = (int'(layer.out_w) - ox < int'(layer.tile_w)) ? int'(layer.out_w) - ox
               : int'(layer.tile_w);
           q0 = oy * int'(layer.out_w) + ox;
@@ -471,7 +537,7 @@ module tb_kb_cmd_attn;
           c_next_m = !c_next_m;
           o_half_m = !o_half_m;
 
-          if ((oy == 0) && (ox == 0) && a_used && (g < groups - 1)) begin
+          if (group_first && a_used && (g < groups - 1)) begin
             bit first;
             first = 1'b1;
             for (int l = 0; l < levels; l++) begin
@@ -483,6 +549,7 @@ module tb_kb_cmd_attn;
             end
             a_next_m = !a_next_m;
           end
+          group_first = 1'b0;
         end
       end
       if (a_used) a_group = !a_group;
@@ -666,9 +733,135 @@ module tb_kb_cmd_attn;
           ));
     check(expect_store_q.size() == 0, $sformatf(
           "%s: %0d STOREs missing", name, expect_store_q.size()));
-    check(u_sched.o_state_q == {BufFree, BufFree}, $sformatf("%s: offset halves not free", name));
-    check(u_sched.a_state_q == {BufFree, BufFree}, $sformatf("%s: activation buffers not free", name
+    check(u_sched.u_board.o_state_q == {BufFree, BufFree}, $sformatf(
+          "%s: offset halves not free", name));
+    check(u_sched.u_board.a_state_q == {BufFree, BufFree}, $sformatf(
+          "%s: activation buffers not free", name));
+  endtask
+
+  // STOREs the walker has emitted, and a cut requested once they reach cut_after
+  int cut_after;
+  bit cut_armed;
+
+  always @(posedge clk) begin
+    int emitted;
+    emitted = stores_emitted;
+    if (rst_n && walk_store_valid && walk_store_ready) emitted++;
+    stores_emitted <= emitted;
+    cut_request <= cut_armed && (emitted >= cut_after);
+  end
+
+  function automatic int layer_groups(kb_layer_t layer);
+    return 2 * (int'(layer.og_last) + 1) - int'(layer.last_og_single);
+  endfunction
+
+  function automatic int row_tiles(kb_layer_t layer);
+    return ceil_div(int'(layer.out_w), int'(layer.tile_w));
+  endfunction
+
+  function automatic int unit_index(kb_layer_t layer, kb_attn_resume_t position);
+    return (int'(position.group) * int'(layer.out_h) + int'(position.row)) * row_tiles(layer) +
+        int'(position.column);
+  endfunction
+
+  task automatic start_layer(kb_layer_t layer);
+    decode_valid <= 1'b1;
+    decode_layer <= layer;
+    do @(negedge clk); while (!(decode_valid && decode_ready));
+    @(posedge clk);
+    decode_valid <= 1'b0;
+  endtask
+
+  // The switch clear after a cut returns the walker and the scheduler to their reset state, so
+  // the testbench resets them once everything emitted has completed.
+  task automatic settle_and_clear(string name);
+    int quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(negedge clk);
+      if (walk_busy || (pending_total() != 0) || (|load_valid) || compute_valid || post_valid
+          || store_valid)
+        quiet = 0;
+      else quiet++;
+    end
+    check(
+        (expect_compute_q.size() == expect_post_q.size())
+          && (expect_post_q.size() == expect_store_q.size()),
+        $sformatf("%s: the cut splits a tile", name));
+    expect_act_q.delete();
+    expect_pof_q.delete();
+    expect_compute_q.delete();
+    expect_post_q.delete();
+    expect_store_q.delete();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    a_next_m = 1'b0;
+    p_next_m = 1'b0;
+    c_next_m = 1'b0;
+    o_half_m = 1'b0;
+  endtask
+
+  // A layer cut after its unit cut_units and resumed from the reported position must emit the
+  // uncut layer's stream: the cut run a prefix of each instruction class, the resumed run the
+  // rest with fresh toggles. Window loads emitted ahead by the cut run are emitted again.
+  task automatic run_cut(kb_layer_t layer, int cut_units, string name);
+    kb_attn_resume_t position;
+    int unit_count;
+    int stores_before;
+    bit cut_seen;
+    unit_count = layer_groups(layer) * int'(layer.out_h) * row_tiles(layer);
+    expect_layer(layer);
+    stores_before = stores_emitted;
+    cut_after = stores_emitted + cut_units;
+    cut_armed = 1'b1;
+    start_layer(layer);
+    cut_seen = 1'b0;
+    do begin
+      @(negedge clk);
+      if (u_walker.u_attn.attn_walk_cut_o) begin
+        cut_seen = 1'b1;
+        position = kb_attn_resume_t'(u_walker.u_attn.attn_walk_resume_o);
+      end
+    end while (walk_busy);
+    cut_armed = 1'b0;
+    if (cut_units >= unit_count) begin
+      check(!cut_seen, $sformatf("%s: a cut after the last unit", name));
+      do @(negedge clk); while (!sched_idle || (pending_total() != 0));
+      check_drained(name);
+      layers_done++;
+      return;
+    end
+    check(cut_seen, $sformatf("%s: no cut", name));
+    check(stores_emitted - stores_before == cut_units, $sformatf(
+          "%s: %0d tiles before the cut, expected %0d",
+          name,
+          stores_emitted - stores_before,
+          cut_units
           ));
+    check(unit_index(layer, position) == cut_units, $sformatf(
+          "%s: resume at unit %0d (%p), expected %0d",
+          name,
+          unit_index(
+              layer, position
+          ),
+          position,
+          cut_units
+          ));
+    $display("cmd_attn: %s: cut after %0d tiles, resumed at group %0d row %0d column %0d", name,
+             stores_emitted - stores_before, position.group, position.row, position.column);
+    settle_and_clear(name);
+
+    expect_layer(layer, position);
+    resume_start = kb_resume_t'(position);
+    start_layer(layer);
+    @(negedge clk);
+    resume_start = '0;
+    do @(negedge clk); while (walk_busy || !sched_idle || (pending_total() != 0));
+    @(posedge clk);
+    check_drained(name);
+    layers_done++;
   endtask
 
   initial begin
@@ -694,6 +887,11 @@ module tb_kb_cmd_attn;
     p_next_m = 1'b0;
     c_next_m = 1'b0;
     o_half_m = 1'b0;
+    cut_request = 1'b0;
+    cut_armed = 1'b0;
+    cut_after = 0;
+    resume_start = '0;
+    stores_emitted = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -717,6 +915,19 @@ module tb_kb_cmd_attn;
     };
     run_layers(layers);
     check_drained("one tile a row, one query a tile");
+
+    // cuts within a group, at group changes and before the last tile, each resumed
+    ready_percent = 70;
+    run_cut(attn_layer(4, 4, 2, 2, 10, 3, 4, 4'b1111, seed + 5), 5, "cut within group 0");
+    run_cut(attn_layer(4, 4, 2, 2, 10, 3, 4, 4'b1111, seed + 6), 9, "cut at a group change");
+    run_cut(attn_layer(4, 4, 2, 2, 10, 3, 4, 4'b1111, seed + 7), 22, "cut within group 2");
+    run_cut(attn_layer(4, 4, 2, 2, 10, 3, 4, 4'b1111, seed + 8), 35, "cut before the last tile");
+    run_cut(attn_layer(3, 3, 1, 3, 7, 2, 3, 4'b0101, seed + 9), 6,
+            "cut at a group change, 3 levels");
+    run_cut(attn_layer(1, 1, 4, 1, 5, 1, 5, 4'b0000, seed + 10), 2, "cut with no window");
+    ready_percent = 100;
+    run_cut(attn_layer(4, 1, 3, 2, 6, 2, 1, 4'b1000, seed + 11), 13, "cut of one-query tiles");
+    run_cut(attn_layer(2, 4, 1, 1, 9, 1, 16, 4'b0011, seed + 12), 1, "no cut in a one-tile layer");
 
     if (errors != 0) failed = 1;
     $display("cmd_attn: %0d layers, %0d checks, %0d wrong", layers_done, checks, errors);

@@ -55,6 +55,9 @@ module tb_kb_cmd_roi;
   logic walk_roi_error;
   logic [RoiIdxW-1:0] walk_roi_index;
   logic walk_roi_start;
+  logic [RoiIdxW-1:0] walk_roi_start_index;
+  logic walk_cut;
+  kb_resume_t walk_resume;
   logic record_valid;
   kb_roi_rec_t record;
   logic record_ready;
@@ -74,7 +77,45 @@ module tb_kb_cmd_roi;
   logic walk_store_ready;
   logic walk_busy;
   logic [RingIdxW-1:0] head;
+  logic halted;
   kb_cmd_status_t status;
+  logic sched_complete;
+  logic sched_irq_en;
+  logic sched_busy;
+  logic sched_idle_all;
+  logic drain_active;
+  logic drain_aborting;
+  logic drain_abort_event;
+  logic drain_error_event;
+  kb_err_e drain_error_code;
+  logic [RoiIdxW-1:0] drain_error_roi;
+
+  // client 0's head and halt, kept here as the arbiter keeps them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head <= '0;
+      halted <= 1'b0;
+    end else begin
+      if (sched_complete) begin
+        head <= head + 1'b1;
+      end
+      if (drain_error_event) begin
+        halted <= 1'b1;
+      end else if (host_pulse.error_clear) begin
+        halted <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    status = '0;
+    status.head = head;
+    status.halted = halted;
+    status.error_event = drain_error_event;
+    status.error_code = drain_error_code;
+    status.error_index = head;
+    status.error_roi = drain_error_roi;
+  end
   kb_host_cmd_t host_pulse;
 
   // engines
@@ -108,6 +149,13 @@ module tb_kb_cmd_roi;
   int posts_taken;
   int stores_done;
   int stores_expected;
+
+  // cut and resume, driven into the ROI walker
+  logic cut_request;
+  bit cut_armed;
+  int cut_after;
+  int stores_emitted;
+  kb_resume_t resume_start;
   int ready_percent;
 
   // record source
@@ -123,7 +171,11 @@ module tb_kb_cmd_roi;
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
       .cmd_all_clear_i           (clear),
-      .host_cmd_enable_i         (1'b1),
+      .client_walk_enable_i      (!status.halted),
+      .client_walk_cut_i         (cut_request),
+      .client_walk_resume_i      (resume_start),
+      .walk_client_cut_o         (walk_cut),
+      .walk_client_resume_o      (walk_resume),
       .decode_walk_valid_i       (decode_valid),
       .decode_walk_layer_i       (decode_layer),
       .walk_decode_ready_o       (decode_ready),
@@ -138,6 +190,7 @@ module tb_kb_cmd_roi;
       .walk_sched_roi_error_o    (walk_roi_error),
       .walk_sched_roi_index_o    (walk_roi_index),
       .walk_roi_start_o          (walk_roi_start),
+      .walk_roi_start_index_o    (walk_roi_start_index),
       .roi_walk_valid_i          (record_valid),
       .roi_walk_rec_i            (record),
       .walk_roi_ready_o          (record_ready),
@@ -161,9 +214,18 @@ module tb_kb_cmd_roi;
   kb_cmd_sched u_sched (
       .clk_i                     (clk),
       .rst_ni                    (rst_n),
-      .host_cmd_ring_size_log2_i (4'd4),
-      .host_cmd_pulse_i          (host_pulse),
-      .cmd_host_status_o         (status),
+      .client_sched_abort_i      (host_pulse.abort_request),
+      .client_sched_clear_i      (1'b0),
+      .sched_client_complete_o   (sched_complete),
+      .sched_client_irq_en_o     (sched_irq_en),
+      .sched_client_busy_o       (sched_busy),
+      .sched_client_idle_o       (sched_idle_all),
+      .drain_client_active_o     (drain_active),
+      .drain_client_aborting_o   (drain_aborting),
+      .drain_client_error_event_o(drain_error_event),
+      .drain_client_error_code_o (drain_error_code),
+      .drain_client_error_roi_o  (drain_error_roi),
+      .drain_client_abort_event_o(drain_abort_event),
       .walk_sched_start_i        (walk_start),
       .walk_sched_irq_en_i       (walk_irq_en),
       .walk_sched_error_i        (walk_error),
@@ -188,9 +250,6 @@ module tb_kb_cmd_roi;
       .sched_walk_idle_o         (sched_idle),
       .sched_walk_room_o         (sched_room),
       .sched_walk_o_post_queued_o(o_post_queued),
-      .walk_busy_i               (walk_busy),
-      .sched_fetch_head_o        (head),
-      .fetch_busy_i              (1'b0),
       .cmd_dma_desc_valid_i      (1'b0),
       .cmd_dma_desc_ready_i      (1'b0),
       .cmd_dma_load_valid_o      (load_valid),
@@ -373,7 +432,7 @@ module tb_kb_cmd_roi;
   bit p_next_m;
   bit c_next_m;
 
-  function automatic void expect_layer(kb_layer_t layer, roi_t rois[$]);
+  function automatic void expect_layer(kb_layer_t layer, roi_t rois[$], int first = 0);
     int groups;
     int rows;
     int tile_h;
@@ -385,7 +444,7 @@ module tb_kb_cmd_roi;
     groups = int'(layer.roi_groups_last) + 1;
     rows = int'(layer.out_h);
     tile_h = int'(layer.tile_h);
-    roi_out = layer.out_base;
+    roi_out = layer.out_base + AxiAddrW'(first) * AxiAddrW'(layer.ofs_pixel_stride);
     units = 0;
     unit_of_load_q.delete();
     unit_of_compute_q.delete();
@@ -394,7 +453,7 @@ module tb_kb_cmd_roi;
 
     // Window loads in unit order, each into the other buffer. A unit is an ROI whose window is
     // empty or fits a buffer for all groups, or one group of a larger window.
-    foreach (rois[r]) begin
+    for (int r = first; r < rois.size(); r++) begin
       bit fit;
       if (rois[r].rec.error) break;
       fit = rois[r].rec.groups_fit;
@@ -413,7 +472,7 @@ module tb_kb_cmd_roi;
     units = 0;
     loaded = 0;
     a_unit = a_start;
-    foreach (rois[r]) begin
+    for (int r = first; r < rois.size(); r++) begin
       bit fit;
       bit empty;
       logic [AxiAddrW-1:0] group_out;
@@ -730,9 +789,9 @@ module tb_kb_cmd_roi;
           ));
     check(expect_store_q.size() == 0, $sformatf(
           "%s: %0d STOREs missing", name, expect_store_q.size()));
-    check(u_sched.a_state_q == {BufFree, BufFree}, $sformatf("%s: activation buffers not free", name
+    check(u_sched.u_board.a_state_q == {BufFree, BufFree}, $sformatf("%s: activation buffers not free", name
           ));
-    check(u_sched.c_state_q == {BufFree, BufFree}, $sformatf("%s: accumulator buffers not free",
+    check(u_sched.u_board.c_state_q == {BufFree, BufFree}, $sformatf("%s: accumulator buffers not free",
                                                              name));
   endtask
 
@@ -797,6 +856,113 @@ module tb_kb_cmd_roi;
     c_next_m = 1'b0;
   endtask
 
+  always @(posedge clk) begin
+    int emitted;
+    emitted = stores_emitted;
+    if (rst_n && walk_store_valid && walk_store_ready) emitted++;
+    stores_emitted <= emitted;
+    cut_request <= cut_armed && (emitted >= cut_after);
+  end
+
+  task automatic start_layer(kb_layer_t layer);
+    decode_valid <= 1'b1;
+    decode_layer <= layer;
+    do @(negedge clk); while (!(decode_valid && decode_ready));
+    @(posedge clk);
+    decode_valid <= 1'b0;
+  endtask
+
+  // The switch clear after a cut returns the walker and the scheduler to their reset state, so
+  // the testbench resets them once everything emitted has completed.
+  task automatic settle_and_clear();
+    int quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(negedge clk);
+      if (walk_busy || (pending_total() != 0) || (|load_valid) || compute_valid || post_valid
+          || store_valid)
+        quiet = 0;
+      else quiet++;
+    end
+    expect_act_q.delete();
+    expect_pof_q.delete();
+    expect_compute_q.delete();
+    expect_post_q.delete();
+    expect_store_q.delete();
+    records_q.delete();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    a_next_m = 1'b0;
+    p_next_m = 1'b0;
+    c_next_m = 1'b0;
+  endtask
+
+  // A layer cut once cut_stores STOREs are emitted stops after the ROI that holds that STORE
+  // and is resumed at the next ROI, whose window it loads itself. The cut run emits a prefix of
+  // each instruction class of the uncut layer and the resumed run the rest, with fresh
+  // toggles. A failing record at or after the resumed ROI is reported with its own index.
+  task automatic run_cut(kb_layer_t layer, roi_t rois[$], int cut_stores, int failing,
+                         string name);
+    kb_roi_resume_t position;
+    int per_roi;
+    int next_roi;
+    int stores_before;
+    bit cut_seen;
+    per_roi = (int'(layer.roi_groups_last) + 1) * ceil_div(int'(layer.out_h), int'(layer.tile_h));
+    next_roi = (cut_stores - 1) / per_roi + 1;
+    expect_layer(layer, rois);
+    foreach (rois[r]) begin
+      records_q.push_back(rois[r]);
+      if (rois[r].rec.error) break;
+    end
+    stores_before = stores_emitted;
+    cut_after = stores_emitted + cut_stores;
+    cut_armed = 1'b1;
+    start_layer(layer);
+    cut_seen = 1'b0;
+    do begin
+      @(negedge clk);
+      if (u_walker.u_roi.roi_walk_cut_o) begin
+        cut_seen = 1'b1;
+        position = kb_roi_resume_t'(u_walker.u_roi.roi_walk_resume_o);
+      end
+    end while (walk_busy);
+    cut_armed = 1'b0;
+    check(cut_seen, $sformatf("%s: no cut", name));
+    check(stores_emitted - stores_before == next_roi * per_roi, $sformatf(
+          "%s: %0d tiles before the cut, expected %0d", name, stores_emitted - stores_before,
+          next_roi * per_roi));
+    check(int'(position.roi) == next_roi, $sformatf(
+          "%s: resume at ROI %0d, expected %0d", name, position.roi, next_roi));
+    $display("cmd_roi: %s: cut after %0d STOREs, resumed at ROI %0d", name,
+             stores_emitted - stores_before, position.roi);
+    settle_and_clear();
+
+    stores_expected = 0;
+    expect_layer(layer, rois, int'(position.roi));
+    for (int r = int'(position.roi); r < rois.size(); r++) begin
+      records_q.push_back(rois[r]);
+      if (rois[r].rec.error) break;
+    end
+    resume_start = kb_resume_t'(position);
+    start_layer(layer);
+    @(negedge clk);
+    resume_start = '0;
+    if (failing >= 0) begin
+      do @(negedge clk); while (!status.error_event);
+      check(status.error_roi == RoiIdxW'(failing), $sformatf(
+            "%s: error ROI %0d, expected %0d", name, status.error_roi, failing));
+      do @(negedge clk); while (walk_busy || (pending_total() != 0));
+    end else begin
+      do @(negedge clk); while (walk_busy || !sched_idle || (pending_total() != 0));
+    end
+    @(posedge clk);
+    check_drained(name);
+    layers_done++;
+  endtask
+
   initial begin
     int seed;
     int failed;
@@ -824,6 +990,11 @@ module tb_kb_cmd_roi;
     a_next_m = 1'b0;
     p_next_m = 1'b0;
     c_next_m = 1'b0;
+    cut_request = 1'b0;
+    cut_armed = 1'b0;
+    cut_after = 0;
+    stores_emitted = 0;
+    resume_start = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -901,6 +1072,47 @@ module tb_kb_cmd_roi;
       roi_record(layer, 2, 5, 6, 3, 2, 1'b0, seed + 1)
     };
     run_layer(layer, rois, "after the error");
+
+    // Cuts between ROIs, each resumed at the next ROI. The first cut is requested at the
+    // ROI's first STORE, so the next ROI's window is not loaded ahead.
+    layer = roi_layer(4, 4, 7, 5, 2, 1, seed + 8);
+    rois = {
+      roi_record(layer, 3, 4, 9, 6, 5, 1'b0, seed),
+      roi_record(layer, 100, 20, 20, 7, 7, 1'b0, seed + 1),
+      roi_record(layer, 0, 0, 1, 1, 0, 1'b0, seed + 2),
+      roi_record(layer, 5, 5, 8, 8, 3, 1'b0, seed + 3)
+    };
+    run_cut(layer, rois, 13, -1, "cut after ROI 1, requested early");
+    run_cut(layer, rois, 12, -1, "cut after ROI 0, requested late");
+
+    layer = roi_layer(16, 3, 4, 3, 3, 2, seed + 9);
+    rois = {
+      roi_record(layer, 10, 10, 40, 10, 4, 1'b0, seed),
+      roi_record(layer, 0, 50, 33, 13, 2, 1'b0, seed + 1),
+      roi_record(layer, 2, 2, 30, 12, 1, 1'b0, seed + 2)
+    };
+    run_cut(layer, rois, 32, -1, "cut of group-by-group ROIs");
+
+    layer = roi_layer(8, 4, 3, 2, 1, 0, seed + 10);
+    rois = {
+      roi_record(layer, 5, 6, 60, 9, 1, 1'b0, seed),
+      roi_record(layer, 0, 0, 0, 0, 2, 1'b0, seed + 1),
+      roi_record(layer, 7, 2, 12, 4, 3, 1'b0, seed + 2),
+      roi_record(layer, 40, 30, 17, 21, 0, 1'b0, seed + 3)
+    };
+    run_cut(layer, rois, 1, -1, "cut before an empty ROI");
+    run_cut(layer, rois, 20, -1, "cut after an empty ROI");
+
+    // a record error after the resumed ROI reports its own index
+    layer = roi_layer(2, 5, 5, 4, 3, 1, seed + 11);
+    rois = {
+      roi_record(layer, 1, 1, 4, 4, 5, 1'b0, seed),
+      roi_record(layer, 2, 2, 5, 4, 3, 1'b0, seed + 1),
+      roi_record(layer, 1, 1, 4, 4, 5, 1'b0, seed + 2),
+      roi_record(layer, 0, 0, 0, 0, 0, 1'b1, seed + 3),
+      roi_record(layer, 1, 1, 4, 4, 5, 1'b0, seed + 4)
+    };
+    run_cut(layer, rois, 4, 3, "record error after a resume");
 
     if (errors != 0) failed = 1;
     $display("cmd_roi: %0d layers, %0d checks, %0d wrong", layers_done, checks, errors);
