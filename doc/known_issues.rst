@@ -18,7 +18,7 @@ Features not yet built
    * - Feature
      - Status
    * - Two clients with preemption
-     - Built in the RTL and run at the top level by the directed tests of both clients and of a cut in every mode, but not yet closed: the error, abort, reset and random tests of two clients, their coverage, proofs and mutants, and the preemption latency and resume cost are not all run on this revision. ``make synth`` fails timing (see the next table), and the changed units must be laid out and proved again once that is mended.
+     - Built in the RTL and run at the top level by the directed tests of both clients and of a cut in every mode, but not yet closed: the error, abort, reset and random tests of two clients, their coverage, proofs and mutants, and the preemption latency and resume cost are not all run on this revision. At revision 0ae1b99 ``make synth`` meets timing and both changed units pass ``make pnr-UNIT`` and ``make eq-UNIT`` (see the next table).
 
 Targets not yet met or measured
 -------------------------------
@@ -34,7 +34,7 @@ Targets not yet met or measured
    * - Proof sizes
      - The DMA read path is proved with 4 read IDs instead of 16 and the miss engine with 4 slots and 4 line entries per pool instead of 32 each (``make formal``). Their shipped sizes are not proved. The ROI position generator is proved on narrowed coordinates (8-bit coordinates and 14-bit sums) for walks of up to 4 bins a row and 8 bin rows a pair (``formal-tile_seq_roi``). At full width the same proof was not decided within 15 minutes, so the generator at full width is covered only in simulation, by the assertions ``a_roi_gen_*`` and ``a_roi_step_position`` of ``kb_tile_seq_roi_chk`` in ``test-seq`` and in every top-level ROI test.
    * - Layout of the whole block
-     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. At revision 5d0c43a, which registers the activation scratchpad's read data and moves the sampler's fixed latencies with it, ``kb_act_spad`` and ``kb_wgt_spad`` passed ``make pnr-UNIT`` and ``make eq-UNIT`` with every net routed, no router violation and no negative setup or hold slack at WC and BC (``syn/README.rst``). The registered read moved fixed latencies in ``kb_gather``, ``kb_tile_seq``, ``kb_host_if`` and ``kb_cmd_proc``, and those four passed the same checks at 5d0c43a, ``kb_tile_seq`` also at 3400392. The other units keep their results of the previous revisions. The smallest hold margin is 0.6 ps (``kb_accum``, BC). ``make pnr`` and ``make eq`` were not run as whole targets.
+     - The standard-cell count of ``kb_top`` is above 40,000, so ``make pnr`` lays out the units one by one and the glue of ``kb_top`` is timed only in synthesis. At revision 0ae1b99, with two clients and the mended ROI record fetch, ``kb_host_if`` and ``kb_cmd_proc`` passed ``make pnr-UNIT`` and ``make eq-UNIT`` with every net routed, no router violation and no negative setup or hold slack at WC and BC (Synthesis, layout and equivalence, section Layout by unit). The RTL of ``kb_act_spad``, ``kb_wgt_spad`` and ``kb_gather`` is that of 5d0c43a and the RTL of ``kb_tile_seq`` that of 3400392, where they passed the same checks, and the other units keep their results of earlier revisions. The worst path of ``make synth`` at 0ae1b99 runs from the APB decode through the glue and ``kb_cmd_proc`` to the attention walker's record head in one cycle, so no unit layout covers it and only synthesis times it, with 24.4 ps to spare. The smallest hold margin is 0.6 ps (``kb_accum``, BC). ``make pnr`` and ``make eq`` were not run as whole targets.
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
