@@ -184,6 +184,14 @@ void Session::finish_write(const ApbTransfer& transfer) {
   if ((offset & 0x7fc) == reg::kRingTail) clients_[client].doorbell_cycle = transfer.done_cycle;
   bool model_error = false;
   client_model(client).write(offset, transfer.data, transfer.strobe, &model_error);
+  // an accepted ring write starts the fetch bookkeeping again from entry 0
+  const uint16_t which = offset & 0x7fc;
+  if (!model_error && (which == reg::kRingBaseLo || which == reg::kRingBaseHi || which == reg::kRingSize)) {
+    ClientRing& ring = clients_[client];
+    ring.fetch_count.assign(client_model(client).entries(), 0);
+    ring.other_fetches.assign(client_model(client).entries(), 0);
+    ring.window_start = 0;
+  }
   if (transfer.slverr != model_error)
     log.error("apb: write 0x%03x = 0x%08x pslverr %d, expected %d", transfer.address, transfer.data,
               transfer.slverr, model_error);
