@@ -1,0 +1,526 @@
+#include <algorithm>
+#include <cinttypes>
+
+#include "common.h"
+
+using namespace kb;
+
+namespace {
+
+// twelve output tiles, so that a request in its first tiles leaves boundaries to cut at
+Descriptor long_layer(Session& session, bool irq_en = false) {
+  LayerShape shape;
+  shape.in_w = 16;
+  shape.in_h = 12;
+  shape.in_c = 20;
+  shape.out_c = 40;
+  shape.tile_w = 4;
+  shape.tile_h = 4;
+  shape.irq_en = irq_en;
+  return session.build(shape);
+}
+
+Descriptor one_tile(Session& session, bool irq_en = true) {
+  LayerShape shape;
+  shape.in_w = 6;
+  shape.in_h = 5;
+  shape.in_c = 12;
+  shape.out_c = 20;
+  shape.irq_en = irq_en;
+  return session.build(shape);
+}
+
+// two tiles, so that the layer has a boundary of its own
+Descriptor two_tiles(Session& session) {
+  LayerShape shape;
+  shape.in_w = 8;
+  shape.in_h = 6;
+  shape.in_c = 16;
+  shape.out_c = 24;
+  shape.tile_w = 4;
+  shape.tile_h = 6;
+  return session.build(shape);
+}
+
+std::vector<DescriptorWords> encode_all(const std::vector<Descriptor>& layers) {
+  std::vector<DescriptorWords> words;
+  for (const Descriptor& d : layers) words.push_back(encode(d));
+  return words;
+}
+
+// write bursts into the layer's output after the cycle, and the cycle of the first and last
+struct Bursts {
+  unsigned count = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
+Bursts bursts_after(const Session& session, const Descriptor& d, uint64_t cycle) {
+  const ByteRange span = output_span(session, d);
+  Bursts bursts;
+  for (const BusEvent& event : session.write_bursts()) {
+    if (event.cycle <= cycle || event.address < span.low || event.address >= span.high) continue;
+    if (bursts.count++ == 0) bursts.first = event.cycle;
+    bursts.last = event.cycle;
+  }
+  return bursts;
+}
+
+// the cycle of the client's first descriptor fetch after the cycle, or 0
+uint64_t fetch_after(const Session& session, unsigned client, uint64_t cycle) {
+  for (const FetchRecord& fetch : session.fetches(client))
+    if (fetch.cycle > cycle) return fetch.cycle;
+  return 0;
+}
+
+// STATUS of a client as the block shows it, without a comparison with the model
+uint32_t raw_status(Session& session, unsigned client) {
+  return session.tb.read(reg::client_address(client, reg::kStatus));
+}
+
+void clear_interrupts(Session& session) {
+  for (unsigned client = 0; client < reg::kClients; ++client)
+    session.write_client(client, reg::kIntStatus, reg::kIntClient);
+}
+
+}  // namespace
+
+// Equal priorities: client 1's doorbell in the first output burst of client 0's long layer starts
+// a switch that waits for that layer to end. During the wait both clients ring again (round 0),
+// or client 0 clears ENABLE (round 1). The layer must not be cut, and client 1 must run next.
+KB_TEST(client_wait_doorbells, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  for (unsigned round = 0; round < 2 && !session.tb.halted(); ++round) {
+    const Descriptor layer = long_layer(session);
+    const Descriptor next = one_tile(session);
+    const Descriptor urgent = two_tiles(session);
+    const Descriptor later_zero = one_tile(session);
+    const Descriptor later_one = one_tile(session);
+    const uint64_t start = session.tb.cycle();
+    if (round == 1) session.model.set_auto_run(false);
+    session.submit(encode_all({layer, next}), 0);
+    if (round == 1) session.model.run(1);
+    session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 1);
+    session.submit(urgent, 1);
+    const uint64_t doorbell = session.doorbell_cycle(1);
+    session.tb.step(40);
+    if (round == 0) {
+      session.submit(later_zero, 0);
+      session.submit(later_one, 1);
+    } else {
+      session.write_client(0, reg::kCtrl, 0);
+    }
+    const uint64_t during = session.tb.cycle();
+    if (!session.wait_idle()) return;
+
+    const uint64_t fetch = fetch_after(session, 1, doorbell);
+    const char* label = round == 0 ? "doorbells in the wait" : "ENABLE cleared in the wait";
+    if (fetch == 0 || fetch < during)
+      context.log.error("%s: client 1 fetched in cycle %" PRIu64 ", before the writes of the wait ended in cycle %" PRIu64,
+                        label, fetch, during);
+    const Bursts after = bursts_after(session, layer, fetch);
+    if (after.count != 0)
+      context.log.error("%s: client 0's layer stored %u bursts after client 1's first fetch in cycle %" PRIu64
+                        ", so it was cut between clients of equal priority",
+                        label, after.count, fetch);
+    const Bursts urgent_stores = bursts_after(session, urgent, start);
+    const Bursts next_stores = bursts_after(session, next, start);
+    if (round == 0 && (next_stores.count == 0 || next_stores.first < urgent_stores.first))
+      context.log.error("%s: client 0's next layer stored first in cycle %" PRIu64 ", before client 1's layer in "
+                        "cycle %" PRIu64,
+                        label, next_stores.first, urgent_stores.first);
+    if (round == 1 && next_stores.count != 0)
+      context.log.error("%s: client 0's next layer stored in cycle %" PRIu64 " while ENABLE was clear", label,
+                        next_stores.first);
+    context.log.note("%s: client 1 rang in cycle %" PRIu64 " and fetched in %" PRIu64 ", client 0's layer stored "
+                     "last in %" PRIu64,
+                     label, doorbell, fetch, bursts_after(session, layer, start).last);
+    if (!session.check(label)) return;
+
+    if (round == 1) {
+      session.model.set_auto_run(true);
+      session.write_client(0, reg::kCtrl, reg::kCtrlEnable);
+      if (!session.wait_idle() || !session.check("enabled again")) return;
+    }
+    clear_interrupts(session);
+  }
+}
+
+// A cut condition that arises during a wait that began for another reason cuts the layer at its
+// next boundary: client 1 raised to high priority during an equal-priority switch (case 0), and
+// PREEMPT set during a switch to a client of higher priority (case 1). Case 2 leaves PREEMPT clear
+// and must not cut.
+KB_TEST(client_wait_cut_arises, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  struct Case {
+    uint32_t before;
+    uint32_t during;
+    bool cut;
+    const char* label;
+  };
+  const Case cases[] = {
+      {reg::kClientCtrlPreempt, reg::kClientCtrlHigh1 | reg::kClientCtrlPreempt, true, "raised in an equal switch"},
+      {reg::kClientCtrlHigh1, reg::kClientCtrlHigh1 | reg::kClientCtrlPreempt, true, "PREEMPT set in the wait"},
+      {reg::kClientCtrlHigh1, reg::kClientCtrlHigh1, false, "PREEMPT left clear"},
+  };
+  for (const Case& each : cases) {
+    if (session.tb.halted()) return;
+    session.write(reg::kClientCtrl, each.before);
+    const Descriptor layer = long_layer(session);
+    const Descriptor next = one_tile(session);
+    const Descriptor urgent = two_tiles(session);
+    session.submit(encode_all({layer, next}), 0);
+    session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 1);
+    session.submit(urgent, 1);
+    const uint64_t doorbell = session.doorbell_cycle(1);
+    session.tb.step(40);
+    session.write(reg::kClientCtrl, each.during);
+    const uint64_t change = session.tb.cycle();
+    if (!session.wait_idle()) return;
+
+    const uint64_t fetch = fetch_after(session, 1, doorbell);
+    const Bursts after = bursts_after(session, layer, fetch);
+    context.log.note("%s: client 1 rang in cycle %" PRIu64 ", CLIENT_CTRL written in %" PRIu64 ", client 1 fetched in "
+                     "%" PRIu64 ", client 0's layer stored %u bursts after that",
+                     each.label, doorbell, change, fetch, after.count);
+    if (fetch == 0 || fetch < change)
+      context.log.error("%s: client 1 fetched in cycle %" PRIu64 ", before CLIENT_CTRL was written in %" PRIu64,
+                        each.label, fetch, change);
+    else if (each.cut && after.count == 0)
+      context.log.error("%s: the layer was not cut", each.label);
+    else if (!each.cut && after.count != 0)
+      context.log.error("%s: the layer was cut without PREEMPT", each.label);
+    if (!session.check(each.label)) return;
+    clear_interrupts(session);
+  }
+}
+
+// Client 1 of high priority rings during client 0's long layer, and CLIENT_CTRL is written in the
+// next APB transfer so that the cut condition ceases: priorities equal, PREEMPT cleared, or client
+// 0 raised. Whether the cut happened first is left to timing. The switch must complete either way,
+// so client 1 fetches before client 0's next layer stores.
+KB_TEST(client_wait_cut_withdrawn, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  struct Case {
+    uint32_t during;
+    const char* label;
+  };
+  const Case cases[] = {
+      {reg::kClientCtrlPreempt, "priorities made equal"},
+      {reg::kClientCtrlHigh1, "PREEMPT cleared"},
+      {reg::kClientCtrlHigh0 | reg::kClientCtrlPreempt, "client 0 raised"},
+  };
+  unsigned cuts = 0;
+  for (const Case& each : cases) {
+    if (session.tb.halted()) return;
+    session.client_control(false, true, true);
+    const Descriptor layer = long_layer(session);
+    const Descriptor next = one_tile(session);
+    const Descriptor urgent = two_tiles(session);
+    const uint64_t start = session.tb.cycle();
+    session.submit(encode_all({layer, next}), 0);
+    session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high,
+                                  1 + session.random.below(3));
+    session.submit(urgent, 1);
+    const uint64_t doorbell = session.doorbell_cycle(1);
+    session.write(reg::kClientCtrl, each.during);
+    if (!session.wait_idle()) return;
+
+    const uint64_t fetch = fetch_after(session, 1, doorbell);
+    const Bursts after = bursts_after(session, layer, fetch);
+    const Bursts next_stores = bursts_after(session, next, start);
+    cuts += after.count != 0;
+    context.log.note("%s: client 1 fetched %" PRIu64 " cycles after its doorbell, the layer %s", each.label,
+                     fetch - doorbell, after.count != 0 ? "was cut before the write" : "ran to its end");
+    if (fetch == 0)
+      context.log.error("%s: client 1 never fetched", each.label);
+    else if (next_stores.count == 0 || next_stores.first < fetch)
+      context.log.error("%s: client 0's next layer stored in cycle %" PRIu64 ", before client 1 fetched in %" PRIu64,
+                        each.label, next_stores.first, fetch);
+    if (!session.check(each.label)) return;
+    clear_interrupts(session);
+  }
+  context.log.note("%u of 3 layers were cut before CLIENT_CTRL changed", cuts);
+}
+
+// Client 1 cuts client 0's layer, and client 0 clears ENABLE while it holds the context. The layer
+// resumes, completes once and raises DONE, and the descriptor after it waits for ENABLE.
+KB_TEST(client_context_disabled, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  session.client_control(false, true, true);
+  session.model.set_auto_run(false);
+  const Descriptor layer = long_layer(session, true);
+  const Descriptor next = one_tile(session);
+  const Descriptor urgent = long_layer(session, true);
+  session.submit(encode_all({layer, next}), 0);
+  session.model.run(1);
+  session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 2);
+  session.submit(urgent, 1);
+  const bool preempted = session.run_until(
+      [&] { return (raw_status(session, 0) & reg::kStatusPreempted) != 0; }, 200000, "STATUS.PREEMPTED of client 0");
+  if (!preempted) return;
+  session.write_client(0, reg::kCtrl, 0);
+  const uint32_t status = raw_status(session, 0);
+  if (!(status & reg::kStatusPreempted) || !(status & reg::kStatusBusy))
+    context.log.error("client 0's STATUS 0x%x after ENABLE was cleared, expected PREEMPTED and BUSY", status);
+  const uint64_t cleared = session.tb.cycle();
+  if (!session.wait_idle()) return;
+  const Bursts resumed = bursts_after(session, layer, cleared);
+  if (resumed.count == 0) context.log.error("client 0's layer stored nothing after ENABLE was cleared");
+  if (bursts_after(session, next, 0).count != 0) context.log.error("the next descriptor started while ENABLE was clear");
+  if (!session.check("context held while disabled")) return;
+
+  session.model.set_auto_run(true);
+  session.write_client(0, reg::kCtrl, reg::kCtrlEnable);
+  if (session.wait_idle()) session.check("enabled again");
+}
+
+// Client 1 halts on an AXI read error of its layer, then writes ERR_CLR while client 0 runs a long
+// layer: at equal priority it waits for the layer to end (round 0), at high priority with PREEMPT
+// it has the layer cut (round 1). The failed layer then runs again.
+KB_TEST(client_err_clear_other_runs, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  for (unsigned round = 0; round < 2 && !session.tb.halted(); ++round) {
+    session.client_control(false, round == 1, true);
+    const Descriptor failing = one_tile(session);
+    const uint64_t low = failing.in_base + 2ull * failing.in_row_stride;
+    session.tb.axi.add_error_range(low, low + 4, true, false, kAxiSlverr);
+    session.client_model(1).add_error_range(low, low + 4, true, false);
+    session.submit(failing, 1);
+    if (!session.wait_idle() || !session.check("client 1 halted")) return;
+    if (!(session.read_client(1, reg::kStatus) & reg::kStatusHalted)) {
+      context.log.error("round %u: client 1 did not halt", round);
+      return;
+    }
+
+    // the rerun is counted from here, so that the stores of the failed run do not count twice
+    session.tb.axi.clear_error_ranges();
+    session.client_model(1).clear_error_ranges();
+    session.client_model(1).clear_undefined();
+    session.count_stores();
+    const Descriptor layer = long_layer(session);
+    session.submit(layer, 0);
+    session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 1);
+    session.write_client(1, reg::kIntStatus, reg::kIntError);
+    session.write_client(1, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+    const uint64_t cleared = session.tb.cycle();
+    if (!session.wait_idle()) return;
+
+    const uint64_t fetch = fetch_after(session, 1, cleared);
+    const Bursts after = bursts_after(session, layer, fetch);
+    context.log.note("round %u: client 1 fetched %" PRIu64 " cycles after ERR_CLR, client 0's layer stored %u bursts "
+                     "after that",
+                     round, fetch - cleared, after.count);
+    if (fetch == 0)
+      context.log.error("round %u: client 1 did not fetch after ERR_CLR", round);
+    else if (round == 0 && after.count != 0)
+      context.log.error("round %u: the layer was cut at equal priority", round);
+    else if (round == 1 && after.count == 0)
+      context.log.error("round %u: the layer was not cut for the client of high priority", round);
+    if (!session.check(round == 0 ? "ERR_CLR at equal priority" : "ERR_CLR at high priority")) return;
+    clear_interrupts(session);
+  }
+}
+
+// An AXI read error of client 0's layer, with client 1's refused RING_TAIL write placed in each
+// access cycle from two before to two after the cycle in which the drain starts (the second cycle
+// after the failing response, with a fixed memory latency). Both errors are recorded, each in its
+// own client's registers, and client 1 does not halt.
+KB_TEST(client_error_refused_tail, "ci") {
+  AxiMemoryConfig config;
+  config.fixed = true;
+  config.fixed_latency = 80;
+  Session session(context, &config);
+  session.start_clients(4, 3);
+  for (int shift = -2; shift <= 2 && !session.tb.halted(); ++shift) {
+    const Descriptor failing = long_layer(session, true);
+    const uint64_t low = failing.in_base + 6ull * failing.in_row_stride;
+    session.tb.axi.add_error_range(low, low + 4, true, false, kAxiSlverr);
+    session.model.add_error_range(low, low + 4, true, false);
+    session.tb.axi.clear_read_requests();
+    session.submit(failing, 0);
+
+    // the failing response comes exactly the latency after its address handshake, beat by beat
+    uint64_t response = 0;
+    session.run_until(
+        [&] {
+          for (const AxiReadRequest& request : session.tb.axi.read_requests())
+            if (request.address <= low && low < request.address + 16ull * (request.length + 1)) {
+              response = request.accept_cycle + config.fixed_latency + (low - request.address) / 16;
+              return true;
+            }
+          return false;
+        },
+        400000, "the failing read");
+    if (response == 0) return;
+    const uint64_t drain = response + 2;
+    const uint64_t access = static_cast<uint64_t>(static_cast<int64_t>(drain) + shift);
+    const uint32_t refused = 8 + session.random.below(4000);
+    session.write_at(access, reg::client_address(1, reg::kRingTail), refused);
+    if (!session.wait_idle()) return;
+    char label[60];
+    std::snprintf(label, sizeof label, "refused tail %+d", shift);
+    context.log.note("%s: failing response in cycle %" PRIu64 ", the refused write's access phase in %" PRIu64, label,
+                     response, access);
+    if (!session.check(label)) return;
+
+    // both cleared, and the failed layer runs again without the fault
+    session.tb.axi.clear_error_ranges();
+    session.model.clear_error_ranges();
+    session.model.clear_undefined();
+    session.count_stores();
+    clear_interrupts(session);
+    session.write_client(1, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+    session.write_client(0, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+    if (!session.wait_idle() || !session.check("rerun")) return;
+    clear_interrupts(session);
+  }
+  session.submit(one_tile(session), 1);
+  if (session.wait_idle()) session.check("client 1 after the refused writes");
+}
+
+// An abort of a client that may own the block with nothing in flight: client 0 after its ring has
+// completed (case 0), and client 0 with ENABLE cleared and its next descriptor fetched ahead but not
+// started (case 1). The abort completes, the prefetched descriptor never starts, and both clients
+// then run new layers.
+KB_TEST(client_abort_idle_owner, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  for (unsigned round = 0; round < 2 && !session.tb.halted(); ++round) {
+    const Descriptor first = long_layer(session, true);
+    const Descriptor held = one_tile(session);
+    if (round == 0) {
+      session.submit(first, 0);
+    } else {
+      session.model.set_auto_run(false);
+      const size_t fetched = session.fetches(0).size();
+      session.submit(encode_all({first, held}), 0);
+      session.model.run(1);
+      session.run_until_write_burst(output_span(session, first).low, output_span(session, first).high, 1);
+      if (session.fetches(0).size() < fetched + 2)
+        context.log.error("the second descriptor was not fetched before ENABLE was cleared");
+      session.write_client(0, reg::kCtrl, 0);
+    }
+    if (!session.wait_idle()) return;
+    const char* label = round == 0 ? "ring completed" : "next descriptor prefetched";
+    if (round == 1 && !session.check(label)) return;
+
+    const uint64_t abort = session.tb.cycle();
+    session.write_client(0, reg::kCtrl, reg::kCtrlAbort);
+    session.model.set_auto_run(true);
+    if (!session.wait_idle()) return;
+    context.log.note("%s: the abort completed within %" PRIu64 " cycles", label, session.tb.cycle() - abort);
+    if (!session.check("aborted")) return;
+    if (round == 1 && bursts_after(session, held, 0).count != 0)
+      context.log.error("%s: the prefetched descriptor stored", label);
+
+    clear_interrupts(session);
+    session.write_client(0, reg::kCtrl, reg::kCtrlEnable);
+    const unsigned tail_zero = session.prepare({encode(one_tile(session))}, 0);
+    const unsigned tail_one = session.prepare({encode(two_tiles(session))}, 1);
+    session.doorbell(1, tail_one);
+    session.doorbell(0, tail_zero);
+    if (!session.wait_idle() || !session.check("after the abort")) return;
+    if (round == 1 && bursts_after(session, held, 0).count != 0)
+      context.log.error("%s: the prefetched descriptor stored after the abort", label);
+    clear_interrupts(session);
+  }
+}
+
+// One client alone: its next descriptor is fetched and decoded while a long layer runs, ENABLE is
+// cleared, and once the client is idle the ring is set up again (a new base in round 0, the size
+// alone in round 1, by client 1 with client 0 idle in round 2). With ENABLE set and a new
+// descriptor rung, only that descriptor may run. The old ring's decoded descriptor must never start.
+KB_TEST(client_ring_rewrite_prefetched, "ci") {
+  Session session(context);
+  for (unsigned round = 0; round < 3 && !session.tb.halted(); ++round) {
+    const unsigned client = round == 2 ? 1 : 0;
+    if (round == 2)
+      session.start_clients(4, 4);
+    else
+      session.start(4);
+    Model& model = session.client_model(client);
+    model.set_auto_run(false);
+    const Descriptor first = long_layer(session, true);
+    const Descriptor held = one_tile(session);
+    const size_t fetched = session.fetches(client).size();
+    session.submit(encode_all({first, held}), client);
+    model.run(1);
+    session.run_until_write_burst(output_span(session, first).low, output_span(session, first).high, 1);
+    if (session.fetches(client).size() < fetched + 2)
+      context.log.error("round %u: the second descriptor was not fetched before ENABLE was cleared", round);
+    session.write_client(client, reg::kCtrl, 0);
+    if (!session.wait_idle()) return;
+    char label[60];
+    std::snprintf(label, sizeof label, "round %u, before the ring write", round);
+    if (!session.check(label)) return;
+
+    const uint32_t status = session.read_client(client, reg::kStatus);
+    if (status & reg::kStatusBusy) {
+      context.log.error("round %u: client %u busy with ENABLE clear, so the ring write would be refused", round, client);
+      return;
+    }
+    if (round == 1)
+      session.write_client(client, reg::kRingSize, 4);
+    else
+      session.setup_ring(session.allocate(uint64_t{kDescriptorBytes} << 3, 128, 0, "new ring"), 3, client);
+    session.read_client(client, reg::kRingHead);
+    session.read_client(client, reg::kRingTail);
+    model.set_auto_run(true);
+    const Descriptor fresh = one_tile(session);
+    session.place(0, encode(fresh), client);
+    session.write_client(client, reg::kCtrl, reg::kCtrlEnable);
+    session.doorbell(client, 1);
+    if (!session.wait_idle()) return;
+    std::snprintf(label, sizeof label, "round %u, the new ring", round);
+    if (bursts_after(session, held, 0).count != 0)
+      context.log.error("round %u: the old ring's prefetched descriptor stored", round);
+    if (!session.check(label)) return;
+    session.write_client(client, reg::kIntStatus, reg::kIntClient);
+  }
+}
+
+// Client 1 cuts client 0's layer and client 0 is aborted while it holds the context: nothing is
+// drained, the context, tail and STATUS change in the cycle after the write, and client 1's ring
+// completes undisturbed.
+KB_TEST(client_abort_preempted, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  session.client_control(false, true, true);
+  session.model.set_auto_run(false);
+  const Descriptor layer = long_layer(session, true);
+  const Descriptor urgent = long_layer(session, true);
+  session.submit(layer, 0);
+  session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 2);
+  session.submit(urgent, 1);
+  const uint64_t doorbell = session.doorbell_cycle(1);
+  if (!session.run_until([&] { return (raw_status(session, 0) & reg::kStatusPreempted) != 0; }, 200000,
+                         "STATUS.PREEMPTED of client 0"))
+    return;
+
+  // client 0 owns the block until the wait for idle ends, so the abort waits for client 1's fetch
+  if (!session.run_until([&] { return fetch_after(session, 1, doorbell) != 0; }, 200000, "client 1's fetch")) return;
+  if (!(raw_status(session, 0) & reg::kStatusPreempted)) {
+    context.log.error("client 0 resumed before its abort");
+    return;
+  }
+  session.write_client(0, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  const uint64_t aborted = session.tb.cycle();
+  session.tb.step(1);
+  session.read_client(0, reg::kStatus);
+  session.read_client(0, reg::kRingTail);
+  session.read_client(0, reg::kIntStatus);
+  if (raw_status(session, 1) == 0) context.log.error("client 1 idle right after client 0's abort");
+  if (!session.wait_idle()) return;
+  if (bursts_after(session, layer, aborted).count != 0) context.log.error("the aborted layer stored after its abort");
+  session.model.set_auto_run(true);
+  if (!session.check("aborted while preempted")) return;
+  clear_interrupts(session);
+  session.submit(one_tile(session), 0);
+  if (session.wait_idle()) session.check("client 0 after the abort");
+}
