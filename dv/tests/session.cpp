@@ -74,7 +74,10 @@ void Session::observe_fetch(uint64_t address, unsigned length) {
     const uint64_t end = base + uint64_t{kDescriptorBytes} * entries;
     if (address >= end || last <= base || ring.fetch_count.empty()) continue;
     if (client == 1 && !two_clients_) continue;
-    const uint64_t other_fetches = clients_[1 - client].fetches.size();
+    // A CTRL write of the other client (an abort or a cleared ENABLE) can take away the work that a
+    // switch began for, and the switch clear then drops this ring's prefetched entries although the
+    // other ring is never fetched.
+    const uint64_t other_fetches = clients_[1 - client].fetches.size() + clients_[1 - client].control_writes;
 
     // only entries from the window start up to the tail may be fetched, each once, unless the
     // other client's ring was fetched in between, which drops what was fetched ahead
@@ -176,6 +179,7 @@ void Session::before_write(uint16_t address, uint32_t data) {
   }
   if (offset == reg::kCtrl && (data & (reg::kCtrlAbort | reg::kCtrlErrClr)))
     std::fill(ring.fetch_count.begin(), ring.fetch_count.end(), 0);
+  if (offset == reg::kCtrl) ++ring.control_writes;
 }
 
 void Session::finish_write(const ApbTransfer& transfer) {

@@ -133,6 +133,8 @@ class Session {
     std::vector<uint64_t> other_fetches;
     unsigned window_start = 0;
     std::vector<FetchRecord> fetches;
+    // CTRL writes of this client, which may end a switch without a fetch of this ring
+    uint64_t control_writes = 0;
     uint64_t doorbell_cycle = 0;
   };
   struct IssuedWrite {
