@@ -327,11 +327,12 @@ KB_TEST(client_err_clear_other_runs, "ci") {
   }
 }
 
-// An AXI read error of client 0's layer, with client 1's refused RING_TAIL write placed in each
-// access cycle from two before to two after the cycle in which the drain starts (the second cycle
-// after the failing response, with a fixed memory latency). Both errors are recorded, each in its
-// own client's registers, and client 1 does not halt.
-KB_TEST(client_error_refused_tail, "ci") {
+// Client 0's layer meets an AXI read error while client 1 writes RING_TAIL in each access cycle
+// from two before to two after the cycle in which the drain starts (the second cycle after the
+// failing response, with a fixed memory latency). The write is out of range and refused, or a
+// valid doorbell. Each outcome is recorded in its own client's registers, client 1 never halts,
+// and a rung layer of client 1 runs after the drain.
+static void error_meets_tail_write(TestContext& context, bool refused) {
   AxiMemoryConfig config;
   config.fixed = true;
   config.fixed_latency = 80;
@@ -343,6 +344,7 @@ KB_TEST(client_error_refused_tail, "ci") {
     session.tb.axi.add_error_range(low, low + 4, true, false, kAxiSlverr);
     session.model.add_error_range(low, low + 4, true, false);
     session.tb.axi.clear_read_requests();
+    const unsigned tail = refused ? 8 + session.random.below(4000) : session.prepare({encode(one_tile(session))}, 1);
     session.submit(failing, 0);
 
     // the failing response comes exactly the latency after its address handshake, beat by beat
@@ -358,31 +360,33 @@ KB_TEST(client_error_refused_tail, "ci") {
         },
         400000, "the failing read");
     if (response == 0) return;
-    const uint64_t drain = response + 2;
-    const uint64_t access = static_cast<uint64_t>(static_cast<int64_t>(drain) + shift);
-    const uint32_t refused = 8 + session.random.below(4000);
-    session.write_at(access, reg::client_address(1, reg::kRingTail), refused);
+    const uint64_t access = static_cast<uint64_t>(static_cast<int64_t>(response + 2) + shift);
+    session.write_at(access, reg::client_address(1, reg::kRingTail), tail);
     if (!session.wait_idle()) return;
     char label[60];
-    std::snprintf(label, sizeof label, "refused tail %+d", shift);
-    context.log.note("%s: failing response in cycle %" PRIu64 ", the refused write's access phase in %" PRIu64, label,
+    std::snprintf(label, sizeof label, "%s %+d", refused ? "refused tail" : "doorbell", shift);
+    context.log.note("%s: failing response in cycle %" PRIu64 ", the write's access phase in %" PRIu64, label,
                      response, access);
     if (!session.check(label)) return;
 
-    // both cleared, and the failed layer runs again without the fault
+    // the failed layer runs again without the fault
     session.tb.axi.clear_error_ranges();
     session.model.clear_error_ranges();
     session.model.clear_undefined();
     session.count_stores();
     clear_interrupts(session);
-    session.write_client(1, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+    if (refused) session.write_client(1, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
     session.write_client(0, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
     if (!session.wait_idle() || !session.check("rerun")) return;
     clear_interrupts(session);
   }
   session.submit(one_tile(session), 1);
-  if (session.wait_idle()) session.check("client 1 after the refused writes");
+  if (session.wait_idle()) session.check("client 1 at the end");
 }
+
+KB_TEST(client_error_refused_tail, "ci") { error_meets_tail_write(context, true); }
+
+KB_TEST(client_error_doorbell, "ci") { error_meets_tail_write(context, false); }
 
 // An abort of a client that may own the block with nothing in flight: client 0 after its ring has
 // completed (case 0), and client 0 with ENABLE cleared and its next descriptor fetched ahead but not
@@ -516,11 +520,138 @@ KB_TEST(client_abort_preempted, "ci") {
   session.read_client(0, reg::kRingTail);
   session.read_client(0, reg::kIntStatus);
   if (raw_status(session, 1) == 0) context.log.error("client 1 idle right after client 0's abort");
+
+  // a layer of the same shape rung into the aborted entry must run from its first tile, so a
+  // context left behind would show as missing output
+  session.model.set_auto_run(true);
+  const Descriptor again = long_layer(session, true);
+  session.submit(again, 0);
   if (!session.wait_idle()) return;
   if (bursts_after(session, layer, aborted).count != 0) context.log.error("the aborted layer stored after its abort");
+  session.check("aborted while preempted, then rung again");
+}
+
+// Client 1 cuts client 0's layer, and client 0 is aborted while the wait for idle still runs, so
+// client 0 owns the block and drains. No context is left, and client 1 is granted after the drain.
+KB_TEST(client_abort_in_wait, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  session.client_control(false, true, true);
+  session.model.set_auto_run(false);
+  const Descriptor layer = long_layer(session, true);
+  const Descriptor urgent = long_layer(session, true);
+  session.submit(layer, 0);
+  session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 2);
+  session.submit(urgent, 1);
+  const uint64_t doorbell = session.doorbell_cycle(1);
+  if (!session.run_until([&] { return (raw_status(session, 0) & reg::kStatusPreempted) != 0; }, 200000,
+                         "STATUS.PREEMPTED of client 0"))
+    return;
+  session.write_client(0, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  const uint64_t aborted = session.tb.cycle();
+  const uint64_t fetch = fetch_after(session, 1, doorbell);
+  if (fetch != 0 && fetch <= aborted)
+    context.log.error("client 1 fetched in cycle %" PRIu64 ", so the wait had ended before the abort in %" PRIu64,
+                      fetch, aborted);
+  if (!session.wait_idle()) return;
+  if (raw_status(session, 0) & reg::kStatusPreempted) context.log.error("client 0 holds a context after its abort");
+  if (bursts_after(session, layer, fetch_after(session, 1, aborted)).count != 0)
+    context.log.error("the aborted layer stored after client 1 was granted");
   session.model.set_auto_run(true);
-  if (!session.check("aborted while preempted")) return;
+  if (!session.check("aborted in the wait")) return;
   clear_interrupts(session);
-  session.submit(one_tile(session), 0);
+  session.submit(long_layer(session, true), 0);
   if (session.wait_idle()) session.check("client 0 after the abort");
+}
+
+// Client 1 of high priority rings and cuts client 0's layer, and client 1 is aborted during the
+// wait for idle, before it was ever granted. Its descriptor never runs, and after the wait the
+// block stays with client 0, whose layer resumes and completes.
+KB_TEST(client_abort_waiting_client, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  session.client_control(false, true, true);
+  Model& waiting = session.client_model(1);
+  waiting.set_auto_run(false);
+  const Descriptor layer = long_layer(session, true);
+  const Descriptor urgent = two_tiles(session);
+  session.submit(layer, 0);
+  session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 2);
+  session.submit(urgent, 1);
+  const uint64_t doorbell = session.doorbell_cycle(1);
+  if (!session.run_until([&] { return (raw_status(session, 0) & reg::kStatusPreempted) != 0; }, 200000,
+                         "STATUS.PREEMPTED of client 0"))
+    return;
+  session.write_client(1, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  const uint64_t aborted = session.tb.cycle();
+  session.tb.step(1);
+  session.read_client(1, reg::kStatus);
+  session.read_client(1, reg::kRingTail);
+  session.read_client(1, reg::kIntStatus);
+  waiting.set_auto_run(true);
+  if (!session.wait_idle()) return;
+  const uint64_t fetch = fetch_after(session, 1, doorbell);
+  if (fetch != 0 && fetch <= aborted)
+    context.log.error("client 1 fetched in cycle %" PRIu64 ", so the wait had ended before its abort in %" PRIu64,
+                      fetch, aborted);
+  else if (fetch != 0)
+    context.log.error("client 1 fetched in cycle %" PRIu64 " after its abort in %" PRIu64, fetch, aborted);
+  if (bursts_after(session, layer, aborted).count == 0) context.log.error("client 0's layer did not resume");
+  if (bursts_after(session, urgent, 0).count != 0) context.log.error("client 1's aborted descriptor stored");
+  if (!session.check("waiting client aborted")) return;
+  clear_interrupts(session);
+  session.submit(one_tile(session), 1);
+  if (session.wait_idle()) session.check("client 1 after its abort");
+}
+
+// Client 0 of high priority meets an AXI read error while client 1 waits for the block with a
+// descriptor rung. The drain is held by read responses held back, and client 1 is aborted in it:
+// client 1 completes its abort in the cycle after the write, and client 0's drain goes on to its
+// error.
+KB_TEST(client_abort_during_other_drain, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  session.client_control(true, false, true);
+  Model& waiting = session.client_model(1);
+  waiting.set_auto_run(false);
+  const Descriptor failing = long_layer(session, true);
+  const Descriptor queued = one_tile(session);
+  const uint64_t low = failing.in_base + 6ull * failing.in_row_stride;
+  session.tb.axi.add_error_range(low, low + 4, true, false, kAxiSlverr);
+  session.model.add_error_range(low, low + 4, true, false);
+  session.submit(failing, 0);
+  session.run_until_write_burst(output_span(session, failing).low, output_span(session, failing).high, 1);
+  session.submit(queued, 1);
+  const uint64_t errors = session.tb.axi.statistics().read_error_beats;
+  if (!session.run_until([&] { return session.tb.axi.statistics().read_error_beats > errors; }, 400000,
+                         "the failing response"))
+    return;
+  session.tb.axi.pause_reads(true);
+  session.tb.step(4);
+  const unsigned outstanding = session.tb.axi.reads_in_flight();
+  if (outstanding == 0) context.log.error("no read outstanding to hold the drain");
+  session.write_client(1, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  session.tb.step(1);
+  session.read_client(1, reg::kStatus);
+  session.read_client(1, reg::kRingTail);
+  session.read_client(1, reg::kIntStatus);
+  const uint32_t draining = raw_status(session, 0);
+  if (!(draining & reg::kStatusBusy) || (draining & reg::kStatusHalted))
+    context.log.error("client 0's STATUS 0x%x during its drain, expected BUSY and not HALTED", draining);
+  context.log.note("client 1 aborted with %u reads held in client 0's drain", outstanding);
+  session.tb.step(300);
+  session.tb.axi.pause_reads(false);
+  if (!session.wait_idle()) return;
+  if (bursts_after(session, queued, 0).count != 0) context.log.error("client 1's aborted descriptor stored");
+  waiting.set_auto_run(true);
+  if (!session.check("abort in the other client's drain")) return;
+
+  session.tb.axi.clear_error_ranges();
+  session.model.clear_error_ranges();
+  session.model.clear_undefined();
+  session.count_stores();
+  clear_interrupts(session);
+  session.write_client(0, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+  session.submit(one_tile(session), 1);
+  if (session.wait_idle()) session.check("both after the drain");
 }
