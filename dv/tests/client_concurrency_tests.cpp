@@ -655,3 +655,134 @@ KB_TEST(client_abort_during_other_drain, "ci") {
   session.submit(one_tile(session), 1);
   if (session.wait_idle()) session.check("both after the drain");
 }
+
+namespace {
+
+// six tiles at fixed placement, so that rounds from reset with a fixed memory latency repeat
+// cycle for cycle
+Descriptor packed_layer(Session& session) {
+  LayerShape shape;
+  shape.in_w = 12;
+  shape.in_h = 8;
+  shape.in_c = 16;
+  shape.out_c = 24;
+  shape.tile_w = 4;
+  shape.tile_h = 4;
+  shape.placement = Placement::kPacked;
+  return session.build(shape);
+}
+
+// what a calibration round saw of client 0's context, as setup cycles of STATUS reads relative to
+// client 0's doorbell: the first read with PREEMPTED set and the first with it clear again, and
+// client 1's first fetch
+struct SwitchTimes {
+  uint64_t preempted = 0;
+  uint64_t resumed = 0;
+  uint64_t passed = 0;
+  // address handshakes of every read, relative to the doorbell, to show that a round repeats
+  std::vector<uint64_t> reads;
+};
+
+constexpr uint64_t kRingGap = 1500;
+
+// From reset, client 0 rings a six-tile layer and client 1 of high priority rings a two-tile one
+// a fixed time later. Without an abort the times are measured; with one, ABORT of client 0 has
+// its access phase at the given cycle after client 0's doorbell.
+bool switch_round(Session& session, uint64_t abort_at, SwitchTimes* times, const char* label) {
+  session.start_clients(3, 3);
+  session.tb.axi.clear_read_requests();
+  // the tensors of every round start on a 64 KiB boundary, so that their bursts split alike
+  session.allocate(1, 1u << 16, 0, "alignment");
+  session.client_control(false, true, true);
+  session.model.set_auto_run(abort_at == 0);
+  const Descriptor layer = packed_layer(session);
+  const Descriptor urgent = two_tiles(session);
+  const unsigned tail_one = session.prepare({encode(urgent)}, 1);
+  session.submit(layer, 0);
+  const uint64_t start = session.doorbell_cycle(0);
+  session.doorbell_at(1, tail_one, start + kRingGap);
+  session.run_until_cycle(start + kRingGap + 2);
+
+  if (abort_at == 0) {
+    // poll client 0's STATUS until the context is taken and given back
+    bool held = false;
+    while (!session.tb.halted() && session.tb.cycle() < start + 400000) {
+      const uint64_t ticket = session.tb.issue_read(reg::client_address(0, reg::kStatus));
+      session.tb.wait_until([&] { return session.tb.apb_done(ticket); }, 1000, "APB read");
+      const ApbTransfer& transfer = session.tb.apb_result(ticket);
+      const bool preempted = (transfer.read_data & reg::kStatusPreempted) != 0;
+      if (!held && preempted) {
+        held = true;
+        times->preempted = transfer.setup_cycle - start;
+      } else if (held && !preempted) {
+        times->resumed = transfer.setup_cycle - start;
+        break;
+      }
+    }
+    if (times->resumed == 0) {
+      session.log.error("%s: client 0's layer was not seen cut and resumed", label);
+      return false;
+    }
+    const uint64_t fetch = fetch_after(session, 1, start);
+    times->passed = fetch == 0 ? 0 : fetch - start;
+    for (const AxiReadRequest& request : session.tb.axi.read_requests())
+      if (request.accept_cycle > start) times->reads.push_back(request.accept_cycle - start);
+  } else {
+    session.write_at(start + abort_at, reg::client_address(0, reg::kCtrl), reg::kCtrlEnable | reg::kCtrlAbort);
+
+    // every read before the abort must have come in the cycle of the calibration round
+    size_t index = 0;
+    for (const AxiReadRequest& request : session.tb.axi.read_requests()) {
+      if (request.accept_cycle <= start || request.accept_cycle - start >= abort_at) continue;
+      const uint64_t cycle = request.accept_cycle - start;
+      if (index >= times->reads.size() || times->reads[index] != cycle) {
+        session.log.error("%s: read %zu accepted %" PRIu64 " cycles after the doorbell, not as in the calibration round",
+                          label, index, cycle);
+        return false;
+      }
+      ++index;
+    }
+  }
+  if (!session.wait_idle()) return false;
+  session.model.set_auto_run(true);
+  if (!session.check(label)) return false;
+
+  // the aborted entry rung again must run from its first tile
+  clear_interrupts(session);
+  session.submit(packed_layer(session), 0);
+  return session.wait_idle() && session.check("rung again");
+}
+
+}  // namespace
+
+// An abort of client 0 in each cycle around the three points of a switch that a test can place:
+// the cut of its layer, the block passing to client 1, and the resume of the cut layer. A
+// calibration round from reset measures the times, and each later round repeats it from reset
+// with the abort moved by one cycle. Every round must end with client 0 aborted and no context
+// (its RING_TAIL at RING_HEAD, ABORTED, no DONE), client 1's layer complete, and the aborted entry
+// rung again storing every tile.
+KB_TEST(client_abort_around_switch, "ci") {
+  AxiMemoryConfig config;
+  config.fixed = true;
+  config.fixed_latency = 60;
+  Session session(context, &config);
+  SwitchTimes times;
+  if (!switch_round(session, 0, &times, "calibration")) return;
+  context.log.note("after client 0's doorbell: PREEMPTED first read 1 in cycle %" PRIu64 ", client 1 fetched in %" PRIu64
+                   ", PREEMPTED read 0 again in %" PRIu64,
+                   times.preempted, times.passed, times.resumed);
+  struct Window {
+    uint64_t centre;
+    const char* what;
+  };
+  // a STATUS read sees a change from the cycle after it, and reads are three cycles apart
+  const Window windows[] = {{times.preempted, "cut"}, {times.passed, "pass"}, {times.resumed, "resume"}};
+  for (const Window& window : windows) {
+    for (int shift = -4; shift <= 0 && !session.tb.halted(); ++shift) {
+      char label[60];
+      std::snprintf(label, sizeof label, "abort at %s %+d", window.what, shift);
+      if (!switch_round(session, static_cast<uint64_t>(static_cast<int64_t>(window.centre) + shift), &times, label))
+        return;
+    }
+  }
+}
