@@ -88,6 +88,10 @@ void Session::observe_fetch(uint64_t address, unsigned length) {
       const unsigned index = static_cast<unsigned>((at - base) / kDescriptorBytes);
       const unsigned position = (index + entries - ring.window_start) % entries;
       if (position >= pending) {
+        // An abort sets RING_TAIL to RING_HEAD at once, but the block may still present a read up to
+        // two cycles after the write's access phase.
+        const std::vector<AxiReadRequest>& requests = tb.axi.read_requests();
+        if (ring.abort_cycle != 0 && !requests.empty() && requests.back().request_cycle <= ring.abort_cycle + 2) return;
         log.error("ring: client %u fetch of entry %u outside the pending entries %u to %u", client, index,
                   ring.window_start, tail);
         return;
@@ -186,6 +190,8 @@ void Session::finish_write(const ApbTransfer& transfer) {
   const unsigned client = transfer.address >> 11 & 1;
   const uint16_t offset = transfer.address & 0x7ff;
   if ((offset & 0x7fc) == reg::kRingTail) clients_[client].doorbell_cycle = transfer.done_cycle;
+  if ((offset & 0x7fc) == reg::kCtrl && (transfer.data & reg::kCtrlAbort) && (transfer.strobe & 1))
+    clients_[client].abort_cycle = transfer.done_cycle;
   bool model_error = false;
   client_model(client).write(offset, transfer.data, transfer.strobe, &model_error);
   // an accepted ring write starts the fetch bookkeeping again from entry 0

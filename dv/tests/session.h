@@ -135,6 +135,8 @@ class Session {
     std::vector<FetchRecord> fetches;
     // CTRL writes of this client, which may end a switch without a fetch of this ring
     uint64_t control_writes = 0;
+    // access phase of the last ABORT write of this client
+    uint64_t abort_cycle = 0;
     uint64_t doorbell_cycle = 0;
   };
   struct IssuedWrite {
