@@ -686,15 +686,15 @@ struct SwitchTimes {
 constexpr uint64_t kRingGap = 1500;
 
 // From reset, client 0 rings a six-tile layer and client 1 of high priority rings a two-tile one
-// a fixed time later. Without an abort the times are measured; with one, ABORT of client 0 has
-// its access phase at the given cycle after client 0's doorbell.
-bool switch_round(Session& session, uint64_t abort_at, SwitchTimes* times, const char* label) {
+// a fixed time later. Without an abort the times are measured; with one, ABORT of the given client
+// has its access phase at the given cycle after client 0's doorbell.
+bool switch_round(Session& session, uint64_t abort_at, unsigned aborted, SwitchTimes* times, const char* label) {
   session.start_clients(3, 3);
   session.tb.axi.clear_read_requests();
   // the tensors of every round start on a 64 KiB boundary, so that their bursts split alike
   session.allocate(1, 1u << 16, 0, "alignment");
   session.client_control(false, true, true);
-  session.model.set_auto_run(abort_at == 0);
+  session.client_model(aborted).set_auto_run(abort_at == 0);
   const Descriptor layer = packed_layer(session);
   const Descriptor urgent = two_tiles(session);
   const unsigned tail_one = session.prepare({encode(urgent)}, 1);
@@ -728,7 +728,7 @@ bool switch_round(Session& session, uint64_t abort_at, SwitchTimes* times, const
     for (const AxiReadRequest& request : session.tb.axi.read_requests())
       if (request.accept_cycle > start) times->reads.push_back(request.accept_cycle - start);
   } else {
-    session.write_at(start + abort_at, reg::client_address(0, reg::kCtrl), reg::kCtrlEnable | reg::kCtrlAbort);
+    session.write_at(start + abort_at, reg::client_address(aborted, reg::kCtrl), reg::kCtrlEnable | reg::kCtrlAbort);
 
     // every read before the abort must have come in the cycle of the calibration round
     size_t index = 0;
@@ -744,45 +744,99 @@ bool switch_round(Session& session, uint64_t abort_at, SwitchTimes* times, const
     }
   }
   if (!session.wait_idle()) return false;
-  session.model.set_auto_run(true);
+  session.client_model(aborted).set_auto_run(true);
   if (!session.check(label)) return false;
 
-  // the aborted entry rung again must run from its first tile
+  // the aborted entry rung again must run from its first unit
   clear_interrupts(session);
-  session.submit(packed_layer(session), 0);
+  session.submit(aborted == 0 ? packed_layer(session) : two_tiles(session), aborted);
   return session.wait_idle() && session.check("rung again");
 }
 
 }  // namespace
 
-// An abort of client 0 in each cycle around the three points of a switch that a test can place:
-// the cut of its layer, the block passing to client 1, and the resume of the cut layer. A
+// An abort in each cycle around the three points of a switch that a test can place: of client 0 at
+// the cut of its layer and at the resume, and of either client as the block passes to client 1. A
 // calibration round from reset measures the times, and each later round repeats it from reset
-// with the abort moved by one cycle. Every round must end with client 0 aborted and no context
-// (its RING_TAIL at RING_HEAD, ABORTED, no DONE), client 1's layer complete, and the aborted entry
-// rung again storing every tile.
+// with the abort moved by one cycle. Every round must end with the aborted client holding no
+// context (its RING_TAIL at RING_HEAD, ABORTED, no DONE) and the other client's layer complete, and
+// the aborted entry rung again must run from its first unit.
 KB_TEST(client_abort_around_switch, "ci") {
   AxiMemoryConfig config;
   config.fixed = true;
   config.fixed_latency = 60;
   Session session(context, &config);
   SwitchTimes times;
-  if (!switch_round(session, 0, &times, "calibration")) return;
+  if (!switch_round(session, 0, 0, &times, "calibration")) return;
   context.log.note("after client 0's doorbell: PREEMPTED first read 1 in cycle %" PRIu64 ", client 1 fetched in %" PRIu64
                    ", PREEMPTED read 0 again in %" PRIu64,
                    times.preempted, times.passed, times.resumed);
   struct Window {
     uint64_t centre;
+    unsigned aborted;
     const char* what;
   };
   // a STATUS read sees a change from the cycle after it, and reads are three cycles apart
-  const Window windows[] = {{times.preempted, "cut"}, {times.passed, "pass"}, {times.resumed, "resume"}};
+  const Window windows[] = {{times.preempted, 0, "client 0 at the cut"},
+                            {times.passed, 0, "client 0 at the pass"},
+                            {times.passed, 1, "client 1 at the pass"},
+                            {times.resumed, 0, "client 0 at the resume"}};
   for (const Window& window : windows) {
     for (int shift = -4; shift <= 0 && !session.tb.halted(); ++shift) {
       char label[60];
-      std::snprintf(label, sizeof label, "abort at %s %+d", window.what, shift);
-      if (!switch_round(session, static_cast<uint64_t>(static_cast<int64_t>(window.centre) + shift), &times, label))
+      std::snprintf(label, sizeof label, "abort of %s %+d", window.what, shift);
+      if (!switch_round(session, static_cast<uint64_t>(static_cast<int64_t>(window.centre) + shift), window.aborted,
+                        &times, label))
         return;
     }
   }
+}
+
+// Register writes of a client that holds a context while the other client owns the block: a ring
+// base write is refused, a RING_TAIL write out of range records its error without a halt, and
+// with ENABLE cleared the client stays busy, so a RING_SIZE write is still refused. The cut layer
+// then resumes and completes, and once the client is idle a new ring is accepted.
+KB_TEST(client_context_register_writes, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  session.client_control(false, true, true);
+  session.model.set_auto_run(false);
+  const Descriptor layer = long_layer(session, true);
+  const Descriptor next = one_tile(session);
+  const Descriptor urgent = long_layer(session, true);
+  session.submit(encode_all({layer, next}), 0);
+  session.model.run(1);
+  session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 2);
+  session.submit(urgent, 1);
+  const uint64_t doorbell = session.doorbell_cycle(1);
+  if (!session.run_until([&] { return fetch_after(session, 1, doorbell) != 0; }, 200000, "client 1's fetch")) return;
+  if (!(raw_status(session, 0) & reg::kStatusPreempted)) {
+    context.log.error("client 0 holds no context once client 1 fetched");
+    return;
+  }
+
+  // the model does not hold contexts, so the writes that a context alone refuses go around it
+  session.write_client(0, reg::kRingBaseLo, 0x40000);
+  session.write_client(0, reg::kRingTail, 100);
+  session.write_client(0, reg::kCtrl, 0);
+  bool refused = false;
+  const uint32_t size = session.tb.read(reg::client_address(0, reg::kRingSize));
+  session.tb.write(reg::client_address(0, reg::kRingSize), 2, 0xf, &refused);
+  const uint32_t status = raw_status(session, 0);
+  if (!refused) context.log.error("RING_SIZE write accepted while client 0 held a context");
+  if (session.tb.read(reg::client_address(0, reg::kRingSize)) != size)
+    context.log.error("RING_SIZE changed while client 0 held a context");
+  if (!(status & reg::kStatusPreempted) || !(status & reg::kStatusBusy))
+    context.log.error("client 0's STATUS 0x%x with ENABLE clear, expected PREEMPTED and BUSY", status);
+  if (!session.wait_idle()) return;
+  if (bursts_after(session, next, 0).count != 0) context.log.error("the next descriptor started while ENABLE was clear");
+  if (!session.check("writes while the context was held")) return;
+
+  // idle now, so a new ring is accepted and runs once the error is cleared
+  clear_interrupts(session);
+  session.setup_ring(session.allocate(uint64_t{kDescriptorBytes} << 2, 128, 0, "new ring"), 2, 0);
+  session.model.set_auto_run(true);
+  session.write_client(0, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+  session.submit(one_tile(session), 0);
+  if (session.wait_idle()) session.check("new ring");
 }
