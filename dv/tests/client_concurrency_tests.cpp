@@ -117,7 +117,7 @@ KB_TEST(client_wait_doorbells, "ci") {
     const uint64_t fetch = fetch_after(session, 1, doorbell);
     const char* label = round == 0 ? "doorbells in the wait" : "ENABLE cleared in the wait";
     if (fetch == 0 || fetch < during)
-      context.log.error("%s: client 1 fetched in cycle %" PRIu64 ", before the writes of the wait ended in cycle %" PRIu64,
+      context.log.error("%s: client 1 fetched in cycle %" PRIu64 ", before the writes of the wait ended in %" PRIu64,
                         label, fetch, during);
     const Bursts after = bursts_after(session, layer, fetch);
     if (after.count != 0)
@@ -271,7 +271,8 @@ KB_TEST(client_context_disabled, "ci") {
   if (!session.wait_idle()) return;
   const Bursts resumed = bursts_after(session, layer, cleared);
   if (resumed.count == 0) context.log.error("client 0's layer stored nothing after ENABLE was cleared");
-  if (bursts_after(session, next, 0).count != 0) context.log.error("the next descriptor started while ENABLE was clear");
+  if (bursts_after(session, next, 0).count != 0)
+    context.log.error("the next descriptor started while ENABLE was clear");
   if (!session.check("context held while disabled")) return;
 
   session.model.set_auto_run(true);
@@ -466,7 +467,8 @@ KB_TEST(client_ring_rewrite_prefetched, "ci") {
 
     const uint32_t status = session.read_client(client, reg::kStatus);
     if (status & reg::kStatusBusy) {
-      context.log.error("round %u: client %u busy with ENABLE clear, so the ring write would be refused", round, client);
+      context.log.error("round %u: client %u busy with ENABLE clear, so the ring write would be refused", round,
+                        client);
       return;
     }
     if (round == 1)
@@ -736,7 +738,7 @@ bool switch_round(Session& session, uint64_t abort_at, unsigned aborted, SwitchT
       if (request.accept_cycle <= start || request.accept_cycle - start >= abort_at) continue;
       const uint64_t cycle = request.accept_cycle - start;
       if (index >= times->reads.size() || times->reads[index] != cycle) {
-        session.log.error("%s: read %zu accepted %" PRIu64 " cycles after the doorbell, not as in the calibration round",
+        session.log.error("%s: read %zu accepted %" PRIu64 " cycles after the doorbell, unlike the calibration round",
                           label, index, cycle);
         return false;
       }
@@ -768,8 +770,8 @@ KB_TEST(client_abort_around_switch, "ci") {
   Session session(context, &config);
   SwitchTimes times;
   if (!switch_round(session, 0, 0, &times, "calibration")) return;
-  context.log.note("after client 0's doorbell: PREEMPTED first read 1 in cycle %" PRIu64 ", client 1 fetched in %" PRIu64
-                   ", PREEMPTED read 0 again in %" PRIu64,
+  context.log.note("after client 0's doorbell: PREEMPTED first read 1 in cycle %" PRIu64 ", client 1 fetched in "
+                   "%" PRIu64 ", PREEMPTED read 0 again in %" PRIu64,
                    times.preempted, times.passed, times.resumed);
   struct Window {
     uint64_t centre;
@@ -829,7 +831,8 @@ KB_TEST(client_context_register_writes, "ci") {
   if (!(status & reg::kStatusPreempted) || !(status & reg::kStatusBusy))
     context.log.error("client 0's STATUS 0x%x with ENABLE clear, expected PREEMPTED and BUSY", status);
   if (!session.wait_idle()) return;
-  if (bursts_after(session, next, 0).count != 0) context.log.error("the next descriptor started while ENABLE was clear");
+  if (bursts_after(session, next, 0).count != 0)
+    context.log.error("the next descriptor started while ENABLE was clear");
   if (!session.check("writes while the context was held")) return;
 
   // idle now, so a new ring is accepted and runs once the error is cleared
@@ -839,4 +842,57 @@ KB_TEST(client_context_register_writes, "ci") {
   session.write_client(0, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
   session.submit(one_tile(session), 0);
   if (session.wait_idle()) session.check("new ring");
+}
+
+// An AXI write error of client 0's layer during a wait for idle: of an equal-priority switch that
+// waits for the layer's end (round 0), and after a cut for client 1 of high priority (round 1).
+// The fault is placed on the layer's output once the wait has begun. Client 0 halts with its code
+// and no context, the switch is abandoned, client 1 is granted after the drain and completes, and
+// after ERR_CLR the layer runs again from its first tile.
+KB_TEST(client_error_in_wait, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  for (unsigned round = 0; round < 2 && !session.tb.halted(); ++round) {
+    session.client_control(false, round == 1, true);
+    session.model.set_auto_run(false);
+    const Descriptor layer = long_layer(session, true);
+    const Descriptor urgent = two_tiles(session);
+    const ByteRange span = output_span(session, layer);
+    session.submit(layer, 0);
+    session.run_until_write_burst(span.low, span.high, round == 0 ? 1 : 2);
+    session.submit(urgent, 1);
+    const uint64_t doorbell = session.doorbell_cycle(1);
+    if (round == 1 && !session.run_until([&] { return (raw_status(session, 0) & reg::kStatusPreempted) != 0; },
+                                         200000, "STATUS.PREEMPTED of client 0"))
+      return;
+    const uint64_t faults = session.tb.axi.statistics().write_error_bursts;
+    const uint64_t placed = session.tb.cycle();
+    session.tb.axi.add_error_range(span.low, span.high, false, true, kAxiSlverr);
+    session.model.add_error_range(span.low, span.high, false, true);
+    session.model.run(1);
+    if (!session.run_until([&] { return session.tb.axi.statistics().write_error_bursts > faults; }, 200000,
+                           "the failing store"))
+      return;
+    const uint64_t failed = session.tb.cycle();
+    const uint64_t fetch_before = fetch_after(session, 1, doorbell);
+    if (fetch_before != 0 && fetch_before <= failed)
+      context.log.error("round %u: client 1 fetched in cycle %" PRIu64 ", before the failing store in %" PRIu64
+                        ", so the wait had ended",
+                        round, fetch_before, failed);
+    if (!session.wait_idle()) return;
+    context.log.note("round %u: client 1 rang in cycle %" PRIu64 ", the fault was placed in %" PRIu64
+                     ", the store failed in %" PRIu64 " and client 1 fetched in %" PRIu64,
+                     round, doorbell, placed, failed, fetch_after(session, 1, doorbell));
+    if (!session.check(round == 0 ? "error in an equal switch" : "error after a cut")) return;
+
+    session.tb.axi.clear_error_ranges();
+    session.model.clear_error_ranges();
+    session.model.clear_undefined();
+    session.model.set_auto_run(true);
+    session.count_stores();
+    clear_interrupts(session);
+    session.write_client(0, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
+    if (!session.wait_idle() || !session.check("layer run again")) return;
+    clear_interrupts(session);
+  }
 }
