@@ -101,3 +101,7 @@ Targets not yet met or measured
      - The walker does not check the position it resumes from. A position that is not the origin of one of the layer's tiles makes it step to the first tile at or past that origin, and an ``ox0`` within one tile of 4,096 can wrap the column count so that the steps do not end. Positions reach the walker only from its own cuts, through the client's context, so such a position needs a fault in the context register.
    * - Resume cost in large layers
      - A resume steps the tile's running sums one tile row and one tile column at a time, two cycles each, so a resume at tile column c of tile row r costs 2r + 2c + 2 cycles before its first tile. On an output of 4,095 x 4,095 pixels in tiles of 16 x 8, a resume near the layer's end costs about 1,500 cycles.
+   * - Single-cycle races of two clients
+     - The rows of the concurrent-request table that name one cycle of a switch are reached by sweeps, because the ports do not show that cycle. ``client_abort_around_switch`` aborts in each of the five cycles that end where a ``STATUS`` read first shows the cut or the resume, so one of them is the cycle of the cut or of the resume. The cycle in which the block passes to the other client is not visible, and the same test places its window at the new owner's first descriptor fetch, which may miss it. ``preempt_prefetch_start`` rings around the first input read of the prefetched layer, not in the cycle in which that layer starts. ``client_wait_cut_withdrawn`` leaves to timing whether the cut comes before the ``CLIENT_CTRL`` write, and on the seeds run the cut never came first, so a cut that has happened before its condition ceased is shown only by the priority change of ``preempt_priority_change``.
+   * - Errors of the owner in a wait for idle
+     - ``client_error_in_wait`` places an AXI write error of the owner inside a wait for idle, after a cut and in a switch between clients of equal priority. No test of this revision places an AXI read error, an uncorrectable scratchpad read or an invalid descriptor, level table, codebook or ROI record there.
