@@ -896,3 +896,38 @@ KB_TEST(client_error_in_wait, "ci") {
     clear_interrupts(session);
   }
 }
+
+// Client 1 of high priority halts on an AXI read error of its layer and then writes ABORT and
+// ERR_CLR together while client 0 runs a long layer. Both act: client 1's error state clears and
+// its abort completes at once with its ring emptied, so it has no work, and client 0's layer runs
+// on to its end.
+KB_TEST(client_abort_err_clear_other_runs, "ci") {
+  Session session(context);
+  session.start_clients(4, 4);
+  session.client_control(false, true, true);
+  const Descriptor failing = one_tile(session);
+  const uint64_t low = failing.in_base + 2ull * failing.in_row_stride;
+  session.tb.axi.add_error_range(low, low + 4, true, false, kAxiSlverr);
+  session.client_model(1).add_error_range(low, low + 4, true, false);
+  session.submit(failing, 1);
+  if (!session.wait_idle() || !session.check("client 1 halted")) return;
+
+  session.tb.axi.clear_error_ranges();
+  session.client_model(1).clear_error_ranges();
+  const Descriptor layer = long_layer(session, true);
+  session.submit(layer, 0);
+  session.run_until_write_burst(output_span(session, layer).low, output_span(session, layer).high, 1);
+  session.write_client(1, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort | reg::kCtrlErrClr);
+  const uint64_t written = session.tb.cycle();
+  session.tb.step(1);
+  for (uint16_t offset : {reg::kStatus, reg::kRingHead, reg::kRingTail, reg::kIntStatus, reg::kErrCode})
+    session.read_client(1, offset);
+  if (!session.wait_idle()) return;
+  const uint64_t fetch = fetch_after(session, 1, written);
+  if (fetch != 0) context.log.error("client 1 fetched in cycle %" PRIu64 " after its abort", fetch);
+  if (!session.check("ABORT and ERR_CLR together")) return;
+
+  clear_interrupts(session);
+  session.submit(one_tile(session), 1);
+  if (session.wait_idle()) session.check("client 1 after its abort");
+}
