@@ -77,7 +77,8 @@ void Session::observe_fetch(uint64_t address, unsigned length) {
     // A CTRL write of the other client (an abort or a cleared ENABLE) can take away the work that a
     // switch began for, and the switch clear then drops this ring's prefetched entries although the
     // other ring is never fetched.
-    const uint64_t other_fetches = clients_[1 - client].fetches.size() + clients_[1 - client].control_writes;
+    const ClientRing& other = clients_[1 - client];
+    const uint64_t other_fetches = other.fetches.size() + other.control_writes;
 
     // only entries from the window start up to the tail may be fetched, each once, unless the
     // other client's ring was fetched in between, which drops what was fetched ahead
@@ -91,7 +92,8 @@ void Session::observe_fetch(uint64_t address, unsigned length) {
         // An abort sets RING_TAIL to RING_HEAD at once, but the block may still present a read up to
         // two cycles after the write's access phase.
         const std::vector<AxiReadRequest>& requests = tb.axi.read_requests();
-        if (ring.abort_cycle != 0 && !requests.empty() && requests.back().request_cycle <= ring.abort_cycle + 2) return;
+        if (ring.abort_cycle != 0 && !requests.empty() && requests.back().request_cycle <= ring.abort_cycle + 2)
+          return;
         log.error("ring: client %u fetch of entry %u outside the pending entries %u to %u", client, index,
                   ring.window_start, tail);
         return;
