@@ -74,7 +74,11 @@ void Session::observe_fetch(uint64_t address, unsigned length) {
     const uint64_t end = base + uint64_t{kDescriptorBytes} * entries;
     if (address >= end || last <= base || ring.fetch_count.empty()) continue;
     if (client == 1 && !two_clients_) continue;
-    const uint64_t other_fetches = clients_[1 - client].fetches.size();
+    // A CTRL write of the other client (an abort or a cleared ENABLE) can take away the work that a
+    // switch began for, and the switch clear then drops this ring's prefetched entries although the
+    // other ring is never fetched.
+    const ClientRing& other = clients_[1 - client];
+    const uint64_t other_fetches = other.fetches.size() + other.control_writes;
 
     // only entries from the window start up to the tail may be fetched, each once, unless the
     // other client's ring was fetched in between, which drops what was fetched ahead
@@ -85,6 +89,11 @@ void Session::observe_fetch(uint64_t address, unsigned length) {
       const unsigned index = static_cast<unsigned>((at - base) / kDescriptorBytes);
       const unsigned position = (index + entries - ring.window_start) % entries;
       if (position >= pending) {
+        // An abort sets RING_TAIL to RING_HEAD at once, but the block may still present a read up to
+        // two cycles after the write's access phase.
+        const std::vector<AxiReadRequest>& requests = tb.axi.read_requests();
+        if (ring.abort_cycle != 0 && !requests.empty() && requests.back().request_cycle <= ring.abort_cycle + 2)
+          return;
         log.error("ring: client %u fetch of entry %u outside the pending entries %u to %u", client, index,
                   ring.window_start, tail);
         return;
@@ -176,14 +185,25 @@ void Session::before_write(uint16_t address, uint32_t data) {
   }
   if (offset == reg::kCtrl && (data & (reg::kCtrlAbort | reg::kCtrlErrClr)))
     std::fill(ring.fetch_count.begin(), ring.fetch_count.end(), 0);
+  if (offset == reg::kCtrl) ++ring.control_writes;
 }
 
 void Session::finish_write(const ApbTransfer& transfer) {
   const unsigned client = transfer.address >> 11 & 1;
   const uint16_t offset = transfer.address & 0x7ff;
   if ((offset & 0x7fc) == reg::kRingTail) clients_[client].doorbell_cycle = transfer.done_cycle;
+  if ((offset & 0x7fc) == reg::kCtrl && (transfer.data & reg::kCtrlAbort) && (transfer.strobe & 1))
+    clients_[client].abort_cycle = transfer.done_cycle;
   bool model_error = false;
   client_model(client).write(offset, transfer.data, transfer.strobe, &model_error);
+  // an accepted ring write starts the fetch bookkeeping again from entry 0
+  const uint16_t which = offset & 0x7fc;
+  if (!model_error && (which == reg::kRingBaseLo || which == reg::kRingBaseHi || which == reg::kRingSize)) {
+    ClientRing& ring = clients_[client];
+    ring.fetch_count.assign(client_model(client).entries(), 0);
+    ring.other_fetches.assign(client_model(client).entries(), 0);
+    ring.window_start = 0;
+  }
   if (transfer.slverr != model_error)
     log.error("apb: write 0x%03x = 0x%08x pslverr %d, expected %d", transfer.address, transfer.data,
               transfer.slverr, model_error);
