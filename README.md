@@ -1,10 +1,10 @@
 # Kobe-NPU
 
-Kobe-NPU is a convolution accelerator IP for the text-detection and text-recognition networks of a car SoC. It has one 16 x 32 INT8 MAC array (1,024 MACs with INT4 weights), a modulated deformable-convolution and attention sampler, 168 KiB of on-chip SRAM with error-correcting codes on its two scratchpads, an APB4 register port, a 128-bit AXI4 manager port and a descriptor-driven command processor. It targets ASAP7 at 400 MHz with one clock and one reset.
+Kobe-NPU is a convolution accelerator IP for the text-detection and text-recognition networks of a car SoC. It has one 16 x 32 INT8 MAC array (1,024 MACs with INT4 weights), a modulated deformable-convolution and attention sampler, 168 KiB of on-chip SRAM with error-correcting codes on its two scratchpads, an APB4 register port, a 128-bit AXI4 manager port and a descriptor-driven command processor that serves two software clients with layer-level preemption. It targets ASAP7 at 400 MHz with one clock and one reset.
 
 ```
  APB4 ──► kb_host_if ──► kb_cmd_proc ──────── LOAD, STORE ────────────┐
-              ▲ irq          │ COMPUTE        │ POST                   ▼
+              ▲ irq[1:0]     │ COMPUTE        │ POST                   ▼
               │              ▼                ▼               AXI4 ◄──► kb_dma
               │         kb_tile_seq ─► kb_agen ─► kb_gather ◄─ line reads ┤
               │              │ weights              │ reads                │ writes
@@ -29,6 +29,7 @@ What runs end to end today, from descriptor fetch to the last write response, an
 - INT8 and INT4 weights, and codebook weights with 4-bit or 2-bit indices into a per-layer table of 16 signed bytes, expanded on their way into the array, in convolution, depthwise, deformable and matrix-multiply layers;
 - requantization with bias, multiplier, rounding shift, zero point, ReLU and clip, and max pooling over 1 x 2, 2 x 1 and 2 x 2;
 - single-error-correcting, double-error-detecting codes on both scratchpads, with initialization after reset, corrected and uncorrectable error reporting, fault outputs and error injection;
+- two clients, each with its own descriptor ring, client registers, error state and interrupt line, served one at a time by priority, alternating layer by layer at equal priority, with layer-level preemption at output-tile, query-tile and ROI boundaries and a saved context from which the cut layer resumes;
 - a descriptor ring with doorbell, prefetch, fence and completion interrupt, every validity rule with its error code, AXI error recovery and abort, and performance counters that split the array's idle cycles by cause.
 
 ## Release 1.0
@@ -63,6 +64,12 @@ Every ECC test of the test plan passes against the reference model on both simul
 
 The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were taken before scratchpad ECC. On the current revision both are 1,010 higher in every performance test, because the tests ring the doorbell while the scratchpads initialize and the specification counts those busy cycles. Every window from the first descriptor fetch to the interrupt, and so every utilization, is unchanged (`make test-top-long`, single tests of its binary on both revisions).
 
+## Two clients
+
+Two clients with layer-level preemption is the fifth feature after release 1.0. Client 0 keeps the registers of release 1.0, and client 1 has its own copy of the client registers (`CTRL`, `STATUS`, `INT_STATUS`, `INT_ENABLE`, the ring registers and the error registers) at the same offsets plus 0x800, with its own line of `irq_o[1:0]`. The global registers, the performance counters, ECC and `CLIENT_CTRL` (a priority bit per client and a preemption enable) exist once, in client 0's half. One client at a time owns the command processor. A client of higher priority goes first, clients of equal priority alternate one layer each, and with one client busy the block runs exactly as before, with the same cycle counts. When preemption is enabled, a client of higher priority takes the block at the next unit boundary that the walker reaches: an output tile in convolution, depthwise, deformable and matrix-multiply layers, a query tile of one channel group in attention sampling, and an ROI in ROI alignment. The block then waits until every emitted instruction has completed and no AXI transaction is outstanding, clears its queues, scoreboard, walker, fetch and decode, and passes the block on. The cut layer's position stays in its client's context (`STATUS.PREEMPTED`), and the layer resumes from that unit as a layer start: the descriptor is fetched, decoded and checked again, the level-table and codebook entries are sent again and the saved unit's own windows are loaded. Errors, aborts and ring writes act on their own client only. The registers, the rules of ownership, the cut, the context and the resume, the outcome of every event and every pair of requests that can meet are in `doc/interface.rst` (section Two clients), and the arbiter (`kb_cmd_client`), the walker's cut and resume and the host interface's client module (`kb_host_client`) in `doc/microarchitecture.rst`. The command-processor scheduler, walker and decoder were split along their seams on the way (`kb_cmd_board`, `kb_cmd_drain`, `kb_cmd_walk_emit`, `kb_cmd_decode_level`).
+
+The reference model runs each client's ring alone, and every top-level test of two clients compares each client's memory image, registers and interrupt with it bit for bit and checks that every output byte is written exactly once per layer: cuts at random points in every mode (INT8, INT4, depthwise, deformable with fused and memory offsets, offset output, matrix multiply, codebook, attention at a channel-group change and within a group, ROI), equal priorities alternating, both doorbells in one cycle, doorbells in the last unit and at a prefetched layer's start, priority changes with a saved context, ring writes of the idle client with reads of the other outstanding, `ENABLE` cleared on a cut layer, every error class of the running client around a cut and during a wait for idle, aborts of the running, preempted and idle client and in the cycles around a cut, a switch and a resume, a reset in mid-traffic with a saved context, the requests of the specification's concurrency table that meet in a wait for idle, and a random regression of two clients. The arbiter has a proof of its own (`formal-cmd_client`). The preemption latency meets its target, and the resume cost misses its target by up to 753 cycles, which `doc/known_issues.rst` lists with its cause.
+
 ## Measured results
 
 | Figure | Value | Target | Measured by |
@@ -82,11 +89,11 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 | Accuracy of attention sampling, reduced values against double-precision grid sampling at the specified positions | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
 | ROI alignment, text-line layer: 160 x 96 map of 64 channels, 48 ROIs of 8 x 32 bins, s = 2, tile_h 4, boxes 24 to 64 pixels long and 6 to 10 high within 20 degrees, w_r half the box length, windows the box's bounding rectangle widened by one pixel, memory latency 200 | Cycles from the first descriptor fetch to the interrupt are 1.092 to 1.146 times the sum over (ROI, group) pairs of max(point steps, AXI read beats), median 1.117, over five seeds. Highest-ratio seed: `PERF_CYCLES` 221,413 (bound 193,252), `PERF_MAC` 49,152, stalls empty 61,750, miss 0, weight 111, hazard 0, reads in flight 9.68 on average, 12 at the peak. Idle array cycles 409 to 683 on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group (0 where one load brings every group) | at most 1.25 on every seed | `make test-top-long` (`perf_roi_align`) |
 | Accuracy of ROI alignment, bins against a double-precision model of rotated RoIAlign at the specified positions | 100.0000% of the 786,432 bin values of every seed of the text-line layer within 1 LSB, none beyond 2 LSB, largest error 0.67 LSB; 100% on the layer with misses, empty windows and every border case of `make test-sampler` (largest 0.61 LSB). At the unrounded record positions, 99.94% to 99.99% within 1 LSB, with up to 403 values beyond 2 LSB (a known weakness) | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
-| Standard-cell and macro area | 57,149 µm² of standard cells (416,440 cells), 96,286 µm² of SRAM and register-file macros (128 macros), on revision 3400392. Against the revision before scratchpad ECC, the block gains 1,141 µm² of standard cells and 6,880 µm² of macros. The registered activation read adds 210 µm² to the block against 148c380 | ECC at most 2,000 µm² of standard cells and 7,000 µm² of macros | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.6% of 57,149 µm² | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | +57.5 ps with an ideal clock (the host interface's ECC count from the APB address), +132 ps by the synthesis layout estimate, on revision 3400392. The scratchpads' event registers behind the decoders have 470.0 ps (activation) and 640.4 ps (weight) to spare | 0 or more | `make synth` |
-| Layout, unit by unit | The six units whose RTL the scratchpad read change touched, `kb_act_spad`, `kb_wgt_spad`, `kb_gather`, `kb_tile_seq`, `kb_host_if` and `kb_cmd_proc`, routed with no router violation and no negative setup or hold slack at WC and BC (setup 353.7, 359.1, 558.1, 542.1, 503.2 and 568.1 ps at WC, hold 18.8, 24.5, 10.1, 14.1, 11.1 and 11.0 ps at BC), and their routed netlists were proved equal to their RTL. The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
-| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding` and `ecc_inject_act` pass on the `kb_top` netlist against the reference model. From unknown values, every control output, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
+| Standard-cell and macro area | 57,508 µm² of standard cells (418,858 cells), 96,286 µm² of SRAM and register-file macros (128 macros), on revision 0ae1b99. Two clients add 322.0 µm² of standard cells and no macro: `u_cmd_proc` +202.2 and `u_host_if` +81.5 against 148c380, and the glue of `kb_top` +38.3 against 3400392, whose RTL differs from 0ae1b99 only in the files of two clients (`syn/README.rst`). Scratchpad ECC, with the registered activation read, adds 1,141 µm² of standard cells and 6,880 µm² of macros to the block before it (revision 3400392) | two clients at most 1,500 µm² of standard cells and no macro; ECC at most 2,000 µm² and 7,000 µm² of macros | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.5% of 57,508 µm² | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | +24.4 ps with an ideal clock and +115 ps by the synthesis layout estimate, on revision 0ae1b99, at the attention walker's record head, on a path from the APB address through the client arbiter's abort and ring-reset pulses to the walker's start. An earlier revision of two clients missed by 58.8 ps at the ROI record fetch's address, which was mended in the RTL (`syn/README.rst`) | 0 or more | `make synth` |
+| Layout, unit by unit | `kb_cmd_proc` and `kb_host_if`, which two clients changed, routed on revision 0ae1b99 with every net routed, no router violation and no negative slack (setup 619.7 and 515.0 ps at WC, hold 11.7 and 10.7 ps at BC), and their routed netlists were proved equal to their RTL. `kb_act_spad`, `kb_wgt_spad`, `kb_gather` and `kb_tile_seq`, which the registered activation read changed, passed the same checks at revisions 5d0c43a and 3400392, whose RTL of those units equals the current one (setup 353.7, 359.1, 558.1 and 542.1 ps at WC, hold 18.8, 24.5, 10.1 and 14.1 ps at BC). The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
+| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding`, `ecc_inject_act` and `preempt_conv_int8` (a layer of client 0 cut four times by client 1 and resumed) pass on the `kb_top` netlist of revision 0ae1b99 against the reference model. From unknown values, every control output, both bits of `irq_o`, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads of both clients' halves and `CLIENT_CTRL` return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
 | Line and branch coverage of the design | 99.8% of 3,769 line points and 99.5% of 2,321 branch points over the design, merged over the Verilator runs of `make test`. The files that scratchpad ECC changed or added are at 100% of lines: `kb_act_spad.sv`, `kb_wgt_spad.sv`, the encoder and the decoder at 100% of branches too, `kb_host_if.sv` at 99.4% of branches (165 of 166) and `kb_cmd_sched.sv` at 99.3% (137 of 138). The new logic of `kb_cmd_proc.sv`, `kb_cmd_fetch.sv` and `kb_top.sv` is continuous assignments, which the simulator does not count, and mutants M062 and M063 cover its drain rule. `kb_tile_seq_roi.sv` keeps its holes in the early returns of its placement function, which the simulator does not count although the checker's border and far-coordinate cover points show them taken. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 379 bins (195 counted by the testbench at the ports, 184 cover properties in the checkers), 376 hit, every bin of attention sampling, ROI alignment and codebook weights and all but one of scratchpad ECC among them. Three are listed gaps: the full line-request queue of each row pool, and uncorrectable reads of both scratchpads reaching the command processor in one cycle | every bin hit or listed as a gap | `make coverage` |
 | Formal proofs | 131 properties of nine jobs proved, none bounded. On revision 3400392 the five jobs whose units changed were run again and proved all their 92 properties, with the ROI generator's registered steps as a new one (`a_roi_steps_shifted`), and the other four jobs keep their results: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard (with the ROI record error raised only after every earlier instruction has completed, codebook entries taking no token, and the scratchpads' uncorrectable reports as free inputs) and the ROI position generator (P0 + n u + m v at every step of a walk) by induction (depth 3 or 4), the weight feeder (every row written into the shadow registers expanded with its own COMPUTE's codebook and index width, also after that COMPUTE has left the queue, bank reads only in the slots of the width, and one W release after the last read) by induction (depth 2) at the shipped size, and the (72, 64) encoder and decoder for every data word (every single flip of the 72 positions corrected and flagged, every double flip flagged uncorrectable with the data as read, no flag on a clean word) in one step. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates, walks of up to 4 bins a row and 8 bin rows) are proved at reduced sizes | | `make formal` |
@@ -94,7 +101,10 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 | MAC utilization, matrix multiply of 16 rows by 512 inputs to 1,024 outputs, memory latency 200 | 73.2% with 4-bit indices (`PERF_STALL_WEIGHT` 248, 187 idle array cycles per chunk from fetch to interrupt), 88.9% with 2-bit indices (`PERF_STALL_WEIGHT` 8, 64 per chunk). With INT8 weights 45.5% (`PERF_CYCLES` 36,038), bound by its 32,768 weight beats | at least 65% with 4-bit and 85% with 2-bit indices | `make test-top-long` (`perf_codebook`) |
 | The deformable target layer with 4-bit main weights (fused offset convolution in INT8) | 89.6% on each of five seeds (the deformable convolution's own share 63.0%). On a random memory of each seed 88.8% to 89.5% | at least 75% on every seed | `make test-top-long` (`perf_deformable_codebook`) |
 | Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
-| Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both. With the registered activation read (revision 5d0c43a, one seed) the target layer keeps 234,004 cycles and the layer with misses takes 30 cycles more than before it on the same seed (`doc/known_issues.rst`) | the same count with ECC | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`) |
+| Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both. With the registered activation read (revision 5d0c43a, one seed) the target layer keeps 234,004 cycles and the layer with misses takes 30 cycles more than before it on the same seed (`doc/known_issues.rst`). With two clients built, the layer run alone by client 0 takes 234,004 cycles (revision 0ae1b99, seed 1, the uninterrupted run of `perf_preempt_latency`) | the same count with ECC and with two clients | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`, `perf_preempt_latency`) |
+| Preemption latency: the deformable target layer (64 to 64 channels with mask, offsets within 4 pixels, memory latency 200) run by client 0 at normal priority, client 1 at high priority ringing at nine points, (2k + 1) / 18 of the layer | From the APB write of client 1's `RING_TAIL` to its first descriptor fetch request, worst 22,303 and mean 16,261 cycles. The doorbell at 17/18 falls in the last tile, which is not cut | at most 32,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
+| Resume cost of a preempted layer, the same runs | 4,079 to 4,753 cycles per preemption over the eight cut runs, mean 4,322 (the layer's cycles, less the time from client 1's first fetch to client 0's next fetch, less its 234,004 uninterrupted cycles). Missed, a known issue | at most 4,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
+| Cost of a switch between clients of equal priority | 973 cycles per switch over seven switches of two rings of small layers that alternate (`perf_client_switch`). In `client_alternate` (three layers each, memory latency 200) 2,456 cycles per switch | | `make test-top-long` (`perf_client_switch`), `make test` (`client_alternate`) |
 | Scratchpad ECC at the top level | Single-bit upsets in data and check bits of loaded words of both scratchpads in every mode (convolution with kernels 1 to 7, strides and dilations, depthwise 3 x 3 and 5 x 5, deformable with fused and memory offsets, matrix multiply, INT4, 4-bit and 2-bit codebooks, attention, ROI): outputs bit-exact, sticky bits and locations exact, counts within their bounds. Double-bit upsets in either scratchpad halt with code 0x23 or 0x24, index and location, with no byte of the tile written, and the ring completes after `ERR_CLR` | every case of the test plan passes | `make test` |
 | Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the current revision | | `make test-top-alt-full` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
