@@ -6,7 +6,7 @@ This list holds every failing test, missed or unmeasured target, feature not yet
 Failing tests
 -------------
 
-No check of ``make formal`` and no test of ``make test`` is known to fail, so ``dv/known_failures.txt`` lists no test.
+No check of ``make formal`` and no test of ``make test`` is known to fail, so ``dv/known_failures.txt`` lists no test. Of the tests of ``make test-top-long``, which CI does not run, ``perf_preempt_latency`` fails, because the resume cost of a preempted layer misses its target (see below).
 
 Features not yet built
 ----------------------
@@ -39,6 +39,8 @@ Targets not yet met or measured
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
      - With the scratchpad ECC work ``.ci/run`` took 45.9 minutes on two cores, within the 75 minutes kept for later features, 19.5 on six and 15.3 on eight (README, Build and test). The two-core and six-core runs were on a revision that still failed ``make coverage`` on one unlisted cover point of the ECC work, which the next revision lists as a gap, so the two-core time of the final revision was not measured as a whole. The stages that changed after it are documents and the gap list, which ``make coverage`` reads in under a second.
+   * - Resume cost of a preempted layer
+     - The deformable target layer, cut by a client of higher priority at eight points spread over its tiles, loses 4,079 to 4,753 cycles per preemption (mean 4,322) against a target of at most 4,000 (``perf_preempt_latency`` in ``make test-top-long``, revision 0ae1b99). The preemption latency of the same runs meets its target. The cost is the tail of the cut layer, in which the array is idle while the last tile's post-processing, stores and write responses complete before the switch clear, and the refill of the resumed tile: the descriptor's fetch, decode and checks, the tile's window of 2,240 beats, its parameters and first weight chunk, and the fill of its offset convolution. The specification requires each of these steps, and the plan's budget estimated them at about 3,600 cycles with little margin. One design was built and measured. Overlapping the next owner's descriptor fetch with the wait for idle would shorten the tail, but it changes the specified switch and is not built.
    * - Weight waits in layers of 16-pixel passes
      - The plan asks that layers of 16-pixel passes report no weight-stall cycles in any weight mode. ``cb_pass16`` measures, in INT8, INT4, 4-bit and 2-bit convolution and matrix-multiply layers, 8 cycles of ``PERF_STALL_WEIGHT`` at the first pass of each layer, while its first block loads, and 16 more in each convolution at COMPUTE starts whose chunk was still loading, and no cycle at any other pass. The register after the bank read therefore costs no pass a cycle (design review row 36), but the counter of such a layer is not zero, because no weight mode can hide the first block's load or a chunk that arrives late.
    * - Idle cycles at attention group changes
