@@ -77,6 +77,8 @@ A deformable tile takes O0 and O1 together: its offset LOAD or first offset-mode
 
 A record LOAD and a first offset-mode POST can both wait for a half, from different queues. To keep them in program order, the walker holds a record LOAD while a first offset-mode POST waits in the POST queue, which is then always the older one, and such a POST yields to a record or offset LOAD at the head of its queue, which is then always the older one.
 
+The weight queue also yields to the activation queue when the array waits for a window. A weight LOAD that is the first writer of its chunk is held while the A buffer of the COMPUTE at the head is FILLING, and a whole weight chunk has been dispatched since the last COMPUTE other than an entry. That COMPUTE then has its weights, and the memory read port serves the window that it waits for. This happens at the start of a layer and at a resume, where the two chunks of a fused deformable tile's offset convolution would otherwise share the port with the tile's window. The hold ends when the window's last LOAD completes or the COMPUTE is dispatched, and the held chunk then loads while the first one computes. A weight LOAD already offered to the DMA stays offered.
+
 Cut and resume of tile layers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -67,6 +67,14 @@ module kb_cmd_sched
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned DescCountW = $clog2(DescSlots + 1);
+  // the scoreboard expects at most two LOADs of a class
+  localparam int unsigned ActFlightDepth = 2;
+  localparam int unsigned ActFlightCountW = $clog2(ActFlightDepth + 1);
+
+  typedef struct packed {
+    logic last;
+    logic buffer;
+  } act_flight_t;
 
   // recovery control
   logic                                             stop;
@@ -102,6 +110,21 @@ module kb_cmd_sched
   logic                                             store_ok;
   logic                                             o_post_in;
   logic                                             expect_empty;
+
+  // weight loads behind a window
+  act_flight_t                                      act_flight_in;
+  logic                                             act_flight_ready;
+  logic                                             act_flight_valid;
+  act_flight_t                                      act_flight;
+  logic                                             act_flight_done;
+  logic          [ActFlightCountW-1:0]              act_flight_count;
+  logic          [                1:0]              act_filling_q;
+  logic          [                1:0]              act_filling_set;
+  logic          [                1:0]              act_filling_clear;
+  logic                                             wgt_ahead_q;
+  logic                                             compute_entry;
+  logic                                             wgt_wait;
+  logic          [LoadClasses-1:0]                  load_wait;
 
   // descriptors in flight
   logic                                             desc_ready;
@@ -212,8 +235,78 @@ module kb_cmd_sched
       .board_sched_desc_complete_o(desc_complete)
   );
 
+  // A chunk's weight LOAD waits while the window of the COMPUTE at the head loads and that
+  // COMPUTE already has its weights, so that the read port serves the window first. This
+  // shortens the wait of the array at a layer's start or resume.
+  assign act_flight_in = '{
+          last: load_head[LoadAct].last,
+          buffer: load_head[LoadAct].load.map.buffer
+      };
+  assign act_flight_done = unit_cmd_events_i.load_done[LoadAct] && act_flight_valid;
+
+  kb_fifo #(
+      .T    (act_flight_t),
+      .Depth(ActFlightDepth)
+  ) u_act_flight (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clear),
+      .in_valid_i (load_fire[LoadAct]),
+      .in_ready_o (act_flight_ready),
+      .in_data_i  (act_flight_in),
+      .out_valid_o(act_flight_valid),
+      .out_ready_i(act_flight_done),
+      .out_data_o (act_flight),
+      .count_o    (act_flight_count)
+  );
+
+  always_comb begin
+    act_filling_set   = '0;
+    act_filling_clear = '0;
+    if (load_fire[LoadAct]) begin
+      act_filling_set[load_head[LoadAct].load.map.buffer] = 1'b1;
+    end
+    if (act_flight_done && act_flight.last) begin
+      act_filling_clear[act_flight.buffer] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_filling_q <= '0;
+    end else if (clear) begin
+      act_filling_q <= '0;
+    end else if ((act_filling_set | act_filling_clear) != '0) begin
+      act_filling_q <= (act_filling_q | act_filling_set) & ~act_filling_clear;
+    end
+  end
+
+  assign compute_entry = compute_head.level_entry || compute_head.roi_entry
+      || compute_head.codebook_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wgt_ahead_q <= 1'b0;
+    end else if (clear) begin
+      wgt_ahead_q <= 1'b0;
+    end else if (load_fire[LoadWgt] && load_head[LoadWgt].last) begin
+      wgt_ahead_q <= 1'b1;
+    end else if (compute_fire && !compute_entry) begin
+      wgt_ahead_q <= 1'b0;
+    end
+  end
+
+  assign wgt_wait = wgt_ahead_q && compute_head_valid && !compute_entry && !compute_head.a_unused
+      && act_filling_q[compute_head.a_buffer] && load_head[LoadWgt].first && !load_held_q[LoadWgt];
+
+  always_comb begin
+    load_wait = '0;
+    load_wait[LoadWgt] = wgt_wait;
+  end
+
   // While stopped, only an instruction already offered stays valid until it is taken.
-  assign cmd_dma_load_valid_o = load_head_valid & load_ok & ({LoadClasses{!stop}} | load_held_q);
+  assign cmd_dma_load_valid_o = load_head_valid & load_ok & ~load_wait
+      & ({LoadClasses{!stop}} | load_held_q);
   assign cmd_seq_compute_valid_o = compute_head_valid && compute_ok && (!stop || compute_held_q);
   assign cmd_vpu_post_valid_o = post_head_valid && post_ok && (!stop || post_held_q);
   assign cmd_dma_store_valid_o = store_head_valid && store_ok && (!stop || store_held_q);
@@ -316,7 +409,8 @@ module kb_cmd_sched
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_counts;
-  assign unused_counts = ^{load_count, compute_count, post_count, store_count, desc_count};
+  assign unused_counts = ^{load_count, compute_count, post_count, store_count, desc_count,
+      act_flight_count};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

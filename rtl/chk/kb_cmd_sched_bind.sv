@@ -49,5 +49,9 @@ bind kb_cmd_sched kb_cmd_sched_chk u_kb_cmd_sched_chk (
     .wspad_sched_ue_i    (wspad_sched_ue_i),
     .dma_cmd_error_i     (dma_cmd_error_i),
     .sched_walk_run_o    (sched_walk_run_o),
-    .client_sched_clear_i(client_sched_clear_i)
+    .client_sched_clear_i(client_sched_clear_i),
+    .act_filling_q       (act_filling_q),
+    .act_flight_ready    (act_flight_ready),
+    .wgt_wait            (wgt_wait),
+    .cmd_dma_load_valid_o(cmd_dma_load_valid_o)
 );

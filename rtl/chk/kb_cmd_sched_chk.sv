@@ -54,7 +54,11 @@ module kb_cmd_sched_chk
     input logic                              wspad_sched_ue_i,
     input logic                              dma_cmd_error_i,
     input logic                              sched_walk_run_o,
-    input logic                              client_sched_clear_i
+    input logic                              client_sched_clear_i,
+    input logic          [              1:0] act_filling_q,
+    input logic                              act_flight_ready,
+    input logic                              wgt_wait,
+    input logic          [  LoadClasses-1:0] cmd_dma_load_valid_o
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -521,5 +525,17 @@ module kb_cmd_sched_chk
   a_o_ready_filling :
   assert property (unit_cmd_events_i.o_ready && o_ready_expect_valid && !stop
                    |-> o_state_q == {BufFilling, BufFilling});
+
+  // weight hold behind a window
+  for (genvar b = 0; b < 2; b++) begin : g_act_filling
+    a_act_filling :
+    assert property (act_filling_q[b] == (a_state_q[b] == BufFilling));
+  end
+
+  a_act_flight_room :
+  assert property (load_fire[LoadAct] |-> act_flight_ready);
+
+  a_wgt_wait_silent :
+  assert property (wgt_wait |-> !cmd_dma_load_valid_o[LoadWgt]);
 
 endmodule
