@@ -99,3 +99,5 @@ Targets not yet met or measured
      - The walker does not check the position it resumes from. A position that is not the origin of one of the layer's tiles makes it step to the first tile at or past that origin, and an ``ox0`` within one tile of 4,096 can wrap the column count so that the steps do not end. Positions reach the walker only from its own cuts, through the client's context, so such a position needs a fault in the context register.
    * - Resume cost in large layers
      - A resume steps the tile's running sums one tile row and one tile column at a time, two cycles each, so a resume at tile column c of tile row r costs 2r + 2c + 2 cycles before its first tile. On an output of 4,095 x 4,095 pixels in tiles of 16 x 8, a resume near the layer's end costs about 1,500 cycles.
+   * - Resume cost of the deformable target layer
+     - ``perf_preempt_latency``, run alone from the top-level model (``make top-model``) at revision 4647b51, measures a resume cost of 3,503 to 4,177 cycles over its eight cuts (mean 3,746), so the 4,000-cycle target is missed by the two cuts that resume an interior tile. A trace of the cut at 5/18 of the layer shows that such a resume takes about 3,720 cycles from the descriptor fetch to the array's first step: 207 for the descriptor read, 422 in the decoder, 14 in the walker and 3,059 for the tile's window (2,240 beats), its first weight chunk (576 beats) and its parameters, which share the read port. The wait for idle adds about 600 cycles after the array's last step (the post-processing, the last output group's writes and their responses), against 153 idle cycles of the array at an uninterrupted tile change. The largest term that neither the specification nor the read port sets is the decoder's 422 cycles, which come from its serial multiplies and divides, one bit per cycle, which a faster decoder arithmetic would shorten.
