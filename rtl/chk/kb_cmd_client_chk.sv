@@ -6,6 +6,7 @@ module kb_cmd_client_chk
     // verilator lint_off UNUSEDSIGNAL
     input logic                          clk_i,
     input logic                          rst_ni,
+    input kb_host_cfg_t    [Clients-1:0] host_cmd_cfg_i,
     input kb_host_cmd_t    [Clients-1:0] host_cmd_pulse_i,
     input kb_client_ctrl_t               host_cmd_client_i,
     input kb_cmd_status_t  [Clients-1:0] cmd_host_status_o,
@@ -17,6 +18,7 @@ module kb_cmd_client_chk
     input logic                          idle,
     input logic                          drain_finish,
     input logic            [Clients-1:0] has_work,
+    input logic            [Clients-1:0] ring_pending,
     input logic            [Clients-1:0] context_valid_q,
     input kb_host_cfg_t                  client_fetch_cfg_o,
     input logic                          client_walk_enable_o,
@@ -29,7 +31,10 @@ module kb_cmd_client_chk
     input kb_resume_t                    walk_client_resume_i,
     input logic                          walk_client_busy_i,
     input logic                          sched_client_run_i,
-    input logic                          drain_client_active_i
+    input logic                          drain_client_active_i,
+    input logic                          drain_client_error_event_i,
+    input kb_err_e                       drain_client_error_code_i,
+    input logic                          drain_client_abort_event_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -59,6 +64,11 @@ module kb_cmd_client_chk
 
   a_park_at_end :
   assert property ($rose(parked_q) |-> $past(client_sched_clear_o || drain_finish));
+
+  // the owner changes only at a switch clear, which comes at idle, so it never changes while
+  // work is in flight
+  a_owner_kept :
+  assert property (!idle |=> $stable(owner_q));
 
   a_unpark :
   assert property ($fell(parked_q) |-> $past(claim || client_sched_clear_o));
@@ -95,6 +105,15 @@ module kb_cmd_client_chk
   assert property (walk_client_start_i && context_valid_q[owner_q] |=> !context_valid_q[$past(
       owner_q
   )]);
+
+  a_context_taken :
+  assert property (walk_client_cut_i && sched_client_run_i
+      && !host_cmd_pulse_i[owner_q].abort_request |=> context_valid_q[$past(
+      owner_q
+  )]);
+
+  a_context_dropped_at_drain :
+  assert property (drain_finish |=> !context_valid_q[$past(owner_q)]);
 
   for (genvar c = 0; c < Clients; c++) begin : g_context
     a_context_from_cut :
@@ -177,5 +196,119 @@ module kb_cmd_client_chk
 
   c_resume :
   cover property (walk_client_start_i && context_valid_q[owner_q]);
+
+  // reasons for a switch
+  logic same_priority;
+
+  assign same_priority = host_cmd_client_i.high[0] == host_cmd_client_i.high[1];
+
+  c_switch_equal_priority :
+  cover property (client_sched_clear_o && !parked_q && same_priority && has_work[owner_q]
+      && has_work[~owner_q]);
+
+  c_switch_preempt_cut :
+  cover property (client_sched_clear_o && context_valid_q[owner_q]);
+
+  c_switch_preempt_layer_end :
+  cover property (client_sched_clear_o && !parked_q && !context_valid_q[owner_q]
+      && host_cmd_client_i.high[~owner_q] && !host_cmd_client_i.high[owner_q]);
+
+  c_switch_owner_done :
+  cover property (client_sched_clear_o && !parked_q && !has_work[owner_q] && has_work[~owner_q]);
+
+  c_switch_from_parked :
+  cover property (client_sched_clear_o && parked_q);
+
+  c_grant_both :
+  cover property (claim && (has_work == '1));
+
+  c_resume_disabled :
+  cover property (walk_client_start_i && context_valid_q[owner_q]
+      && !host_cmd_cfg_i[owner_q].enable);
+
+  c_priority_change_context :
+  cover property ($changed(host_cmd_client_i.high) && (context_valid_q != '0));
+
+  c_contexts_both :
+  cover property (context_valid_q == '1);
+
+  // Errors and aborts. A drain that starts in a wait for idle is marked until it reports.
+  logic drain_in_wait_q;
+  logic wait_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_in_wait_q <= 1'b0;
+    end else if (drain_finish) begin
+      drain_in_wait_q <= 1'b0;
+    end else if ((phase_q == PhaseYield) && !sched_client_run_i) begin
+      drain_in_wait_q <= 1'b1;
+    end
+  end
+
+  assign wait_error = drain_client_error_event_i && drain_in_wait_q;
+
+  c_wait_error_axi_read :
+  cover property (wait_error && (drain_client_error_code_i == ErrAxiRead));
+
+  c_wait_error_axi_write :
+  cover property (wait_error && (drain_client_error_code_i == ErrAxiWrite));
+
+  c_wait_error_ecc :
+  cover property (wait_error && (drain_client_error_code_i inside {ErrEccAct, ErrEccWgt}));
+
+  c_wait_error_roi_record :
+  cover property (wait_error && (drain_client_error_code_i == ErrRoiRecord));
+
+  c_wait_abort :
+  cover property (client_sched_abort_o && (phase_q == PhaseYield));
+
+  c_wait_abort_after_cut :
+  cover property (drain_client_abort_event_i && drain_in_wait_q && context_valid_q[owner_q]);
+
+  c_error_clears_context :
+  cover property (drain_client_error_event_i && context_valid_q[owner_q]);
+
+  c_error_other_waiting :
+  cover property (drain_client_error_event_i && has_work[~owner_q]);
+
+  c_abort_in_cut :
+  cover property (host_cmd_pulse_i[owner_q].abort_request && walk_client_cut_i);
+
+  c_abort_in_resume :
+  cover property (host_cmd_pulse_i[owner_q].abort_request && walk_client_start_i
+      && context_valid_q[owner_q]);
+
+  c_abort_in_clear :
+  cover property (host_cmd_pulse_i[owner_q].abort_request && (phase_q == PhaseClear));
+
+  // an abort of a client that does not run, by what it holds
+  logic [Clients-1:0] running;
+  logic [Clients-1:0] abort_other;
+
+  for (genvar c = 0; c < Clients; c++) begin : g_running
+    assign running[c] = !parked_q && (owner_q == ClientW'(c));
+    assign abort_other[c] = host_cmd_pulse_i[c].abort_request && !running[c];
+  end
+
+  c_abort_other_context :
+  cover property ((abort_other & context_valid_q) != '0);
+
+  c_abort_other_waiting :
+  cover property ((abort_other & ~context_valid_q & ring_pending) != '0);
+
+  c_abort_other_idle :
+  cover property ((abort_other & ~context_valid_q & ~ring_pending) != '0);
+
+  // ring control and ERR_CLR of one client while the other runs
+  c_ring_write_other_running :
+  cover property (host_cmd_pulse_i[~owner_q].ring_reset && !parked_q && walk_client_busy_i);
+
+  c_error_clear_other_running :
+  cover property (host_cmd_pulse_i[~owner_q].error_clear && cmd_host_status_o[~owner_q].halted
+      && !parked_q);
+
+  c_reset_with_context :
+  cover property (disable iff (1'b0) rst_ni && (context_valid_q != '0) ##1 !rst_ni);
 
 endmodule

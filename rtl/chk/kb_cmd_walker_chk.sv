@@ -496,6 +496,36 @@ module kb_cmd_walker_chk
   c_resume_row_and_column :
   cover property (weighted_compute && resumed_q && (saved_ox0_q != '0) && (saved_oy0_q != '0));
 
+  // first COMPUTE of a resumed tile layer, by mode
+  logic resumed_compute;
+
+  assign resumed_compute = weighted_compute && resumed_q;
+
+  c_resume_conv :
+  cover property (resumed_compute && (layer_q.op == OpConv) && !layer_q.int4
+      && !layer_q.out_offsets && (layer_q.codebook == CodebookPlain));
+
+  c_resume_int4 :
+  cover property (resumed_compute && layer_q.int4);
+
+  c_resume_depthwise :
+  cover property (resumed_compute && (layer_q.op == OpDwConv));
+
+  c_resume_deform_fused :
+  cover property (resumed_compute && layer_q.deform && !layer_q.ofs_mem);
+
+  c_resume_deform_memory :
+  cover property (resumed_compute && layer_q.deform && layer_q.ofs_mem);
+
+  c_resume_offset_output :
+  cover property (resumed_compute && layer_q.out_offsets);
+
+  c_resume_matmul :
+  cover property (resumed_compute && (layer_q.op == OpMatmul));
+
+  c_resume_codebook :
+  cover property (resumed_compute && (layer_q.codebook != CodebookPlain));
+
   c_codebook_index4 :
   cover property (codebook_entry_taken && (layer_q.codebook == CodebookIndex4));
 
