@@ -38,7 +38,7 @@ module kb_host_if_chk
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned StepLag = 4;
+  localparam int unsigned StepLag = 5;
   localparam kb_client_ctrl_t ClientCtrlReset = '{high: '0, preempt: 1'b1};
 
   logic transfer_open;
