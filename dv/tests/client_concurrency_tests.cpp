@@ -387,7 +387,7 @@ static void error_meets_tail_write(TestContext& context, bool refused) {
 
 KB_TEST(client_error_refused_tail, "ci") { error_meets_tail_write(context, true); }
 
-KB_TEST(client_error_doorbell, "ci") { error_meets_tail_write(context, false); }
+KB_TEST(client_error_meets_doorbell, "ci") { error_meets_tail_write(context, false); }
 
 // An abort of a client that may own the block with nothing in flight: client 0 after its ring has
 // completed (case 0), and client 0 with ENABLE cleared and its next descriptor fetched ahead but not
