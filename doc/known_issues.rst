@@ -104,4 +104,4 @@ Targets not yet met or measured
    * - Single-cycle races of two clients
      - The rows of the concurrent-request table that name one cycle of a switch are reached by sweeps, because the ports do not show that cycle. ``client_abort_around_switch`` aborts in each of the five cycles that end where a ``STATUS`` read first shows the cut or the resume, so one of them is the cycle of the cut or of the resume. The cycle in which the block passes to the other client is not visible, and the same test places its window at the new owner's first descriptor fetch, which may miss it. ``preempt_prefetch_start`` rings around the first input read of the prefetched layer, not in the cycle in which that layer starts. ``client_wait_cut_withdrawn`` leaves to timing whether the cut comes before the ``CLIENT_CTRL`` write, and on the seeds run the cut never came first, so a cut that has happened before its condition ceased is shown only by the priority change of ``preempt_priority_change``.
    * - Errors of the owner in a wait for idle
-     - ``client_error_in_wait`` and ``preempt_error_wait_idle`` place an AXI write error of the owner inside a wait for idle, after a cut and in a switch between clients of equal priority, and ``preempt_error_descriptor`` an invalid descriptor that the owner decodes during one. No test places an AXI read error, an uncorrectable scratchpad read or an invalid level table, codebook or ROI record there. The arbiter's cover points of errors in a wait are listed in the cover plan with the tests that reach them.
+     - ``client_error_in_wait`` and ``preempt_error_wait_idle`` place an AXI write error of the owner inside a wait for idle, after a cut and in a switch between clients of equal priority, and ``preempt_error_descriptor`` an invalid descriptor that the owner decodes during one. No test places an AXI read error, an uncorrectable scratchpad read or an invalid level table, codebook or ROI record there.
