@@ -28,6 +28,5 @@ bind kb_cmd_client kb_cmd_client_chk u_kb_cmd_client_chk (
     .sched_client_run_i        (sched_client_run_i),
     .drain_client_active_i     (drain_client_active_i),
     .drain_client_error_event_i(drain_client_error_event_i),
-    .drain_client_error_code_i (drain_client_error_code_i),
-    .drain_client_abort_event_i(drain_client_abort_event_i)
+    .drain_client_error_code_i (drain_client_error_code_i)
 );

@@ -33,8 +33,7 @@ module kb_cmd_client_chk
     input logic                          sched_client_run_i,
     input logic                          drain_client_active_i,
     input logic                          drain_client_error_event_i,
-    input kb_err_e                       drain_client_error_code_i,
-    input logic                          drain_client_abort_event_i
+    input kb_err_e                       drain_client_error_code_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -263,8 +262,9 @@ module kb_cmd_client_chk
   c_wait_abort :
   cover property (client_sched_abort_o && (phase_q == PhaseYield));
 
+  // the abort clears the context at once, so the bin looks at the request and not the report
   c_wait_abort_after_cut :
-  cover property (drain_client_abort_event_i && drain_in_wait_q && context_valid_q[owner_q]);
+  cover property (client_sched_abort_o && (phase_q == PhaseYield) && context_valid_q[owner_q]);
 
   c_error_clears_context :
   cover property (drain_client_error_event_i && context_valid_q[owner_q]);
