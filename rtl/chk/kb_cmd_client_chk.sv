@@ -275,8 +275,10 @@ module kb_cmd_client_chk
   c_abort_in_cut :
   cover property (host_cmd_pulse_i[owner_q].abort_request && walk_client_cut_i);
 
-  c_abort_in_resume :
-  cover property (host_cmd_pulse_i[owner_q].abort_request && walk_client_start_i
+  // The owner's abort holds the walker's start in its own cycle, so the resume is met by an
+  // abort between the grant and the resumed layer's start.
+  c_abort_before_resume :
+  cover property (host_cmd_pulse_i[owner_q].abort_request && !parked_q && (phase_q == PhaseOwn)
       && context_valid_q[owner_q]);
 
   c_abort_in_clear :
