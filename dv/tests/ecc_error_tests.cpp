@@ -239,6 +239,53 @@ bool drain_report(Session& session, FaultPulses& baseline, const WordTarget& tar
   return check_ecc(session, expected, baseline, label) && good;
 }
 
+// An AXI error on the parameters of a layer, answered delay cycles after their read while the
+// first tile computes, with a double-bit upset placed in an input word once the drain has started.
+// 1 when the drain read the word and it was reported as such a read, 0 when no drain read reached
+// it, -1 on a failed check.
+int activation_error(Session& session, FaultPulses& baseline, unsigned delay) {
+  const Descriptor failing = session.build(pass_layer(256));
+  if (!valid(session, failing, "error layer")) return -1;
+  const uint64_t low = failing.par_base;
+  session.tb.axi.add_error_range(low, low + 16, true, false, kAxiSlverr);
+  session.tb.axi.add_delay_range(low, low + 16, delay);
+  session.model.add_error_range(low, low + 16, true, false);
+  const unsigned error_counter = session.tb.axi.count_reads(low, low + 16);
+  const uint32_t steps_before = session.tb.read(reg::kPerfMac);
+  session.submit(failing);
+  if (!session.tb.wait_until([&] { return session.tb.axi.read_counter(error_counter).beats > 0; }, 200000,
+                             "the failing response"))
+    return -1;
+  session.tb.step(3);
+  WordTarget centre = input_target(session, failing, 4, 4, 0);
+  centre.upsets = {draw_double(session.random, Spad::Act)};
+  if (!locate(session, centre)) return -1;
+  place_upset(session, centre.found, centre.upsets.front().codeword, centre.upsets.front().positions);
+  const uint32_t steps = session.tb.read(reg::kPerfMac) - steps_before;
+  if (!session.wait_idle()) return -1;
+  if (session.tb.read(reg::kErrCode) != kErrAxiRead) {
+    session.log.error("ERR_CODE 0x%02x after the AXI error drain, expected 0x20", session.tb.read(reg::kErrCode));
+    return -1;
+  }
+  int outcome = 0;
+  if (!(session.tb.read(reg::kEccStatus) & ecc::kStatusActUe)) {
+    bool good = session.check("error drain");
+    good = check_ecc(session, EccExpected{}, baseline, "error drain") && good;
+    if (!good) return -1;
+  } else {
+    if (steps == 0 || steps >= kFirstTileSteps) {
+      session.log.error("the failing response came outside the first tile's compute (PERF_MAC %u)", steps);
+      return -1;
+    }
+    if (!drain_report(session, baseline, centre, "error drain")) return -1;
+    outcome = 1;
+  }
+  session.tb.axi.clear_error_ranges();
+  session.tb.axi.clear_delay_ranges();
+  session.model.clear_error_ranges();
+  return resume(session, baseline) ? outcome : -1;
+}
+
 }  // namespace
 
 // an abort and an AXI error whose drains read an uncorrectable word, then a new ring
@@ -272,36 +319,20 @@ KB_TEST(ecc_drain_reads, "ci") {
   session.tb.step(2000);
   session.check("idle after the abort");
 
-  // an AXI error on the parameters, which only the post-processor waits for, answered while the
-  // first tile computes
-  const Descriptor failing = session.build(pass_layer(256));
-  if (!valid(session, failing, "error layer")) return;
-  const uint64_t low = failing.par_base;
-  session.tb.axi.add_error_range(low, low + 16, true, false, kAxiSlverr);
-  session.tb.axi.add_delay_range(low, low + 16, 1500);
-  session.model.add_error_range(low, low + 16, true, false);
-  const unsigned error_counter = session.tb.axi.count_reads(low, low + 16);
-  session.submit(failing);
-  if (!session.tb.wait_until([&] { return session.tb.axi.read_counter(error_counter).beats > 0; }, 200000,
-                             "the failing response"))
+  // An AXI error on the parameters, which only the post-processor waits for, answered while the
+  // first tile computes. The response is tried at several delays until a drain read reaches the
+  // corrupted word, because the point of the compute that the drain meets follows the load order.
+  int outcome = 0;
+  for (const unsigned delay : {1500u, 1300u, 1700u, 1100u, 1900u, 900u, 2100u, 700u}) {
+    outcome = activation_error(session, baseline, delay);
+    if (outcome != 0) break;
+    context.log.note("failing response %u cycles late: the drain read no corrupted word", delay);
+  }
+  if (outcome < 0) return;
+  if (outcome == 0) {
+    context.log.error("error drain: no drain read the corrupted word, so the test did not reach its case");
     return;
-  session.tb.step(3);
-  WordTarget centre = input_target(session, failing, 4, 4, 0);
-  centre.upsets = {draw_double(session.random, Spad::Act)};
-  if (!locate(session, centre)) return;
-  place_upset(session, centre.found, centre.upsets.front().codeword, centre.upsets.front().positions);
-  const uint32_t steps = session.tb.read(reg::kPerfMac);
-  if (steps == 0 || steps >= kFirstTileSteps)
-    context.log.error("the failing response came outside the first tile's compute (PERF_MAC %u)", steps);
-  if (!session.wait_idle()) return;
-  if (session.tb.read(reg::kErrCode) != kErrAxiRead)
-    context.log.error("ERR_CODE 0x%02x after the AXI error drain, expected 0x20", session.tb.read(reg::kErrCode));
-  if (!drain_report(session, baseline, centre, "error drain")) return;
-
-  session.tb.axi.clear_error_ranges();
-  session.tb.axi.clear_delay_ranges();
-  session.model.clear_error_ranges();
-  if (!resume(session, baseline)) return;
+  }
 
   // a new ring runs, and nothing of the drains halts it
   session.write(reg::kCtrl, 0);
