@@ -11,14 +11,7 @@ No check of ``make formal`` and no test of ``make test`` is known to fail, so ``
 Features not yet built
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Feature
-     - Status
-   * - Two clients with preemption
-     - Built in the RTL and run at the top level by the directed tests of both clients and of a cut in every mode, but not yet closed: the error, abort, reset and random tests of two clients, their coverage, proofs and mutants, and the preemption latency and resume cost are not all run on this revision. At revision 0ae1b99 ``make synth`` meets timing and both changed units pass ``make pnr-UNIT`` and ``make eq-UNIT`` (see the next table).
+Every feature of the requirements is built.
 
 Targets not yet met or measured
 -------------------------------
@@ -99,6 +92,8 @@ Targets not yet met or measured
      - For an injection through ``ECC_INJECT``, the reference model takes it that the layer that follows reads the word that took it. The injection tests keep that true with one-tile layers without padding, so a layer whose loads write words that it never reads is not covered by a model prediction.
    * - Activation scratchpad read latency
      - The activation scratchpad registers its corrected words, so a hit's corner words reach the interpolator two cycles after its pop instead of one, and the miss path reads the line RAM a cycle later to match. The rates and targets are unchanged, but every layer's last step reaches the array one cycle later. Each performance test was run on one seed at the fixed latency as a single test of the top-level model (``+seeds=1 +perf_memory=fixed``), at revision 5d0c43a and, for the ROI layer, at 3400392. ``perf_head_chain``, ``perf_matmul``, ``perf_counters``, ``perf_attention``, ``perf_deformable_misses`` and ``perf_roi_align`` were run again with the same arguments at 148c380, and the others are compared with the figures of the README. ``perf_attention_misses`` was not run. Every test that was run passes its target with the utilization or rate figure it had. The deformable target layer keeps its 234,004 cycles from the first descriptor fetch to the interrupt, and ``perf_conv``, ``perf_int4``, ``perf_codebook``, ``perf_deformable_codebook``, ``perf_head_chain``, ``perf_matmul`` and ``perf_counters`` keep their cycles. The layer with 5% misses takes 222,746 cycles instead of 222,716 (66.2% both), attention 364,821 instead of 364,820 and the ROI layer 202,814 instead of 202,836. The 30 cycles of the layer with misses are taken to be one cycle at each point where the next COMPUTE waits for the last accumulator write of the one before, which now comes a cycle later. This cause was inferred from the counts and was not traced. Two read paths that kept the latency, with the decoders per bank pair or per bank, missed setup at WC by 338.7 and 434.9 ps. Laid out alone, the unit could not deliver decoded words to its outputs in the read cycle within the port budget (``syn/README.rst``, Layout by unit).
+   * - Window state copied in the scheduler
+     - The scheduler holds a weight LOAD behind the window of the COMPUTE at its head, and for that it keeps its own copy of which activation buffers are filling, beside the scoreboard's tokens in ``kb_cmd_board``. ``kb_cmd_sched_chk`` asserts that the copy equals the tokens. An output of the scoreboard would serve in its place.
    * - Resume position of a tile layer
      - The walker does not check the position it resumes from. A position that is not the origin of one of the layer's tiles makes it step to the first tile at or past that origin, and an ``ox0`` within one tile of 4,096 can wrap the column count so that the steps do not end. Positions reach the walker only from its own cuts, through the client's context, so such a position needs a fault in the context register.
    * - Resume cost in large layers
