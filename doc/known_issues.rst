@@ -81,7 +81,7 @@ Targets not yet met or measured
    * - Uncorrectable errors of both scratchpads in one cycle
      - No test makes both scratchpads decode an uncorrectable word outside a drain in the same cycle, so the cover point ``kb_cmd_sched_chk.c_ecc_act_and_wgt`` is a listed gap. The code order of that case (0x23 before 0x24) is asserted in every cycle by the scheduler's checker, and ``ecc_ue_axi_same_cycle`` reaches the same cycle for an uncorrectable and an AXI error.
    * - Cover points of two clients
-     - Four cover points of two clients are listed gaps, because no test of ``make test`` reaches them: an abort of the owner in the clear cycle of a switch (``kb_cmd_client_chk.c_abort_in_clear``), an uncorrectable scratchpad read and an ROI record error during a wait for idle (``c_wait_error_ecc``, ``c_wait_error_roi_record``), and a record error at the first ROI of a resumed layer (``kb_cmd_roi_chk.c_resume_record_error``). The last three need a wait that lets the layer run on, after an equal-priority doorbell or with preemption off, or a cut placed just before the failing ROI. Every other bin of two clients is hit (test plan, Cover-point checks).
+     - Three cover points of two clients are listed gaps, because no test of ``make test`` reaches them: an uncorrectable scratchpad read and an ROI record error during a wait for idle (``kb_cmd_client_chk.c_wait_error_ecc``, ``c_wait_error_roi_record``), and a record error at the first ROI of a resumed layer (``kb_cmd_roi_chk.c_resume_record_error``). They need a wait that lets the layer run on, after an equal-priority doorbell or with preemption off, or a cut placed just before the failing ROI. Every other bin of two clients is hit (test plan, Cover-point checks).
    * - Memories without ECC
      - Only the two scratchpads carry a code. The accumulator, offset buffer, sample queue, gather line RAM, replay RAM and the flop queues hold data without a check, and an upset there can give a wrong output with no report, as the interface specification's table of unprotected memories describes for each. A soft error in the sample queue's bank address makes a hit read another, correctly coded word.
    * - No scrubbing of the scratchpads

@@ -94,8 +94,8 @@ The reference model runs each client's ring alone, and every top-level test of t
 | Worst setup slack at 2.5 ns, slow corner | +24.4 ps with an ideal clock and +115 ps by the synthesis layout estimate, on revision 0ae1b99, at the attention walker's record head, on a path from the APB address through the client arbiter's abort and ring-reset pulses to the walker's start. An earlier revision of two clients missed by 58.8 ps at the ROI record fetch's address, which was mended in the RTL (`syn/README.rst`) | 0 or more | `make synth` |
 | Layout, unit by unit | `kb_cmd_proc` and `kb_host_if`, which two clients changed, routed on revision 0ae1b99 with every net routed, no router violation and no negative slack (setup 619.7 and 515.0 ps at WC, hold 11.7 and 10.7 ps at BC), and their routed netlists were proved equal to their RTL. `kb_act_spad`, `kb_wgt_spad`, `kb_gather` and `kb_tile_seq`, which the registered activation read changed, passed the same checks at revisions 5d0c43a and 3400392, whose RTL of those units equals the current one (setup 353.7, 359.1, 558.1 and 542.1 ps at WC, hold 18.8, 24.5, 10.1 and 14.1 ps at BC). The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
 | Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding`, `ecc_inject_act` and `preempt_conv_int8` (a layer of client 0 cut four times by client 1 and resumed) pass on the `kb_top` netlist of revision 0ae1b99 against the reference model. From unknown values, every control output, both bits of `irq_o`, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads of both clients' halves and `CLIENT_CTRL` return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
-| Line and branch coverage of the design | 99.8% of 3,871 line points and 99.6% of 2,429 branch points over the design, merged over the Verilator runs of `make test`, on the revision that merges two clients with the coverage work. Every unit is at 98.3% or more. The files of two clients `kb_cmd_client.sv`, `kb_host_client.sv`, `kb_host_if.sv`, `kb_cmd_walker.sv`, `kb_cmd_walk_emit.sv`, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches. The branches missed in changed files are four in `kb_cmd_tile.sv`, one in `kb_cmd_attn.sv` and one in `kb_cmd_drain.sv` (`dv/tests/README.rst`). Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
-| Cover points of the test plan | 440 bins, 433 hit, every cover point of attention sampling, ROI alignment and codebook weights among them. Of two clients, the checkers count every reason of a switch, a cut and a resume in every tile mode, attention and ROI, errors and aborts in a wait for idle and around a cut, a switch and a resume, and the rows of the error table. Seven are listed gaps with their reasons: the full line-request queue of each row pool, uncorrectable reads of both scratchpads in one cycle, an abort of the owner in the clear cycle of a switch, an uncorrectable read and an ROI record error during a wait for idle, and a record error at the first ROI of a resumed layer | every bin hit or listed as a gap | `make coverage` |
+| Line and branch coverage of the design | 99.8% of 3,889 line points and 99.6% of 2,442 branch points over the design, merged over the Verilator runs of `make test` on the current revision. Every unit is at 98.3% or more. The files of two clients `kb_cmd_client.sv`, `kb_host_client.sv`, `kb_host_if.sv`, `kb_cmd_walker.sv`, `kb_cmd_walk_emit.sv`, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches, and the command processor as a whole at 100% of lines and 99.6% of branches (1,127 of 1,132). Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
+| Cover points of the test plan | 440 bins (245 cover properties in the checkers, 195 counted by the testbench at the ports), 434 hit, every cover point of attention sampling, ROI alignment and codebook weights among them. Of two clients, the checkers count every reason of a switch, a cut and a resume in every tile mode, attention and ROI, errors and aborts in a wait for idle and around a cut, a switch and a resume, and the rows of the error table. Six are listed gaps with their reasons: the full line-request queue of each row pool, uncorrectable reads of both scratchpads in one cycle, an uncorrectable read and an ROI record error during a wait for idle, and a record error at the first ROI of a resumed layer | every bin hit or listed as a gap | `make coverage` |
 | Formal proofs | 140 properties of ten jobs proved, none bounded, among them the client arbiter (`formal-cmd_client`, nine properties at a ring of eight entries and a 4-bit position: one owner, no instruction of one client while the other's work is in flight, a switch clear only at idle, a context taken at a cut and used once by the resumed start, the saved position given back, a client's ring reset touching no shared state, and a high-priority client with work granted within a bound, with the walker, drain and idle signals as free inputs that finish within three cycles), each also a concurrent assertion of `kb_cmd_client_chk`. The other jobs: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard and the ROI position generator by induction (depth 3 or 4), the weight feeder by induction (depth 2) at the shipped size, and the (72, 64) encoder and decoder for every data word in one step. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates) are proved at reduced sizes | | `make formal` |
 | Mutants | 61 rows, 60 killed, 1 waived. M065 to M071 were drawn from the lines of two clients (the arbiter's walker enable and head, client 1's `ENABLE` and ring base, the walker's attention cut, the attention walk's tile step and the tile resume position), each killed by a top-level or unit test of two clients. M044 to M053 come from ROI alignment, M054 to M057 from codebook weights, and M058, M059 and M061 to M064 from scratchpad ECC. M060 left the table when its line moved into the shared ECC write path. M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
 | MAC utilization, matrix multiply of 16 rows by 512 inputs to 1,024 outputs, memory latency 200 | 73.2% with 4-bit indices (`PERF_STALL_WEIGHT` 248, 187 idle array cycles per chunk from fetch to interrupt), 88.9% with 2-bit indices (`PERF_STALL_WEIGHT` 8, 64 per chunk). With INT8 weights 45.5% (`PERF_CYCLES` 36,038), bound by its 32,768 weight beats | at least 65% with 4-bit and 85% with 2-bit indices | `make test-top-long` (`perf_codebook`) |
