@@ -89,10 +89,10 @@ The reference model runs each client's ring alone, and every top-level test of t
 | Accuracy of attention sampling, reduced values against double-precision grid sampling at the specified positions | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
 | ROI alignment, text-line layer: 160 x 96 map of 64 channels, 48 ROIs of 8 x 32 bins, s = 2, tile_h 4, boxes 24 to 64 pixels long and 6 to 10 high within 20 degrees, w_r half the box length, windows the box's bounding rectangle widened by one pixel, memory latency 200 | Cycles from the first descriptor fetch to the interrupt are 1.092 to 1.146 times the sum over (ROI, group) pairs of max(point steps, AXI read beats), median 1.117, over five seeds. Highest-ratio seed: `PERF_CYCLES` 221,413 (bound 193,252), `PERF_MAC` 49,152, stalls empty 61,750, miss 0, weight 111, hazard 0, reads in flight 9.68 on average, 12 at the peak. Idle array cycles 409 to 683 on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group (0 where one load brings every group) | at most 1.25 on every seed | `make test-top-long` (`perf_roi_align`) |
 | Accuracy of ROI alignment, bins against a double-precision model of rotated RoIAlign at the specified positions | 100.0000% of the 786,432 bin values of every seed of the text-line layer within 1 LSB, none beyond 2 LSB, largest error 0.67 LSB; 100% on the layer with misses, empty windows and every border case of `make test-sampler` (largest 0.61 LSB). At the unrounded record positions, 99.94% to 99.99% within 1 LSB, with up to 403 values beyond 2 LSB (a known weakness) | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
-| Standard-cell and macro area | 57,508 µm² of standard cells (418,858 cells), 96,286 µm² of SRAM and register-file macros (128 macros), on revision 0ae1b99. Two clients add 322.0 µm² of standard cells and no macro: `u_cmd_proc` +202.2 and `u_host_if` +81.5 against 148c380, and the glue of `kb_top` +38.3 against 3400392, whose RTL differs from 0ae1b99 only in the files of two clients (`syn/README.rst`). Scratchpad ECC, with the registered activation read, adds 1,141 µm² of standard cells and 6,880 µm² of macros to the block before it (revision 3400392) | two clients at most 1,500 µm² of standard cells and no macro; ECC at most 2,000 µm² and 7,000 µm² of macros | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.5% of 57,508 µm² | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | +24.4 ps with an ideal clock and +115 ps by the synthesis layout estimate, on revision 0ae1b99, at the attention walker's record head, on a path from the APB address through the client arbiter's abort and ring-reset pulses to the walker's start. An earlier revision of two clients missed by 58.8 ps at the ROI record fetch's address, which was mended in the RTL (`syn/README.rst`) | 0 or more | `make synth` |
-| Layout, unit by unit | `kb_cmd_proc` and `kb_host_if`, which two clients changed, routed on revision 0ae1b99 with every net routed, no router violation and no negative slack (setup 619.7 and 515.0 ps at WC, hold 11.7 and 10.7 ps at BC), and their routed netlists were proved equal to their RTL. `kb_act_spad`, `kb_wgt_spad`, `kb_gather` and `kb_tile_seq`, which the registered activation read changed, passed the same checks at revisions 5d0c43a and 3400392, whose RTL of those units equals the current one (setup 353.7, 359.1, 558.1 and 542.1 ps at WC, hold 18.8, 24.5, 10.1 and 14.1 ps at BC). The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
+| Standard-cell and macro area | 57,540 µm² of standard cells (418,913 cells), 96,286 µm² of SRAM and register-file macros (128 macros), on revision 404b989, whose RTL is the current one. Two clients add 325.6 µm² of standard cells and no macro: `u_cmd_proc` +204.2 and `u_host_if` +81.7 against 148c380, and the glue of `kb_top` +39.7 against 3400392, whose RTL differs from the current one only in the files of two clients (`syn/README.rst`). Scratchpad ECC, with the registered activation read, adds 1,141 µm² of standard cells and 6,880 µm² of macros to the block before it (revision 3400392) | two clients at most 1,500 µm² of standard cells and no macro; ECC at most 2,000 µm² and 7,000 µm² of macros | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.6% of 57,540 µm² | at most 15% | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | +76.2 ps with an ideal clock and +182 ps by the synthesis layout estimate, on revision 404b989, at the interpolator's `lower_q2`; `u_cmd_proc` has 99.4 ps to spare. On revision 0ae1b99, before the scheduler's window-first rule, the same target gave +24.4 ps on a path from the APB address through the arbiter's abort and ring-reset pulses to the walker's start. The first revision of two clients missed by 58.8 ps at the ROI record fetch's address, which was mended in the RTL (`syn/README.rst`) | 0 or more | `make synth` |
+| Layout, unit by unit | `kb_cmd_proc` and `kb_host_if`, which two clients changed, routed with every net routed, no router violation and no negative slack (setup 525.3 and 515.0 ps at WC, hold 11.1 and 10.7 ps at BC), `kb_cmd_proc` on revision 404b989 and `kb_host_if` on 0ae1b99, whose RTL of that unit is the current one, and their routed netlists were proved equal to their RTL. `kb_act_spad`, `kb_wgt_spad`, `kb_gather` and `kb_tile_seq`, which the registered activation read changed, passed the same checks at revisions 5d0c43a and 3400392, whose RTL of those units equals the current one (setup 353.7, 359.1, 558.1 and 542.1 ps at WC, hold 18.8, 24.5, 10.1 and 14.1 ps at BC). The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
 | Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding`, `ecc_inject_act` and `preempt_conv_int8` (a layer of client 0 cut four times by client 1 and resumed) pass on the `kb_top` netlist of revision 0ae1b99 against the reference model. From unknown values, every control output, both bits of `irq_o`, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads of both clients' halves and `CLIENT_CTRL` return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
 | Line and branch coverage of the design | 99.8% of 3,889 line points and 99.6% of 2,442 branch points over the design, merged over the Verilator runs of `make test` on the current revision. Every unit is at 98.3% or more. The files of two clients `kb_cmd_client.sv`, `kb_host_client.sv`, `kb_host_if.sv`, `kb_cmd_walker.sv`, `kb_cmd_walk_emit.sv`, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches, and the command processor as a whole at 100% of lines and 99.6% of branches (1,127 of 1,132). Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 440 bins (245 cover properties in the checkers, 195 counted by the testbench at the ports), 434 hit, every cover point of attention sampling, ROI alignment and codebook weights among them. Of two clients, the checkers count every reason of a switch, a cut and a resume in every tile mode, attention and ROI, errors and aborts in a wait for idle and around a cut, a switch and a resume, and the rows of the error table. Six are listed gaps with their reasons: the full line-request queue of each row pool, uncorrectable reads of both scratchpads in one cycle, an uncorrectable read and an ROI record error during a wait for idle, and a record error at the first ROI of a resumed layer | every bin hit or listed as a gap | `make coverage` |
