@@ -74,7 +74,7 @@ The reference model runs each client's ring alone, and every top-level test of t
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 1,116 passed, 0 failed: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 165 top-level tests of group `ci` on Verilator (131 in `test-top`, the 34 of group `sampler` in `test-sampler`) and the 65 of them listed for the second simulator | no unknown failure | `make test` |
+| Tests | 1,212 tests: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 221 top-level tests of group `ci` on Verilator (187 in `test-top`, the 34 of group `sampler` in `test-sampler`) and the 79 of them listed for the second simulator, among them 56 top-level tests of two clients. In `.ci/run` on revision 404b989, 1,210 passed and 2 failed: `ecc_drain_reads` on both simulators, whose case the scheduler's window-first rule had moved out of reach. The test now tries its AXI error response at several delays and passes on both. `make test` on the current revision passes every test but the reference-model check that imports onnx, which runs in the Python environment that `.ci/run` installs | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.9%, maximum 66.0% over five seeds, the same with and without scratchpad ECC. On a random memory of each seed, 69.5% to 71.5% (previous revision) | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,918,512 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
