@@ -106,7 +106,7 @@ The reference model runs each client's ring alone, and every top-level test of t
 | Resume cost of a preempted layer, the same runs | 4,079 to 4,753 cycles per preemption over the eight cut runs, mean 4,322 (the layer's cycles, less the time from client 1's first fetch to client 0's next fetch, less its 234,004 uninterrupted cycles). Missed, a known issue | at most 4,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
 | Cost of a switch between clients of equal priority | 973 cycles per switch over seven switches of two rings of small layers that alternate (`perf_client_switch`). In `client_alternate` (three layers each, memory latency 200) 2,456 cycles per switch | | `make test-top-long` (`perf_client_switch`), `make test` (`client_alternate`) |
 | Scratchpad ECC at the top level | Single-bit upsets in data and check bits of loaded words of both scratchpads in every mode (convolution with kernels 1 to 7, strides and dilations, depthwise 3 x 3 and 5 x 5, deformable with fused and memory offsets, matrix multiply, INT4, 4-bit and 2-bit codebooks, attention, ROI): outputs bit-exact, sticky bits and locations exact, counts within their bounds. Double-bit upsets in either scratchpad halt with code 0x23 or 0x24, index and location, with no byte of the tile written, and the ring completes after `ERR_CLR` | every case of the test plan passes | `make test` |
-| Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the revision before two clients. On the current work, the 79 tests listed for it run in `make test`, and each of the 56 new top-level tests of two clients passed on it in a run of its own; `make test-top-alt-full` was not run as a whole on the current revision | | `make test-top-alt-full`, `make test-top-alt` |
+| Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the revision before two clients. On the current work, the 79 tests listed for it run in `make test`, and the 19 directed and 17 concurrency tests of two clients passed on it in runs of their own (of the 20 error, abort, reset and random tests of two clients, only the 6 listed ones ran on it); `make test-top-alt-full` was not run as a whole on the current work | | `make test-top-alt-full`, `make test-top-alt` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
 
 ## Documents
