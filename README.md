@@ -101,7 +101,8 @@ The reference model runs each client's ring alone, and every top-level test of t
 | MAC utilization, matrix multiply of 16 rows by 512 inputs to 1,024 outputs, memory latency 200 | 73.2% with 4-bit indices (`PERF_STALL_WEIGHT` 248, 187 idle array cycles per chunk from fetch to interrupt), 88.9% with 2-bit indices (`PERF_STALL_WEIGHT` 8, 64 per chunk). With INT8 weights 45.5% (`PERF_CYCLES` 36,038), bound by its 32,768 weight beats | at least 65% with 4-bit and 85% with 2-bit indices | `make test-top-long` (`perf_codebook`) |
 | The deformable target layer with 4-bit main weights (fused offset convolution in INT8) | 89.6% on each of five seeds (the deformable convolution's own share 63.0%). On a random memory of each seed 88.8% to 89.5% | at least 75% on every seed | `make test-top-long` (`perf_deformable_codebook`) |
 | Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
-| Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both. With the registered activation read (revision 5d0c43a, one seed) the target layer keeps 234,004 cycles and the layer with misses takes 30 cycles more than before it on the same seed (`doc/known_issues.rst`). With two clients built, the layer run alone by client 0 takes 234,004 cycles (revision 0ae1b99, seed 1, the uninterrupted run of `perf_preempt_latency`) | the same count with ECC and with two clients | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`, `perf_preempt_latency`) |
+| Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both. With the registered activation read (revision 5d0c43a, one seed) the target layer keeps 234,004 cycles and the layer with misses takes 30 cycles more than before it on the same seed (`doc/known_issues.rst`). With two clients built, the layer run alone by client 0 takes 234,004 cycles (revision 0ae1b99, seed 1, the uninterrupted run of `perf_preempt_latency`), and 233,428 (89.8%) on the current RTL, whose scheduler serves a starting tile's window before a second weight chunk (seed 1 of `perf_deformable` at the fixed latency) | the same count with ECC and with two clients | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`, `perf_preempt_latency`) |
+| Performance tests with one client on the current RTL, one seed each at the fixed latency of 200 cycles, as single tests of the long set's binary | The window-first rule of the scheduler shortens every layer start and changes no figure for the worse. Cycles from the first fetch to the interrupt, before and after the rule: `perf_conv` 150,496 and 149,920 (98.4%), `perf_int4` 76,769 and 76,208, `perf_matmul` 27,040 and 26,974 (60.7%), `perf_codebook` 36,035, 22,378 and 18,430 against 35,521, 22,077 and 18,174 (INT8 46.1%, 4-bit 74.2%, 2-bit 90.2%), `perf_deformable_misses` 222,746 and 222,670 (66.2%), `perf_roi_align` 202,814 both (ratio 1.126). `perf_attention`, `perf_attention_misses`, `perf_deformable_codebook` and the other seeds were not run again | every target of the rows above | `make test-top-long` (single tests) |
 | Preemption latency: the deformable target layer (64 to 64 channels with mask, offsets within 4 pixels, memory latency 200) run by client 0 at normal priority, client 1 at high priority ringing at nine points, (2k + 1) / 18 of the layer | From the APB write of client 1's `RING_TAIL` to its first descriptor fetch request, worst 22,303 and mean 16,261 cycles. The doorbell at 17/18 falls in the last tile, which is not cut | at most 32,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
 | Resume cost of a preempted layer, the same runs | 4,079 to 4,753 cycles per preemption over the eight cut runs, mean 4,322 (the layer's cycles, less the time from client 1's first fetch to client 0's next fetch, less its 234,004 uninterrupted cycles). Missed, a known issue | at most 4,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
 | Cost of a switch between clients of equal priority | 973 cycles per switch over seven switches of two rings of small layers that alternate (`perf_client_switch`). In `client_alternate` (three layers each, memory latency 200) 2,456 cycles per switch | | `make test-top-long` (`perf_client_switch`), `make test` (`client_alternate`) |
