@@ -93,7 +93,7 @@ The reference model runs each client's ring alone, and every top-level test of t
 | Share of address generator, gather buffer and interpolator in the standard-cell area | 12.6% of 57,540 µm² | at most 15% | `make synth` |
 | Worst setup slack at 2.5 ns, slow corner | +76.2 ps with an ideal clock and +182 ps by the synthesis layout estimate, on revision 404b989, at the interpolator's `lower_q2`; `u_cmd_proc` has 99.4 ps to spare. On revision 0ae1b99, before the scheduler's window-first rule, the same target gave +24.4 ps on a path from the APB address through the arbiter's abort and ring-reset pulses to the walker's start. The first revision of two clients missed by 58.8 ps at the ROI record fetch's address, which was mended in the RTL (`syn/README.rst`) | 0 or more | `make synth` |
 | Layout, unit by unit | `kb_cmd_proc` and `kb_host_if`, which two clients changed, routed with every net routed, no router violation and no negative slack (setup 525.3 and 515.0 ps at WC, hold 11.1 and 10.7 ps at BC), `kb_cmd_proc` on revision 404b989 and `kb_host_if` on 0ae1b99, whose RTL of that unit is the current one, and their routed netlists were proved equal to their RTL. `kb_act_spad`, `kb_wgt_spad`, `kb_gather` and `kb_tile_seq`, which the registered activation read changed, passed the same checks at revisions 5d0c43a and 3400392, whose RTL of those units equals the current one (setup 353.7, 359.1, 558.1 and 542.1 ps at WC, hold 18.8, 24.5, 10.1 and 14.1 ps at BC). The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
-| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding`, `ecc_inject_act` and `preempt_conv_int8` (a layer of client 0 cut four times by client 1 and resumed) pass on the `kb_top` netlist of revision 0ae1b99 against the reference model. From unknown values, every control output, both bits of `irq_o`, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads of both clients' halves and `CLIENT_CTRL` return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
+| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding`, `ecc_inject_act` and `preempt_conv_int8` (a layer of client 0 cut four times by client 1 and resumed) pass on the `kb_top` netlist of revision 404b989, whose RTL is the current one, against the reference model. From unknown values, every control output, both bits of `irq_o`, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads of both clients' halves and `CLIENT_CTRL` return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
 | Line and branch coverage of the design | 99.8% of 3,889 line points and 99.6% of 2,442 branch points over the design, merged over the Verilator runs of `make test` on the current revision. Every unit is at 98.3% or more. The files of two clients `kb_cmd_client.sv`, `kb_host_client.sv`, `kb_host_if.sv`, `kb_cmd_walker.sv`, `kb_cmd_walk_emit.sv`, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches, and the command processor as a whole at 100% of lines and 99.6% of branches (1,127 of 1,132). Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 440 bins (245 cover properties in the checkers, 195 counted by the testbench at the ports), 434 hit, every cover point of attention sampling, ROI alignment and codebook weights among them. Of two clients, the checkers count every reason of a switch, a cut and a resume in every tile mode, attention and ROI, errors and aborts in a wait for idle and around a cut, a switch and a resume, and the rows of the error table. Six are listed gaps with their reasons: the full line-request queue of each row pool, uncorrectable reads of both scratchpads in one cycle, an uncorrectable read and an ROI record error during a wait for idle, and a record error at the first ROI of a resumed layer | every bin hit or listed as a gap | `make coverage` |
 | Formal proofs | 140 properties of ten jobs proved, none bounded, among them the client arbiter (`formal-cmd_client`, nine properties at a ring of eight entries and a 4-bit position: one owner, no instruction of one client while the other's work is in flight, a switch clear only at idle, a context taken at a cut and used once by the resumed start, the saved position given back, a client's ring reset touching no shared state, and a high-priority client with work granted within a bound, with the walker, drain and idle signals as free inputs that finish within three cycles), each also a concurrent assertion of `kb_cmd_client_chk`. The other jobs: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard and the ROI position generator by induction (depth 3 or 4), the weight feeder by induction (depth 2) at the shipped size, and the (72, 64) encoder and decoder for every data word in one step. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates) are proved at reduced sizes | | `make formal` |
