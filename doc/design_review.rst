@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, rows 30 to 33 from the review of ROI alignment, rows 34 to 37 from the review of codebook weights, rows 38 to 42 from the review of scratchpad ECC, and rows 43 to 46 from the review of two clients with layer-level preemption, whose RTL is not yet built (see the known issues).
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on one buffer, full queues, errors and resets in mid-operation, and the performance budgets. Each row gives a case that failed on the architecture as first drawn, its severity, the change made, and the test or run that covers it. Top-level tests are run by ``make test-top``, unit tests by their own targets. Rows 14 to 18 come from the review of the changes that wired in the deformable path and moved the accumulator read, rows 19 to 24 from the review of the sampler timing change, none of whose cases was an RTL fault, rows 25 to 29 from the review of attention sampling, rows 30 to 33 from the review of ROI alignment, rows 34 to 37 from the review of codebook weights, rows 38 to 42 from the review of scratchpad ECC, and rows 43 to 46 from the review of two clients with layer-level preemption.
 
 .. list-table::
    :header-rows: 1
