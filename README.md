@@ -68,7 +68,7 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 
 Two clients with layer-level preemption is the fifth feature after release 1.0. Client 0 keeps the registers of release 1.0, and client 1 has its own copy of the client registers (`CTRL`, `STATUS`, `INT_STATUS`, `INT_ENABLE`, the ring registers and the error registers) at the same offsets plus 0x800, with its own line of `irq_o[1:0]`. The global registers, the performance counters, ECC and `CLIENT_CTRL` (a priority bit per client and a preemption enable) exist once, in client 0's half. One client at a time owns the command processor. A client of higher priority goes first, clients of equal priority alternate one layer each, and with one client busy the block runs exactly as before, with the same cycle counts. When preemption is enabled, a client of higher priority takes the block at the next unit boundary that the walker reaches: an output tile in convolution, depthwise, deformable and matrix-multiply layers, a query tile of one channel group in attention sampling, and an ROI in ROI alignment. The block then waits until every emitted instruction has completed and no AXI transaction is outstanding, clears its queues, scoreboard, walker, fetch and decode, and passes the block on. The cut layer's position stays in its client's context (`STATUS.PREEMPTED`), and the layer resumes from that unit as a layer start: the descriptor is fetched, decoded and checked again, the level-table and codebook entries are sent again and the saved unit's own windows are loaded. Errors, aborts and ring writes act on their own client only. The registers, the rules of ownership, the cut, the context and the resume, the outcome of every event and every pair of requests that can meet are in `doc/interface.rst` (section Two clients), and the arbiter (`kb_cmd_client`), the walker's cut and resume and the host interface's client module (`kb_host_client`) in `doc/microarchitecture.rst`. The command-processor scheduler, walker and decoder were split along their seams on the way (`kb_cmd_board`, `kb_cmd_drain`, `kb_cmd_walk_emit`, `kb_cmd_decode_level`).
 
-The reference model runs each client's ring alone, and every top-level test of two clients compares each client's memory image, registers and interrupt with it bit for bit and checks that every output byte is written exactly once per layer: cuts at random points in every mode (INT8, INT4, depthwise, deformable with fused and memory offsets, offset output, matrix multiply, codebook, attention at a channel-group change and within a group, ROI), equal priorities alternating, both doorbells in one cycle, doorbells in the last unit and at a prefetched layer's start, priority changes with a saved context, ring writes of the idle client with reads of the other outstanding, `ENABLE` cleared on a cut layer, every error class of the running client around a cut and during a wait for idle, aborts of the running, preempted and idle client and in the cycles around a cut, a switch and a resume, a reset in mid-traffic with a saved context, the requests of the specification's concurrency table that meet in a wait for idle, and a random regression of two clients. The arbiter has a proof of its own (`formal-cmd_client`). The preemption latency meets its target, and the resume cost misses its target by up to 753 cycles, which `doc/known_issues.rst` lists with its cause.
+The reference model runs each client's ring alone, and every top-level test of two clients compares each client's memory image, registers and interrupt with it bit for bit and checks that every output byte is written exactly once per layer: cuts at random points in every mode (INT8, INT4, depthwise, deformable with fused and memory offsets, offset output, matrix multiply, codebook, attention at a channel-group change and within a group, ROI), equal priorities alternating, both doorbells in one cycle, doorbells in the last unit and at a prefetched layer's start, priority changes with a saved context, ring writes of the idle client with reads of the other outstanding, `ENABLE` cleared on a cut layer, every error class of the running client around a cut and during a wait for idle, aborts of the running, preempted and idle client and in the cycles around a cut, a switch and a resume, a reset in mid-traffic with a saved context, the requests of the specification's concurrency table that meet in a wait for idle, and a random regression of two clients. The arbiter has a proof of its own (`formal-cmd_client`). The preemption latency meets its target. The resume cost misses its target by up to 177 cycles at the two cuts that resume an interior tile, after a second design that serves a starting tile's window before a second weight chunk took 576 cycles off every resume; `doc/known_issues.rst` lists the miss with its breakdown.
 
 ## Measured results
 
@@ -103,9 +103,9 @@ The reference model runs each client's ring alone, and every top-level test of t
 | Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
 | Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both. With the registered activation read (revision 5d0c43a, one seed) the target layer keeps 234,004 cycles and the layer with misses takes 30 cycles more than before it on the same seed (`doc/known_issues.rst`). With two clients built, the layer run alone by client 0 takes 234,004 cycles (revision 0ae1b99, seed 1, the uninterrupted run of `perf_preempt_latency`), and 233,428 (89.8%) on the current RTL, whose scheduler serves a starting tile's window before a second weight chunk (seed 1 of `perf_deformable` at the fixed latency) | the same count with ECC and with two clients | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`, `perf_preempt_latency`) |
 | Performance tests with one client on the current RTL, one seed each at the fixed latency of 200 cycles, as single tests of the long set's binary | The window-first rule of the scheduler shortens every layer start and changes no figure for the worse. Cycles from the first fetch to the interrupt, before and after the rule: `perf_conv` 150,496 and 149,920 (98.4%), `perf_int4` 76,769 and 76,208, `perf_matmul` 27,040 and 26,974 (60.7%), `perf_codebook` 36,035, 22,378 and 18,430 against 35,521, 22,077 and 18,174 (INT8 46.1%, 4-bit 74.2%, 2-bit 90.2%), `perf_deformable_misses` 222,746 and 222,670 (66.2%), `perf_roi_align` 202,814 both (ratio 1.126). `perf_attention`, `perf_attention_misses`, `perf_deformable_codebook` and the other seeds were not run again | every target of the rows above | `make test-top-long` (single tests) |
-| Preemption latency: the deformable target layer (64 to 64 channels with mask, offsets within 4 pixels, memory latency 200) run by client 0 at normal priority, client 1 at high priority ringing at nine points, (2k + 1) / 18 of the layer | From the APB write of client 1's `RING_TAIL` to its first descriptor fetch request, worst 22,303 and mean 16,261 cycles. The doorbell at 17/18 falls in the last tile, which is not cut | at most 32,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
-| Resume cost of a preempted layer, the same runs | 4,079 to 4,753 cycles per preemption over the eight cut runs, mean 4,322 (the layer's cycles, less the time from client 1's first fetch to client 0's next fetch, less its 234,004 uninterrupted cycles). Missed, a known issue | at most 4,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
-| Cost of a switch between clients of equal priority | 973 cycles per switch over seven switches of two rings of small layers that alternate (`perf_client_switch`). In `client_alternate` (three layers each, memory latency 200) 2,456 cycles per switch | | `make test-top-long` (`perf_client_switch`), `make test` (`client_alternate`) |
+| Preemption latency: the deformable target layer (64 to 64 channels with mask, offsets within 4 pixels, memory latency 200) run by client 0 at normal priority, client 1 at high priority ringing at nine points, (2k + 1) / 18 of the layer | From the APB write of client 1's `RING_TAIL` to its first descriptor fetch request, worst 21,823 and mean 15,973 cycles on the current RTL (22,303 and 16,261 before the scheduler's window-first rule). The doorbell at 17/18 falls in the last tile, which is not cut | at most 32,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
+| Resume cost of a preempted layer, the same runs | 3,503 to 4,177 cycles per preemption over the eight cut runs, mean 3,746, on the current RTL (the layer's cycles, less the time from client 1's first fetch to client 0's next fetch, less its 233,428 uninterrupted cycles). The first design lost 4,079 to 4,753 (mean 4,322), and the scheduler's window-first rule took 576 cycles off every resume. Missed by the two cuts that resume an interior tile, a known issue | at most 4,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
+| Cost of a switch between clients of equal priority | 991 cycles per switch over seven switches of two rings of small layers that alternate (`perf_client_switch`). In `client_alternate` (three layers each, memory latency 200) 2,456 cycles per switch | | `make test-top-long` (`perf_client_switch`), `make test` (`client_alternate`) |
 | Scratchpad ECC at the top level | Single-bit upsets in data and check bits of loaded words of both scratchpads in every mode (convolution with kernels 1 to 7, strides and dilations, depthwise 3 x 3 and 5 x 5, deformable with fused and memory offsets, matrix multiply, INT4, 4-bit and 2-bit codebooks, attention, ROI): outputs bit-exact, sticky bits and locations exact, counts within their bounds. Double-bit upsets in either scratchpad halt with code 0x23 or 0x24, index and location, with no byte of the tile written, and the ring completes after `ERR_CLR` | every case of the test plan passes | `make test` |
 | Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the revision before two clients. On the current work, the 79 tests listed for it run in `make test`, and the 19 directed and 17 concurrency tests of two clients passed on it in runs of their own (of the 20 error, abort, reset and random tests of two clients, only the 6 listed ones ran on it); `make test-top-alt-full` was not run as a whole on the current work | | `make test-top-alt-full`, `make test-top-alt` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
