@@ -134,17 +134,17 @@ make ci
 
 `make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` (the group `sampler`, whose blended samples are checked against double precision) and the mutant runs of top-level tests all run its binary, so each top-level test runs once on Verilator. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Unit testbenches are compiled at -O0, because their builds take far longer than their runs. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `make mutants` takes the baseline of each named test from the logs of `make test` and runs each mutant against its one test, on a copy that starts from the objects of `make test`. `mk/README.rst` describes the build rules.
 
-A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept to 75 minutes so that later features fit. The table gives the stages of three runs on clean clones, as root with `CI=true` and an empty home folder. Two ran on revision afc4f43, which holds the scratchpad ECC work and whose later commits change only documents and the list of cover gaps, restricted with `taskset` to two cores and to the other six cores of the project's eight-core machine, at the same time for 20 minutes, and the two-core run also shared the machine with a run of `make test-top-alt-full` on four cores for 6 minutes. The third ran on revision 56f1be1, the current one but for later documents, on all eight cores of the otherwise idle machine. The runs on afc4f43 passed 1,116 tests, proved 130 properties and killed or waived all 54 mutants, and failed in `make coverage` alone, because the cover point `kb_cmd_sched_chk.c_ecc_act_and_wgt` was neither hit nor listed as a gap. The next revision lists it as a gap with its reason (`doc/known_issues.rst`), and `make coverage` on the counts of the six-core run then passed. The eight-core run passed every stage. CPU time is the user and system time of every process of a stage, from the two-core run. The first column is the revision before the current CI rules, whose two-core `make mutants` had killed 9 of 48 mutants after about 12 minutes when it was stopped.
+A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept within 100 minutes. The table gives the stages of two runs with two clients on clean clones, as root with `CI=true` and an empty home folder, on the project's eight-core machine while other work ran on it (load average 16 to 20 for most of the two-core run). The two-core run, restricted with `taskset` to two cores, ran on revision 404b989, which differs from the current one in the test `ecc_drain_reads` (now tried at several response delays), a test's name, the list of cover gaps and documents. It passed 1,210 tests, failed `ecc_drain_reads` on both simulators and `make coverage` on three cover points that the next revisions list as gaps, proved every property and killed or waived all 61 mutants. The six-core run, on the other six cores, ran on revision 8ffef81, the current one but for later documents, and passed every stage with 1,212 tests. CPU time is the user and system time of every process of a stage, from the two-core run. The first column is the two-core run of the revision before two clients.
 
-| Stage | Before, two cores | Two cores | Six cores | Eight cores | CPU, two-core run |
-|---|---|---|---|---|---|
-| Installation (`.ci/run` before `make ci`) | | 0.2 | 0.2 | 0.2 | |
-| `make lint` | 0.4 | 0.2 | 0.3 | 0.2 | 0.2 |
-| `make test` | 77.8 | 22.3 | 9.9 | 6.9 | 42.1 |
-| `make elab` | | under 0.1 | under 0.1 | under 0.1 | under 0.1 |
-| `make coverage` | | under 0.1 | under 0.1 | under 0.1 | under 0.1 |
-| `make formal` | 3.9 | 2.7 | 1.3 | 1.2 | 4.1 |
-| `make mutants` | not finished | 20.4 | 7.7 | 6.8 | 38.8 |
-| Total, `.ci/run`, minutes | over 120, by the mutants' rate | 45.9 | 19.5 | 15.3 | 85.5 |
+| Stage | Before two clients, two cores | Two cores | Six cores | CPU, two-core run |
+|---|---|---|---|---|
+| Installation (`.ci/run` before `make ci`) | 0.2 | 0.6 | 0.5 | |
+| `make lint` | 0.2 | 0.3 | 0.3 | 0.3 |
+| `make test` | 22.3 | 33.7 | 12.2 | 60.5 |
+| `make elab` | under 0.1 | under 0.1 | under 0.1 | under 0.1 |
+| `make coverage` | under 0.1 | 0.1 | 0.1 | 0.1 |
+| `make formal` | 2.7 | 4.4 | 3.1 | 6.2 |
+| `make mutants` | 20.4 | 32.4 | 10.5 | 63.5 |
+| Total, `.ci/run`, minutes | 45.9 | 71.3 | 26.3 | 130.5 |
 
-`make test` runs each top-level test once on Verilator and only the listed ones on the second simulator (65 of the 163 tests of group `ci`), and builds the unit testbenches at -O0, and `make mutants` does not run the named tests again before the mutants. The test plan gives the CPU time of each part. On a fresh machine the installation also fetches the Debian and Python packages, which the runs above found in place.
+`make test` runs each top-level test once on Verilator and only the listed ones on the second simulator (79 of the 221 tests of group `ci`), and builds the unit testbenches at -O0, and `make mutants` does not run the named tests again before the mutants. The test plan gives the CPU time of each part. On a fresh machine the installation also fetches the Debian and Python packages, which the runs above found in place.
