@@ -147,4 +147,4 @@ A run of `.ci/run` must end within 120 minutes on a machine that may have only t
 | `make mutants` | 20.4 | 32.4 | 10.5 | 63.5 |
 | Total, `.ci/run`, minutes | 45.9 | 71.3 | 26.3 | 130.5 |
 
-`make test` runs each top-level test once on Verilator and only the listed ones on the second simulator (79 of the 221 tests of group `ci`), and builds the unit testbenches at -O0, and `make mutants` does not run the named tests again before the mutants. The test plan gives the CPU time of each part. On a fresh machine the installation also fetches the Debian and Python packages, which the runs above found in place.
+`make test` runs each top-level test once on Verilator and only the listed ones on the second simulator (79 of the tests of group `ci`), and builds the unit testbenches at -O0, and `make mutants` does not run the named tests again before the mutants. The test plan gives the CPU time of each part. On a fresh machine the installation also fetches the Debian and Python packages, which the runs above found in place.
