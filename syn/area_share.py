@@ -6,6 +6,9 @@ import sys
 SAMPLER_MODULES = ("kb_agen", "kb_gather", "kb_interp")
 LIMIT = 0.15
 
+# a share over the target exits with its own status, apart from a report that can't be read
+EXIT_OVER = 3
+
 
 def main():
     if len(sys.argv) != 2:
@@ -32,9 +35,11 @@ def main():
     if missing:
         sys.exit("area_share: no instance of %s in the report" % ", ".join(missing))
     share = sampler / total
-    verdict = "within" if share <= LIMIT else "over"
+    over = share > LIMIT
     print("sampler units: %.1f of %.1f um2 standard-cell area, %.1f%%, %s the %.0f%% target"
-          % (sampler, total, 100 * share, verdict, 100 * LIMIT))
+          % (sampler, total, 100 * share, "over" if over else "within", 100 * LIMIT))
+    if over:
+        sys.exit(EXIT_OVER)
 
 
 if __name__ == "__main__":
