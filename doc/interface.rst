@@ -223,7 +223,7 @@ The port is an APB4 completer with 32-bit data. Every access completes without w
 
 A refusal depends only on the state of the client whose register is accessed. The other client's state, and whether it owns the block, never causes or prevents a refusal.
 
-The range checks of ``RING_SIZE`` and ``RING_TAIL`` apply to the value after the strobes are applied, that is the written bytes merged with the register's current bytes.
+The range checks of ``RING_SIZE`` and ``RING_TAIL`` apply to the value after the strobes are applied, that is the written bytes merged with the register's current bytes. The whole 32-bit word is compared, bits not named included.
 
 AXI4 manager port
 ~~~~~~~~~~~~~~~~~
@@ -1037,7 +1037,7 @@ Activations are INT8. A tensor of W x H pixels and C channels is divided into ce
 
 With these strides one format covers channel-group planar tensors (pixel stride 16, row stride 16W, group stride 16WH) and interleaved ones (pixel stride C, row stride CW, group stride 16). A matrix of M rows and K columns is a tensor of M x 1 pixels with K channels (pixel stride K, group stride 16).
 
-The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a level table, codebook, ROI table, tensor, weight, parameter, offset, record or reference-point array that a descriptor names, so no read touches a 16-byte unit outside them. Output elements must not overlap each other or the layer's inputs.
+The block writes exactly the bytes of the output tensor's elements. Bytes between elements are not written. Every 16-byte beat that the block reads holds at least one byte of a descriptor of the ring or of a level table, codebook, ROI table, tensor, weight, parameter, offset, record or reference-point array that a descriptor names, so no read touches a 16-byte unit outside them. The bytes of a tensor are those of its elements. Output elements must not overlap each other or the layer's inputs.
 
 Weights
 ~~~~~~~
@@ -1300,7 +1300,7 @@ A convolution with ``out_offsets`` set, and the fused offset convolution of a de
 
    offset = clamp(r, -32768, 32767)
 
-for offset channels, and to mask = sigmoid(clamp(r, -32768, 32767)) for mask channels. A convolution with ``out_offsets`` writes, for every output pixel and group, the 48-byte record at ``ofs_base`` with the offset strides, including its three zero bytes. It writes nothing at ``out_base``.
+for offset channels, and to mask = sigmoid(clamp(r, -32768, 32767)) for mask channels. A convolution with ``out_offsets`` writes, for every output pixel and group, the 48-byte record at ``ofs_base`` with the offset strides, including its three zero bytes. Output channel k = 27g + j fills the record of group g as the fused offset convolution's channel does. It writes nothing at ``out_base``.
 
 sigmoid(x) is a piecewise-linear function over 64 segments of 16 input units (0.25 in Q10.6). With the knots K below,
 
@@ -1334,9 +1334,9 @@ Every error in this section is recorded in the registers of the client that owns
    * - Record of ROI r fails a rule of `ROI records`_
      - The layer stops before ROI r. Once every earlier descriptor has completed and every write of ROIs 0 to r - 1 has received its response, code 0x1C, the descriptor's index and r are recorded in ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ROI``, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and no further descriptor starts. ``RING_HEAD`` stays at the descriptor. Nothing of ROI r or a later ROI is read or written, except that the records of ROIs r + 1 and r + 2 may have been read. An AXI error or an uncorrectable scratchpad error that occurs before the record error is recorded, also an AXI error on the read of a later record, is handled as below and recorded instead of it.
    * - AXI error on a read or write, including the read of a level table, a codebook or an ROI record
-     - The data of the failing response is discarded and the block issues no new request. Every outstanding read is taken and its data discarded, every issued write burst is completed with strobes off for data not yet produced, and every write response is taken. Then all engines, queues and buffers are cleared. Code 0x20 (read) or 0x21 (write) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set. ``RING_HEAD`` stays at that descriptor.
+     - The data of the failing response is discarded and the block issues no new request (a request whose ``axi_arvalid_o`` or ``axi_awvalid_o`` rises later than two cycles after the failing response's handshake is an error, and a request already presented completes its handshake). Every outstanding read is taken and its data discarded, every issued write burst is completed with strobes off for data not yet produced, and every write response is taken. Then all engines, queues and buffers are cleared. Code 0x20 (read) or 0x21 (write) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set. ``RING_HEAD`` stays at that descriptor.
    * - Uncorrectable error in a scratchpad read issued outside a drain (see `Scratchpad ECC`_)
-     - Handled as an AXI read error: no new request, the same drain and clear, code 0x23 (activation scratchpad) or 0x24 (weight scratchpad) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and ``RING_HEAD`` stays at that descriptor. The drain starts before the tile that read the word can be post-processed, so no byte computed from the word is written with its strobe on. ``ECC_STATUS``, ``ECC_UE_LOC`` and ``ecc_ue_o`` report the error.
+     - Handled as an AXI read error: no new request, with the same bound counted from the cycle in which ``ecc_ue_o`` is high, the same drain and clear, code 0x23 (activation scratchpad) or 0x24 (weight scratchpad) and the index of the oldest descriptor not yet completed are recorded, ``INT_STATUS.ERROR`` and ``STATUS.HALTED`` are set, and ``RING_HEAD`` stays at that descriptor. The drain starts before the tile that read the word can be post-processed, so no byte computed from the word is written with its strobe on. ``ECC_STATUS``, ``ECC_UE_LOC`` and ``ecc_ue_o`` report the error.
    * - Uncorrectable error in a scratchpad read issued during an abort or error drain
      - Reported in ``ECC_STATUS`` and ``ECC_UE_LOC`` and on ``ecc_ue_o`` only. No code is recorded, ``INT_STATUS.ERROR`` is not set, no drain starts and the block does not halt.
    * - ``RING_TAIL`` write at or beyond the entry count
