@@ -81,6 +81,7 @@ module kb_cmd_sched
   logic                                             clear;
   logic                                             dma_handshake;
   logic                                             issued_complete;
+  kb_events_t                                       board_events;
 
   // queue outputs and dispatch
   kb_cmd_load_t                                     load_in;
@@ -207,6 +208,14 @@ module kb_cmd_sched
       .count_o    (store_count)
   );
 
+  // No load completion counts while a drain stops the block. The DMA withholds them only from
+  // the cycle after cmd_all_abort rises, so the first drain cycle is masked here, once for the
+  // board and the filling windows.
+  always_comb begin
+    board_events = unit_cmd_events_i;
+    board_events.load_done = unit_cmd_events_i.load_done & {LoadClasses{!stop}};
+  end
+
   // scoreboard and expected completions
   assign o_post_in = walk_sched_post_valid_i && sched_walk_post_ready_o && walk_sched_post_i.o_first
       && walk_sched_post_i.offsets_mode && !walk_sched_post_i.offsets_store;
@@ -225,7 +234,7 @@ module kb_cmd_sched
       .sched_board_post_fire_i    (post_fire),
       .sched_board_store_fire_i   (store_fire),
       .sched_board_o_post_in_i    (o_post_in),
-      .unit_cmd_events_i          (unit_cmd_events_i),
+      .unit_cmd_events_i          (board_events),
       .board_sched_load_ok_o      (load_ok),
       .board_sched_compute_ok_o   (compute_ok),
       .board_sched_post_ok_o      (post_ok),
@@ -242,7 +251,7 @@ module kb_cmd_sched
           last: load_head[LoadAct].last,
           buffer: load_head[LoadAct].load.map.buffer
       };
-  assign act_flight_done = unit_cmd_events_i.load_done[LoadAct] && act_flight_valid;
+  assign act_flight_done = board_events.load_done[LoadAct] && act_flight_valid;
 
   kb_fifo #(
       .T    (act_flight_t),

@@ -18,6 +18,7 @@ bind kb_cmd_sched kb_cmd_sched_chk u_kb_cmd_sched_chk (
     .post_head           (post_head),
     .post_o_write        (u_board.post_o_write),
     .unit_cmd_events_i   (unit_cmd_events_i),
+    .board_load_done     (u_board.load_event),
     .load_expect_valid   (u_board.load_expect_valid),
     .load_expect         (u_board.load_expect),
     .a_expect_valid      (u_board.a_expect_valid),

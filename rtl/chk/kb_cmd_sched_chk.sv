@@ -23,6 +23,7 @@ module kb_cmd_sched_chk
     input kb_post_t                          post_head,
     input logic                              post_o_write,
     input kb_events_t                        unit_cmd_events_i,
+    input logic          [  LoadClasses-1:0] board_load_done,
     input logic          [  LoadClasses-1:0] load_expect_valid,
     input logic          [4*LoadClasses-1:0] load_expect,
     input logic                              a_expect_valid,
@@ -386,6 +387,13 @@ module kb_cmd_sched_chk
   for (genvar k = 0; k < LoadClasses; k++) begin : g_load_event
     a_load_done_expected :
     assert property (unit_cmd_events_i.load_done[k] && !stop |-> load_expect_valid[k]);
+
+    // the board takes no load completion in any cycle of a drain, its first included
+    a_load_done_withheld :
+    assert property (stop |-> !board_load_done[k]);
+
+    c_load_done_in_stop :
+    cover property (stop && unit_cmd_events_i.load_done[k] && load_expect_valid[k]);
   end
 
   a_a_free_expected :
