@@ -36,3 +36,10 @@ CMD_CUT_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_arith.sv rtl/kb_cm
 
 $(eval $(call kb_verilator_test,test-cmd-cut,tb_kb_cmd_cut,,dv/unit/cmd/kb_cmd_tb.vlt $(CMD_CUT_SOURCES),,+seed=$(SEED)))
 $(eval $(call kb_sim_sv_test,test-cmd-cut-sim,tb_kb_cmd_cut,,$(CMD_CUT_SOURCES),$(call sim_random_start,kb_cmd_walker),+seed=$(SEED)))
+
+CMD_DRAIN_SOURCES := rtl/kb_pkg.sv rtl/kb_cmd_pkg.sv rtl/kb_cmd_board.sv rtl/kb_cmd_drain.sv \
+  rtl/kb_cmd_sched.sv rtl/chk/kb_cmd_sched_chk.sv rtl/chk/kb_cmd_sched_bind.sv \
+  dv/unit/cmd/tb_kb_cmd_drain.sv
+
+$(eval $(call kb_verilator_test,test-cmd-drain,tb_kb_cmd_drain,$(CMD_TB_LISTS),dv/unit/cmd/kb_cmd_tb.vlt $(CMD_DRAIN_SOURCES),,+seed=$(SEED)))
+$(eval $(call kb_sim_sv_test,test-cmd-drain-sim,tb_kb_cmd_drain,$(CMD_TB_LISTS),$(CMD_DRAIN_SOURCES),$(call sim_random_start,kb_cmd_sched),+seed=$(SEED)))
