@@ -293,6 +293,11 @@ module fv_cmd_sched
     end
   end
 
+  // a load completion counts only outside a drain's stop
+  logic [LoadClasses-1:0] load_taken;
+
+  assign load_taken = unit_cmd_events_i.load_done & {LoadClasses{!u_dut.stop}};
+
   // reference tokens: a writer in flight, data complete, readers holding it
   always_comb begin
     a_d = a_q;
@@ -302,21 +307,21 @@ module fv_cmd_sched
     o_d = o_q;
 
     // completions, of which only a last writer's ends the fill
-    if (unit_cmd_events_i.load_done[LoadAct] && u_dut.u_board.load_expect[LoadAct].last) begin
+    if (load_taken[LoadAct] && u_dut.u_board.load_expect[LoadAct].last) begin
       a_d[u_dut.u_board.load_expect[LoadAct].buffer] = '{
           writing: 1'b0,
           filled: 1'b1,
           held: 1'b0
       };
     end
-    if (unit_cmd_events_i.load_done[LoadWgt] && u_dut.u_board.load_expect[LoadWgt].last) begin
+    if (load_taken[LoadWgt] && u_dut.u_board.load_expect[LoadWgt].last) begin
       w_d[u_dut.u_board.load_expect[LoadWgt].buffer] = '{
           writing: 1'b0,
           filled: 1'b1,
           held: 1'b0
       };
     end
-    if (unit_cmd_events_i.load_done[LoadPof] && u_dut.u_board.load_expect[LoadPof].last) begin
+    if (load_taken[LoadPof] && u_dut.u_board.load_expect[LoadPof].last) begin
       if (u_dut.u_board.load_expect[LoadPof].ofs) begin
         o_d[0] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
         o_d[1] = '{writing: 1'b0, filled: 1'b1, held: 1'b0};
