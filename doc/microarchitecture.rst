@@ -208,6 +208,8 @@ A deformable INT4 pixel pops its stage_low step and then its partner, which carr
 
 The command processor's drain after an abort, an AXI error or an invalid descriptor (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for four consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and no line request is picked or loaded into the request register. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage five cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
 
+The scheduler takes no load completion from the first cycle of a drain to its clear. The DMA registers ``cmd_all_abort`` and withholds completions only from the next cycle, so the scheduler masks them itself, once for the scoreboard and for its copy of the filling activation buffers, and neither sees a buffer filled that the clear discards. Every other completion, a store's included, is taken during the drain as at any other time.
+
 Offset buffer
 ~~~~~~~~~~~~~
 
