@@ -277,7 +277,7 @@ module kb_cmd_decode
     state_d = state_q;
     unique case (state_q)
       StIdle: begin
-        if (fetch_decode_valid_i && !layer_valid_q) begin
+        if (fetch_decode_valid_i && decode_fetch_ready_o) begin
           state_d = StCheck;
         end
       end
@@ -787,8 +787,9 @@ module kb_cmd_decode
     end
   end
 
-  // the descriptor is copied in the check step, so the next fetch may start at once
-  assign decode_fetch_ready_o = (state_q == StCheck);
+  // The descriptor is taken in idle and copied in the check step that follows. The fetch unit
+  // keeps it in place for that cycle, because its next read can return no beat sooner.
+  assign decode_fetch_ready_o = (state_q == StIdle) && !layer_valid_q;
   assign decode_walk_valid_o  = layer_valid_q;
 
   assign decode_walk_layer_o  = layer_q;

@@ -82,7 +82,7 @@ module kb_cmd_fetch
   assign own_beat = dma_cmd_desc_valid_i && (dma_cmd_desc_tag_i == TagOwn);
   assign beat = own_beat && pending_q;
   assign read_done = beat && dma_cmd_desc_last_i;
-  assign desc_taken = desc_valid_q && !client_fetch_hold_i && decode_fetch_ready_i;
+  assign desc_taken = fetch_decode_valid_o && decode_fetch_ready_i;
 
   // An attention descriptor's level table is read when the decoder takes the descriptor, and
   // its beats go straight to the decoder, which checks each level as it arrives. The read is
@@ -231,8 +231,10 @@ module kb_cmd_fetch
   assign fetch_roi_beat_slot_o = (dma_cmd_desc_tag_i != TagRecord);
   assign fetch_roi_beat_data_o = dma_cmd_desc_data_i;
 
-  // nothing goes to the decoder while a switch is pending
-  assign fetch_decode_valid_o = desc_valid_q && !client_fetch_hold_i;
+  // Nothing goes to the decoder while a switch is pending or the block drains. A drain that
+  // abandons a switch lowers the hold, and a descriptor taken then would raise its level-table
+  // or codebook read in the drain, so it waits instead and the drain's clear drops it.
+  assign fetch_decode_valid_o = desc_valid_q && !client_fetch_hold_i && sched_fetch_run_i;
   assign fetch_decode_desc_o = kb_desc_t'(desc_q);
   assign fetch_decode_table_valid_o = beat && (table_phase_q || codebook_phase_q);
   assign fetch_decode_table_data_o = dma_cmd_desc_data_i;

@@ -14,7 +14,12 @@ module kb_cmd_decode_chk
     input kb_desc_t                 fetch_decode_desc_i,
     input logic                     decode_fetch_ready_o,
     input logic                     fetch_decode_table_valid_i,
-    input logic      [AxiDataW-1:0] fetch_decode_table_data_i
+    input logic      [AxiDataW-1:0] fetch_decode_table_data_i,
+    input logic                     decode_idle,
+    input logic                     decode_check,
+    input logic                     decode_table,
+    input logic                     layer_valid_q,
+    input logic                     decode_codebook_wait
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -73,6 +78,29 @@ module kb_cmd_decode_chk
 
   assign record_words = (int'(layer.tile_w) * int'(layer.level_points) + 1) / 2
       + (int'(layer.tile_w) + 3) / 4;
+
+  // The ready follows the state alone: high in idle with no layer held, low otherwise. The
+  // decoder leaves idle only on a handshake, and the check step copies the descriptor of that
+  // handshake, unchanged since.
+  logic take;
+
+  assign take = fetch_decode_valid_i && decode_fetch_ready_o;
+
+  a_ready_in_idle :
+  assert property (decode_fetch_ready_o == (decode_idle && !layer_valid_q));
+
+  a_idle_left_on_take :
+  assert property (decode_idle && !take && !cmd_all_clear_i |=> decode_idle);
+
+  a_check_after_take :
+  assert property (decode_check |-> $past(take && !cmd_all_clear_i));
+
+  a_check_desc_stable :
+  assert property (decode_check |-> $stable(fetch_decode_desc_i));
+
+  // a table or codebook beat comes only while the decoder waits for it
+  a_table_beat_expected :
+  assert property (fetch_decode_table_valid_i |-> decode_table || decode_codebook_wait);
 
   // an offered layer stays, unchanged, until the walker takes it or a clear drops it
   a_layer_held :

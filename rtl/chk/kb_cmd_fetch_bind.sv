@@ -19,7 +19,10 @@ bind kb_cmd_fetch kb_cmd_fetch_chk u_kb_cmd_fetch_chk (
     .table_phase_q         (table_phase_q),
     .codebook_phase_q      (codebook_phase_q),
     .decode_fetch_ready_i  (decode_fetch_ready_i),
+    .fetch_decode_valid_o  (fetch_decode_valid_o),
     .fetch_decode_desc_o   (fetch_decode_desc_o),
+    .desc_taken            (desc_taken),
+    .sched_fetch_run_i     (sched_fetch_run_i),
     .spad_fetch_init_busy_i(spad_fetch_init_busy_i),
     .start                 (start)
 );

@@ -23,7 +23,10 @@ module kb_cmd_fetch_chk
     input logic                    table_phase_q,
     input logic                    codebook_phase_q,
     input logic                    decode_fetch_ready_i,
+    input logic                    fetch_decode_valid_o,
     input kb_desc_t                fetch_decode_desc_o,
+    input logic                    desc_taken,
+    input logic                    sched_fetch_run_i,
     input logic                    spad_fetch_init_busy_i,
     input logic                    start
     // verilator lint_on UNUSEDSIGNAL
@@ -74,8 +77,8 @@ module kb_cmd_fetch_chk
   });
 
   a_table_after_take :
-  assert property (desc_valid_q && decode_fetch_ready_i && !cmd_all_clear_i
-      && !client_fetch_hold_i && (fetch_decode_desc_o.ctrl.opcode == OpAttn) |=> request_q && table_phase_q);
+  assert property (fetch_decode_valid_o && decode_fetch_ready_i && !cmd_all_clear_i
+      && (fetch_decode_desc_o.ctrl.opcode == OpAttn) |=> request_q && table_phase_q);
 
   a_no_table_otherwise :
   assert property ($rose(table_phase_q) |-> $past(desc_valid_q && decode_fetch_ready_i));
@@ -99,14 +102,37 @@ module kb_cmd_fetch_chk
   });
 
   a_codebook_after_take :
-  assert property (desc_valid_q && decode_fetch_ready_i && !cmd_all_clear_i
-      && !client_fetch_hold_i && codebook_expected |=> request_q && codebook_phase_q);
+  assert property (fetch_decode_valid_o && decode_fetch_ready_i && !cmd_all_clear_i
+      && codebook_expected |=> request_q && codebook_phase_q);
 
   a_no_codebook_otherwise :
   assert property ($rose(codebook_phase_q) |-> $past(desc_valid_q && decode_fetch_ready_i));
 
   c_codebook_beat :
   cover property (own_beat && pending_q && codebook_phase_q);
+
+  // A descriptor goes to the decoder only in a handshake, never while a switch is pending or
+  // the block drains. An offered valid stays until taken, unless the hold, a drain or a clear
+  // withdraws it, and the descriptor then stays in the slot, unchanged, until it is taken or
+  // cleared. The decoder copies it in the cycle after the take, so it holds for that cycle too.
+  a_take_is_handshake :
+  assert property (desc_taken == (fetch_decode_valid_o && decode_fetch_ready_i));
+
+  a_no_take_in_hold :
+  assert property (fetch_decode_valid_o |-> desc_valid_q && !client_fetch_hold_i
+      && sched_fetch_run_i);
+
+  a_valid_held :
+  assert property (fetch_decode_valid_o && !decode_fetch_ready_i && !cmd_all_clear_i
+      |=> fetch_decode_valid_o || client_fetch_hold_i || !sched_fetch_run_i);
+
+  a_slot_held :
+  assert property (desc_valid_q && !desc_taken && !cmd_all_clear_i |=> desc_valid_q && $stable(
+      fetch_decode_desc_o
+  ));
+
+  a_desc_kept_after_take :
+  assert property (desc_taken |=> $stable(fetch_decode_desc_o));
 
   // nothing is read from the ring while the scratchpads initialize
   a_no_start_in_init :
