@@ -3,6 +3,8 @@ module tb_kb_cmd_decode;
   import kb_cmd_pkg::*;
 
   localparam int WatchdogCycles = 2_000_000;
+  localparam int LayerWaitCycles = 2_000;
+  localparam int HoldCycles = 300;
 
   logic clk;
   logic rst_n;
@@ -16,6 +18,11 @@ module tb_kb_cmd_decode;
   logic [AxiDataW-1:0] table_data;
   logic [AxiDataW-1:0] codebook_data;
   int codebook_reads;
+
+  // descriptors handed over while a test follows the handshake, in order
+  bit watch_handover;
+  kb_desc_t handed[$];
+  logic [AxiDataW-1:0] answered_codebook;
 
   int cycle;
   int errors;
@@ -51,6 +58,12 @@ module tb_kb_cmd_decode;
     forever begin
       @(posedge clk);
       cycle++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (watch_handover && desc_valid && desc_ready) begin
+      handed.push_back(desc);
     end
   end
 
@@ -681,6 +694,145 @@ module tb_kb_cmd_decode;
     finish_test("decode_codebook_rules", errors_before);
   endtask
 
+  // A convolution told apart from the others by its bases, with plain or codebook weights.
+  function automatic kb_desc_t conv_variant(int n, int field);
+    kb_desc_t d;
+    d = conv_desc();
+    d.in_base_lo = 32'h0001_0000 + 32'(n) * 32'h100;
+    d.out_base_lo = 32'h0002_0000 + 32'(n) * 32'h1000;
+    set_codebook(d, field, (field == 0) ? 40'd0 : 40'h00_0007_0000 + 40'(n) * 40'h10);
+    return d;
+  endfunction
+
+  // Offers a descriptor until the decoder takes it, then answers its codebook read.
+  task automatic hand_over(kb_desc_t d);
+    @(negedge clk);
+    desc = d;
+    desc_valid = 1'b1;
+    do @(posedge clk); while (!desc_ready);
+    @(negedge clk);
+    desc_valid = 1'b0;
+    if (reads_codebook(d)) begin
+      answered_codebook = {$urandom(), $urandom(), $urandom(), $urandom()};
+      repeat ($urandom_range(1, 30)) @(negedge clk);
+      table_data  = answered_codebook;
+      table_valid = 1'b1;
+      @(negedge clk);
+      table_valid = 1'b0;
+      table_data  = '0;
+    end
+  endtask
+
+  // Offers a descriptor for one cycle, as the fetch unit does when the hold of a switch rises
+  // in the next cycle, and leaves it on the port as the fetch unit leaves it in its slot.
+  task automatic offer_one_cycle(kb_desc_t d);
+    @(negedge clk);
+    desc = d;
+    desc_valid = 1'b1;
+    @(negedge clk);
+    desc_valid = 1'b0;
+  endtask
+
+  // the layer of a descriptor, in the fields that tell the test's descriptors apart
+  function automatic bit layer_of(kb_layer_t l, kb_desc_t d);
+    bit coded;
+    bit table_ok;
+    coded = reads_codebook(d);
+    table_ok = !coded || (l.codebook_table == kb_codebook_t'(answered_codebook));
+    return (l.error == ErrNone) && (l.op == d.ctrl.opcode)
+        && (l.in_base == {d.in_base_hi.hi, d.in_base_lo})
+        && (l.out_base == {d.out_base_hi.hi, d.out_base_lo})
+        && (l.codebook == (coded ? d.ctrl.codebook : CodebookPlain)) && table_ok;
+  endfunction
+
+  function automatic string unexpected_layer(string what, kb_layer_t l);
+    return $sformatf("%s: layer of out_base 0x%0h offered, and no descriptor was handed over", what,
+                     l.out_base);
+  endfunction
+
+  // Takes the next layer and checks it against the next descriptor handed over.
+  task automatic take_layer(string what, output kb_layer_t l);
+    int waited;
+    kb_desc_t d;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!layer_valid && (waited < LayerWaitCycles));
+    l = layer;
+    if (!layer_valid) begin
+      check(1'b0, $sformatf("%s: no layer offered in %0d cycles", what, LayerWaitCycles));
+      return;
+    end
+    if (handed.size() == 0) begin
+      check(1'b0, unexpected_layer(what, l));
+    end else begin
+      d = handed.pop_front();
+      check(layer_of(l, d), $sformatf(
+            "%s: layer of out_base 0x%0h, not the one handed over", what, l.out_base));
+    end
+    @(negedge clk);
+    layer_ready = 1'b1;
+    @(negedge clk);
+    layer_ready = 1'b0;
+  endtask
+
+  task automatic expect_no_layer(string what, int cycles);
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (layer_valid) begin
+        check(1'b0, unexpected_layer(what, layer));
+        break;
+      end
+    end
+  endtask
+
+  // The fetch unit withdraws an offered descriptor when the hold of a switch rises and keeps it
+  // as not handed over. Every layer must be a descriptor handed over in a handshake, in order.
+  task automatic test_withdrawn_valid();
+    int errors_before;
+    kb_layer_t l;
+    kb_desc_t next;
+    errors_before = errors;
+    handed.delete();
+    watch_handover = 1'b1;
+
+    // withdrawn while a decoded layer waits for the walker
+    hand_over(conv_variant(1, 0));
+    do @(posedge clk); while (!layer_valid);
+    offer_one_cycle(conv_variant(2, 0));
+    take_layer("held layer", l);
+    expect_no_layer("withdrawn beside a held layer", 100);
+    hand_over(conv_variant(3, 2));
+    take_layer("after the held layer", l);
+
+    // withdrawn while a descriptor is being decoded
+    hand_over(conv_variant(4, 0));
+    offer_one_cycle(conv_variant(5, 0));
+    take_layer("decoding layer", l);
+    expect_no_layer("withdrawn during a decode", 100);
+    hand_over(conv_variant(6, 0));
+    take_layer("after the decoding layer", l);
+
+    // An idle decoder with no layer sees the descriptor for one cycle, and the hold then lasts
+    // for a wait for idle. The next client's descriptor follows.
+    offer_one_cycle(conv_variant(7, 0));
+    repeat (HoldCycles) @(negedge clk);
+    next = conv_variant(8, 1);
+    fork
+      hand_over(next);
+      for (int n = 0; n < 3; n++) begin
+        take_layer("at the switch", l);
+        if (l.out_base == {next.out_base_hi.hi, next.out_base_lo}) break;
+      end
+    join
+    expect_no_layer("after the switch", 100);
+    check(handed.size() == 0, $sformatf("%0d handed over and never offered", handed.size()));
+
+    watch_handover = 1'b0;
+    finish_test("decode_withdrawn_valid", errors_before);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -693,6 +845,8 @@ module tb_kb_cmd_decode;
     table_data = '0;
     codebook_data = '0;
     codebook_reads = 0;
+    watch_handover = 1'b0;
+    answered_codebook = '0;
     cycle = 0;
     errors = 0;
     checks = 0;
@@ -707,6 +861,7 @@ module tb_kb_cmd_decode;
     test_other_modes();
     test_codebook_legal();
     test_codebook_rules();
+    test_withdrawn_valid();
 
     $display("cmd_decode: %0d checks, %0d wrong", checks, errors);
     $display("cmd_decode: %0d passed, %0d failed", passed, failed);
