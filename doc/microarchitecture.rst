@@ -634,6 +634,8 @@ Where the interface specification has no owner (after reset, after a drain, and 
 
 A yield is seen in one cycle and acts from the next. From then on the walker's enable and the fetch's enable are low, the fetch hands no descriptor to the decoder (so no level-table or codebook read starts), and the walker is asked to cut when preemption is enabled and the other client has strictly higher priority. A layer that starts in the cycle in which the yield is seen runs on and is cut or completes. Once the walker has stopped, the record fetch raises no further reads. The wait for idle ends in the first cycle in which the walker is idle, the scheduler's queues and expected completions are empty, the fetch has no read requested or outstanding, no read is offered on the descriptor port and the DMA is idle. The switch clear follows in the next cycle. It is the drain's clear without ``cmd_all_abort``, so every unit returns to its reset state, and it changes no status and raises no event. Ownership then passes to the other client if it has work, else stays with the owner if it has work, else the owner is parked. A switch away from a parked owner ends with the client of higher priority that has work, client 0 on a tie.
 
+The fetch unit offers its descriptor to the decoder only while the owner does not yield and no drain runs, and the decoder raises its ready whenever it is idle and holds no decoded layer, whatever the valid. A descriptor is taken only in a cycle in which both are high. The fetch unit starts the level-table or codebook read in that cycle, and the decoder copies the descriptor in the next, while the fetch unit still holds it, because the next descriptor read can write the register no sooner than two cycles later. A descriptor whose valid was withdrawn stays in the register until it is handed over or a clear drops it.
+
 An error or an abort of the owner during the wait abandons the switch. The drain runs as in release 1.0 and reports to the owner, which is parked at its end, unless it aborts in that very cycle and a second drain starts. An abort of a parked owner, or of the owner in the cycle of a switch clear, is handled at once, as the abort of a client that does not own the block.
 
 A ring write of the owner is accepted only while it is not busy, but a descriptor may still wait in the fetch or the decoder when ENABLE is clear. Such a write therefore runs a switch (the wait is then immediate), which drops the prefetched descriptors and loads the fetch index from the new head. A ring write of any other client resets that client's head only.
@@ -658,6 +660,10 @@ Checkers and proofs
      - Ownership changes only at a switch clear, an owner is parked only by a switch clear or the end of a drain, and a parked owner takes the block back only with work and the priority. A switch clear comes only after a cycle of idle, outside a drain. A yielding or parked owner starts no layer and reads no new descriptor. A cut comes only while asked for and only toward a client of strictly higher priority. A context is set only by a cut of its client, never twice, and cleared by the start that uses it. The resume position at a start is the saved one, or zero without a context. An abort of a client that does not own the block is reported in the next cycle. While a client of strictly higher priority has work and preemption is enabled, at most three unit boundaries (layer starts, cuts and walker stops) pass outside drains before it owns the block.
    * - ``kb_cmd_proc_chk``
      - Every instruction that the walker hands over belongs to the owner, which keeps the block until all of it has completed or been cleared. A switch clear finds the walker idle, nothing outstanding and the DMA idle. A ring write of a client that does not own the block leaves the fetch's index, descriptor slot and outstanding read alone.
+   * - ``kb_cmd_fetch_chk``, ``kb_cmd_decode_chk``
+     - A descriptor is taken only when the fetch unit's valid and the decoder's ready are high together, and the valid is never high during a yield or a drain. The decoder's ready is high exactly when it is idle and holds no layer, it leaves idle only on a take, and the descriptor is unchanged in the check step that follows. An offered valid stays until taken unless the hold, a drain or a clear withdraws it, and the descriptor in the slot stays until it is taken or cleared. A level-table or codebook beat comes only while the decoder waits for one.
+   * - ``kb_cmd_sched_chk``
+     - The scoreboard takes no load completion while the drain stops the scheduler, its first cycle included.
 
 ``make formal-cmd_client`` proves the arbiter with a ring of 8 entries and a 4-bit resume position. The walker, the drain and the idle signals are free inputs of the environment, bounded to three cycles for a walker that has been asked to cut, for the wait after it stops, and for a drain. The job proves that the two clients' work never overlaps, that a switch clear comes only at idle, that each context is set by one cut and used by one start with the saved position, and that a client of strictly higher priority is granted within ten cycles outside drains and the scratchpad initialization.
 
