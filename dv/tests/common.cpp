@@ -57,6 +57,17 @@ LayerShape random_convolution(Random& random, bool allow_int4) {
   return shape;
 }
 
+uint64_t last_read_beat(const Session& session, uint64_t low, uint64_t high, unsigned* beats) {
+  uint64_t cycle = 0;
+  for (const BusEvent& event : session.tb.bus_trace()) {
+    if (event.kind != BusEvent::kReadDone) continue;
+    if (event.address >= high || event.address + 16ull * event.beats <= low) continue;
+    cycle = event.cycle;
+    if (beats != nullptr) *beats = event.beats;
+  }
+  return cycle;
+}
+
 }  // namespace kb
 
 namespace kb {

@@ -12,6 +12,10 @@ bool run_layers(Session& session, const std::vector<LayerShape>& shapes, const c
 // a random legal standard convolution for the sweeps
 LayerShape random_convolution(Random& random, bool allow_int4);
 
+// The cycle of the last read beat, in the bus trace, of the bursts that touch [low, high), or 0
+// when none came. beats takes the length of that burst.
+uint64_t last_read_beat(const Session& session, uint64_t low, uint64_t high, unsigned* beats = nullptr);
+
 }  // namespace kb
 
 namespace kb {

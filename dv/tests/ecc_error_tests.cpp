@@ -663,3 +663,145 @@ KB_TEST(ecc_ue_axi_same_cycle, "ci") {
     if (!run.good) return;
   }
 }
+
+namespace {
+
+// Two output groups, so the second group's chunk loads into the other weight bank while the
+// first group waits for the end of its own chunk. The first weight word that the DMA writes takes
+// a double-bit injection, and the first group's compute reads it.
+LayerShape two_group_layer() {
+  LayerShape shape;
+  shape.in_w = 5;
+  shape.in_h = 3;
+  shape.in_c = 32;
+  shape.out_c = 35;
+  shape.in_layout = Layout::kInterleaved;
+  shape.tile_w = 5;
+  shape.tile_h = 3;
+  shape.placement = Placement::kPacked;
+  return shape;
+}
+
+constexpr unsigned kChunkLatency = 40;
+constexpr unsigned kChunkHold = 1500;
+
+struct ChunkRun {
+  bool stopped = false;
+  // first cycle of ecc_ue_o, which is the first cycle of the drain
+  uint64_t drain_start = 0;
+  // last beats of the second group's chunk and of the burst that ends the first group's chunk
+  uint64_t second_last_beat = 0;
+  uint64_t first_last_beat = 0;
+  unsigned first_tail_beats = 0;
+  int64_t offset() const { return static_cast<int64_t>(drain_start) - static_cast<int64_t>(second_last_beat); }
+};
+
+// One run of the layer with the burst that ends the first chunk delayed, and with it the first
+// group's compute and the drain. Every run checks the outcome of the uncorrectable read.
+ChunkRun chunk_run(TestContext& context, unsigned delay, const char* label) {
+  ChunkRun run;
+  AxiMemoryConfig memory;
+  memory.fixed = true;
+  memory.fixed_latency = kChunkLatency;
+  Session session(context, &memory);
+  session.start(3);
+  FaultPulses baseline = fault_pulses(session);
+  const Descriptor d = session.build(two_group_layer());
+  if (!valid(session, d, label)) return run;
+  const uint64_t chunk = uint64_t{kWeightBlockBytes} * d.input_blocks() * d.taps();
+  const uint64_t first_tail = d.wgt_base + chunk - 16;
+  session.tb.axi.add_delay_range(first_tail, first_tail + 16, delay);
+
+  const unsigned index = session.model.tail();
+  const unsigned watch = watch_output(session, d);
+  const uint32_t inject = ecc::inject_value(EccMemory::kWeight, 3, 12, true, 50);
+  session.write(reg::kEccInject, inject);
+  FaultRecorder faults(session);
+  session.tb.trace_bus(true);
+  session.tb.axi.clear_read_requests();
+  session.submit(d);
+  const bool idle = session.wait_idle();
+
+  run.stopped = session.tb.halted();
+  if (!faults.uncorrectable().empty()) run.drain_start = faults.uncorrectable().front();
+  run.second_last_beat = last_read_beat(session, d.wgt_base + chunk, d.wgt_base + 2 * chunk);
+  run.first_last_beat = last_read_beat(session, first_tail, first_tail + 16, &run.first_tail_beats);
+  context.log.note("%s: ecc_ue_o in cycle %" PRIu64 ", last beat of the second chunk in cycle %" PRIu64
+                   " (offset %" PRId64 "), of the first in cycle %" PRIu64 "%s",
+                   label, run.drain_start, run.second_last_beat, run.offset(), run.first_last_beat,
+                   run.stopped ? ", stopped by an RTL assertion" : "");
+  if (!idle) return run;
+  if (run.drain_start == 0) {
+    context.log.error("%s: ecc_ue_o never rose", label);
+    return run;
+  }
+
+  // no request later than two cycles after ecc_ue_o, code 0x24 at the layer, halted, and nothing
+  // of the tile stored
+  for (const AxiReadRequest& request : session.tb.axi.read_requests())
+    if (request.request_cycle > run.drain_start + 2) {
+      context.log.error("%s: read at 0x%010" PRIx64 " requested in cycle %" PRIu64 ", after ecc_ue_o in cycle %" PRIu64,
+                        label, request.address, request.request_cycle, run.drain_start);
+      break;
+    }
+  const uint32_t code = session.tb.read(reg::kErrCode);
+  const uint32_t error_index = session.tb.read(reg::kErrIndex);
+  const uint32_t status = session.tb.read(reg::kStatus);
+  const uint32_t interrupts = session.tb.read(reg::kIntStatus);
+  if (code != kErrEccWgt || error_index != index || !(status & reg::kStatusHalted) || !(interrupts & reg::kIntError))
+    context.log.error("%s: ERR_CODE 0x%02x at ERR_INDEX %u, STATUS 0x%x, INT_STATUS 0x%x; expected 0x24 at %u with "
+                      "HALTED and ERROR",
+                      label, code, error_index, status, interrupts, index);
+  if (!confirm_injection(session, inject)) return run;
+  session.check(label);
+  EccExpected expected;
+  expected.status = ecc::kStatusWgtUe;
+  expected.ue_location = session.tb.read(reg::kEccInjectLoc);
+  expected.uncorrectable_pulse = true;
+  check_ecc(session, expected, baseline, label);
+  expect_no_output(session, watch, label);
+  resume(session, baseline);
+  return run;
+}
+
+}  // namespace
+
+// The uncorrectable read starts the drain from three cycles before to ten after the last beat of
+// the second group's chunk. A run with the end of the first chunk held long, so that the second
+// chunk loads in the meantime, gives the cycles. A shorter delay then moves the drain one cycle
+// at a time, because with a fixed latency the older burst takes the read channel from the second
+// chunk as soon as it is due. The drain cannot start later than that unless the held burst comes
+// after the whole second chunk.
+KB_TEST(ecc_ue_load_done, "ci") {
+  const ChunkRun reference = chunk_run(context, kChunkHold, "first chunk held");
+  if (reference.stopped || reference.drain_start == 0 || reference.second_last_beat == 0 ||
+      reference.first_last_beat <= reference.second_last_beat) {
+    context.log.error("the second chunk did not load while the first was held, so there are no cycles to aim at");
+    return;
+  }
+  const int64_t base = static_cast<int64_t>(kChunkHold + reference.second_last_beat + reference.first_tail_beats) -
+                       static_cast<int64_t>(reference.drain_start);
+  int64_t correction = 0;
+  unsigned points = 0;
+  unsigned stopped = 0;
+  for (int target = -3; target <= 10; ++target) {
+    const int64_t delay = base + target + correction;
+    if (delay <= 0) {
+      context.log.error("offset %d needs a delay of %" PRId64 " cycles", target, delay);
+      continue;
+    }
+    const std::string label = "offset " + std::to_string(target);
+    ChunkRun run = chunk_run(context, static_cast<unsigned>(delay), label.c_str());
+    if (points == 0 && !run.stopped && run.drain_start != 0 && run.offset() != target) {
+      correction = target - run.offset();
+      context.log.note("delay corrected by %" PRId64 " cycles", correction);
+      run = chunk_run(context, static_cast<unsigned>(delay + correction), label.c_str());
+    }
+    ++points;
+    stopped += run.stopped;
+    if (run.drain_start != 0 && run.offset() != target)
+      context.log.error("%s: the drain started %" PRId64 " cycles from the last beat, the point was missed",
+                        label.c_str(), run.offset());
+  }
+  context.log.note("%u of %u points stopped by an RTL assertion", stopped, points);
+}
