@@ -1,5 +1,6 @@
 #include <cinttypes>
 #include <functional>
+#include <string>
 
 #include "common.h"
 
@@ -439,4 +440,133 @@ KB_TEST(axi_error_in_abort_drain, "ci") {
   session.write(reg::kIntStatus, reg::kIntError | reg::kIntAborted);
   session.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlErrClr);
   run_layers(session, {tiny()}, "layer after the drain");
+}
+
+namespace {
+
+// one tile and one output group, so the layer has one load of each class
+LayerShape one_tile_layer() {
+  LayerShape shape;
+  shape.in_w = 6;
+  shape.in_h = 5;
+  shape.in_c = 16;
+  shape.out_c = 32;
+  shape.tile_w = 6;
+  shape.tile_h = 5;
+  shape.placement = Placement::kPacked;
+  return shape;
+}
+
+constexpr unsigned kLoadLatency = 30;
+
+struct LoadClass {
+  const char* name;
+  ByteRange range;
+  // last read beat of the load, 0 when none came
+  uint64_t last_beat = 0;
+};
+
+std::vector<LoadClass> load_classes(const Descriptor& d) {
+  const uint64_t input_end = d.in_base + uint64_t{d.in_w - 1} * d.in_pixel_stride +
+                             uint64_t{d.in_h - 1} * d.in_row_stride +
+                             uint64_t{(d.in_c + 15) / 16 - 1} * d.in_group_stride + 16;
+  return {{"activation", {d.in_base, input_end}},
+          {"weight", {d.wgt_base, d.wgt_base + d.weight_bytes()}},
+          {"parameter", {d.par_base, d.par_base + uint64_t{kParameterBytes} * 32 * d.output_groups()}}};
+}
+
+struct AbortRun {
+  bool stopped = false;
+  std::vector<LoadClass> loads;
+};
+
+// Rings the layer on a memory of fixed latency and, unless aim is 0, writes CTRL.ABORT with its
+// access phase in cycle aim. An aborted run checks the outcome of the abort and then runs a layer.
+AbortRun abort_run(TestContext& context, uint64_t aim, const char* label) {
+  AbortRun run;
+  AxiMemoryConfig memory;
+  memory.fixed = true;
+  memory.fixed_latency = kLoadLatency;
+  Session session(context, &memory);
+  session.start(3);
+  const Descriptor d = session.build(one_tile_layer());
+  const unsigned index = session.model.tail();
+  if (aim != 0) session.model.set_auto_run(false);
+  session.tb.trace_bus(true);
+  session.tb.axi.clear_read_requests();
+  session.submit(d);
+
+  bool idle = true;
+  if (aim == 0) {
+    idle = session.wait_idle() && session.check(label);
+  } else {
+    const uint64_t ticket = session.write_at(aim, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+    session.allow_refetch();
+    if (session.tb.wait_until([&] { return session.tb.apb_done(ticket); }, 50, "the abort write") &&
+        session.tb.apb_result(ticket).done_cycle != aim)
+      context.log.error("%s: the abort's access phase came in cycle %" PRIu64 ", not %" PRIu64, label,
+                        session.tb.apb_result(ticket).done_cycle, aim);
+    idle = session.wait_idle();
+  }
+  run.stopped = session.tb.halted();
+  run.loads = load_classes(d);
+  for (LoadClass& load : run.loads) load.last_beat = last_read_beat(session, load.range.low, load.range.high);
+  if (aim == 0 || !idle) return run;
+
+  // no request later than two cycles after the write, nothing left, the tail at the head
+  for (const AxiReadRequest& request : session.tb.axi.read_requests())
+    if (request.request_cycle > aim + 2) {
+      context.log.error("%s: read at 0x%010" PRIx64 " requested in cycle %" PRIu64 ", after the abort in cycle %" PRIu64,
+                        label, request.address, request.request_cycle, aim);
+      break;
+    }
+  if (!session.tb.axi.idle()) context.log.error("%s: memory still has transactions after the abort", label);
+  const uint32_t head = session.tb.read(reg::kRingHead);
+  const uint32_t tail = session.tb.read(reg::kRingTail);
+  const uint32_t status = session.tb.read(reg::kStatus);
+  const uint32_t interrupts = session.tb.read(reg::kIntStatus);
+  if (head != index || tail != head || (status & reg::kStatusAborting) || !(interrupts & reg::kIntAborted))
+    context.log.error("%s: RING_HEAD %u, RING_TAIL %u, STATUS 0x%x, INT_STATUS 0x%x; expected both at %u, ABORTING "
+                      "clear and ABORTED set",
+                      label, head, tail, status, interrupts, index);
+  session.model.set_auto_run(true);
+  session.check(label);
+
+  session.write(reg::kIntStatus, reg::kIntAborted);
+  run_layers(session, {one_tile_layer()}, "layer after the abort");
+  return run;
+}
+
+}  // namespace
+
+// An abort written from three cycles before to ten after the last read beat of each load class,
+// cycle by cycle, so that the drain starts in the cycles in which the load completes. A run
+// without an abort gives the cycles, which the fixed latency keeps in every later run.
+KB_TEST(abort_load_done, "ci") {
+  const AbortRun rehearsal = abort_run(context, 0, "no abort");
+  if (rehearsal.stopped || context.log.failed()) return;
+  unsigned points = 0;
+  unsigned stopped = 0;
+  for (size_t load = 0; load < rehearsal.loads.size(); ++load) {
+    const LoadClass& aimed = rehearsal.loads[load];
+    if (aimed.last_beat == 0) {
+      context.log.error("the %s load returned no beat", aimed.name);
+      continue;
+    }
+    for (int offset = -3; offset <= 10; ++offset) {
+      const std::string label = std::string(aimed.name) + " load, abort at " + std::to_string(offset);
+      const AbortRun run =
+          abort_run(context, static_cast<uint64_t>(static_cast<int64_t>(aimed.last_beat) + offset), label.c_str());
+      ++points;
+      stopped += run.stopped;
+      const uint64_t last_beat = run.loads[load].last_beat;
+      context.log.note("%s: last beat in cycle %" PRIu64 "%s", label.c_str(), last_beat,
+                       run.stopped ? ", stopped by an RTL assertion" : "");
+      // a beat before the abort does not move, or the run did not reach its cycle
+      if (offset > 0 && last_beat != aimed.last_beat)
+        context.log.error("%s: the last beat came in cycle %" PRIu64 ", not %" PRIu64, label.c_str(), last_beat,
+                          aimed.last_beat);
+    }
+  }
+  context.log.note("%u of %u points stopped by an RTL assertion", stopped, points);
 }
