@@ -1,6 +1,9 @@
 #include <algorithm>
 #include <cinttypes>
+#include <string>
 
+#include "client_support.h"
+#include "codebook_layers.h"
 #include "common.h"
 
 using namespace kb;
@@ -930,4 +933,281 @@ KB_TEST(client_abort_err_clear_other_runs, "ci") {
   clear_interrupts(session);
   session.submit(one_tile(session), 1);
   if (session.wait_idle()) session.check("client 1 after its abort");
+}
+
+namespace {
+
+// Draw k of a test runs from reset in a session of its own, seeded with the test's seed plus k,
+// so that +seed with that value and +draws=1 repeats it alone. A draw that fails, also by an RTL
+// assertion, does not stop the ones after it. The body sets reached when the draw met the case
+// that the test aims at, and the test fails when no draw did.
+void run_draws(TestContext& context, unsigned count, void (*body)(TestContext&, bool&), const char* aim) {
+  const unsigned draws = static_cast<unsigned>(context.plusarg_number("draws", count));
+  unsigned failed = 0;
+  unsigned reached = 0;
+  for (unsigned draw = 0; draw < draws; ++draw) {
+    TestContext single;
+    single.options = context.options;
+    single.options.seed = context.options.seed + draw;
+    bool hit = false;
+    body(single, hit);
+    reached += hit;
+    // the session that stamped its lines with its clock has gone
+    single.log.attach_clock(nullptr);
+    if (single.log.failed()) {
+      ++failed;
+      context.log.error("draw %u (seed %" PRIu64 ") failed: %s", draw, single.options.seed,
+                        single.log.first_error().c_str());
+    } else {
+      context.log.note("draw %u (seed %" PRIu64 ") passed", draw, single.options.seed);
+    }
+  }
+  context.log.note("%u of %u draws failed, %u %s", failed, draws, reached, aim);
+  if (reached == 0 && failed < draws) context.log.error("no draw %s", aim);
+}
+
+// random first-beat latency of 4 to 12 cycles, every channel always ready
+AxiMemoryConfig short_memory() {
+  AxiMemoryConfig config;
+  config.read_latency_min = config.write_latency_min = 4;
+  config.read_latency_max = config.write_latency_max = 12;
+  config.ar_ready_percent = config.aw_ready_percent = config.w_ready_percent = 100;
+  config.r_gap_percent = config.b_gap_percent = 0;
+  return config;
+}
+
+std::string describe_memory(const AxiMemoryConfig& config) {
+  if (config.fixed) return std::to_string(config.fixed_latency) + " fixed";
+  return std::to_string(config.read_latency_min) + " to " + std::to_string(config.read_latency_max) +
+         " without backpressure";
+}
+
+// no client is granted during the scratchpad initialization
+bool wait_initialized(Session& session) {
+  return wait_client_register(session, 0, reg::kStatus, reg::kStatusEccInit, 0, 4000, "the end of STATUS.ECC_INIT");
+}
+
+bool all_valid(Session& session, const std::vector<Descriptor>& layers, const char* label) {
+  for (const Descriptor& d : layers) {
+    const ErrorCode code = validate(encode(d), session.expected);
+    if (code == kErrNone) continue;
+    session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
+    return false;
+  }
+  return true;
+}
+
+LayerShape coded_convolution(unsigned codebook, unsigned kernel_h, unsigned kernel_w, unsigned in_w, unsigned in_h,
+                             unsigned in_c, unsigned out_c) {
+  LayerShape shape;
+  shape.codebook = codebook;
+  shape.kernel_h = kernel_h;
+  shape.kernel_w = kernel_w;
+  shape.pad_top = (kernel_h - 1) / 2;
+  shape.pad_left = (kernel_w - 1) / 2;
+  shape.in_w = in_w;
+  shape.in_h = in_h;
+  shape.in_c = in_c;
+  shape.out_c = out_c;
+  return shape;
+}
+
+// entries of a ring fetched more than once, each a descriptor that a switch dropped
+unsigned refetches(const Session& session, unsigned client) {
+  std::vector<unsigned> seen;
+  unsigned again = 0;
+  for (const FetchRecord& fetch : session.fetches(client)) {
+    if (std::find(seen.begin(), seen.end(), fetch.index) != seen.end()) ++again;
+    else seen.push_back(fetch.index);
+  }
+  return again;
+}
+
+void switch_prefetched_draw(TestContext& context, bool& reached) {
+  Random random(context.options.seed * 0x9e3779b97f4a7c15ull + 41);
+  const bool fixed = random.chance(50);
+  const AxiMemoryConfig config = fixed ? fixed_memory(20 + random.below(181)) : short_memory();
+  const uint32_t control = context.options.seed % 2 ? reg::kClientCtrlHigh1 | reg::kClientCtrlPreempt
+                                                     : reg::kClientCtrlPreempt;
+  const uint64_t gap = random.below(401);
+  Session session(context, &config);
+  session.start_clients(3, 3);
+  session.write(reg::kClientCtrl, control);
+  // client 0 must own the block when client 1 rings
+  if (!wait_initialized(session)) return;
+
+  // client 0: 1 x 1 INT4, matrix multiply and convolution with 2-bit codebooks
+  LayerShape pointwise = coded_convolution(kCodebookPlain, 1, 1, 8, 8, 32, 48);
+  pointwise.int4 = true;
+  LayerShape matmul = coded_convolution(kCodebookIndex2, 1, 1, 12, 1, 48, 40);
+  matmul.mode = Opcode::kMatmul;
+  matmul.tile_w = 12;
+  matmul.tile_h = 1;
+  matmul.in_layout = Layout::kInterleaved;
+  matmul.out_layout = Layout::kInterleaved;
+  const LayerShape coded = coded_convolution(kCodebookIndex2, 3, 3, 8, 6, 24, 40);
+
+  // client 1: 5 x 5 stride 2 with 4-bit codebook, then 6 x 1 with plain weights
+  LayerShape strided = coded_convolution(kCodebookIndex4, 5, 5, 13, 11, 16, 40);
+  strided.stride_h = strided.stride_w = 2;
+  const LayerShape wide = coded_convolution(kCodebookPlain, 1, 6, 10, 6, 20, 24);
+
+  const std::vector<Descriptor> first = {session.build(pointwise), session.build(matmul), session.build(coded)};
+  const std::vector<Descriptor> second = {session.build(strided), session.build(wide)};
+  if (!all_valid(session, first, "client 0") || !all_valid(session, second, "client 1")) return;
+
+  const unsigned tail_one = session.prepare(encode_all(second), 1);
+  session.submit(encode_all(first), 0);
+  const uint64_t bell = std::max(session.tb.cycle() + 1, session.doorbell_cycle(0) + gap);
+  session.doorbell_at(1, tail_one, bell);
+  context.log.note("CLIENT_CTRL 0x%02x, memory latency %s, client 1 rang %" PRIu64 " cycles after client 0", control,
+                   describe_memory(config).c_str(), bell - session.doorbell_cycle(0));
+  if (!session.wait_idle()) return;
+  reached = refetches(session, 0) + refetches(session, 1) != 0;
+  context.log.note("descriptors fetched again after a switch: %u of client 0, %u of client 1", refetches(session, 0),
+                   refetches(session, 1));
+  session.check("both rings");
+}
+
+}  // namespace
+
+// Client 0 rings three layers and client 1 two, up to 400 cycles later, at equal priority (even
+// seeds) or with client 1 high (odd seeds), on a memory of fixed latency or of short latency
+// without backpressure. The switches meet descriptors of the yielding client fetched ahead, and
+// both rings must complete exactly.
+KB_TEST(client_switch_prefetched, "ci") {
+  run_draws(context, 16, switch_prefetched_draw, "dropped a prefetched descriptor at a switch");
+}
+
+namespace {
+
+// a small standard layer of several output-channel groups, so that it loads weights often
+LayerShape small_layer(Random& random) {
+  LayerShape shape;
+  shape.kernel_h = 1 + random.below(3);
+  shape.kernel_w = 1 + random.below(3);
+  shape.stride_h = 1 + random.below(2);
+  shape.stride_w = 1 + random.below(2);
+  shape.pad_top = random.below(shape.kernel_h);
+  shape.pad_left = random.below(shape.kernel_w);
+  shape.in_w = 3 + random.below(8);
+  shape.in_h = 3 + random.below(6);
+  shape.in_c = 1 + random.below(48);
+  shape.out_c = 17 + random.below(48);
+  shape.int4 = random.chance(25);
+  shape.pad_value = static_cast<int8_t>(random.byte());
+  shape.relu = random.chance(30);
+  shape.tile_w = 2 + random.below(7);
+  shape.tile_h = 1 + random.below(6);
+  shape.in_layout = static_cast<Layout>(random.below(3));
+  shape.out_layout = static_cast<Layout>(random.below(3));
+  return shape;
+}
+
+void abort_load_draw(TestContext& context, bool& reached) {
+  Random random(context.options.seed * 0x9e3779b97f4a7c15ull + 43);
+  const AxiMemoryConfig config = short_memory();
+  Session session(context, &config);
+  session.start_clients(3, 3);
+  session.write(reg::kClientCtrl, reg::kClientCtrlPreempt);
+  if (!wait_initialized(session)) return;
+  std::vector<Descriptor> rings[reg::kClients];
+  for (unsigned client = 0; client < reg::kClients; ++client) {
+    for (unsigned index = 0; index < 2; ++index) rings[client].push_back(session.build(small_layer(random)));
+    if (!all_valid(session, rings[client], client == 0 ? "client 0" : "client 1")) return;
+  }
+
+  // client 0's model runs only the layers that the block completed before the abort
+  Model& aborted = session.model;
+  aborted.set_auto_run(false);
+  const unsigned start_head = aborted.head();
+  const unsigned tail_zero = session.prepare(encode_all(rings[0]), 0);
+  const unsigned tail_one = session.prepare(encode_all(rings[1]), 1);
+
+  // last beats of client 0's weight reads that leave no other weight read open, which the ports
+  // show as the end of a load
+  std::vector<uint64_t> weight_ends;
+  unsigned open_weight_reads = 0;
+  observe_bus(session, [&](const BusEvent& event) {
+    if (event.kind != BusEvent::kReadAddress && event.kind != BusEvent::kReadDone) return;
+    bool weight = false;
+    for (const Descriptor& d : rings[0])
+      weight = weight || (event.address >= d.wgt_base && event.address < d.wgt_base + stored_weight_bytes(d));
+    if (!weight) return;
+    if (event.kind == BusEvent::kReadAddress) {
+      ++open_weight_reads;
+    } else if (open_weight_reads > 0 && --open_weight_reads == 0) {
+      weight_ends.push_back(event.cycle);
+    }
+  });
+  session.doorbell(0, tail_zero);
+  session.doorbell(1, tail_one);
+
+  // The abort goes to the first load end at least the drawn delay after the doorbells, with its
+  // access phase 3 to 7 cycles (by seed) after the last beat, because only a drain that starts in
+  // the cycle of a load's completion meets it. Without a load end it comes at the delay.
+  const uint64_t delay = 50 + random.below(2951);
+  const unsigned after_beat = 3 + static_cast<unsigned>(context.options.seed % 5);
+  const uint64_t earliest = session.doorbell_cycle(0) + delay;
+  session.run_until_cycle(earliest);
+  auto weight_end = [&]() -> uint64_t {
+    for (uint64_t end : weight_ends)
+      if (end >= earliest) return end;
+    return 0;
+  };
+  while (weight_end() == 0 && session.tb.cycle() < earliest + 5000 && !session.tb.halted()) session.tb.step();
+  const uint64_t target = weight_end();
+  const uint64_t access = target != 0 ? target + after_beat : session.tb.cycle() + 2;
+  session.run_until_cycle(access - 1);
+  const uint64_t ticket =
+      session.tb.issue_write(reg::client_address(0, reg::kCtrl), reg::kCtrlEnable | reg::kCtrlAbort);
+  session.tb.wait_until([&] { return session.tb.apb_done(ticket); }, 100, "the ABORT write");
+  if (!session.tb.apb_done(ticket)) return;
+  if (session.tb.apb_result(ticket).done_cycle != access)
+    context.log.error("ABORT access phase in cycle %" PRIu64 ", wanted %" PRIu64,
+                      session.tb.apb_result(ticket).done_cycle, access);
+  session.allow_refetch();
+  // an abort that drains nothing has cleared ABORTING for a read set up in the second cycle after it
+  session.tb.step(1);
+  const bool drained = (peek_client(session, 0, reg::kStatus) & reg::kStatusAborting) != 0;
+  reached = drained;
+  if (!session.wait_idle()) return;
+
+  const unsigned head = peek_client(session, 0, reg::kRingHead);
+  const unsigned completed = (head + aborted.entries() - start_head) % aborted.entries();
+  if (target != 0)
+    context.log.note("abort %u cycles after the last beat of a weight read %" PRIu64 " cycles after the doorbells, "
+                     "%s, client 0 completed %u of 2 layers",
+                     after_beat, target - session.doorbell_cycle(0), drained ? "drained" : "at once",
+                     completed);
+  else
+    context.log.note("abort %" PRIu64 " cycles after the doorbells with no weight read of client 0 after them, %s, "
+                     "client 0 completed %u of 2 layers",
+                     access - session.doorbell_cycle(0), drained ? "drained" : "at once", completed);
+  if (completed > rings[0].size()) {
+    context.log.error("client 0's RING_HEAD %u lies beyond its last rung entry", head);
+    return;
+  }
+  aborted.run(completed);
+  aborted.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
+  aborted.set_auto_run(true);
+  expect_aborted(session, 0, "client 0 aborted");
+  if (!session.check("client 0 aborted")) return;
+
+  // the block must take client 0's work again
+  restart_counting(session);
+  session.write_client(0, reg::kIntStatus, reg::kIntClient);
+  session.submit(session.build(small_layer(random)), 0);
+  if (session.wait_idle()) session.check("client 0 rung again");
+}
+
+}  // namespace
+
+// Both clients ring two small layers at once at equal priority, on a memory of short latency, and
+// client 0 is aborted just after the end of the first of its weight loads that comes 50 to 3,000
+// cycles after the doorbells or later. Client 0 must show the abort with RING_HEAD at its oldest descriptor not completed and the
+// outputs of those that completed exact, client 1's ring must complete exactly, and a layer rung
+// afterwards into client 0's ring must run.
+KB_TEST(client_abort_completing_load, "ci") {
+  run_draws(context, 20, abort_load_draw, "aborted client 0 with a drain");
 }
