@@ -1104,6 +1104,9 @@ LayerShape small_layer(Random& random) {
   return shape;
 }
 
+// cycles allowed from a layer's last write response to the advance of RING_HEAD
+constexpr uint64_t kCompletionMargin = 32;
+
 void abort_load_draw(TestContext& context, bool& reached) {
   Random random(context.options.seed * 0x9e3779b97f4a7c15ull + 43);
   const AxiMemoryConfig config = short_memory();
@@ -1149,16 +1152,35 @@ void abort_load_draw(TestContext& context, bool& reached) {
   const uint64_t delay = 50 + random.below(2951);
   const unsigned after_beat = 3 + static_cast<unsigned>(context.options.seed % 5);
   const uint64_t earliest = session.doorbell_cycle(0) + delay;
-  session.run_until_cycle(earliest);
   auto weight_end = [&]() -> uint64_t {
     for (uint64_t end : weight_ends)
       if (end >= earliest) return end;
     return 0;
   };
-  while (weight_end() == 0 && session.tb.cycle() < earliest + 5000 && !session.tb.halted()) session.tb.step();
+
+  // the cycle by which each layer of client 0 had written its whole output
+  std::vector<unsigned> watches;
+  std::vector<uint64_t> needed;
+  std::vector<uint64_t> written(rings[0].size(), 0);
+  for (const Descriptor& d : rings[0]) {
+    const ByteRange span = output_span(session, d);
+    watches.push_back(session.tb.axi.watch_writes(span.low, span.high));
+    uint64_t bytes = 0;
+    for (const ByteRange& range : Layer(d, session.expected).output_ranges()) bytes += range.high - range.low;
+    needed.push_back(bytes);
+  }
+  auto step = [&] {
+    session.tb.step();
+    for (size_t index = 0; index < watches.size(); ++index)
+      if (written[index] == 0 && session.tb.axi.write_watch(watches[index]).bytes >= needed[index])
+        written[index] = session.tb.cycle();
+  };
+
+  while (session.tb.cycle() < earliest && !session.tb.halted()) step();
+  while (weight_end() == 0 && session.tb.cycle() < earliest + 5000 && !session.tb.halted()) step();
   const uint64_t target = weight_end();
   const uint64_t access = target != 0 ? target + after_beat : session.tb.cycle() + 2;
-  session.run_until_cycle(access - 1);
+  while (session.tb.cycle() + 1 < access && !session.tb.halted()) step();
   const uint64_t ticket =
       session.tb.issue_write(reg::client_address(0, reg::kCtrl), reg::kCtrlEnable | reg::kCtrlAbort);
   session.tb.wait_until([&] { return session.tb.apb_done(ticket); }, 100, "the ABORT write");
@@ -1187,6 +1209,15 @@ void abort_load_draw(TestContext& context, bool& reached) {
   if (completed > rings[0].size()) {
     context.log.error("client 0's RING_HEAD %u lies beyond its last rung entry", head);
     return;
+  }
+  // A layer whose write responses had all come well before the abort had completed, so RING_HEAD
+  // must have passed it. The responses follow the last data beat by at most the memory's latency.
+  if (completed < rings[0].size() && written[completed] != 0) {
+    const uint64_t answered = written[completed] + config.write_latency_max;
+    if (answered + kCompletionMargin <= access)
+      context.log.error("client 0's layer %u had written its whole output in cycle %" PRIu64 ", %" PRIu64
+                        " cycles before the abort, but RING_HEAD stays at it",
+                        completed, written[completed], access - written[completed]);
   }
   aborted.run(completed);
   aborted.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlAbort);
