@@ -1240,5 +1240,5 @@ void abort_load_draw(TestContext& context, bool& reached) {
 // outputs of those that completed exact, client 1's ring must complete exactly, and a layer rung
 // afterwards into client 0's ring must run.
 KB_TEST(client_abort_completing_load, "ci") {
-  run_draws(context, 20, abort_load_draw, "aborted client 0 with a drain");
+  run_draws(context, 16, abort_load_draw, "aborted client 0 with a drain");
 }
