@@ -1,6 +1,7 @@
 # synthesis
 SYNTH := gatesyn
 SYNTH_THREADS ?= $(NPROC)
+export SYNTH_THREADS
 SYNTH_RUN := tools/synth.sh
 SYNTH_ELAB := tools/elab.sh
 
