@@ -102,3 +102,7 @@ Targets not yet met or measured
      - The rows of the concurrent-request table that name one cycle of a switch are reached by sweeps, because the ports do not show that cycle. ``client_abort_around_switch`` aborts in each of the five cycles that end where a ``STATUS`` read first shows the cut or the resume, so one of them is the cycle of the cut or of the resume. The cycle in which the block passes to the other client is not visible, and the same test places its window at the new owner's first descriptor fetch, which may miss it. ``preempt_prefetch_start`` rings around the first input read of the prefetched layer, not in the cycle in which that layer starts. ``client_wait_cut_withdrawn`` leaves to timing whether the cut comes before the ``CLIENT_CTRL`` write, and on the seeds run the cut never came first, so a cut that has happened before its condition ceased is shown only by the priority change of ``preempt_priority_change``.
    * - Errors of the owner in a wait for idle
      - ``client_error_in_wait`` and ``preempt_error_wait_idle`` place an AXI write error of the owner inside a wait for idle, after a cut and in a switch between clients of equal priority, and ``preempt_error_descriptor`` an invalid descriptor that the owner decodes during one. No test places an AXI read error, an uncorrectable scratchpad read or an invalid level table, codebook or ROI record there.
+   * - A write response in the first cycles of an abort
+     - The Abort section of the interface specification keeps every descriptor that completed before the abort, but does not say whether a descriptor whose last write response arrives in the cycles right after the abort's write counts as completed. The command processor counts a store whose completion the DMA reports by the first cycle of the drain, and no later one. ``client_abort_completing_load`` and the random regression therefore read ``RING_HEAD`` from the block and check only that a layer written well before the abort lies behind it.
+   * - Aim of the tests of a drain that meets a completing load
+     - A drain meets a load's completion only when it starts in one or two particular cycles after the load's last read beat, which the ports do not show. ``abort_load_done`` and ``ecc_ue_load_done`` sweep the start of the drain over 14 cycles around each last beat, and ``client_abort_completing_load`` aims its abort 3 to 7 cycles after a weight load's last beat. A change of the DMA's or the drain's latency can move the meeting out of these windows without failing a test. The unit test ``test-cmd-drain`` places the meeting exactly in every case and does not depend on these latencies.

@@ -89,11 +89,11 @@ The reference model runs each client's ring alone, and every top-level test of t
 | Accuracy of attention sampling, reduced values against double-precision grid sampling at the specified positions | 100% within 1 LSB, none beyond 2 LSB, largest error 0.65 LSB, on every seed of the encoder layer and of the layer with misses, and on the attention tests of `make test-sampler` | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
 | ROI alignment, text-line layer: 160 x 96 map of 64 channels, 48 ROIs of 8 x 32 bins, s = 2, tile_h 4, boxes 24 to 64 pixels long and 6 to 10 high within 20 degrees, w_r half the box length, windows the box's bounding rectangle widened by one pixel, memory latency 200 | Cycles from the first descriptor fetch to the interrupt are 1.092 to 1.146 times the sum over (ROI, group) pairs of max(point steps, AXI read beats), median 1.117, over five seeds. Highest-ratio seed: `PERF_CYCLES` 221,413 (bound 193,252), `PERF_MAC` 49,152, stalls empty 61,750, miss 0, weight 111, hazard 0, reads in flight 9.68 on average, 12 at the peak. Idle array cycles 409 to 683 on average at an ROI change and 102 to 185 at a channel-group change of a window loaded group by group (0 where one load brings every group) | at most 1.25 on every seed | `make test-top-long` (`perf_roi_align`) |
 | Accuracy of ROI alignment, bins against a double-precision model of rotated RoIAlign at the specified positions | 100.0000% of the 786,432 bin values of every seed of the text-line layer within 1 LSB, none beyond 2 LSB, largest error 0.67 LSB; 100% on the layer with misses, empty windows and every border case of `make test-sampler` (largest 0.61 LSB). At the unrounded record positions, 99.94% to 99.99% within 1 LSB, with up to 403 values beyond 2 LSB (a known weakness) | 99% within 1 LSB, none beyond 2, on every seed | `make test-top-long`, `make test-sampler` |
-| Standard-cell and macro area | 57,540 µm² of standard cells (418,913 cells), 96,286 µm² of SRAM and register-file macros (128 macros), on revision 404b989, whose RTL is the current one. Two clients add 325.6 µm² of standard cells and no macro: `u_cmd_proc` +204.2 and `u_host_if` +81.7 against 148c380, and the glue of `kb_top` +39.7 against 3400392, whose RTL differs from the current one only in the files of two clients (`syn/README.rst`). Scratchpad ECC, with the registered activation read, adds 1,141 µm² of standard cells and 6,880 µm² of macros to the block before it (revision 3400392) | two clients at most 1,500 µm² of standard cells and no macro; ECC at most 2,000 µm² and 7,000 µm² of macros | `make synth` |
-| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.6% of 57,540 µm² | at most 15% | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner | +76.2 ps with an ideal clock and +182 ps by the synthesis layout estimate, on revision 404b989, at the interpolator's `lower_q2`; `u_cmd_proc` has 99.4 ps to spare. On revision 0ae1b99, before the scheduler's window-first rule, the same target gave +24.4 ps on a path from the APB address through the arbiter's abort and ring-reset pulses to the walker's start. The first revision of two clients missed by 58.8 ps at the ROI record fetch's address, which was mended in the RTL (`syn/README.rst`) | 0 or more | `make synth` |
-| Layout, unit by unit | `kb_cmd_proc` and `kb_host_if`, which two clients changed, routed with every net routed, no router violation and no negative slack (setup 525.3 and 515.0 ps at WC, hold 11.1 and 10.7 ps at BC), `kb_cmd_proc` on revision 404b989 and `kb_host_if` on 0ae1b99, whose RTL of that unit is the current one, and their routed netlists were proved equal to their RTL. `kb_act_spad`, `kb_wgt_spad`, `kb_gather` and `kb_tile_seq`, which the registered activation read changed, passed the same checks at revisions 5d0c43a and 3400392, whose RTL of those units equals the current one (setup 353.7, 359.1, 558.1 and 542.1 ps at WC, hold 18.8, 24.5, 10.1 and 14.1 ps at BC). The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
-| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding`, `ecc_inject_act` and `preempt_conv_int8` (a layer of client 0 cut four times by client 1 and resumed) pass on the `kb_top` netlist of revision 404b989, whose RTL is the current one, against the reference model. From unknown values, every control output, both bits of `irq_o`, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads of both clients' halves and `CLIENT_CTRL` return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
+| Standard-cell and macro area | 57,468 µm² of standard cells (418,698 cells), 96,286 µm² of SRAM and register-file macros (128 macros), on revision fcb7156, whose RTL is the current one. Two clients add 302.5 µm² of standard cells and no macro: `u_cmd_proc` +206.9 and `u_host_if` +80.3 against 148c380, and the glue of `kb_top` +15.3 against 3400392, whose RTL differs from the current one only in the files of two clients (`syn/README.rst`). Scratchpad ECC, with the registered activation read, adds 1,141 µm² of standard cells and 6,880 µm² of macros to the block before it (revision 3400392) | two clients at most 1,500 µm² of standard cells and no macro; ECC at most 2,000 µm² and 7,000 µm² of macros | `make synth` |
+| Share of address generator, gather buffer and interpolator in the standard-cell area | 12.6% of 57,468 µm² | at most 15%, and `make synth` fails above it | `make synth` |
+| Worst setup slack at 2.5 ns, slow corner | +26.8 ps with an ideal clock and +183 ps by the synthesis layout estimate, on revision fcb7156, at the interpolator's `lower_q2`, whose RTL did not change (+76.2 ps at the same endpoint on revision 404b989); `u_cmd_proc` has 138.5 ps to spare. On revision 0ae1b99, before the scheduler's window-first rule, the same target gave +24.4 ps on a path from the APB address through the arbiter's abort and ring-reset pulses to the walker's start. The first revision of two clients missed by 58.8 ps at the ROI record fetch's address, which was mended in the RTL (`syn/README.rst`) | 0 or more | `make synth` |
+| Layout, unit by unit | `kb_cmd_proc` and `kb_host_if`, which two clients changed, routed with every net routed, no router violation and no negative slack (setup 569.4 and 515.0 ps at WC, hold 9.5 and 10.7 ps at BC), `kb_cmd_proc` on revision fcb7156 and `kb_host_if` on 0ae1b99, whose RTL of that unit is the current one, and their routed netlists were proved equal to their RTL. `kb_act_spad`, `kb_wgt_spad`, `kb_gather` and `kb_tile_seq`, which the registered activation read changed, passed the same checks at revisions 5d0c43a and 3400392, whose RTL of those units equals the current one (setup 353.7, 359.1, 558.1 and 542.1 ps at WC, hold 18.8, 24.5, 10.1 and 14.1 ps at BC). The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
+| Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding`, `ecc_inject_act` and `preempt_conv_int8` (a layer of client 0 cut four times by client 1 and resumed) pass on the `kb_top` netlist of revision fcb7156, whose RTL is the current one, against the reference model. From unknown values, every control output, both bits of `irq_o`, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads of both clients' halves and `CLIENT_CTRL` return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
 | Line and branch coverage of the design | 99.8% of 3,889 line points and 99.6% of 2,442 branch points over the design, merged over the Verilator runs of `make test` on the current revision. Every unit is at 98.3% or more. The files of two clients `kb_cmd_client.sv`, `kb_host_client.sv`, `kb_host_if.sv`, `kb_cmd_walker.sv`, `kb_cmd_walk_emit.sv`, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches, and the command processor as a whole at 100% of lines and 99.6% of branches (1,127 of 1,132). Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 440 bins (245 cover properties in the checkers, 195 counted by the testbench at the ports), 434 hit, every cover point of attention sampling, ROI alignment and codebook weights among them. Of two clients, the checkers count every reason of a switch, a cut and a resume in every tile mode, attention and ROI, errors and aborts in a wait for idle and around a cut, a switch and a resume, and the rows of the error table. Six are listed gaps with their reasons: the full line-request queue of each row pool, uncorrectable reads of both scratchpads in one cycle, an uncorrectable read and an ROI record error during a wait for idle, and a record error at the first ROI of a resumed layer | every bin hit or listed as a gap | `make coverage` |
 | Formal proofs | 140 properties of ten jobs proved, none bounded, among them the client arbiter (`formal-cmd_client`, nine properties at a ring of eight entries and a 4-bit position: one owner, no instruction of one client while the other's work is in flight, a switch clear only at idle, a context taken at a cut and used once by the resumed start, the saved position given back, a client's ring reset touching no shared state, and a high-priority client with work granted within a bound, with the walker, drain and idle signals as free inputs that finish within three cycles), each also a concurrent assertion of `kb_cmd_client_chk`. The other jobs: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard and the ROI position generator by induction (depth 3 or 4), the weight feeder by induction (depth 2) at the shipped size, and the (72, 64) encoder and decoder for every data word in one step. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates) are proved at reduced sizes | | `make formal` |
@@ -102,10 +102,10 @@ The reference model runs each client's ring alone, and every top-level test of t
 | The deformable target layer with 4-bit main weights (fused offset convolution in INT8) | 89.6% on each of five seeds (the deformable convolution's own share 63.0%). On a random memory of each seed 88.8% to 89.5% | at least 75% on every seed | `make test-top-long` (`perf_deformable_codebook`) |
 | Weight waits in layers of 16-pixel passes, INT8, INT4, 4-bit and 2-bit | `PERF_STALL_WEIGHT` counts 8 cycles at the first pass of each layer, while its first block loads, and waits at COMPUTE starts whose chunk was still loading, and no cycle at any other pass, in all four modes | no wait for a block whose chunk is loaded | `make test` (`cb_pass16`) |
 | Cycles of the deformable target layer from the first descriptor fetch to the interrupt, with and without scratchpad ECC | 234,004 on each of seeds 1 to 5 on both revisions. The layer with 5% misses takes 223,250 to 223,692 on seeds 1 to 5, the same on both. With the registered activation read (revision 5d0c43a, one seed) the target layer keeps 234,004 cycles and the layer with misses takes 30 cycles more than before it on the same seed (`doc/known_issues.rst`). With two clients built, the layer run alone by client 0 takes 234,004 cycles (revision 0ae1b99, seed 1, the uninterrupted run of `perf_preempt_latency`), and 233,428 (89.8%) on the current RTL, whose scheduler serves a starting tile's window before a second weight chunk (seed 1 of `perf_deformable` at the fixed latency) | the same count with ECC and with two clients | `make test-top-long` (`perf_deformable`, `perf_deformable_misses`, `perf_preempt_latency`) |
-| Performance tests with one client on the current RTL, one seed each at the fixed latency of 200 cycles, as single tests of the long set's binary | The window-first rule of the scheduler shortens every layer start and changes no figure for the worse. Cycles from the first fetch to the interrupt, before and after the rule: `perf_conv` 150,496 and 149,920 (98.4%), `perf_int4` 76,769 and 76,208, `perf_matmul` 27,040 and 26,974 (60.7%), `perf_codebook` 36,035, 22,378 and 18,430 against 35,521, 22,077 and 18,174 (INT8 46.1%, 4-bit 74.2%, 2-bit 90.2%), `perf_deformable_misses` 222,746 and 222,670 (66.2%), `perf_roi_align` 202,814 both (ratio 1.126). `perf_attention`, `perf_attention_misses`, `perf_deformable_codebook` and the other seeds were not run again | every target of the rows above | `make test-top-long` (single tests) |
+| Performance tests with one client on the current RTL, one seed each at the fixed latency of 200 cycles, as single tests of the long set's binary | The window-first rule of the scheduler shortens every layer start and changes no figure for the worse. Cycles from the first fetch to the interrupt, before and after the rule: `perf_conv` 150,496 and 149,920 (98.4%), `perf_int4` 76,769 and 76,208, `perf_matmul` 27,040 and 26,974 (60.7%), `perf_codebook` 36,035, 22,378 and 18,430 against 35,521, 22,077 and 18,174 (INT8 46.1%, 4-bit 74.2%, 2-bit 90.2%), `perf_deformable_misses` 222,746 and 222,670 (66.2%), `perf_roi_align` 202,814 both (ratio 1.126). On revision e0f9078, whose RTL is the current one, the decoder's handshake and the scheduler's rule for load completions in a drain left every count of these tests unchanged to the cycle, and so did they for `perf_deformable` (233,428, 89.8%), `perf_deformable_codebook` (233,428, 89.8% on its first seed), `perf_attention` (95.4% on its first seed), `perf_client_switch` and `perf_preempt_latency`. `perf_attention_misses`, `perf_head_chain`, the other seeds and the random-memory runs were not run again | every target of the rows above | `make test-top-long` (single tests) |
 | Preemption latency: the deformable target layer (64 to 64 channels with mask, offsets within 4 pixels, memory latency 200) run by client 0 at normal priority, client 1 at high priority ringing at nine points, (2k + 1) / 18 of the layer | From the APB write of client 1's `RING_TAIL` to its first descriptor fetch request, worst 21,823 and mean 15,973 cycles on the current RTL (22,303 and 16,261 before the scheduler's window-first rule). The doorbell at 17/18 falls in the last tile, which is not cut | at most 32,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
 | Resume cost of a preempted layer, the same runs | 3,503 to 4,177 cycles per preemption over the eight cut runs, mean 3,746, on the current RTL (the layer's cycles, less the time from client 1's first fetch to client 0's next fetch, less its 233,428 uninterrupted cycles). The first design lost 4,079 to 4,753 (mean 4,322), and the scheduler's window-first rule took 576 cycles off every resume. Missed by the two cuts that resume an interior tile, a known issue | at most 4,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
-| Cost of a switch between clients of equal priority | 991 cycles per switch over seven switches of two rings of small layers that alternate (`perf_client_switch`). In `client_alternate` (three layers each, memory latency 200) 2,456 cycles per switch | | `make test-top-long` (`perf_client_switch`), `make test` (`client_alternate`) |
+| Cost of a switch between clients of equal priority | 991 cycles per switch over seven switches of two rings of small layers that alternate (`perf_client_switch`). In `client_alternate` (three layers each, memory latency 200) 2,428 cycles per switch on the current RTL | | `make test-top-long` (`perf_client_switch`), `make test` (`client_alternate`) |
 | Scratchpad ECC at the top level | Single-bit upsets in data and check bits of loaded words of both scratchpads in every mode (convolution with kernels 1 to 7, strides and dilations, depthwise 3 x 3 and 5 x 5, deformable with fused and memory offsets, matrix multiply, INT4, 4-bit and 2-bit codebooks, attention, ROI): outputs bit-exact, sticky bits and locations exact, counts within their bounds. Double-bit upsets in either scratchpad halt with code 0x23 or 0x24, index and location, with no byte of the tile written, and the ring completes after `ERR_CLR` | every case of the test plan passes | `make test` |
 | Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the revision before two clients. On the current work, the 79 tests listed for it run in `make test`, and the 19 directed and 17 concurrency tests of two clients passed on it in runs of their own (of the 20 error, abort, reset and random tests of two clients, only the 6 listed ones ran on it); `make test-top-alt-full` was not run as a whole on the current work | | `make test-top-alt-full`, `make test-top-alt` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
