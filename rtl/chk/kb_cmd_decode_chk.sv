@@ -98,6 +98,11 @@ module kb_cmd_decode_chk
   a_check_desc_stable :
   assert property (decode_check |-> $stable(fetch_decode_desc_i));
 
+  // a descriptor offered to a busy decoder and withdrawn before a handshake
+  c_valid_withdrawn :
+  cover property (fetch_decode_valid_i && !decode_fetch_ready_o && !cmd_all_clear_i
+      ##1 !fetch_decode_valid_i);
+
   // a table or codebook beat comes only while the decoder waits for it
   a_table_beat_expected :
   assert property (fetch_decode_table_valid_i |-> decode_table || decode_codebook_wait);

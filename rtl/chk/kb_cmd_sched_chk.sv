@@ -167,6 +167,17 @@ module kb_cmd_sched_chk
         && (done_buffer[LoadPof] == b)
     ));
 
+    // A drain's stop takes no load completion, the DMA's one in the first drain cycle
+    // included, so a buffer that a load fills stays FILLING until the clear.
+    a_drain_keeps_a_filling :
+    assert property (stop && !clear && (a_state_q[b] == BufFilling) |=> a_state_q[b] == BufFilling);
+
+    a_drain_keeps_w_filling :
+    assert property (stop && !clear && (w_state_q[b] == BufFilling) |=> w_state_q[b] == BufFilling);
+
+    a_drain_keeps_p_filling :
+    assert property (stop && !clear && (p_state_q[b] == BufFilling) |=> p_state_q[b] == BufFilling);
+
     c_a_released :
     cover property (a_state_q[b] == BufReleasing ##1 a_state_q[b] == BufFree);
   end
@@ -222,6 +233,11 @@ module kb_cmd_sched_chk
     ) |-> $past(
         fill_done[b]
     ));
+
+    // in a drain only the last offset-mode POST's o_ready ends the fill of a half
+    a_drain_keeps_o_filling :
+    assert property (stop && !clear && (o_state_q[b] == BufFilling) && !fill_done[b]
+        |=> o_state_q[b] == BufFilling);
 
     a_o_released_by_last_reader :
     assert property (!clear && (o_state_q[b] == BufReleasing) && ($past(
