@@ -448,6 +448,26 @@ module fv_cmd_sched
     end
   end
 
+  // An activation, weight or parameter buffer leaves FILLING only on its last load's
+  // completion. An offset half also leaves it on the last offset-mode POST's o_ready, which a
+  // drain passes on.
+  logic drain_leaves_filling;
+
+  always_comb begin
+    drain_leaves_filling = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      if ((u_dut.u_board.a_state_q[b] == BufFilling) && (u_dut.u_board.a_state_d[b] != BufFilling))
+        drain_leaves_filling = 1'b1;
+      if ((u_dut.u_board.w_state_q[b] == BufFilling) && (u_dut.u_board.w_state_d[b] != BufFilling))
+        drain_leaves_filling = 1'b1;
+      if ((u_dut.u_board.p_state_q[b] == BufFilling) && (u_dut.u_board.p_state_d[b] != BufFilling))
+        drain_leaves_filling = 1'b1;
+      if ((u_dut.u_board.o_state_q[b] == BufFilling) && (u_dut.u_board.o_state_d[b] != BufFilling)
+          && !unit_cmd_events_i.o_ready)
+        drain_leaves_filling = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
       // one first writer of the offset buffer at a time
@@ -520,6 +540,10 @@ module fv_cmd_sched
       a_ready_c_writing :
       assert (!unit_cmd_events_i.c_ready || c_q[u_dut.u_board.c_ready_buffer].writing);
       a_ready_o_writing : assert (!unit_cmd_events_i.o_ready || (o_q[0].writing && o_q[1].writing));
+
+      // a drain's stop takes no load completion, and no buffer that a load fills leaves FILLING
+      a_load_done_withheld : assert (!u_dut.stop || (u_dut.u_board.load_event == '0));
+      a_drain_keeps_filling : assert (!(u_dut.stop && !cmd_all_clear) || !drain_leaves_filling);
     end
   end
 
