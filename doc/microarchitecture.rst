@@ -208,7 +208,7 @@ A deformable INT4 pixel pops its stage_low step and then its partner, which carr
 
 The command processor's drain after an abort, an AXI error or an invalid descriptor (``cmd_all_abort``) ends when the DMA has been idle, with no read or write outstanding and no handshake, for four consecutive cycles, and the clear follows in the next cycle. The drain waits for nothing in the compute pipeline. Steps left in the queue, miss slots, lines, an offered line request and a pass start that waits for a weight chunk whose load was cut off are removed by the clear. During the drain a miss waits in the allocation stage of the miss engine, so no slot or line is allocated, and no line request is picked or loaded into the request register. Every step that needs no slot (a hit, pad or replay step) still enters the queue and pops by the usual rules. The DMA takes no line request from the cycle after ``cmd_all_abort`` rises, and a line read that it has taken but not yet presented on the read address channel is never presented. A step popped in the last counted cycle before the drain enters the array's multiply stage five cycles later, which is the clear cycle of the shortest drain, so ``PERF_MAC`` counts every step whose pop was counted.
 
-The scheduler takes no load completion from the first cycle of a drain to its clear. The DMA registers ``cmd_all_abort`` and withholds completions only from the next cycle, so the scheduler masks them itself, once for the scoreboard and for its copy of the filling activation buffers, and neither sees a buffer filled that the clear discards. Every other completion, a store's included, is taken during the drain as at any other time.
+The scheduler takes no load completion from the first cycle of a drain to its clear. The DMA registers ``cmd_all_abort`` and withholds completions only from the next cycle, so the scheduler masks them itself, once for the scoreboard and for its copy of the filling activation buffers, and neither sees a buffer filled that the clear discards. Every other completion, a store's included, is taken during the drain as at any other time. ``make test-cmd-drain`` drives the scheduler alone and places a completion of each load class in the first cycle of drains started by an abort and by an uncorrectable read of either scratchpad.
 
 Offset buffer
 ~~~~~~~~~~~~~
@@ -634,7 +634,7 @@ Where the interface specification has no owner (after reset, after a drain, and 
 
 A yield is seen in one cycle and acts from the next. From then on the walker's enable and the fetch's enable are low, the fetch hands no descriptor to the decoder (so no level-table or codebook read starts), and the walker is asked to cut when preemption is enabled and the other client has strictly higher priority. A layer that starts in the cycle in which the yield is seen runs on and is cut or completes. Once the walker has stopped, the record fetch raises no further reads. The wait for idle ends in the first cycle in which the walker is idle, the scheduler's queues and expected completions are empty, the fetch has no read requested or outstanding, no read is offered on the descriptor port and the DMA is idle. The switch clear follows in the next cycle. It is the drain's clear without ``cmd_all_abort``, so every unit returns to its reset state, and it changes no status and raises no event. Ownership then passes to the other client if it has work, else stays with the owner if it has work, else the owner is parked. A switch away from a parked owner ends with the client of higher priority that has work, client 0 on a tie.
 
-The fetch unit offers its descriptor to the decoder only while the owner does not yield and no drain runs, and the decoder raises its ready whenever it is idle and holds no decoded layer, whatever the valid. A descriptor is taken only in a cycle in which both are high. The fetch unit starts the level-table or codebook read in that cycle, and the decoder copies the descriptor in the next, while the fetch unit still holds it, because the next descriptor read can write the register no sooner than two cycles later. A descriptor whose valid was withdrawn stays in the register until it is handed over or a clear drops it.
+The fetch unit offers its descriptor to the decoder only while the owner does not yield and no drain runs, and the decoder raises its ready whenever it is idle and holds no decoded layer, whatever the valid. A descriptor is taken only in a cycle in which both are high. The fetch unit starts the level-table or codebook read in that cycle, and the decoder copies the descriptor in the next, while the fetch unit still holds it, because the next descriptor read can write the register no sooner than two cycles later. A descriptor whose valid was withdrawn stays in the register until it is handed over or a clear drops it. ``make test-cmd-decode`` plays the fetch unit, withdraws valids at a held layer, during a decode and in the cycle pattern of a switch, and requires every offered layer to be the next descriptor handed over.
 
 An error or an abort of the owner during the wait abandons the switch. The drain runs as in release 1.0 and reports to the owner, which is parked at its end, unless it aborts in that very cycle and a second drain starts. An abort of a parked owner, or of the owner in the cycle of a switch clear, is handled at once, as the abort of a client that does not own the block.
 
