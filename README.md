@@ -60,7 +60,7 @@ Every codebook test of the test plan passes bit for bit against the reference mo
 
 ECC on the scratchpads is the fourth feature after release 1.0 and is complete on the current revision. Every 64 data bits of the activation and weight scratchpads carry eight check bits of a Hsiao (72, 64) code, held in check arrays of their own beside each bank (fakeram_512x8 for activations, fakeram7_256x32 for weights, 36 macros). Each scratchpad encodes its own write data through one shared write path, which also holds the initialization and the injection. The weight scratchpad corrects a word in the cycle after its read. The activation scratchpad decodes per bank pair and registers the corrected words, because laid out alone it could not deliver them at its outputs in the read cycle, so its hits reach the interpolator one cycle later than the plan's read path and every fixed latency behind the sample queue moved with them. No rate or target moved. After reset both scratchpads write the all-zero codeword into every word in 1,024 cycles, during which APB accesses and doorbells are accepted and no descriptor is fetched. A corrected error sets a sticky bit, records the first location and a count, raises an interrupt bit and pulses `ecc_ce_o`. An uncorrectable error pulses `ecc_ue_o` and stops the ring as an AXI read error does, with code 0x23 or 0x24, except for reads issued during an abort or error drain, which are reported only. A register injects one or two inverted bits into the next DMA write of either scratchpad. The code, the registers, the rules for errors that meet in one cycle and the list of every unprotected memory are in `doc/interface.rst`, and the units in `doc/microarchitecture.rst`.
 
-Every ECC test of the test plan passes against the reference model on both simulators (the second simulator runs 17 of them in CI and all of them in `make test-top-alt-full`): single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. The ECC tests ran on both simulators on revision a65aef7. On revision 5d0c43a, which adds the shared write path and the registered activation read, and 3400392, which registers the ROI generator's shifted steps, the following were run: the top-level tests of group `ci` on Verilator on both revisions (`test-top` 131 passed, `test-sampler` 34 passed, with 100.0000% of 4,918,512 channel samples within 1 LSB), the unit tests of the gather buffer (both simulators), the sequencer, the host interface and the library, the proofs of the ECC code, the weight feeder, the miss engine, the scoreboard and the ROI generator, `make lint`, `make elab`, `make synth`, `make pnr-<unit>` with the routed-netlist proof on the six units whose RTL changed, and each performance test of `make test-top-long` on one seed as a single test of the top-level model. On the second simulator, 25 of the top-level tests listed for it (every listed ECC test, `conv_smoke`, `deform_corner_cases`, `bounds_deformable`, `reg_perf_counters`, `abort_compute`, `deform_abort_lines`, `roi_borders` and `attn_edge_points`) passed at 3400392. `make netlist-xstart` and `make netlist-sim` (its six tests, `ecc_inject_act` among them) passed on the synthesized netlist of 3400392. The rest of the second simulator's list, `make coverage` and `make mutants` as a whole were not run on these revisions.
+Every ECC test of the test plan passes against the reference model on both simulators (the second simulator runs 18 of them in CI and all of them in `make test-top-alt-full`): single-bit upsets placed by the testbench into loaded words of both scratchpads, data and check bits, in every mode with the outputs bit-exact, uncorrectable words in either scratchpad halting with their code and location and no byte of the tile written with its strobe on, errors meeting an AXI error in the same cycle, drains that read bad words, injection through the register, initialization with a doorbell and a reset during it. The random regression places single-bit upsets in every ring and a double-bit upset in some. The ECC tests ran on both simulators on revision a65aef7. On revision 5d0c43a, which adds the shared write path and the registered activation read, and 3400392, which registers the ROI generator's shifted steps, the following were run: the top-level tests of group `ci` on Verilator on both revisions (`test-top` 131 passed, `test-sampler` 34 passed, with 100.0000% of 4,918,512 channel samples within 1 LSB), the unit tests of the gather buffer (both simulators), the sequencer, the host interface and the library, the proofs of the ECC code, the weight feeder, the miss engine, the scoreboard and the ROI generator, `make lint`, `make elab`, `make synth`, `make pnr-<unit>` with the routed-netlist proof on the six units whose RTL changed, and each performance test of `make test-top-long` on one seed as a single test of the top-level model. On the second simulator, 25 of the top-level tests listed for it (every listed ECC test, `conv_smoke`, `deform_corner_cases`, `bounds_deformable`, `reg_perf_counters`, `abort_compute`, `deform_abort_lines`, `roi_borders` and `attn_edge_points`) passed at 3400392. `make netlist-xstart` and `make netlist-sim` (its six tests, `ecc_inject_act` among them) passed on the synthesized netlist of 3400392. The rest of the second simulator's list, `make coverage` and `make mutants` as a whole were not run on these revisions.
 
 The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were taken before scratchpad ECC. On the current revision both are 1,010 higher in every performance test, because the tests ring the doorbell while the scratchpads initialize and the specification counts those busy cycles. Every window from the first descriptor fetch to the interrupt, and so every utilization, is unchanged (`make test-top-long`, single tests of its binary on both revisions).
 
@@ -68,13 +68,13 @@ The performance figures below that give `PERF_CYCLES` or `PERF_STALL_EMPTY` were
 
 Two clients with layer-level preemption is the fifth feature after release 1.0. Client 0 keeps the registers of release 1.0, and client 1 has its own copy of the client registers (`CTRL`, `STATUS`, `INT_STATUS`, `INT_ENABLE`, the ring registers and the error registers) at the same offsets plus 0x800, with its own line of `irq_o[1:0]`. The global registers, the performance counters, ECC and `CLIENT_CTRL` (a priority bit per client and a preemption enable) exist once, in client 0's half. One client at a time owns the command processor. A client of higher priority goes first, clients of equal priority alternate one layer each, and with one client busy the block runs exactly as before, with the same cycle counts. When preemption is enabled, a client of higher priority takes the block at the next unit boundary that the walker reaches: an output tile in convolution, depthwise, deformable and matrix-multiply layers, a query tile of one channel group in attention sampling, and an ROI in ROI alignment. The block then waits until every emitted instruction has completed and no AXI transaction is outstanding, clears its queues, scoreboard, walker, fetch and decode, and passes the block on. The cut layer's position stays in its client's context (`STATUS.PREEMPTED`), and the layer resumes from that unit as a layer start: the descriptor is fetched, decoded and checked again, the level-table and codebook entries are sent again and the saved unit's own windows are loaded. Errors, aborts and ring writes act on their own client only. The registers, the rules of ownership, the cut, the context and the resume, the outcome of every event and every pair of requests that can meet are in `doc/interface.rst` (section Two clients), and the arbiter (`kb_cmd_client`), the walker's cut and resume and the host interface's client module (`kb_host_client`) in `doc/microarchitecture.rst`. The command-processor scheduler, walker and decoder were split along their seams on the way (`kb_cmd_board`, `kb_cmd_drain`, `kb_cmd_walk_emit`, `kb_cmd_decode_level`).
 
-The reference model runs each client's ring alone, and every top-level test of two clients compares each client's memory image, registers and interrupt with it bit for bit and checks that every output byte is written exactly once per layer: cuts at random points in every mode (INT8, INT4, depthwise, deformable with fused and memory offsets, offset output, matrix multiply, codebook, attention at a channel-group change and within a group, ROI), equal priorities alternating, both doorbells in one cycle, doorbells in the last unit and at a prefetched layer's start, priority changes with a saved context, ring writes of the idle client with reads of the other outstanding, `ENABLE` cleared on a cut layer, every error class of the running client around a cut and during a wait for idle, aborts of the running, preempted and idle client and in the cycles around a cut, a switch and a resume, a reset in mid-traffic with a saved context, the requests of the specification's concurrency table that meet in a wait for idle, and a random regression of two clients. The arbiter has a proof of its own (`formal-cmd_client`). The preemption latency meets its target. The resume cost misses its target by up to 177 cycles at the two cuts that resume an interior tile, after a second design that serves a starting tile's window before a second weight chunk took 576 cycles off every resume; `doc/known_issues.rst` lists the miss with its breakdown.
+The reference model runs each client's ring alone, and every top-level test of two clients compares each client's memory image, registers and interrupt with it bit for bit and checks that every output byte is written exactly once per layer: cuts at random points in every mode (INT8, INT4, depthwise, deformable with fused and memory offsets, offset output, matrix multiply, codebook, attention at a channel-group change and within a group, ROI), equal priorities alternating, both doorbells in one cycle, doorbells in the last unit and at a prefetched layer's start, priority changes with a saved context, ring writes of the idle client with reads of the other outstanding, `ENABLE` cleared on a cut layer, every error class of the running client around a cut and during a wait for idle, aborts of the running, preempted and idle client and in the cycles around a cut, a switch and a resume, a reset in mid-traffic with a saved context, the requests of the specification's concurrency table that meet in a wait for idle, a switch between clients of equal priority while a descriptor is prefetched, an abort that meets a completing load, an abort of the owner in a wait for idle while its next descriptor arrives, and a random regression of two clients. The arbiter has a proof of its own (`formal-cmd_client`). The preemption latency meets its target. The resume cost misses its target by up to 177 cycles at the two cuts that resume an interior tile, after a second design that serves a starting tile's window before a second weight chunk took 576 cycles off every resume; `doc/known_issues.rst` lists the miss with its breakdown.
 
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 1,212 tests: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 221 top-level tests of group `ci` on Verilator (187 in `test-top`, the 34 of group `sampler` in `test-sampler`) and the 79 of them listed for the second simulator, among them 56 top-level tests of two clients. In `.ci/run` on revision 404b989, 1,210 passed and 2 failed: `ecc_drain_reads` on both simulators, whose case the scheduler's window-first rule had moved out of reach. The test now tries its AXI error response at several delays and passes on both. `make test` on the current revision passes every test but the reference-model check that imports onnx, which runs in the Python environment that `.ci/run` installs | no unknown failure | `make test` |
+| Tests | 1,245 tests: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 226 top-level tests of group `ci` on Verilator (192 in `test-top`, the 34 of group `sampler` in `test-sampler`) and the 80 of them listed for the second simulator, among them 59 top-level tests of two clients. Both runs of `.ci/run` on revision 01cafda, whose tests are the current ones, passed all 1,245 | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.9%, maximum 66.0% over five seeds, the same with and without scratchpad ECC. On a random memory of each seed, 69.5% to 71.5% (previous revision) | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,918,512 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
@@ -107,7 +107,7 @@ The reference model runs each client's ring alone, and every top-level test of t
 | Resume cost of a preempted layer, the same runs | 3,503 to 4,177 cycles per preemption over the eight cut runs, mean 3,746, on the current RTL (the layer's cycles, less the time from client 1's first fetch to client 0's next fetch, less its 233,428 uninterrupted cycles). The first design lost 4,079 to 4,753 (mean 4,322), and the scheduler's window-first rule took 576 cycles off every resume. Missed by the two cuts that resume an interior tile, a known issue | at most 4,000 cycles | `make test-top-long` (`perf_preempt_latency`) |
 | Cost of a switch between clients of equal priority | 991 cycles per switch over seven switches of two rings of small layers that alternate (`perf_client_switch`). In `client_alternate` (three layers each, memory latency 200) 2,428 cycles per switch on the current RTL | | `make test-top-long` (`perf_client_switch`), `make test` (`client_alternate`) |
 | Scratchpad ECC at the top level | Single-bit upsets in data and check bits of loaded words of both scratchpads in every mode (convolution with kernels 1 to 7, strides and dilations, depthwise 3 x 3 and 5 x 5, deformable with fused and memory offsets, matrix multiply, INT4, 4-bit and 2-bit codebooks, attention, ROI): outputs bit-exact, sticky bits and locations exact, counts within their bounds. Double-bit upsets in either scratchpad halt with code 0x23 or 0x24, index and location, with no byte of the tile written, and the ring completes after `ERR_CLR` | every case of the test plan passes | `make test` |
-| Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the revision before two clients. On the current work, the 79 tests listed for it run in `make test`, and the 19 directed and 17 concurrency tests of two clients passed on it in runs of their own (of the 20 error, abort, reset and random tests of two clients, only the 6 listed ones ran on it); `make test-top-alt-full` was not run as a whole on the current work | | `make test-top-alt-full`, `make test-top-alt` |
+| Second simulator, every top-level test of group `ci` | 163 passed, 0 failed, on the revision before two clients. On the current work, the 80 tests listed for it run in `make test`, `ecc_ue_load_done` and `abort_load_done` passed on it in runs of their own, `client_switch_prefetched`, `client_abort_completing_load` and `client_abort_in_switch_wait` were not run on it, and the 19 directed and 17 concurrency tests of two clients passed on it in runs of their own (of the 20 error, abort, reset and random tests of two clients, only the 6 listed ones ran on it); `make test-top-alt-full` was not run as a whole on the current work | | `make test-top-alt-full`, `make test-top-alt` |
 | Protocol models | no error in 177,717, 90,293 and 469,170 states, run on a revision whose gather and scoreboard protocols are those of the current one | | `make model` |
 
 ## Documents
@@ -134,17 +134,17 @@ make ci
 
 `make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` (the group `sampler`, whose blended samples are checked against double precision) and the mutant runs of top-level tests all run its binary, so each top-level test runs once on Verilator. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Unit testbenches are compiled at -O0, because their builds take far longer than their runs. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `make mutants` takes the baseline of each named test from the logs of `make test` and runs each mutant against its one test, on a copy that starts from the objects of `make test`. `mk/README.rst` describes the build rules.
 
-A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept within 100 minutes. The table gives the stages of two runs with two clients on clean clones, as root with `CI=true` and an empty home folder, on the project's eight-core machine while other work ran on it (load average 16 to 20 for most of the two-core run). The two-core run, restricted with `taskset` to two cores, ran on revision 404b989, which differs from the current one in the test `ecc_drain_reads` (now tried at several response delays), a test's name, the list of cover gaps and documents. It passed 1,210 tests, failed `ecc_drain_reads` on both simulators and `make coverage` on three cover points that the next revisions list as gaps, proved every property and killed or waived all 61 mutants. The six-core run, on the other six cores, ran on revision 8ffef81, the current one but for later documents, and passed every stage with 1,212 tests. CPU time is the user and system time of every process of a stage, from the two-core run. The first column is the two-core run of the revision before two clients.
+A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept within 100 minutes. The table gives the stages of two runs on clean clones of revision 01cafda, whose RTL and tests are the current ones, as root with `CI=true` and an empty home folder, on the project's eight-core machine. The two-core run was restricted with `taskset` to two cores and the six-core run to the other six, and both ran at the same time. In the first 18 minutes of `make test` other work also ran on the machine (load average up to 25). Both runs passed every stage with 1,245 tests, 145 proved properties and 62 killed and 1 waived of 63 mutants. CPU time is the user and system time of every process of a stage, from the two-core run. The first two columns are the two-core runs of the revision before two clients and of revision 404b989, the first with two clients.
 
-| Stage | Before two clients, two cores | Two cores | Six cores | CPU, two-core run |
-|---|---|---|---|---|
-| Installation (`.ci/run` before `make ci`) | 0.2 | 0.6 | 0.5 | |
-| `make lint` | 0.2 | 0.3 | 0.3 | 0.3 |
-| `make test` | 22.3 | 33.7 | 12.2 | 60.5 |
-| `make elab` | under 0.1 | under 0.1 | under 0.1 | under 0.1 |
-| `make coverage` | under 0.1 | 0.1 | 0.1 | 0.1 |
-| `make formal` | 2.7 | 4.4 | 3.1 | 6.2 |
-| `make mutants` | 20.4 | 32.4 | 10.5 | 63.5 |
-| Total, `.ci/run`, minutes | 45.9 | 71.3 | 26.3 | 130.5 |
+| Stage | Before two clients, two cores | 404b989, two cores | Two cores | Six cores | CPU, two-core run |
+|---|---|---|---|---|---|
+| Installation (`.ci/run` before `make ci`) | 0.2 | 0.6 | 0.2 | 0.2 | |
+| `make lint` | 0.2 | 0.3 | 0.2 | 0.2 | 0.2 |
+| `make test` | 22.3 | 33.7 | 38.8 | 17.0 | 63.6 |
+| `make elab` | under 0.1 | under 0.1 | under 0.1 | under 0.1 | under 0.1 |
+| `make coverage` | under 0.1 | 0.1 | 0.1 | 0.1 | 0.1 |
+| `make formal` | 2.7 | 4.4 | 3.6 | 2.7 | 5.0 |
+| `make mutants` | 20.4 | 32.4 | 23.4 | 8.5 | 45.7 |
+| Total, `.ci/run`, minutes | 45.9 | 71.3 | 66.4 | 28.7 | 114.6 |
 
-`make test` runs each top-level test once on Verilator and only the listed ones on the second simulator (79 of the tests of group `ci`), and builds the unit testbenches at -O0, and `make mutants` does not run the named tests again before the mutants. The test plan gives the CPU time of each part. On a fresh machine the installation also fetches the Debian and Python packages, which the runs above found in place.
+`make test` runs each top-level test once on Verilator and only the listed ones on the second simulator (80 of the tests of group `ci`), and builds the unit testbenches at -O0, and `make mutants` does not run the named tests again before the mutants. The test plan gives the CPU time of each part. On a fresh machine the installation also fetches the Debian and Python packages, which the runs above found in place.
