@@ -988,12 +988,8 @@ bool wait_initialized(Session& session) {
 }
 
 bool all_valid(Session& session, const std::vector<Descriptor>& layers, const char* label) {
-  for (const Descriptor& d : layers) {
-    const ErrorCode code = validate(encode(d), session.expected);
-    if (code == kErrNone) continue;
-    session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
-    return false;
-  }
+  for (const Descriptor& d : layers)
+    if (!descriptor_valid(session, d, label)) return false;
   return true;
 }
 

@@ -21,6 +21,13 @@ bool run_layers(Session& session, const std::vector<LayerShape>& shapes, const c
   return session.check(label);
 }
 
+bool descriptor_valid(Session& session, const Descriptor& d, const char* label) {
+  const ErrorCode code = validate(encode(d), session.expected);
+  if (code == kErrNone) return true;
+  session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
+  return false;
+}
+
 LayerShape random_convolution(Random& random, bool allow_int4) {
   LayerShape shape;
   shape.kernel_h = 1 + random.below(7);
@@ -66,6 +73,16 @@ uint64_t last_read_beat(const Session& session, uint64_t low, uint64_t high, uns
     if (beats != nullptr) *beats = event.beats;
   }
   return cycle;
+}
+
+bool expect_no_read_after(Session& session, uint64_t cycle, const char* after, const char* label) {
+  for (const AxiReadRequest& request : session.tb.axi.read_requests())
+    if (request.request_cycle > cycle + 2) {
+      session.log.error("%s: read at 0x%010" PRIx64 " requested in cycle %" PRIu64 ", after %s in cycle %" PRIu64, label,
+                        request.address, request.request_cycle, after, cycle);
+      return false;
+    }
+  return true;
 }
 
 }  // namespace kb

@@ -9,12 +9,20 @@ namespace kb {
 // builds each layer, runs them as one ring and checks the result
 bool run_layers(Session& session, const std::vector<LayerShape>& shapes, const char* label);
 
+// validates a descriptor that the test built, against the session's level tables, and logs why
+// it is refused
+bool descriptor_valid(Session& session, const Descriptor& d, const char* label);
+
 // a random legal standard convolution for the sweeps
 LayerShape random_convolution(Random& random, bool allow_int4);
 
 // The cycle of the last read beat, in the bus trace, of the bursts that touch [low, high), or 0
 // when none came. beats takes the length of that burst.
 uint64_t last_read_beat(const Session& session, uint64_t low, uint64_t high, unsigned* beats = nullptr);
+
+// No read may be presented later than two cycles after the given cycle, the bound of an abort or
+// an error on new requests. Logs the first that was, after what, and returns whether none was.
+bool expect_no_read_after(Session& session, uint64_t cycle, const char* after, const char* label);
 
 }  // namespace kb
 

@@ -38,13 +38,7 @@ LayerShape deformable(unsigned in_c, unsigned groups_log2, bool memory_offsets, 
 bool settle_abort(Session& session, uint64_t abort_cycle, const char* label) {
   if (!session.wait_idle()) return false;
   if (!session.tb.axi.idle()) session.log.error("%s: memory still has transactions after the abort", label);
-  for (const AxiReadRequest& request : session.tb.axi.read_requests())
-    if (request.request_cycle > abort_cycle + 2) {
-      session.log.error("%s: read at 0x%010" PRIx64 " requested in cycle %" PRIu64
-                        ", after the abort in cycle %" PRIu64,
-                        label, request.address, request.request_cycle, abort_cycle);
-      break;
-    }
+  expect_no_read_after(session, abort_cycle, "the abort", label);
   const unsigned head = session.tb.read(reg::kRingHead);
   const unsigned entries = session.model.entries();
   session.model.run((head + entries - session.model.head()) % entries);

@@ -738,12 +738,7 @@ ChunkRun chunk_run(TestContext& context, unsigned delay, const char* label) {
 
   // no request later than two cycles after ecc_ue_o, code 0x24 at the layer, halted, and nothing
   // of the tile stored
-  for (const AxiReadRequest& request : session.tb.axi.read_requests())
-    if (request.request_cycle > run.drain_start + 2) {
-      context.log.error("%s: read at 0x%010" PRIx64 " requested in cycle %" PRIu64 ", after ecc_ue_o in cycle %" PRIu64,
-                        label, request.address, request.request_cycle, run.drain_start);
-      break;
-    }
+  expect_no_read_after(session, run.drain_start, "ecc_ue_o", label);
   const uint32_t code = session.tb.read(reg::kErrCode);
   const uint32_t error_index = session.tb.read(reg::kErrIndex);
   const uint32_t status = session.tb.read(reg::kStatus);

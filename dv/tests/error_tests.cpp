@@ -514,12 +514,7 @@ AbortRun abort_run(TestContext& context, uint64_t aim, const char* label) {
   if (aim == 0 || !idle) return run;
 
   // no request later than two cycles after the write, nothing left, the tail at the head
-  for (const AxiReadRequest& request : session.tb.axi.read_requests())
-    if (request.request_cycle > aim + 2) {
-      context.log.error("%s: read at 0x%010" PRIx64 " requested in cycle %" PRIu64 ", after the abort in cycle %" PRIu64,
-                        label, request.address, request.request_cycle, aim);
-      break;
-    }
+  expect_no_read_after(session, aim, "the abort", label);
   if (!session.tb.axi.idle()) context.log.error("%s: memory still has transactions after the abort", label);
   const uint32_t head = session.tb.read(reg::kRingHead);
   const uint32_t tail = session.tb.read(reg::kRingTail);

@@ -9,13 +9,6 @@ namespace {
 
 constexpr uint32_t kAbort = reg::kCtrlEnable | reg::kCtrlAbort;
 
-bool valid(Session& session, const Descriptor& d, const char* label) {
-  const ErrorCode code = validate(encode(d), session.expected);
-  if (code == kErrNone) return true;
-  session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
-  return false;
-}
-
 // A layer that an abort will stop: the model must not run it, so that the abort leaves its
 // output undefined and its descriptor not completed.
 void submit_unrun(Session& session, const Descriptor& d, unsigned client) {
@@ -71,7 +64,7 @@ KB_TEST(preempt_abort_running, "ci") {
   const Descriptor victim = session.build(tiled_layer(4, 4));
   const Descriptor urgent = session.build(tiled_layer(2, 1));
   const Descriptor waiting = session.build(tiled_layer(2, 2));
-  if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent") || !valid(session, waiting, "waiting"))
+  if (!descriptor_valid(session, victim, "victim") || !descriptor_valid(session, urgent, "urgent") || !descriptor_valid(session, waiting, "waiting"))
     return;
 
   submit_unrun(session, victim, 0);
@@ -101,7 +94,7 @@ KB_TEST(preempt_abort_preempted, "ci") {
   session.client_control(false, true, true);
   const Descriptor victim = session.build(tiled_layer(4, 4));
   const Descriptor urgent = session.build(tiled_layer(4, 4));
-  if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
+  if (!descriptor_valid(session, victim, "victim") || !descriptor_valid(session, urgent, "urgent")) return;
 
   submit_unrun(session, victim, 0);
   const ByteRange span = output_span(session, victim);
@@ -126,7 +119,7 @@ KB_TEST(preempt_abort_idle, "ci") {
   const Descriptor running = session.build(tiled_layer(4, 4));
   const Descriptor waiting = session.build(tiled_layer(2, 2));
   const Descriptor second = session.build(tiled_layer(4, 4));
-  if (!valid(session, running, "running") || !valid(session, waiting, "waiting") || !valid(session, second, "second"))
+  if (!descriptor_valid(session, running, "running") || !descriptor_valid(session, waiting, "waiting") || !descriptor_valid(session, second, "second"))
     return;
 
   // idle: client 0 has an empty ring while client 1 runs
@@ -166,7 +159,7 @@ KB_TEST(preempt_abort_wait_idle, "ci") {
   for (const bool after_cut : {false, true}) {
     const Descriptor victim = session.build(tiled_layer(4, 2));
     const Descriptor urgent = session.build(tiled_layer(2, 1));
-    if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
+    if (!descriptor_valid(session, victim, "victim") || !descriptor_valid(session, urgent, "urgent")) return;
     const char* label = after_cut ? "abort once the layer is cut" : "abort before the cut";
 
     submit_unrun(session, victim, 0);
@@ -289,7 +282,7 @@ KB_TEST(preempt_reset_mid_traffic, "ci") {
   session.client_control(false, true, true);
   const Descriptor victim = session.build(tiled_layer(4, 4));
   const Descriptor urgent = session.build(tiled_layer(4, 4));
-  if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
+  if (!descriptor_valid(session, victim, "victim") || !descriptor_valid(session, urgent, "urgent")) return;
 
   session.submit(victim, 0);
   const ByteRange span = output_span(session, victim);
@@ -588,8 +581,8 @@ KB_TEST(client_abort_in_switch_wait, "ci") {
   Session session(context, &config);
   for (const NextKind kind : {NextKind::kCodebook, NextKind::kAttention}) {
     const WaitScene scene(session, kind);
-    if (!valid(session, scene.first, "first") || !valid(session, scene.running, "running") ||
-        !valid(session, scene.next, "next") || !valid(session, scene.other, "other"))
+    if (!descriptor_valid(session, scene.first, "first") || !descriptor_valid(session, scene.running, "running") ||
+        !descriptor_valid(session, scene.next, "next") || !descriptor_valid(session, scene.other, "other"))
       return;
     WaitTimes times;
     char label[96];

@@ -10,13 +10,6 @@ using namespace kb;
 
 namespace {
 
-bool valid(Session& session, const Descriptor& d, const char* label) {
-  const ErrorCode code = validate(encode(d), session.expected);
-  if (code == kErrNone) return true;
-  session.log.error("%s: test built an invalid descriptor (%s)", label, error_name(code));
-  return false;
-}
-
 // the error interrupt of the failing client must follow the other client's completion, or the
 // fault was met before the switch and the case did not happen
 void expect_order(Session& session, unsigned first, unsigned second, const char* what) {
@@ -37,7 +30,7 @@ void error_after_resume(TestContext& context, bool write_fault) {
   const Descriptor victim = session.build(tiled_layer(4, 4));
   const Descriptor urgent = session.build(tiled_layer(2, 1));
   const Descriptor later = session.build(tiled_layer(2, 2));
-  if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent") || !valid(session, later, "later")) return;
+  if (!descriptor_valid(session, victim, "victim") || !descriptor_valid(session, urgent, "urgent") || !descriptor_valid(session, later, "later")) return;
 
   const ByteRange row = tile_row(victim, 3, 3);
   const ByteRange fault = write_fault ? ByteRange{row.low, row.low + 4}
@@ -74,7 +67,7 @@ void ecc_while_preempted(TestContext& context, Spad spad) {
   shape.in_c = 24;
   shape.out_c = 40;
   const Descriptor faulty = session.build(shape);
-  if (!valid(session, victim, "victim") || !valid(session, faulty, "faulty")) return;
+  if (!descriptor_valid(session, victim, "victim") || !descriptor_valid(session, faulty, "faulty")) return;
 
   WordTarget target;
   std::vector<ByteRange> held;
@@ -154,7 +147,7 @@ void error_at_resume(TestContext& context, AtResume kind) {
   const Descriptor urgent = session.build(tiled_layer(2, 1));
   const DescriptorWords words = encode(victim);
   const bool invalid_record = kind == AtResume::kRoiRecord;
-  if ((!invalid_record && !valid(session, victim, "victim")) || !valid(session, urgent, "urgent")) return;
+  if ((!invalid_record && !descriptor_valid(session, victim, "victim")) || !descriptor_valid(session, urgent, "urgent")) return;
 
   // a fault of the memory is known to the model only once it is placed
   if (!invalid_record) model.set_auto_run(false);
@@ -235,7 +228,7 @@ void invalid_behind(TestContext& context, bool level_table) {
     const Descriptor urgent = session.build(tiled_layer(2, 1));
     unsigned code = 0;
     const DescriptorWords bad = bad_layer(&code);
-    if (!valid(session, first, label) || !valid(session, urgent, label)) return;
+    if (!descriptor_valid(session, first, label) || !descriptor_valid(session, urgent, label)) return;
 
     const unsigned bad_index = (session.client_model(0).tail() + 1) % session.client_model(0).entries();
     session.submit({encode(first), bad}, 0);
@@ -268,7 +261,7 @@ void error_in_wait(TestContext& context) {
   session.client_control(false, true, true);
   const Descriptor victim = session.build(tiled_layer(4, 4));
   const Descriptor urgent = session.build(tiled_layer(2, 1));
-  if (!valid(session, victim, "victim") || !valid(session, urgent, "urgent")) return;
+  if (!descriptor_valid(session, victim, "victim") || !descriptor_valid(session, urgent, "urgent")) return;
 
   const ByteRange row = tile_row(victim, 2, 0);
   const ByteRange fault{row.low, row.low + 4};

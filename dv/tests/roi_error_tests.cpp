@@ -788,12 +788,7 @@ KB_TEST(roi_abort_reads_outstanding, "ci roi") {
   if (!session.wait_idle()) return;
 
   // the abort may take two cycles to reach the read side
-  for (const AxiReadRequest& request : session.tb.axi.read_requests())
-    if (request.request_cycle > abort_cycle + 2) {
-      context.log.error("read at 0x%010" PRIx64 " requested in cycle %" PRIu64 ", after the abort in cycle %" PRIu64,
-                        request.address, request.request_cycle, abort_cycle);
-      break;
-    }
+  expect_no_read_after(session, abort_cycle, "the abort", "abort");
   const AxiStatistics& statistics = session.tb.axi.statistics();
   if (statistics.read_beats != statistics.requested_read_beats || !session.tb.axi.idle())
     context.log.error("%" PRIu64 " of %" PRIu64 " read beats taken after the abort", statistics.read_beats,
