@@ -31,7 +31,7 @@ Targets not yet met or measured
    * - Equivalence of the whole block
      - Each routed unit is proved equal to its RTL. The proof of the whole ``kb_top`` netlist ended without an answer after 30 minutes on an earlier revision, so the glue of ``kb_top`` and the reset synchronizer are covered by no proof.
    * - CI time
-     - On revision 01cafda ``.ci/run`` took 66.4 minutes on two cores and 28.7 on six, run at the same time on clean clones, within the 100 minutes kept (README, Build and test). Later revisions change documents only.
+     - On revision 01cafda ``.ci/run`` took 66.4 minutes on two cores and 28.7 on six, run at the same time on clean clones, within the 100 minutes kept (README, Build and test). Later revisions change documents and move two checks of the tests into shared helpers.
    * - Resume cost of a preempted layer
      - The deformable target layer, cut by a client of higher priority at eight points spread over its tiles, must lose at most 4,000 cycles per preemption (``perf_preempt_latency`` in ``make test-top-long``). Two designs were measured. As first built (revision 0ae1b99) it lost 4,079 to 4,753 cycles (mean 4,322). A trace of the worst cut then showed the tile's second weight chunk sharing the read port with the resumed tile's window, which the first COMPUTE does not need, so the scheduler now holds a chunk's weight LOAD while the window of the COMPUTE at its head loads and that COMPUTE already has its weights. The cost fell to 3,503 to 4,177 cycles (mean 3,746), so the two cuts that resume an interior tile still miss by up to 177 cycles. At the worst cut the resume takes about 3,720 cycles from the descriptor fetch to the array's first step: 207 for the descriptor read, 422 in the decoder, 14 in the walker and 3,059 for the tile's window (2,240 beats), its first weight chunk (576 beats) and its parameters, and the wait for idle adds about 600 cycles after the array's last step (the post-processing, the last output group's writes and their responses), against 153 idle cycles of the array at an uninterrupted tile change. The specification requires each of these steps. The largest term that neither the specification nor the read port sets is the decoder's 422 cycles, which come from its serial multiplies and divides, one bit per cycle. The preemption latency of the same runs meets its target.
    * - Weight waits in layers of 16-pixel passes

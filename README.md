@@ -74,7 +74,7 @@ The reference model runs each client's ring alone, and every top-level test of t
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Tests | 1,245 tests: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 226 top-level tests of group `ci` on Verilator (192 in `test-top`, the 34 of group `sampler` in `test-sampler`) and the 80 of them listed for the second simulator, among them 59 top-level tests of two clients. Both runs of `.ci/run` on revision 01cafda, whose tests are the current ones, passed all 1,245 | no unknown failure | `make test` |
+| Tests | 1,245 tests: unit tests on Verilator and the second simulator, the reference-model and sampler checks, the 226 top-level tests of group `ci` on Verilator (192 in `test-top`, the 34 of group `sampler` in `test-sampler`) and the 80 of them listed for the second simulator, among them 59 top-level tests of two clients. Both runs of `.ci/run` on revision 01cafda passed all 1,245. The current tests differ from that revision's only in two checks moved into shared helpers (b7b1f15), after which the 71 tests of group `ci` that call them passed again on Verilator | no unknown failure | `make test` |
 | MAC utilization, deformable 3 x 3 layer 64 to 64 channels with mask and fused offsets within 4 pixels, 64 x 32, memory latency 200 | 89.6% on each of five seeds of data, offsets and masks, so minimum and median 89.6% (the deformable convolution's own share 63.0%). On a random memory of each seed (latencies of about 120 to 280 cycles, backpressure), minimum 88.9%, median 89.3% | at least 75% on every seed | `make test-top-long` (`perf_deformable`) |
 | The same layer with 5.00% of samples outside the window (offsets from memory, so no offset convolution counts) | Minimum 65.9%, maximum 66.0% over five seeds, the same with and without scratchpad ECC. On a random memory of each seed, 69.5% to 71.5% (previous revision) | at least 65% on every seed | `make test-top-long` (`perf_deformable_misses`) |
 | Sampler accuracy at the top level, values leaving the interpolator in deformable layers | 100.0000% of 4,918,512 channel samples within 1 LSB of double precision, none beyond 2 LSB, largest error 0.549 LSB | 99% within 1 LSB, none beyond 2 | `make test-sampler` |
@@ -94,7 +94,7 @@ The reference model runs each client's ring alone, and every top-level test of t
 | Worst setup slack at 2.5 ns, slow corner | +26.8 ps with an ideal clock and +183 ps by the synthesis layout estimate, on revision fcb7156, at the interpolator's `lower_q2`, whose RTL did not change (+76.2 ps at the same endpoint on revision 404b989); `u_cmd_proc` has 138.5 ps to spare. On revision 0ae1b99, before the scheduler's window-first rule, the same target gave +24.4 ps on a path from the APB address through the arbiter's abort and ring-reset pulses to the walker's start. The first revision of two clients missed by 58.8 ps at the ROI record fetch's address, which was mended in the RTL (`syn/README.rst`) | 0 or more | `make synth` |
 | Layout, unit by unit | `kb_cmd_proc` and `kb_host_if`, which two clients changed, routed with every net routed, no router violation and no negative slack (setup 569.4 and 515.0 ps at WC, hold 9.5 and 10.7 ps at BC), `kb_cmd_proc` on revision fcb7156 and `kb_host_if` on 0ae1b99, whose RTL of that unit is the current one, and their routed netlists were proved equal to their RTL. `kb_act_spad`, `kb_wgt_spad`, `kb_gather` and `kb_tile_seq`, which the registered activation read changed, passed the same checks at revisions 5d0c43a and 3400392, whose RTL of those units equals the current one (setup 353.7, 359.1, 558.1 and 542.1 ps at WC, hold 18.8, 24.5, 10.1 and 14.1 ps at BC). The other six units keep their clean results of the previous revisions (`syn/README.rst`). The smallest hold margin is 0.6 ps (`kb_accum`, BC) | every unit clean | `make pnr-<unit>`, `make eq-<unit>` |
 | Synthesized netlist | `conv_smoke`, `deform_corner_cases`, `attn_edge_points`, `roi_borders`, `cb_padding`, `ecc_inject_act` and `preempt_conv_int8` (a layer of client 0 cut four times by client 1 and resumed) pass on the `kb_top` netlist of revision fcb7156, whose RTL is the current one, against the reference model. From unknown values, every control output, both bits of `irq_o`, `ecc_ce_o` and `ecc_ue_o` among them, is known after reset and the first APB reads of both clients' halves and `CLIENT_CTRL` return the reset values, with `STATUS.ECC_INIT` set | | `make netlist-sim`, `make netlist-xstart` |
-| Line and branch coverage of the design | 99.8% of 3,892 line points and 99.6% of 2,442 branch points over the design, merged over the Verilator runs of `make test` on revision 01cafda, whose RTL and tests are the current ones. Every unit is above 98%. The decoder, the fetch unit, the scheduler and its scoreboard are at 100% of lines and branches, and so are the files of two clients `kb_cmd_client.sv`, `kb_host_client.sv`, `kb_host_if.sv`, `kb_cmd_walker.sv`, `kb_cmd_walk_emit.sv`, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches, and the command files miss five branches, each listed with its reason in the test plan. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
+| Line and branch coverage of the design | 99.8% of 3,892 line points and 99.6% of 2,442 branch points over the design, merged over the Verilator runs of `make test` on revision 01cafda, whose RTL is the current one and whose tests differ from the current ones only in two checks moved into shared helpers. Every unit is above 98%. The decoder, the fetch unit, the scheduler and its scoreboard are at 100% of lines and branches, and so are the files of two clients `kb_cmd_client.sv`, `kb_host_client.sv`, `kb_host_if.sv`, `kb_cmd_walker.sv`, `kb_cmd_walk_emit.sv`, `kb_cmd_roi.sv` and `kb_cmd_roi_fetch.sv` are at 100% of lines and branches, and the command files miss five branches, each listed with its reason in the test plan. Eight regions are excluded, each with its reason (elaboration-only functions, unreachable defaults, a folded case) | at least 90% of each | `make coverage` |
 | Cover points of the test plan | 442 bins (247 cover properties in the checkers, 195 counted by the testbench at the ports), 436 hit on revision 01cafda, every cover point of attention sampling, ROI alignment and codebook weights among them, and both bins of the command processor's mends: a load completion in a cycle of a drain (`c_load_done_in_stop`) and a descriptor withdrawn from the decoder before a handshake (`c_valid_withdrawn`). Of two clients, the checkers count every reason of a switch, a cut and a resume in every tile mode, attention and ROI, errors and aborts in a wait for idle and around a cut, a switch and a resume, and the rows of the error table. Six are listed gaps with their reasons: the full line-request queue of each row pool, uncorrectable reads of both scratchpads in one cycle, an uncorrectable read and an ROI record error during a wait for idle, and a record error at the first ROI of a resumed layer | every bin hit or listed as a gap | `make coverage` |
 | Formal proofs | 145 properties of eleven jobs proved, none bounded, among them the decoder's handshake (`formal-cmd_decode`, its ready high exactly in idle with no layer held, idle left only on a handshake, the check step only after one, every input free, by induction at depth 3), the scoreboard's drain (no load completion taken while the drain stops the scheduler, and no buffer leaving FILLING then but an offset half on its last writer's `o_ready`), and the client arbiter (`formal-cmd_client`, nine properties at a ring of eight entries and a 4-bit position: one owner, no instruction of one client while the other's work is in flight, a switch clear only at idle, a context taken at a cut and used once by the resumed start, the saved position given back, a client's ring reset touching no shared state, and a high-priority client with work granted within a bound, with the walker, drain and idle signals as free inputs that finish within three cycles), each also a concurrent assertion of `kb_cmd_client_chk`. The other jobs: the FIFO and RAM wrappers and the DMA read path by property-directed reachability, the accumulator hazard rule, the gather miss engine, the scoreboard and the ROI position generator by induction (depth 3 or 4), the weight feeder by induction (depth 2) at the shipped size, and the (72, 64) encoder and decoder for every data word in one step. The DMA read path (4 of 16 IDs), the miss engine (4 of 32 slots) and the position generator (8-bit coordinates) are proved at reduced sizes | | `make formal` |
 | Mutants | 63 rows, 62 killed, 1 waived. M072 and M073 were drawn from the lines that the command processor's mends changed (the decoder's ready and the scheduler's masked activation completions), and killed by `test-cmd-decode` and `test-cmd-drain`. M065 to M071 were drawn from the lines of two clients (the arbiter's walker enable and head, client 1's `ENABLE` and ring base, the walker's attention cut, the attention walk's tile step and the tile resume position), each killed by a top-level or unit test of two clients. M044 to M053 come from ROI alignment, M054 to M057 from codebook weights, and M058, M059 and M061 to M064 from scratchpad ECC. M060 left the table when its line moved into the shared ECC write path. M050, which moves the far-coordinate compare of the border rule onto its boundary, is waived as equivalent, because at the boundary both versions return the same position | every mutant killed or waived, at most two waivers | `make mutants` |
@@ -134,7 +134,7 @@ make ci
 
 `make test` builds the top-level Verilator model (`top-model`) once, before any test starts, and `test-top`, `test-sampler` (the group `sampler`, whose blended samples are checked against double precision) and the mutant runs of top-level tests all run its binary, so each top-level test runs once on Verilator. Its C++ is compiled at -O1, which simulates as fast as -O2 and compiles several times faster, and each generated file is compiled on its own, so that a mutant recompiles only the files that it changes. Unit testbenches are compiled at -O0, because their builds take far longer than their runs. Every top-level test runs in a process of its own, `NPROC` of them at a time on each simulator, and `NPROC` is the core count that `nproc` reports, which follows the CPU affinity of the run. `make mutants` takes the baseline of each named test from the logs of `make test` and runs each mutant against its one test, on a copy that starts from the objects of `make test`. `mk/README.rst` describes the build rules.
 
-A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept within 100 minutes. The table gives the stages of two runs on clean clones of revision 01cafda, whose RTL and tests are the current ones, as root with `CI=true` and an empty home folder, on the project's eight-core machine. The two-core run was restricted with `taskset` to two cores and the six-core run to the other six, and both ran at the same time. In the first 18 minutes of `make test` other work also ran on the machine (load average up to 25). Both runs passed every stage with 1,245 tests, 145 proved properties and 62 killed and 1 waived of 63 mutants. CPU time is the user and system time of every process of a stage, from the two-core run. The first two columns are the two-core runs of the revision before two clients and of revision 404b989, the first with two clients.
+A run of `.ci/run` must end within 120 minutes on a machine that may have only two cores, and it is kept within 100 minutes. The table gives the stages of two runs on clean clones of revision 01cafda, whose RTL is the current one and whose tests differ from the current ones only in two checks moved into shared helpers, as root with `CI=true` and an empty home folder, on the project's eight-core machine. The two-core run was restricted with `taskset` to two cores and the six-core run to the other six, and both ran at the same time. In the first 18 minutes of `make test` other work also ran on the machine (load average up to 25). Both runs passed every stage with 1,245 tests, 145 proved properties and 62 killed and 1 waived of 63 mutants. CPU time is the user and system time of every process of a stage, from the two-core run. The first two columns are the two-core runs of the revision before two clients and of revision 404b989, the first with two clients.
 
 | Stage | Before two clients, two cores | 404b989, two cores | Two cores | Six cores | CPU, two-core run |
 |---|---|---|---|---|---|
